@@ -1,0 +1,51 @@
+// Admission path
+
+interface ukv_admit_if
+  import ukv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  // Free context offered by the context table
+  logic                   free_valid;
+  logic   [    CTX_W-1:0] free_ctx;
+  logic                   claim;
+
+  // Request handed over once its frame is checked
+  logic                   admit_valid;
+  admit_t                 admit;
+  logic   [KEY_REC_W-1:0] key_rec;
+  reply_t                 reply;
+
+  modport rx(
+      input free_valid,
+      input free_ctx,
+      output claim,
+      output admit_valid,
+      output admit,
+      output key_rec,
+      output reply
+  );
+
+  modport ctx(
+      output free_valid,
+      output free_ctx,
+      input claim,
+      input admit_valid,
+      input admit,
+      input key_rec,
+      input reply
+  );
+
+  modport mon(
+      input free_valid,
+      input free_ctx,
+      input claim,
+      input admit_valid,
+      input admit,
+      input key_rec,
+      input reply
+  );
+
+endinterface

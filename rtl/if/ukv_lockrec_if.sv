@@ -1,0 +1,17 @@
+// Read-only lock records for the validator
+
+interface ukv_lockrec_if
+  import ukv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  lock_rec_t [NUM_LOCK_SLOTS-1:0] rec;
+  logic      [       STAMP_W-1:0] stamp;
+
+  modport lock(output rec, output stamp);
+  modport val(input rec, input stamp);
+  modport mon(input rec, input stamp);
+
+endinterface

@@ -1,0 +1,20 @@
+// Write engine commands
+
+interface ukv_wrcmd_if
+  import ukv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  // No ready: one command per lock slot at most
+  logic                cmd_valid;
+  wr_cmd_t             cmd;
+  logic                done_valid;
+  logic    [CTX_W-1:0] done_ctx;
+
+  modport lock(output cmd_valid, output cmd, input done_valid, input done_ctx);
+  modport wr(input cmd_valid, input cmd, output done_valid, output done_ctx);
+  modport mon(input cmd_valid, input cmd, input done_valid, input done_ctx);
+
+endinterface
