@@ -1,0 +1,1169 @@
+Updraft-KVS interface specification
+===================================
+
+Updraft-KVS answers key-value GET and PUT requests that arrive as UDP frames
+from a 100 GbE MAC. The table lives in host memory and belongs to host
+software. The engine reads it over PCIe through its own transaction layer,
+validates every GET against the object's seqlock version, and takes the
+object's lock with a PCIe AtomicOp compare-and-swap (CAS) for PUTs and for
+GETs that keep losing the race against host writers.
+
+This document states what is seen at the ports and registers of ``ukv_top``.
+It is written so that a testbench can be built from it alone. Internal unit
+boundaries are described in the microarchitecture guide and are not part of
+this contract.
+
+Clock and reset
+---------------
+
+The engine has one clock, ``clk``, at 384 MHz (period 2.604 ns), and one
+synchronous active-low reset, ``rst_n``. The MAC streams and both PCIe streams
+are on this clock, so the block has no clock-domain crossing. Reset behaviour
+is described in `Reset`_.
+
+Ports
+-----
+
+All ports are sampled or driven on the rising edge of ``clk``. A transfer on a
+stream takes place in a cycle where both valid and ready are high.
+
+.. list-table:: Clock, reset and link configuration
+   :header-rows: 1
+   :widths: 25 8 8 59
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Engine clock, 384 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``pcie_completer_id``
+     - in
+     - 16
+     - Bus, device and function number of the engine, from the link core
+
+.. list-table:: MAC receive stream (AXI-Stream)
+   :header-rows: 1
+   :widths: 25 8 8 59
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``mac_rx_tdata``
+     - in
+     - 512
+     - Frame bytes, byte 0 of a beat in bits 7:0
+   * - ``mac_rx_tkeep``
+     - in
+     - 64
+     - Valid bytes, contiguous from bit 0; only the last beat may be partial
+   * - ``mac_rx_tlast``
+     - in
+     - 1
+     - Last beat of a frame
+   * - ``mac_rx_tuser``
+     - in
+     - 1
+     - Frame error (bad FCS or PHY error), valid on the last beat
+   * - ``mac_rx_tvalid``
+     - in
+     - 1
+     - Beat valid
+   * - ``mac_rx_tready``
+     - out
+     - 1
+     - Engine accepts the beat
+
+.. list-table:: MAC transmit stream (AXI-Stream)
+   :header-rows: 1
+   :widths: 25 8 8 59
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``mac_tx_tdata``
+     - out
+     - 512
+     - Frame bytes, byte 0 of a beat in bits 7:0
+   * - ``mac_tx_tkeep``
+     - out
+     - 64
+     - Valid bytes, contiguous from bit 0; only the last beat may be partial
+   * - ``mac_tx_tlast``
+     - out
+     - 1
+     - Last beat of a frame
+   * - ``mac_tx_tvalid``
+     - out
+     - 1
+     - Beat valid
+   * - ``mac_tx_tready``
+     - in
+     - 1
+     - MAC accepts the beat
+
+The PCIe transmit stream carries every request and completion that the engine
+sends. The PCIe receive stream carries host requests and the completions of
+the engine's requests. Both have the same fields, listed once below with the
+prefix ``pcie_tx_`` or ``pcie_rx_``. The receive stream also has
+``pcie_rx_bar_hit``.
+
+.. list-table:: PCIe TLP stream fields
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - Field
+     - Width
+     - Description
+   * - ``valid``, ``ready``
+     - 1
+     - Handshake, one beat per transfer
+   * - ``sop``, ``eop``
+     - 1
+     - First and last beat of a TLP
+   * - ``type``
+     - 3
+     - 0 MRd, 1 MWr, 2 CAS, 3 Cpl, 4 CplD
+   * - ``addr``
+     - 64
+     - Byte address of a request
+   * - ``len``
+     - 10
+     - Payload length in DW for MWr, CAS and CplD, requested length for MRd
+   * - ``first_be``, ``last_be``
+     - 4
+     - Byte enables of the first and last DW, as in PCIe
+   * - ``tag``
+     - 10
+     - Tag of a request, or of the request a completion answers
+   * - ``req_id``
+     - 16
+     - Requester ID
+   * - ``cpl_id``
+     - 16
+     - Completer ID of a completion
+   * - ``ro``, ``ido``
+     - 1
+     - Relaxed Ordering and ID-Based Ordering attributes
+   * - ``cpl_status``
+     - 3
+     - Completion status: 0 SC, 1 UR, 2 CRS, 4 CA
+   * - ``byte_count``
+     - 12
+     - Bytes remaining in the request, including this completion
+   * - ``lower_addr``
+     - 7
+     - Address bits 6:0 of the first byte of a completion
+   * - ``data``
+     - 512
+     - Payload, address-aligned
+   * - ``be``
+     - 64
+     - Valid payload bytes of the beat
+   * - ``bar_hit``
+     - 6
+     - Receive only: one-hot BAR of a host request
+
+Header fields are valid on the ``sop`` beat and are ignored on the others.
+A TLP without payload (MRd, Cpl) is a single beat with ``be`` zero.
+
+.. list-table:: Flow-control credits
+   :header-rows: 1
+   :widths: 25 8 8 59
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``pcie_tx_cred_ph``, ``_nph``, ``_cplh``
+     - in
+     - 8
+     - Header credits released by the link core this cycle, per class
+   * - ``pcie_tx_cred_pd``, ``_npd``, ``_cpld``
+     - in
+     - 12
+     - Data credits released by the link core this cycle, per class
+   * - ``pcie_rx_cred_ph``, ``_nph``
+     - out
+     - 8
+     - Header credits released by the engine this cycle, per class
+   * - ``pcie_rx_cred_pd``, ``_npd``
+     - out
+     - 12
+     - Data credits released by the engine this cycle, per class
+
+Frames
+------
+
+Every multi-byte field of a frame is big-endian. Request and response frames
+are Ethernet II frames without VLAN tags, carrying IPv4 without options and
+UDP. The MAC streams carry no FCS. The MAC checks and strips it on receive,
+flags a bad frame with ``mac_rx_tuser``, appends it on transmit, and pads a
+transmit frame shorter than 60 bytes.
+
+Request frame
+~~~~~~~~~~~~~
+
+The UDP payload of a request is a 16-byte request header, a 32-byte key field
+and, for a PUT, the value. A GET frame is 90 bytes (two beats).
+
+.. list-table:: Request header
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bytes
+     - Field
+     - Content
+   * - 0-1
+     - magic
+     - 0x554B
+   * - 2
+     - opcode
+     - 0x01 GET, 0x02 PUT
+   * - 3
+     - table
+     - Table number, 0 to 7
+   * - 4-7
+     - request ID
+     - Returned in the response
+   * - 8
+     - key length
+     - 1 to 32
+   * - 9
+     - flags
+     - Ignored
+   * - 10-11
+     - value length
+     - PUT: 0 to 472. GET: ignored
+   * - 12-15
+     - reserved
+     - Ignored
+
+The key field holds the key in its first ``key length`` bytes. The engine
+forces the remaining bytes of the field to zero before hashing and comparing
+it, whatever the frame carries.
+
+A frame is dropped without a response, and counted under its drop reason,
+when any check below fails. Only the first failing reason in this order is
+counted.
+
+.. list-table:: Frame checks
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Counter
+     - Frame is dropped when
+   * - ``DROP_RUNT``
+     - it is shorter than 90 bytes, or shorter than 14 bytes plus the IPv4
+       total length
+   * - ``DROP_MAC_ERROR``
+     - ``mac_rx_tuser`` is set on its last beat
+   * - ``DROP_ETHERTYPE``
+     - the EtherType is not 0x0800
+   * - ``DROP_IP_HEADER``
+     - the IPv4 version is not 4 or the IHL is not 5
+   * - ``DROP_FRAGMENT``
+     - the MF flag is set or the fragment offset is not zero
+   * - ``DROP_DST_MAC``
+     - the destination MAC is not the engine's MAC address
+   * - ``DROP_DST_IP``
+     - the destination IP is not the engine's IP address
+   * - ``DROP_PROTOCOL``
+     - the IPv4 protocol is not 17 (UDP)
+   * - ``DROP_UDP_PORT``
+     - the destination port is not the engine's UDP port
+   * - ``DROP_IP_CSUM``
+     - the IPv4 header checksum is wrong
+   * - ``DROP_UDP_CSUM``
+     - the UDP checksum is not zero and is wrong
+   * - ``DROP_LENGTH``
+     - the UDP length is not the IPv4 total length less 20, or is not 56 for
+       a GET, or is not 56 plus the value length for a PUT
+   * - ``DROP_MAGIC``
+     - the magic is not 0x554B
+   * - ``DROP_KEY_LEN``
+     - the key length is 0 or more than 32
+
+A frame that passes every check is a request and gets exactly one response.
+Some requests are answered at once without touching host memory.
+
+The conditions below are checked in this order, and the first that holds
+gives the status.
+
+.. list-table:: Requests answered at once
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Condition
+     - Status
+   * - Opcode is neither GET nor PUT
+     - UNSUPPORTED
+   * - PUT in a build without the PUT path, or to a table whose PUT enable is
+       clear
+     - UNSUPPORTED
+   * - PUT with a value length over 472
+     - TOO_LARGE
+   * - Table number not built, or table disabled
+     - BAD_TABLE
+
+While ``CTRL.ENABLE`` is clear the engine accepts no frame, so
+``mac_rx_tready`` stays low.
+
+Response frame
+~~~~~~~~~~~~~~
+
+The response goes back to the requester. The Ethernet destination is the
+request's source MAC, the source is the engine's MAC, and the EtherType is
+0x0800. The IPv4 header has version 4, IHL 5, TOS 0, identification 0, flags
+DF (0x4000), TTL 64 and protocol 17, the engine's IP address as source and the
+request's source address as destination. UDP goes from the engine's port to
+the request's source port, and its checksum is always computed (a computed
+value of zero is sent as 0xFFFF). The UDP payload is a 16-byte response
+header, followed by the value for a GET answered OK. A GET of a 64-byte value
+gives a 122-byte frame (two beats).
+
+.. list-table:: Response header
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bytes
+     - Field
+     - Content
+   * - 0-1
+     - magic
+     - 0x554B
+   * - 2
+     - opcode
+     - Request opcode with bit 7 set (0x81 GET, 0x82 PUT)
+   * - 3
+     - status
+     - See the status table
+   * - 4-7
+     - request ID
+     - Copied from the request
+   * - 8-9
+     - value length
+     - GET answered OK: the value length. Otherwise 0
+   * - 10
+     - table
+     - Copied from the request
+   * - 11
+     - reserved
+     - 0
+   * - 12-15
+     - version
+     - GET answered OK: the even version the value was read at. PUT answered
+       OK: the version written by the release. Otherwise 0
+
+.. list-table:: Status codes
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - GET found the key, or PUT stored the value
+   * - 1
+     - NOT_FOUND
+     - No live object holds the key
+   * - 2
+     - BUSY
+     - The lock could not be taken within the lease
+   * - 3
+     - ERROR
+     - A completion for the request had an error status or timed out
+   * - 4
+     - TOO_LARGE
+     - The PUT value does not fit the object's slot size
+   * - 5
+     - UNSUPPORTED
+     - Unknown opcode, or a PUT that the build or table does not allow
+   * - 6
+     - BAD_TABLE
+     - The table is absent or disabled
+
+Host table layout
+-----------------
+
+Host memory is little-endian. Table *t* is an array of 2\ :sup:`G` buckets of
+64 bytes at the table's base address, where G is the table's geometry
+register. The base is 64-byte aligned.
+
+The key hash is CRC-32C (the Castagnoli polynomial in reflected form,
+0x82F63B78, initial value 0xFFFFFFFF, final inversion) over 33 bytes: the
+32-byte zero-padded key field followed by the key length byte. Hash bits
+G-1 to 0 select the bucket, and bits 31 to 16 are the signature.
+
+A bucket has eight 8-byte slots. A slot is one little-endian 64-bit word.
+
+.. list-table:: Slot
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Content
+   * - 15:0
+     - signature
+     - Hash bits 31:16 of the object's key
+   * - 19:16
+     - size
+     - Object size in 64-byte lines, 1 to 8
+   * - 63:20
+     - line address
+     - Object byte address divided by 64
+
+An all-zero slot is empty. The engine examines the slots in order 0 to 7, and
+every slot whose signature matches and whose size is 1 to 8 is a candidate.
+A slot with a matching signature and a size of 0 or over 8 is skipped.
+
+An object is 64-byte aligned and at most 512 bytes. An object of up to 256
+bytes must not cross a 256-byte boundary, and a larger one must start on a
+256-byte boundary. The engine therefore reads an object of up to 256 bytes
+with one read request.
+
+.. list-table:: Object
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Offset
+     - Field
+     - Content
+   * - 0
+     - version
+     - 32-bit seqlock version
+   * - 4
+     - key length
+     - 1 to 32
+   * - 5
+     - flags
+     - Bit 0 is the live bit
+   * - 6
+     - value length
+     - 16-bit, 0 to 472
+   * - 8
+     - key
+     - 32-byte key field, zero padded
+   * - 40
+     - value
+     - Value bytes
+
+An object's header is sane when its live bit is set, its key length equals the
+request's, its value length is at most 472 and 40 plus its value length fits
+in the slot's size. The key matches when the key field and the key length both
+equal the request's.
+
+Versions
+~~~~~~~~
+
+An even version means unlocked and an odd one locked. Every writer, host
+thread or engine, locks by CAS of the version from an even v to v+1 and
+releases by writing v+2. Versions wrap through zero. The engine only tests
+versions for equality and tests bit 0.
+
+Host software rules
+~~~~~~~~~~~~~~~~~~~
+
+The engine returns correct values only if host software keeps these rules.
+
+1. A slot changes by one aligned 8-byte store.
+2. An object's key is written before the object is linked into a slot and
+   never changes afterwards.
+3. An object is updated only while its lock is held.
+4. An object that has been unlinked from its slot is marked not live while its
+   lock is held, and is not written again.
+5. The memory of an unlinked object is not reused for another key until the
+   engine's maximum request lifetime has passed. The lifetime is bounded by
+   the lease plus the retry budget times the sum of three completion timeouts
+   and the largest backoff.
+6. When an object is replaced or moved to another address, its lock is held
+   from before its value is copied until it has been unlinked and marked not
+   live. Without this rule a PUT that takes the old object's lock between the
+   copy and the unlink is lost.
+
+The platform must also keep two assumptions: every aligned 64-byte line of a
+read is sampled atomically, and the lines of one read request are sampled in
+increasing address order.
+
+Request processing
+------------------
+
+This section describes the host memory traffic of each request. A
+testbench can use it to predict the reads and writes that a request makes,
+though their timing and interleaving with other requests are free.
+
+GET
+~~~
+
+1. The engine reads the 64-byte bucket. No candidate answers NOT_FOUND.
+2. It reads the object of the first candidate. A key mismatch in line 0 moves
+   to the next candidate without counting a failure, because line 0 is sampled
+   atomically and a linked object's key never changes. No candidate left
+   answers NOT_FOUND.
+3. An object of over 256 bytes is read with two requests. The second is sent
+   only after the first completion of the first has arrived, so that the first
+   version is sampled before every data line.
+4. After the last data completion, the engine reads the 4-byte version again.
+5. The GET is answered OK when both versions are equal and even, the header is
+   sane and the key matches. The value returned is the one read in step 2.
+6. Any other outcome is a failed attempt. The request waits for a backoff and
+   starts again at step 1. After ``RETRY_BUDGET`` failed attempts it takes the
+   locked path.
+
+The backoff after failed attempt *n* is B + (r AND (B - 1)), where
+B = ``BACKOFF_BASE`` shifted left by min(n - 1, ``BACKOFF_MAX``) and r is a
+pseudo-random number. ``BACKOFF_BASE`` must be a power of two.
+
+An engine operation that holds a read-only lock (a locked GET) records the
+object and the version v its CAS took. A GET attempt on that object whose
+first version was sampled before the lock's release was sent treats versions
+v, v+1 and v+2 as unchanged, because a locked GET writes no data. An attempt
+whose line 0 arrived after the release was sent never uses the record, so a
+version that wraps, or an object reused after the lifetime of host rule 5,
+cannot pass as unchanged.
+
+Locked path
+~~~~~~~~~~~
+
+The locked path works on the candidate whose key matched.
+
+1. The engine sends a CAS of the version from v to v+1, where v is the latest
+   even version it saw on the object. A failed CAS returns the current value r.
+   An even r is retried at once with v = r, and an odd r is retried after a
+   backoff with v = r + 1.
+2. The lease (``LEASE`` cycles) starts with the first CAS. When it expires, no
+   further CAS is sent. A CAS still in flight is waited for. If it took the
+   lock, the release is written and the request answers BUSY, otherwise it
+   answers BUSY at once.
+3. Once the lock is held, the engine reads the object (the whole object for a
+   GET, the first line for a PUT) and checks the key and the live bit. A failed
+   check releases the lock and restarts at the bucket read, still on the
+   locked path and within the lease.
+4. A GET answers OK with the value read under the lock. A PUT writes its new
+   image and answers OK.
+5. The release is a posted 4-byte write of v+2 with RO clear, sent only after
+   every completion and write of the locked phase.
+
+Once the lock is held within the lease, the operation runs to its release and
+answers its real result. After that point the lease only prevents a further
+CAS or a restart.
+
+A CAS that times out or returns an error status never leads to a release,
+because the lock may belong to a host writer. The request answers ERROR, and
+the error log records the object address and the version the CAS tried to
+set, so that host software can repair the object.
+
+PUT
+~~~
+
+A PUT updates an existing key in place. Inserts and deletes are host
+operations.
+
+1. The engine reads the bucket and the first line of each candidate in turn
+   until the key matches. No match answers NOT_FOUND. A matching object that is
+   not live answers NOT_FOUND.
+2. When the new object (40 bytes plus the value) needs more lines than the
+   slot's size, the request answers TOO_LARGE.
+3. The engine takes the lock as on the locked path and checks the key and live
+   bit under it.
+4. It writes the new object from offset 4 to the end of its last line as
+   posted writes with RO set, split at 256-byte boundaries. Bytes 4 to 7 hold
+   the key length, flags (live), and value length, and bytes past the value
+   are zero.
+5. It releases with a 4-byte write of v+2 with RO clear, so the release can
+   never land before its data. The response is sent after the release has
+   entered the engine's transmit queue.
+
+Requests on one key
+~~~~~~~~~~~~~~~~~~~
+
+The engine keeps 256 conflict entries indexed by hash bits 7:0. An operation
+that holds or is taking a lock (a PUT or a locked GET) owns its entry. A later
+GET with the same full hash, and any later PUT or locked GET that indexes an
+owned entry, waits in arrival order. Ownership ends when the owner leaves the
+locked path for good, either when its final release enters the transmit queue
+or when it answers without holding a lock. A release followed by a restart
+does not end it. The waiters are then served in arrival order: the GETs queued
+ahead of the next writer start, and that writer becomes the owner. The engine
+therefore never contends with itself for a lock.
+
+PCIe transaction layer
+----------------------
+
+Data layout
+~~~~~~~~~~~
+
+Data on both PCIe streams is address-aligned. Byte lane i of a beat carries
+the byte whose address modulo 64 is i, and ``be`` marks the lanes that carry
+payload. The beats of a TLP cover consecutive 64-byte lines, starting with
+the line of its first byte. For a completion the first byte's address is taken
+from ``lower_addr``.
+
+A CAS has 32-bit operands at an 8-byte aligned address a, with ``len`` 2. The
+compare value is in lanes (a mod 64) to (a mod 64)+3 and the swap value in the
+four lanes after them, both little-endian. Its completion is a CplD with
+``len`` 1, ``byte_count`` 4 and ``lower_addr`` equal to a[6:0], carrying the
+value found in memory in lanes (a mod 64) to (a mod 64)+3.
+
+Requests sent by the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Engine requests
+   :header-rows: 1
+   :widths: 22 10 20 48
+
+   * - Request
+     - Type
+     - Length
+     - Attributes
+   * - Bucket read
+     - MRd
+     - 16 DW
+     - Requester ID of the table
+   * - Object read
+     - MRd
+     - 16 DW per line, at most 64 DW, never crossing 256 bytes
+     - Requester ID of the table
+   * - Version read
+     - MRd
+     - 1 DW, ``first_be`` 0xF, ``last_be`` 0
+     - Requester ID of the table
+   * - Lock
+     - CAS
+     - 2 DW
+     - Requester ID of the table
+   * - PUT image write
+     - MWr
+     - Up to 64 DW, never crossing 256 bytes
+     - RO set, requester ID of the table
+   * - Release
+     - MWr
+     - 1 DW at the object's version
+     - RO clear, requester ID of the table
+   * - MSI
+     - MWr
+     - 1 DW
+     - RO clear, requester ID equal to ``pcie_completer_id``
+
+IDO is set on a request of a table whose IDO enable bit is set, in builds with
+IDO. The engine never sets IDO otherwise.
+
+Tags
+~~~~
+
+PCIe reserves the 10-bit tag values whose bits 9 and 8 are both zero, so the
+engine never uses them. A read tag has bits 9:8 equal to 01 or 10 (its slot's
+generation) and its slot number (0 to 255) in bits 7:0. A lock tag has bits
+9:8 equal to 11, a generation count in bits 7:4 and the lock slot in bits 3:0.
+When a tag times out, its slot changes generation and stays out of use for one
+more timeout period, so a late completion for it is recognized as stale,
+dropped and counted. A completion whose tag is not pending, or whose
+generation differs, is stale.
+
+Completions to the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link core may deliver the completions of one read in one piece or split at
+64-byte address boundaries. The pieces of one read arrive in address order.
+Completions of different tags may interleave in any order. ``byte_count`` and
+``lower_addr`` follow PCIe. A completion with a status other than SC ends its
+read.
+
+The engine takes completions without credit limits and never holds
+``pcie_rx_ready`` low outside reset.
+
+Flow control
+~~~~~~~~~~~~
+
+A TLP needs one header credit of its class and one data credit per 16 bytes
+of payload, rounded up. A CAS needs one non-posted data credit. The link core
+releases transmit credits as increments on ``pcie_tx_cred_*``, and no class
+has infinite credits. After reset the link core releases its full initial
+credits again.
+
+The engine announces its receive buffers after reset as increments on
+``pcie_rx_cred_*``: 8 posted header credits, 8 posted data credits, 8
+non-posted header credits and 8 non-posted data credits. It releases each
+credit again when the request that used it has been processed. The link core
+must never send a host request without the credits for it.
+
+Host MMIO
+~~~~~~~~~
+
+The registers are in BAR 0 (``pcie_rx_bar_hit`` bit 0), which is 64 KB.
+
+.. list-table:: Host accesses
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access
+     - Result
+   * - 1-DW MRd to BAR 0, any ``first_be``
+     - CplD with the register value, ``len`` 1, ``byte_count`` 4
+   * - 1-DW MWr to BAR 0
+     - Bytes enabled by ``first_be`` written
+   * - MRd to BAR 0 at an unmapped offset
+     - CplD with zero, error log ``ERR_MMIO``
+   * - MWr to BAR 0 at an unmapped or read-only offset
+     - Ignored, error log ``ERR_MMIO``
+   * - MRd of more than 1 DW, or to another BAR
+     - Cpl with status UR, error log ``ERR_MMIO``, ``MMIO_UNSUPP`` counted
+   * - MWr of more than 1 DW, or to another BAR
+     - Dropped, error log ``ERR_MMIO``, ``MMIO_UNSUPP`` counted
+
+A completion carries the request's tag and requester ID, ``pcie_completer_id``
+as completer ID, ``lower_addr`` equal to the address bits 6:0, and the
+request's RO bit. It copies the request's IDO bit in builds with IDO.
+
+A host read is answered only after every host write received before it has
+been applied, so a read returns the value of the last write before it.
+Completions to the engine's reads are likewise not delivered ahead of host
+writes received before them. Host writes always drain, so this cannot
+deadlock.
+
+Ordering table
+~~~~~~~~~~~~~~
+
+Every TLP the engine sends passes one queue that enforces the table below,
+within the single traffic class it uses. A row is the later TLP and a column
+the earlier TLP it may or may not pass. Non-posted requests are MRd and CAS.
+
+.. list-table:: Ordering rules
+   :header-rows: 1
+   :stub-columns: 1
+   :widths: 22 26 26 26
+
+   * - Later \\ earlier
+     - Posted
+     - Non-posted
+     - Completion
+   * - Posted
+     - Waits, unless the later has RO, or IDO and another ordering ID
+     - Passes
+     - Passes
+   * - Non-posted
+     - Waits
+     - Waits (free, kept in order)
+     - Passes (free)
+   * - Completion
+     - Waits, unless the later has RO, or IDO and another ordering ID
+     - Passes (free)
+     - Waits (free, kept in order)
+
+The ordering ID of a request is its requester ID. The ordering ID of a
+completion is its completer ID, because PCIe compares a completion's completer
+ID with the requester ID of the posted write it would pass. The engine's own
+completions therefore never pass a posted write that carries the engine's
+completer ID as requester ID. In builds without IDO the ordering IDs are not
+compared.
+
+Cells marked free are left open by the requirements. The RTL's choice is
+given, and a testbench must accept either order in those cells.
+
+A posted write never waits for a non-posted request or a completion, so a
+posted write leaves while older reads and completions wait for credits. This
+breaks the classic wait cycle in which reads are stuck behind writes.
+
+Registers
+---------
+
+Registers are 32 bits wide. Fields not listed read as zero and ignore writes.
+A write takes effect for requests admitted after it. A read returns the value
+after every earlier write.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 10 20 8 14 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x554B0100
+     - Engine identifier
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - Bit 0 ENABLE: accept frames
+   * - 0x008
+     - BUILD
+     - RO
+     - build
+     - Bit 0 PUT built, bit 1 IDO built, bits 7:4 number of tables
+   * - 0x010
+     - MAC_LO
+     - RW
+     - 0
+     - Engine MAC address bits 31:0
+   * - 0x014
+     - MAC_HI
+     - RW
+     - 0
+     - Engine MAC address bits 47:32 in bits 15:0
+   * - 0x018
+     - IP_ADDR
+     - RW
+     - 0
+     - Engine IPv4 address
+   * - 0x01C
+     - UDP_PORT
+     - RW
+     - 7000
+     - Engine UDP port in bits 15:0
+   * - 0x020
+     - CPL_TIMEOUT
+     - RW
+     - 262144
+     - Completion timeout in cycles
+   * - 0x024
+     - LEASE
+     - RW
+     - 16384
+     - Lock lease in cycles
+   * - 0x028
+     - BACKOFF_BASE
+     - RW
+     - 32
+     - Base backoff in cycles, bits 15:0, a power of two
+   * - 0x02C
+     - BACKOFF_MAX
+     - RW
+     - 4
+     - Largest backoff exponent, bits 3:0
+   * - 0x030
+     - RETRY_BUDGET
+     - RW
+     - 4
+     - Failed optimistic attempts before the locked path, bits 2:0, 1 to 7
+       (0 acts as 1)
+   * - 0x040
+     - MSI_ADDR_LO
+     - RW
+     - 0
+     - MSI address bits 31:0
+   * - 0x044
+     - MSI_ADDR_HI
+     - RW
+     - 0
+     - MSI address bits 63:32
+   * - 0x048
+     - MSI_DATA
+     - RW
+     - 0
+     - MSI data
+   * - 0x04C
+     - MSI_CTRL
+     - RW
+     - 0
+     - Bit 0 ENABLE
+   * - 0x050
+     - ERR_STATUS
+     - RW1C
+     - 0
+     - Bit 0 VALID, bit 1 OVERFLOW
+   * - 0x054
+     - ERR_CODE
+     - RO
+     - 0
+     - Code of the captured error
+   * - 0x058
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - Address of the captured error, bits 31:0
+   * - 0x05C
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - Address of the captured error, bits 63:32
+   * - 0x060
+     - ERR_INFO
+     - RO
+     - 0
+     - Tag or version of the captured error
+   * - 0x064
+     - ERR_COUNT
+     - RO
+     - 0
+     - Errors reported since reset, saturating
+
+Each table *t* (0 to 7) has a descriptor at 0x100 + 0x20 * t. In the build
+with one table, the descriptors of tables 1 to 7 read as zero and ignore
+writes.
+
+.. list-table:: Table descriptor
+   :header-rows: 1
+   :widths: 10 20 8 10 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - +0x00
+     - BASE_LO
+     - RW
+     - 0
+     - Base address bits 31:6 (bits 5:0 read as zero)
+   * - +0x04
+     - BASE_HI
+     - RW
+     - 0
+     - Base address bits 63:32
+   * - +0x08
+     - GEOMETRY
+     - RW
+     - 0
+     - log2 of the bucket count, bits 4:0, 0 to 24 (larger values act as 24)
+   * - +0x0C
+     - REQ_ID
+     - RW
+     - 0
+     - Requester ID of the table's requests, bits 15:0
+   * - +0x10
+     - TBL_CTRL
+     - RW
+     - 0
+     - Bit 0 ENABLE, bit 1 PUT enable, bit 2 IDO enable
+   * - +0x14
+     - INFLIGHT
+     - RO
+     - 0
+     - Requests admitted and not yet answered
+
+Statistics
+~~~~~~~~~~
+
+Counter *i* is 48 bits wide at 0x400 + 8 * i, with bits 31:0 at +0 and bits
+47:32 at +4. A read of +0 takes a snapshot of bits 47:32, and a read of +4
+returns that snapshot, so reading +0 then +4 gives a consistent value while
+the counter increments. Counters wrap and are cleared only by reset.
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - RX_FRAMES
+     - Frames received
+   * - 1-14
+     - DROP_*
+     - Dropped frames by reason, in the order of the frame checks table
+       (RUNT, MAC_ERROR, ETHERTYPE, IP_HEADER, FRAGMENT, DST_MAC, DST_IP,
+       PROTOCOL, UDP_PORT, IP_CSUM, UDP_CSUM, LENGTH, MAGIC, KEY_LEN)
+   * - 15
+     - GET_REQUESTS
+     - GET requests admitted
+   * - 16
+     - PUT_REQUESTS
+     - PUT requests admitted
+   * - 17-23
+     - RESP_*
+     - Responses by status (OK, NOT_FOUND, BUSY, ERROR, TOO_LARGE,
+       UNSUPPORTED, BAD_TABLE)
+   * - 24
+     - ATTEMPT_FAIL
+     - Failed optimistic attempts
+   * - 25
+     - KEY_MISMATCH
+     - Candidates whose key did not match
+   * - 26
+     - LOCKED_PATH
+     - GETs that took the locked path
+   * - 27
+     - CAS_ISSUED
+     - CAS requests sent
+   * - 28
+     - CAS_FAILED
+     - CAS completions that did not take the lock
+   * - 29
+     - LEASE_EXPIRED
+     - Leases that expired
+   * - 30
+     - CPL_TIMEOUT
+     - Completion timeouts
+   * - 31
+     - CPL_ERROR
+     - Completions with an error status
+   * - 32
+     - CPL_STALE
+     - Stale completions dropped
+   * - 33
+     - TX_FRAMES
+     - Response frames sent
+   * - 34
+     - MMIO_UNSUPP
+     - Unsupported host accesses
+   * - 35
+     - CONFLICT_WAIT
+     - Requests that waited behind a conflict owner
+
+Error log
+~~~~~~~~~
+
+The first error after ``ERR_STATUS.VALID`` was cleared is captured in
+``ERR_CODE``, ``ERR_ADDR`` and ``ERR_INFO``. Later errors set
+``ERR_STATUS.OVERFLOW``. Every error increments ``ERR_COUNT``. When an error is
+captured and ``MSI_CTRL.ENABLE`` is set, the engine sends one MSI.
+
+.. list-table:: Error codes
+   :header-rows: 1
+   :widths: 8 22 35 35
+
+   * - Code
+     - Name
+     - Address
+     - Info
+   * - 1
+     - CPL_STATUS
+     - Read address
+     - Tag
+   * - 2
+     - CPL_TIMEOUT
+     - Read address
+     - Tag
+   * - 3
+     - CAS_TIMEOUT
+     - Object address
+     - Version the CAS tried to set
+   * - 4
+     - CAS_STATUS
+     - Object address
+     - Version the CAS tried to set
+   * - 5
+     - MMIO
+     - Register offset
+     - Request type and length
+
+Errors
+------
+
+.. list-table:: Error actions
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Action
+   * - Malformed, truncated or errored frame, wrong address or port, bad
+       checksum
+     - Dropped and counted by reason, no response
+   * - Request for a disabled or absent table, or an opcode not built
+     - Error response with its status
+   * - Read completion with an error status, or read completion timeout
+     - The read waits for its other tags, then the request answers ERROR
+       (after releasing the lock when it holds one). The error log records it
+   * - CAS completion with an error status, or CAS timeout
+     - The request answers ERROR without a release. The error log records the
+       object for host repair
+   * - Stale completion
+     - Dropped and counted
+   * - Lease expiry before the lock is held
+     - BUSY
+   * - Unsupported host access
+     - See the host accesses table
+
+Every admitted request gets exactly one response, and every tag and credit
+returns exactly once.
+
+Where requests meet
+-------------------
+
+.. list-table:: Outcomes of requests on one address or resource
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Two GETs on one key
+     - Free order. Each returns a value the key held at one instant within its
+       own lifetime
+   * - GET and PUT on one key, engine requests
+     - Ordered by arrival at the conflict entry when the GET waits behind the
+       PUT (same full hash) and the GET then returns the PUT's value. A GET
+       admitted before the PUT may return the old or the new value
+   * - Two PUTs on one key
+     - Applied in arrival order. The second sees the first's value
+   * - Engine and host writer on one object
+     - Serialized by the object's lock. A GET returns a value the object held
+       at one instant within the request's lifetime, never a mix
+   * - MMIO write to a table's descriptor while its requests are in flight
+     - Requests admitted before the write may use either the old or the new
+       value of each field. Software must disable the table and wait for
+       INFLIGHT to reach zero before it changes the base or geometry
+   * - Reconfiguring a table in use
+     - As above. Responses of requests in flight may be NOT_FOUND or ERROR,
+       but each request still gets exactly one response
+   * - MMIO read after MMIO write
+     - The read returns the written value
+   * - Counter read while it increments
+     - Reading +0 then +4 gives the value at the time of the +0 read
+   * - Tag reused after a timeout
+     - The slot stays out of use for one more timeout period and changes
+       generation. A late completion for the old tag is dropped as stale
+   * - Completion and host write on the receive stream
+     - The completion is delivered after the write has been applied
+
+Reset
+-----
+
+``rst_n`` resets all control state of the engine. No RAM content is relied on
+after reset, because every RAM word is written before it is read. While
+``rst_n`` is low, and in the first cycle after it rises, the engine holds every
+ready and every valid low and releases no credit. Requests in flight are
+dropped without a response.
+
+The reset is a transaction-layer reset. The link core follows PCIe's behaviour
+on link down. It delivers no completion for a request sent before the reset,
+drops the host requests it had delivered, and after the reset both sides
+announce their full initial credits again. The first request after reset
+therefore finds every tag and credit available.
+
+The MAC follows the same contract on its streams. A reset discards the
+transmit frame in progress, and the MAC drops a frame that ends without
+``tlast``. The MAC also drops the rest of a receive frame that it had started
+to deliver, so that both streams restart at a frame boundary. The engine takes
+the first receive beat after reset as the start of a frame.
+
+A reset while the engine holds a lock leaves that object's version odd.
+Host software finds such an object by its odd version and a lock that no host
+thread holds, and repairs it by writing the next even version.
+
+Build options
+-------------
+
+.. list-table:: Build parameters of ``ukv_top``
+   :header-rows: 1
+   :widths: 15 12 73
+
+   * - Parameter
+     - Default
+     - When changed
+   * - ``PUT_EN``
+     - 1
+     - 0: PUT requests answer UNSUPPORTED. Release and MSI writes remain
+   * - ``IDO_EN``
+     - 1
+     - 0: IDO is never set and the ordering table ignores ordering IDs
+   * - ``TABLES``
+     - 8
+     - 1: tables 1 to 7 are absent and their requests answer BAD_TABLE
+
+The default build has every feature.
