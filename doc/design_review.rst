@@ -1,0 +1,181 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it. A second review of the plan added
+six cases. Each finding below gives the failing case, its severity, the fix
+now in the specification or the design, and the test or run that covers it.
+The covering column names the test that exercises the case. Where that test
+does not yet pass or does not yet exist, the README's known-issues list says
+so.
+
+Severity is high for a case that corrupts data, loses a request or hangs the
+engine, and medium for one that misses a stated target.
+
+.. list-table:: Findings of the plan review
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A PUT stages its new object in its region, then reads line 0 of the
+       candidate. The completion lands on region line 0, so the PUT writes the
+       host's old header and key next to new bytes. A 4-byte version re-read
+       also rewrites a whole buffer word, because the macros have no write
+       mask.
+     - High
+     - Read commands carry a destination. Bucket reads, version re-reads and
+       PUT first-line reads go to the validator only and never write the
+       request data buffer.
+     - Read engine unit test of a staged region surviving a first-line read.
+       Top-level PUT test that checks the stored object byte for byte
+   * - DR-2
+     - A conflict chain is woken only by a release. A PUT owner that answers
+       NOT_FOUND or TOO_LARGE, or a locked GET that ends BUSY or ERROR, never
+       releases, so its waiters hang and contexts leak.
+     - High
+     - Ownership ends on every final exit from the locked path, with or
+       without a release, and passes to the next waiting writer. A release
+       followed by a restart does not end it.
+     - Context unit tests of each owner exit with waiters chained, and of a
+       restart that must not wake them
+   * - DR-3
+     - The lease expires while a CAS is in flight. The CAS succeeds at the
+       host, but its completion is dropped as stale, so the object stays odd.
+       A late lock completion can also be taken for a reissued lock tag.
+     - High
+     - At lease expiry no new CAS is sent, and the slot waits for the CAS in
+       flight. A successful one is released before BUSY. Lock tags carry a
+       generation. A CAS timeout never writes a release and is logged.
+     - Top-level test with a host writer holding the lock past the lease, and
+       the protocol model
+   * - DR-4
+     - A reset with reads outstanding clears the tag table, and a pre-reset
+       completion ends the first new read with wrong data. Credits announced
+       as increments are lost, so the first TLP never becomes eligible.
+     - High
+     - The reset is a transaction-layer reset. The link core drops
+       completions of requests sent before it, and both sides announce their
+       full initial credits after it.
+     - Top-level reset test with reads and MMIO outstanding and a request in
+       the first cycle after reset. Read engine unit reset test
+   * - DR-5
+     - Completion-error recovery re-reads only the failed chunk of an 8-line
+       object. The retried chunk records a newer first version than the older
+       chunk, and a torn object is accepted.
+     - High
+     - An error answers ERROR. Recovery, when it is added, restarts the whole
+       attempt at the object read.
+     - Top-level test of an error-status completion in the middle of an object
+       read with a writer racing it
+   * - DR-6
+     - Keys A and B share a bucket and a signature, and B is hot. GET(A)
+       fails on B's object four times, locks B, fails the key check and loops
+       until BUSY, while bumping B's version.
+     - High
+     - A key mismatch in line 0 is final. The engine moves to the next
+       candidate without counting a failure, and locks only a candidate whose
+       key matched.
+     - Top-level signature-collision test with a hot colliding key
+   * - DR-7
+     - In the context pipeline a wake-up reads a conflict entry, and a new
+       request reads the same stale entry a cycle later and appends itself
+       behind a waiter that is leaving. It is never woken.
+     - High
+     - Events on the same context or conflict entry are interlocked. The
+       younger event is held until the older one has written back.
+     - Context unit test of back-to-back same-key admits racing wake-ups, and
+       the pipeline model
+   * - DR-8
+     - A locked GET on the hottest key keeps the version odd for about 820
+       cycles and fails every optimistic GET in flight on that key, so about
+       10% of GETs reach the locked path against a 3% target.
+     - Medium
+     - A locked GET records the object and the version it took, and the
+       validator treats versions v, v+1 and v+2 of that object as unchanged.
+     - Contention target measurement in the top-level tests
+   * - DR-9
+     - A 104-byte object at offset 192 is split into two reads, and the
+       second waits for the first's first completion. One GET in four takes
+       four round trips, and the 99th-percentile latency misses by about 370
+       cycles.
+     - Medium
+     - Layout rule: an object of up to 256 bytes never crosses a 256-byte
+       boundary, and a larger one starts on one.
+     - Latency target measurement with objects placed across the table
+   * - DR-10
+     - Tag values with bits 9 and 8 both zero are reserved by PCIe when 10-bit
+       tags are enabled, so half the planned read tags were illegal.
+     - High
+     - Bits 9:8 are 01 or 10 for the two read generations and 11 for lock
+       tags.
+     - Assertion on every transmitted tag in the transmit queue checker, and
+       a top-level check on the PCIe transmit stream
+
+.. list-table:: Cases of the second review
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - Host software copies object A to a larger object B, stores the slot to
+       point at B, then locks A and marks it not live. An engine PUT that took
+       A's lock between the slot store and the host's lock writes into A and
+       answers OK, and the next GET returns the old value from B.
+     - High
+     - A sixth host software rule. When an object is replaced or moved, its
+       lock is held from before its value is copied until it has been
+       unlinked and marked not live.
+     - Protocol model of a host move
+   * - SR-2
+     - A PUT holds the lock and its writes wait for posted credits when the
+       lease expires. Answering BUSY at once frees the context under a
+       pending write, or releases after half an image.
+     - High
+     - Once the lock is held within the lease, the operation runs to its
+       release and answers its real result. The lease then only stops a
+       further CAS or restart.
+     - Top-level test of a lease expiring while a PUT's writes wait for posted
+       credits
+   * - SR-3
+     - The record that excuses read-only locks had no end. After the object
+       is reused, or the version wraps, an old record accepts a torn GET whose
+       versions happen to equal v and v+2.
+     - High
+     - The record excuses only attempts whose line 0 arrived before the
+       lock's release was sent, by a wrapping time stamp compare.
+     - Protocol model, and a top-level test of a GET that starts after a
+       locked GET's release and meets a host writer
+   * - SR-4
+     - Reset in the middle of a frame. The MAC appends the first response
+       after reset to a cut frame, and the receive side takes the middle of a
+       PUT value as a header.
+     - High
+     - The reset contract extends to the MAC. It drops a cut transmit frame
+       and the rest of a cut receive frame, so both streams restart at a frame
+       boundary.
+     - Top-level reset test in the middle of a receive and a transmit frame
+   * - SR-5
+     - An MMIO read completion with IDO set passes a release write of the
+       engine's own function, because the table compared the completion's
+       requester ID, which is the host's.
+     - High
+     - The ordering ID of a completion is its completer ID, in the single
+       ordering table and every copy generated from it.
+     - Transmit queue unit test and proof. Top-level test of an IDO MMIO read
+       behind a posted write carrying the completer ID
+   * - SR-6
+     - Host reads and completions pass earlier host writes in the receive
+       queue, so a read after a burst of register writes returns an old value.
+     - High
+     - A host read, and a completion to the engine, is delivered only after
+       every host write received before it has been applied.
+     - Top-level test of a read after a burst of register writes
