@@ -3,8 +3,11 @@
 interface ukv_admit_if
   import ukv_pkg::*;
 (
+    // Clock and reset are kept for checkers bound to the path
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Free context offered by the context table

@@ -5,8 +5,11 @@ interface ukv_ctxrd_if
 #(
     parameter int unsigned WIDTH = KEY_REC_W
 ) (
+    // Clock and reset are kept for checkers bound to the path
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Data returns one cycle after the request

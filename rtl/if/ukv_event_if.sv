@@ -3,8 +3,11 @@
 interface ukv_event_if
   import ukv_pkg::*;
 (
+    // Clock and reset are kept for checkers bound to the path
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // A unit drives only its own counter bits and ties the rest low

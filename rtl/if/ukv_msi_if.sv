@@ -1,8 +1,11 @@
 // Message-signaled interrupt requests
 
 interface ukv_msi_if (
+    // Clock and reset are kept for checkers bound to the path
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic        valid;

@@ -3,8 +3,11 @@
 interface ukv_txreq_if
   import ukv_pkg::*;
 (
+    // Clock and reset are kept for checkers bound to the path
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Header is valid on the first beat, data is address-aligned
