@@ -1,0 +1,4 @@
+-GIDO_EN=0
+-f rtl/ukv.f
+-f rtl/ukv_models.f
+-f rtl/ukv_chk.f
