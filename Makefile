@@ -1,0 +1,55 @@
+# Updraft-KVS build and test targets
+
+SHELL := /bin/bash
+PYTHON ?= python3
+BUILDS := full noput noido onetable
+UNITS := rx ctx val lock wr rd txq rxq tx csr
+LINT_WAIVERS := rtl/lint/verilator.vlt
+PYTEST := $(PYTHON) -m pytest -p no:cacheprovider
+export PYTHONPATH := $(CURDIR)/dv:$(PYTHONPATH)
+
+.PHONY: ci lint lint-verilator lint-slang test test-unit test-top tables elab model formal synth pnr clean
+
+# Run what CI runs
+ci: lint elab test
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for build in $(BUILDS); do \
+	  echo "lint: verilator, build $$build"; \
+	  verilator --lint-only -Wall --top-module ukv_top $(LINT_WAIVERS) -f rtl/build_$$build.f || exit 1; \
+	done
+
+lint-slang:
+	@for build in $(BUILDS); do \
+	  echo "lint: slang, build $$build"; \
+	  slang --top ukv_top -Wextra --error-limit=20 -f rtl/build_$$build.f || exit 1; \
+	done
+
+# Check the generated tables, then run unit and top-level tests
+tables:
+	$(PYTHON) scripts/gen_tables.py --check
+
+test: tables
+	$(PYTEST) -q -rxXf dv/unit dv/top
+
+test-unit: tables
+	$(PYTEST) -q -rxXf dv/unit
+
+test-top: tables
+	$(PYTEST) -q -rxXf dv/top
+
+# Protocol models, outside CI
+include model/model.mk
+
+# Ordering proof of the transmit queue
+formal:
+	cd formal/txq && sby -f txq.sby
+
+clean:
+	rm -rf build
+
+# Synthesis, layout and equivalence steps
+include tools/flow.mk
