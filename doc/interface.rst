@@ -809,17 +809,18 @@ after every earlier write.
      - MAC_LO
      - RW
      - 0
-     - Engine MAC address bits 31:0
+     - Engine MAC address bits 31:0, the last four bytes on the wire
    * - 0x014
      - MAC_HI
      - RW
      - 0
-     - Engine MAC address bits 47:32 in bits 15:0
+     - Engine MAC address bits 47:32 in bits 15:0, the first byte on the
+       wire in bits 15:8
    * - 0x018
      - IP_ADDR
      - RW
      - 0
-     - Engine IPv4 address
+     - Engine IPv4 address, the first byte on the wire in bits 31:24
    * - 0x01C
      - UDP_PORT
      - RW
