@@ -1,0 +1,2 @@
+rtl/common/ukv_fifo.sv
+rtl/common/ukv_sum.sv
