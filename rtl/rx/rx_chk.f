@@ -1,0 +1,1 @@
+rtl/rx/ukv_rx_chk.sv

@@ -1,0 +1,194 @@
+// Frame receive and admission
+
+module ukv_rx
+  import ukv_pkg::*;
+#(
+    parameter bit PUT_EN = 1'b1,
+    parameter int unsigned TABLES = NUM_TABLES
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic            [DATA_W-1:0] mac_rx_tdata,
+    input  logic            [  BE_W-1:0] mac_rx_tkeep,
+    input  logic                         mac_rx_tlast,
+    input  logic                         mac_rx_tuser,
+    input  logic                         mac_rx_tvalid,
+    output logic                         mac_rx_tready,
+           ukv_cfg_if.unit               cfg,
+           ukv_admit_if.rx               admit,
+           ukv_bufwr_if.src              stage,
+           ukv_event_if.src              evt
+);
+
+  localparam int unsigned BEAT_W = 11;
+  localparam int unsigned SEQ_W = 8;
+  localparam int unsigned KEY_HIGH_BYTES = FRAME_VALUE_OFFSET - BE_W;
+
+  logic                        running;
+  logic                        in_frame;
+  logic [          BEAT_W-1:0] beat;
+  logic [           CTX_W-1:0] frame_ctx;
+  logic                        accept;
+  logic                        start;
+  logic                        stage_room;
+  logic                        admit_room;
+
+  logic                        in_valid;
+  logic                        in_first;
+  logic                        in_last;
+  logic                        in_error;
+  logic [          BEAT_W-1:0] in_beat;
+  logic [           CTX_W-1:0] in_ctx;
+  logic [          DATA_W-1:0] in_data;
+  logic [            BE_W-1:0] in_keep;
+
+  logic [          DATA_W-1:0] beat0;
+  logic [8*KEY_HIGH_BYTES-1:0] key_high;
+
+  logic                        s2_valid;
+  logic                        s2_last;
+  logic                        s2_error;
+  logic [          BEAT_W-1:0] s2_beat;
+  logic [           CTX_W-1:0] s2_ctx;
+  logic [            BE_W-1:0] s2_keep;
+
+  logic [           SEQ_W-1:0] gen_seq;
+  logic [           SEQ_W-1:0] done_seq;
+  // The frame-end strobe of the sum is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        udp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        udp_ok;
+
+  // Claim the offered context on the first beat of every frame; after reset the
+  // first beat is taken as a frame start because the MAC restarts at a boundary
+  assign start = !in_frame;
+  assign mac_rx_tready = rst_n && running && stage_room &&
+      (in_frame || (admit.free_valid && admit_room && cfg.cfg.engine_enable));
+  assign accept = mac_rx_tvalid && mac_rx_tready;
+  assign admit.claim = accept && start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running  <= 1'b0;
+      in_frame <= 1'b0;
+      beat     <= '0;
+    end else begin
+      running <= 1'b1;
+      if (accept) begin
+        in_frame <= !mac_rx_tlast;
+        if (mac_rx_tlast) begin
+          beat <= '0;
+        end else if (beat != '1) begin
+          beat <= beat + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit.claim) begin
+      frame_ctx <= admit.free_ctx;
+    end
+  end
+
+  // Register the accepted beat
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      in_data  <= mac_rx_tdata;
+      in_keep  <= mac_rx_tkeep;
+      in_last  <= mac_rx_tlast;
+      in_error <= mac_rx_tuser;
+      in_first <= start;
+      in_beat  <= beat;
+      in_ctx   <= start ? admit.free_ctx : frame_ctx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      in_valid <= accept;
+      s2_valid <= in_valid;
+    end
+  end
+
+  // Keep the first beat and the rest of the key for the checks
+  always_ff @(posedge clk) begin
+    if (in_valid && in_first) begin
+      beat0 <= in_data;
+    end
+    if (in_valid && in_beat == BEAT_W'(1)) begin
+      key_high <= in_data[8*KEY_HIGH_BYTES-1:0];
+    end
+    if (in_valid) begin
+      s2_last  <= in_last;
+      s2_error <= in_error;
+      s2_beat  <= in_beat;
+      s2_ctx   <= in_ctx;
+      s2_keep  <= in_keep;
+    end
+  end
+
+  // Sum the datagram
+  ukv_rx_udp u_udp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_first (in_first),
+      .in_last  (in_last),
+      .in_data  (in_data),
+      .in_keep  (in_keep),
+      .sum_valid(udp_valid),
+      .sum_ok   (udp_ok)
+  );
+
+  // Stage the PUT image
+  ukv_rx_stage #(
+      .PUT_EN(PUT_EN),
+      .BEAT_W(BEAT_W),
+      .SEQ_W (SEQ_W)
+  ) u_stage (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(in_valid),
+      .in_first(in_first),
+      .in_last (in_last),
+      .in_beat (in_beat),
+      .in_ctx  (in_ctx),
+      .in_data (in_data),
+      .room    (stage_room),
+      .gen_seq (gen_seq),
+      .done_seq(done_seq),
+      .stage   (stage)
+  );
+
+  // Check the frame and admit the request
+  ukv_rx_check #(
+      .PUT_EN(PUT_EN),
+      .TABLES(TABLES),
+      .BEAT_W(BEAT_W),
+      .SEQ_W (SEQ_W)
+  ) u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snap_valid   (s2_valid && s2_last),
+      .snap_beat0   (beat0),
+      .snap_key_high(key_high),
+      .snap_beat    (s2_beat),
+      .snap_keep    (s2_keep),
+      .snap_error   (s2_error),
+      .snap_ctx     (s2_ctx),
+      .snap_seq     (gen_seq),
+      .udp_ok       (udp_ok),
+      .done_seq     (done_seq),
+      .claim        (admit.claim),
+      .room         (admit_room),
+      .cfg          (cfg),
+      .admit        (admit),
+      .evt          (evt)
+  );
+
+endmodule

@@ -1,0 +1,427 @@
+// Frame checks and admission
+
+module ukv_rx_check
+  import ukv_pkg::*;
+#(
+    parameter bit PUT_EN = 1'b1,
+    parameter int unsigned TABLES = NUM_TABLES,
+    parameter int unsigned BEAT_W = 11,
+    parameter int unsigned SEQ_W = 8,
+    localparam int unsigned KEY_HIGH_BYTES = FRAME_VALUE_OFFSET - BE_W
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   snap_valid,
+    input  logic            [          DATA_W-1:0] snap_beat0,
+    input  logic            [8*KEY_HIGH_BYTES-1:0] snap_key_high,
+    input  logic            [          BEAT_W-1:0] snap_beat,
+    input  logic            [            BE_W-1:0] snap_keep,
+    input  logic                                   snap_error,
+    input  logic            [           CTX_W-1:0] snap_ctx,
+    input  logic            [           SEQ_W-1:0] snap_seq,
+    input  logic                                   udp_ok,
+    input  logic            [           SEQ_W-1:0] done_seq,
+    input  logic                                   claim,
+    output logic                                   room,
+           ukv_cfg_if.unit                         cfg,
+           ukv_admit_if.rx                         admit,
+           ukv_event_if.src                        evt
+);
+
+  localparam int unsigned DEPTH = 8;
+  localparam int unsigned CREDIT_W = $clog2(DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 2);
+  localparam int unsigned LEN_W = BEAT_W + LINE_SHIFT + 1;
+  localparam int unsigned REQUEST_BYTES = FRAME_VALUE_OFFSET;
+  localparam int unsigned UDP_MIN = UDP_HDR_BYTES + KV_HDR_BYTES + KEY_BYTES;
+  localparam int unsigned KEY_LOW_BYTES = BE_W - FRAME_KEY_OFFSET;
+  localparam int unsigned IP_START = ETH_HDR_BYTES;
+  localparam int unsigned UDP_START = ETH_HDR_BYTES + IP_HDR_BYTES;
+  localparam int unsigned KV_START = FRAME_KV_OFFSET;
+
+  typedef logic [STAT_DROP_KEY_LEN:STAT_DROP_RUNT] fail_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]       ctx;
+    reply_t                 reply;
+    logic [KEY_REC_W-1:0]   key_rec;
+    logic                   is_get;
+    logic                   is_put;
+    logic [TABLE_W-1:0]     table_id;
+    logic [KEY_LEN_W-1:0]   key_len;
+    logic [VALUE_LEN_W-1:0] value_len;
+    logic [OBJ_LINES_W-1:0] new_lines;
+    status_e                status;
+    logic [SEQ_W-1:0]       seq;
+    logic                   csum_zero;
+    fail_t                  fail;
+  } desc_t;
+
+  typedef struct packed {
+    admit_t               admit;
+    logic [KEY_REC_W-1:0] key_rec;
+    reply_t               reply;
+    logic [SEQ_W-1:0]     seq;
+  } entry_t;
+
+  // Snapshot of the frame at its last beat
+  logic                                 d3_valid;
+  logic    [          DATA_W-1:0]       d3_beat0;
+  logic    [8*KEY_HIGH_BYTES-1:0]       d3_key_high;
+  logic    [          BEAT_W-1:0]       d3_beat;
+  logic    [            BE_W-1:0]       d3_keep;
+  logic                                 d3_error;
+  logic    [           CTX_W-1:0]       d3_ctx;
+  logic    [           SEQ_W-1:0]       d3_seq;
+
+  // Fields of the first beat
+  logic    [                47:0]       dst_mac;
+  logic    [                15:0]       ethertype;
+  logic    [                 7:0]       version_ihl;
+  logic    [                15:0]       total_len;
+  logic    [                15:0]       fragment;
+  logic    [                 7:0]       protocol;
+  logic    [                31:0]       dst_ip;
+  logic    [                15:0]       dst_port;
+  logic    [                15:0]       udp_len;
+  logic    [                15:0]       udp_csum;
+  logic    [                15:0]       magic;
+  logic    [                 7:0]       opcode;
+  logic    [                 7:0]       table_byte;
+  logic    [                 7:0]       key_len;
+  logic    [                15:0]       value_len;
+  logic    [           KEY_W-1:0]       key;
+  logic    [           KEY_W-1:0]       key_masked;
+  logic    [           LEN_W-1:0]       keep_count;
+  logic                                 is_get;
+  logic                                 is_put;
+  logic                                 table_present;
+  logic                                 table_enable;
+  logic                                 table_put_enable;
+  logic                                 d5_valid;
+  // Queue occupancy is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [         COUNT_W-1:0]       queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  status_e                              status;
+  logic    [                 9:0][15:0] ip_word;
+  logic    [                15:0][15:0] ip_tree_in;
+
+  desc_t                                d4;
+  logic    [           LEN_W-1:0]       d4_frame_len;
+  logic    [                15:0]       d4_total_len;
+  logic    [                15:0]       d4_udp_len;
+  logic    [                15:0]       d4_value_len;
+  logic    [           LEN_W-1:0]       frame_expect;
+  logic                                 runt;
+  logic                                 length_bad;
+
+  desc_t                                d5;
+  logic    [                19:0]       ip_sum;
+  logic    [                16:0]       ip_fold_low;
+  logic    [                15:0]       ip_fold;
+
+  desc_t                                d6;
+  logic                                 d6_valid;
+  logic    [          HASH_W-1:0]       d6_hash;
+  desc_t                                d7;
+  logic                                 d7_valid;
+  logic    [          HASH_W-1:0]       d7_hash;
+  desc_t                                d8;
+  logic                                 d8_valid;
+  logic    [          HASH_W-1:0]       d8_hash;
+
+  fail_t                                fail;
+  fail_t                                first_fail;
+  logic                                 drop;
+  entry_t                               entry;
+  logic                                 head_valid;
+  entry_t                               head;
+  logic                                 head_ready;
+  logic    [           SEQ_W-1:0]       seq_gap;
+  logic                                 pop;
+  logic    [        CREDIT_W-1:0]       credits;
+  logic    [       NUM_STATS-1:0]       stat_next;
+
+  function automatic logic [15:0] field16(input logic [DATA_W-1:0] data, input int unsigned at);
+    return {data[8*at+:8], data[8*(at+1)+:8]};
+  endfunction
+
+  function automatic logic [31:0] field32(input logic [DATA_W-1:0] data, input int unsigned at);
+    return {field16(data, at), field16(data, at + 2)};
+  endfunction
+
+  // Capture the frame at its last beat
+  always_ff @(posedge clk) begin
+    if (snap_valid) begin
+      d3_beat0    <= snap_beat0;
+      d3_key_high <= snap_key_high;
+      d3_beat     <= snap_beat;
+      d3_keep     <= snap_keep;
+      d3_error    <= snap_error;
+      d3_ctx      <= snap_ctx;
+      d3_seq      <= snap_seq;
+    end
+  end
+
+  // Extract the header fields
+  assign dst_mac     = {field32(d3_beat0, 0), field16(d3_beat0, 4)};
+  assign ethertype   = field16(d3_beat0, 12);
+  assign version_ihl = d3_beat0[8*IP_START+:8];
+  assign total_len   = field16(d3_beat0, IP_START + 2);
+  assign fragment    = field16(d3_beat0, IP_START + 6) & 16'h3FFF;
+  assign protocol    = d3_beat0[8*(IP_START+9)+:8];
+  assign dst_ip      = field32(d3_beat0, IP_START + 16);
+  assign dst_port    = field16(d3_beat0, UDP_START + 2);
+  assign udp_len     = field16(d3_beat0, UDP_START + 4);
+  assign udp_csum    = field16(d3_beat0, UDP_START + 6);
+  assign magic       = field16(d3_beat0, KV_START);
+  assign opcode      = d3_beat0[8*(KV_START+2)+:8];
+  assign table_byte  = d3_beat0[8*(KV_START+3)+:8];
+  assign key_len     = d3_beat0[8*(KV_START+8)+:8];
+  assign value_len   = field16(d3_beat0, KV_START + 10);
+  assign key         = {d3_key_high, d3_beat0[DATA_W-1-:8*KEY_LOW_BYTES]};
+
+  // Zero the key bytes past the key length
+  always_comb begin
+    for (int i = 0; i < KEY_BYTES; i++) begin
+      key_masked[8*i+:8] = (8'(i) < key_len) ? key[8*i+:8] : 8'h00;
+    end
+  end
+
+  // Count the bytes of the last beat
+  always_comb begin
+    keep_count = '0;
+    for (int i = 0; i < BE_W; i++) begin
+      keep_count = keep_count + LEN_W'(d3_keep[i]);
+    end
+  end
+
+  // Pick the early status
+  assign is_get = (opcode == OP_GET);
+  assign is_put = (opcode == OP_PUT);
+  assign table_present = (32'(table_byte) < TABLES);
+  assign table_enable = cfg.cfg.tables[table_byte[TABLE_W-1:0]].enable;
+  assign table_put_enable = cfg.cfg.tables[table_byte[TABLE_W-1:0]].put_enable;
+
+  always_comb begin
+    if (!is_get && !is_put) begin
+      status = ST_UNSUPPORTED;
+    end else if (is_put && (!PUT_EN || !table_present || !table_put_enable)) begin
+      status = ST_UNSUPPORTED;
+    end else if (is_put && (value_len > 16'(VALUE_MAX_BYTES))) begin
+      status = ST_TOO_LARGE;
+    end else if (!table_present || !table_enable) begin
+      status = ST_BAD_TABLE;
+    end else begin
+      status = ST_OK;
+    end
+  end
+
+  // Sum the IP header words
+  always_comb begin
+    for (int w = 0; w < 10; w++) begin
+      ip_word[w] = field16(d3_beat0, IP_START + 2 * w);
+    end
+    ip_tree_in = {96'h0, ip_word};
+  end
+
+  ukv_sum #(
+      .WORDS (16),
+      .SIDE_W(1)
+  ) u_ip_sum (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .word    (ip_tree_in),
+      .side_in (d3_valid),
+      .sum     (ip_sum),
+      .side_out(d5_valid)
+  );
+
+  // Register the field checks
+  always_ff @(posedge clk) begin
+    d4.ctx <= d3_ctx;
+    d4.reply <= '{
+        mac: {field32(d3_beat0, 6), field16(d3_beat0, 10)},
+        ip: field32(d3_beat0, IP_START + 12),
+        port: field16(d3_beat0, UDP_START),
+        request_id: field32(d3_beat0, KV_START + 4),
+        opcode: opcode,
+        table_id: table_byte[TABLE_W-1:0]
+    };
+    d4.key_rec <= {key_len, key_masked};
+    d4.is_get <= is_get;
+    d4.is_put <= is_put;
+    d4.table_id <= table_byte[TABLE_W-1:0];
+    d4.key_len <= key_len[KEY_LEN_W-1:0];
+    if (is_put && value_len <= 16'(VALUE_MAX_BYTES)) begin
+      d4.value_len <= value_len[VALUE_LEN_W-1:0];
+      d4.new_lines <= OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >>
+                                   LINE_SHIFT);
+    end else begin
+      d4.value_len <= '0;
+      d4.new_lines <= '0;
+    end
+    d4.status <= status;
+    d4.seq <= d3_seq;
+    d4.csum_zero <= (udp_csum == 16'h0000);
+    d4.fail <= '0;
+    d4.fail[STAT_DROP_MAC_ERROR] <= d3_error;
+    d4.fail[STAT_DROP_ETHERTYPE] <= (ethertype != ETHERTYPE_IPV4);
+    d4.fail[STAT_DROP_IP_HEADER] <= (version_ihl != 8'h45);
+    d4.fail[STAT_DROP_FRAGMENT] <= (fragment != '0);
+    d4.fail[STAT_DROP_DST_MAC] <= (dst_mac != cfg.cfg.mac);
+    d4.fail[STAT_DROP_DST_IP] <= (dst_ip != cfg.cfg.ip);
+    d4.fail[STAT_DROP_PROTOCOL] <= (protocol != IP_PROTO_UDP);
+    d4.fail[STAT_DROP_UDP_PORT] <= (dst_port != cfg.cfg.udp_port);
+    d4.fail[STAT_DROP_MAGIC] <= (magic != KV_MAGIC);
+    d4.fail[STAT_DROP_KEY_LEN] <= (key_len == 8'd0) || (key_len > 8'(KEY_BYTES));
+    d4_frame_len <= {d3_beat, LINE_SHIFT'(0)} + keep_count;
+    d4_total_len <= total_len;
+    d4_udp_len <= udp_len;
+    d4_value_len <= value_len;
+  end
+
+  // Check the lengths
+  assign frame_expect = LEN_W'(d4_total_len) + LEN_W'(ETH_HDR_BYTES);
+
+  assign runt = (d4_frame_len < LEN_W'(REQUEST_BYTES)) || (d4_frame_len < frame_expect);
+  assign length_bad = (d4_frame_len != frame_expect) ||
+      (17'(d4_udp_len) + 17'(IP_HDR_BYTES) != 17'(d4_total_len)) ||
+      (d4_udp_len < 16'(UDP_MIN)) ||
+      (d4.is_get && d4_udp_len != 16'(UDP_MIN)) ||
+      (d4.is_put && 17'(d4_udp_len) != 17'(UDP_MIN) + 17'(d4_value_len));
+
+  always_ff @(posedge clk) begin
+    d5 <= d4;
+    d5.fail[STAT_DROP_RUNT] <= runt;
+    d5.fail[STAT_DROP_LENGTH] <= length_bad;
+  end
+
+  // Hash the key
+  ukv_rx_crc u_crc (
+      .clk    (clk),
+      .key_rec(d4.key_rec),
+      .hash   (d6_hash)
+  );
+
+  // Fold the IP header sum
+  assign ip_fold_low = 17'(ip_sum[15:0]) + 17'(ip_sum[19:16]);
+  assign ip_fold = ip_fold_low[15:0] + 16'(ip_fold_low[16]);
+
+  always_ff @(posedge clk) begin
+    d6 <= d5;
+    d6.fail[STAT_DROP_IP_CSUM] <= (ip_fold != 16'hFFFF);
+    d7 <= d6;
+    d7_hash <= d6_hash;
+    d8 <= d7;
+    d8_hash <= d7_hash;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d3_valid <= 1'b0;
+      d6_valid <= 1'b0;
+      d7_valid <= 1'b0;
+      d8_valid <= 1'b0;
+    end else begin
+      d3_valid <= snap_valid;
+      d6_valid <= d5_valid;
+      d7_valid <= d6_valid;
+      d8_valid <= d7_valid;
+    end
+  end
+
+  // Count the first failing check only
+  always_comb begin
+    fail = d8.fail;
+    fail[STAT_DROP_UDP_CSUM] = !d8.csum_zero && !udp_ok;
+    first_fail = fail & (~fail + 1'b1);
+  end
+
+  assign drop = (fail != '0);
+
+  always_comb begin
+    stat_next = '0;
+    if (d8_valid) begin
+      stat_next[STAT_RX_FRAMES] = 1'b1;
+      stat_next[STAT_DROP_KEY_LEN:STAT_DROP_RUNT] = first_fail;
+      stat_next[STAT_GET_REQUESTS] = !drop && d8.is_get;
+      stat_next[STAT_PUT_REQUESTS] = !drop && d8.is_put;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt.stat_inc <= '0;
+    end else begin
+      evt.stat_inc <= stat_next;
+    end
+  end
+
+  assign evt.err_valid = 1'b0;
+  assign evt.err = '0;
+  assign evt.inflight_inc = 1'b0;
+  assign evt.inflight_inc_table = '0;
+  assign evt.inflight_dec = 1'b0;
+  assign evt.inflight_dec_table = '0;
+
+  // Queue the request until its image lines are written
+  always_comb begin
+    entry.admit = '{
+        ctx: d8.ctx,
+        drop: drop,
+        is_put: d8.is_put,
+        table_id: d8.table_id,
+        hash: d8_hash,
+        key_len: d8.key_len,
+        value_len: d8.value_len,
+        new_lines: d8.new_lines,
+        status: d8.status
+    };
+    entry.key_rec = d8.key_rec;
+    entry.reply = d8.reply;
+    entry.seq = d8.seq;
+  end
+
+  ukv_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(entry_t))
+  ) u_admit_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (d8_valid),
+      .push_data (entry),
+      .pop       (pop),
+      .head_valid(head_valid),
+      .head_data (head),
+      .count     (queue_count)
+  );
+
+  // Wait until every line counted at the last beat has been written
+  assign seq_gap = done_seq - head.seq;
+  assign head_ready = !seq_gap[SEQ_W-1];
+  assign pop = head_valid && head_ready;
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      admit.admit   <= head.admit;
+      admit.key_rec <= head.key_rec;
+      admit.reply   <= head.reply;
+    end
+  end
+
+  // Bound the claimed contexts by the queue depth
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admit.admit_valid <= 1'b0;
+      credits <= CREDIT_W'(DEPTH);
+    end else begin
+      admit.admit_valid <= pop;
+      credits <= credits - CREDIT_W'(claim) + CREDIT_W'(pop);
+    end
+  end
+
+  assign room = (credits != '0);
+
+endmodule
