@@ -1,0 +1,1 @@
+rtl/tx/ukv_tx_chk.sv

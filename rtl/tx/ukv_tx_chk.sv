@@ -1,0 +1,139 @@
+// Response unit assertions
+
+module ukv_tx_chk
+  import ukv_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      mac_tx_tvalid,
+    input logic                      mac_tx_tready,
+    input logic                      mac_tx_tlast,
+    input logic    [       BE_W-1:0] mac_tx_tkeep,
+    input logic    [     DATA_W-1:0] mac_tx_tdata,
+    input logic                      resp_valid,
+    input logic    [      CTX_W-1:0] resp_ctx,
+    input status_e                   resp_status,
+    input logic    [VALUE_LEN_W-1:0] resp_value_len,
+    input logic                      done_valid,
+    input logic    [      CTX_W-1:0] done_ctx,
+    input logic                      reply_req,
+    input logic                      reply_rsp,
+    input logic                      value_req_valid,
+    input logic                      value_req_ready,
+    input logic    [      CTX_W-1:0] value_req_ctx,
+    input logic    [ LINE_IDX_W-1:0] value_req_line,
+    input logic                      value_rsp_valid,
+    input logic    [            4:0] inflight,
+    input logic    [            6:0] ring_used,
+    input logic    [            7:0] queue_count,
+    input logic    [            4:0] desc_count,
+    input logic    [            4:0] read_count,
+    input logic    [            4:0] sum_count
+);
+
+  logic [NUM_CTX-1:0] pending;
+
+  // Track one response per context until its release
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      if (resp_valid) begin
+        pending[resp_ctx] <= 1'b1;
+      end
+      if (done_valid) begin
+        pending[done_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid |-> !pending[resp_ctx]);
+  a_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> pending[done_ctx]);
+  a_value_len :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid && resp_status == ST_OK |->
+      resp_value_len <= VALUE_LEN_W'(VALUE_MAX_BYTES));
+
+  // Valid stays low in reset, and a beat is held until taken
+  a_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !mac_tx_tvalid);
+  a_beat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid && !mac_tx_tready |=>
+      mac_tx_tvalid && $stable(
+      mac_tx_tdata
+  ) && $stable(
+      mac_tx_tkeep
+  ) && $stable(
+      mac_tx_tlast
+  ));
+
+  // Keep bytes are contiguous, and only the last beat is partial
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid |-> mac_tx_tkeep[0] &&
+      ((mac_tx_tkeep & (mac_tx_tkeep + 1'b1)) == '0));
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid && !mac_tx_tlast |->
+      mac_tx_tkeep == '1);
+
+  // Reply data comes back one cycle after its request
+  a_reply_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) reply_req |=> reply_rsp);
+  a_reply_unrequested :
+  assert property (@(posedge clk) disable iff (!rst_n) reply_rsp |-> $past(reply_req));
+
+  // Hold a value read until it is taken, and take only requested lines
+  a_value_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) value_req_valid && !value_req_ready |=>
+      value_req_valid && $stable(
+      value_req_ctx
+  ) && $stable(
+      value_req_line
+  ));
+  a_value_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) value_rsp_valid |-> inflight != '0);
+
+  // Queues and the ring never overfill
+  a_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight <= 5'd16);
+  a_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_used <= 7'd64);
+  a_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 8'd129);
+  a_desc :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_count <= 5'd17);
+  a_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read_count <= 5'd17);
+  a_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_count <= 5'd17);
+
+endmodule
+
+bind ukv_tx ukv_tx_chk u_ukv_tx_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .mac_tx_tvalid  (mac_tx_tvalid),
+    .mac_tx_tready  (mac_tx_tready),
+    .mac_tx_tlast   (mac_tx_tlast),
+    .mac_tx_tkeep   (mac_tx_tkeep),
+    .mac_tx_tdata   (mac_tx_tdata),
+    .resp_valid     (resp.valid),
+    .resp_ctx       (resp.resp.ctx),
+    .resp_status    (resp.resp.status),
+    .resp_value_len (resp.resp.value_len),
+    .done_valid     (resp.done_valid),
+    .done_ctx       (resp.done_ctx),
+    .reply_req      (reply_rd.req_valid),
+    .reply_rsp      (reply_rd.rsp_valid),
+    .value_req_valid(value_rd.req_valid),
+    .value_req_ready(value_rd.req_ready),
+    .value_req_ctx  (value_rd.req_ctx),
+    .value_req_line (value_rd.req_line),
+    .value_rsp_valid(value_rd.rsp_valid),
+    .inflight       (5'(u_fetch.inflight)),
+    .ring_used      (7'(u_fetch.ring_used)),
+    .queue_count    (8'(u_fetch.queue_count)),
+    .desc_count     (5'(u_fetch.desc_count)),
+    .read_count     (5'(u_fetch.read_count)),
+    .sum_count      (5'(u_fetch.sum_count))
+);
