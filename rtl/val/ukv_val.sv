@@ -1,0 +1,608 @@
+// Seqlock validator
+
+module ukv_val
+  import ukv_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          ukv_cfg_if.unit    cfg,
+          ukv_rdval_if.dst   rdval,
+          ukv_ctxrd_if.src   key_rd,
+          ukv_lockrec_if.val lockrec,
+          ukv_verdict_if.src verdict,
+          ukv_event_if.src   evt
+);
+
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS_PER_BUCKET);
+  localparam int unsigned OBJ_VLEN_W = 16;
+  localparam int unsigned SIZE_W = OBJ_VLEN_W + 1;
+  localparam logic [HASH_W-1:0] CRC32C_POLY = 32'h82F6_3B78;
+  localparam int unsigned KEY_CHUNKS = KEY_W / 32;
+
+  // Results of a line message kept until the done of its command
+  typedef struct packed {
+    logic [VERSION_W-1:0]   v1;
+    logic [VERSION_W-1:0]   v2;
+    logic [STAMP_W-1:0]     stamp;
+    logic [VALUE_LEN_W-1:0] value_len;
+    logic                   key_match;
+    logic                   sane;
+    logic                   live;
+    logic                   fits;
+  } line_res_t;
+
+  localparam int unsigned LINE_RES_W = $bits(line_res_t);
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [OBJ_LINES_W-1:0] lines;
+  } cand_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    rd_kind_e         kind;
+    val_meta_t        meta;
+    rd_status_e       status;
+  } msg_ctl_t;
+
+  // Signature of a key record, the same CRC-32C as the receive hash
+  function automatic logic [HASH_W-1:0] key_hash(input logic [KEY_REC_W-1:0] key_rec);
+    logic [HASH_W-1:0] crc;
+    crc = '1;
+    for (int i = 0; i < KEY_REC_W; i++) begin
+      if (crc[0] ^ key_rec[i]) begin
+        crc = (crc >> 1) ^ CRC32C_POLY;
+      end else begin
+        crc = crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
+  // Version from which a lock may be taken
+  function automatic logic [VERSION_W-1:0] even_version(input logic [VERSION_W-1:0] version);
+    return version[0] ? version + 1'b1 : version;
+  endfunction
+
+  // Per-context decision state
+  logic    [SLOTS_PER_BUCKET-1:0] remaining_q[NUM_CTX];
+  logic    [      SLOT_IDX_W-1:0] cur_idx_q  [NUM_CTX];
+  logic    [     OBJ_LINES_W-1:0] cur_lines_q[NUM_CTX];
+  logic    [       ATTEMPT_W-1:0] attempt_q  [NUM_CTX];
+  logic    [         NUM_CTX-1:0] seen_q;
+
+  // Input register
+  logic                           p1_valid;
+  rd_val_t                        p1_msg;
+  logic    [         STAMP_W-1:0] p1_stamp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+    end else begin
+      p1_valid <= rdval.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_msg   <= rdval.msg;
+    p1_stamp <= lockrec.stamp;
+  end
+
+  // Read the request key for line 0 and bucket lines
+  assign key_rd.req_valid = rst_n && p1_valid && p1_msg.line_valid && (p1_msg.kind != RD_VERSION);
+  assign key_rd.req_ctx   = p1_msg.ctx;
+
+  // Keep the bucket line as the candidate list
+  logic    [DATA_W-1:0] cand_rdata;
+  logic                 p4_valid;
+  rd_val_t              p4_msg;
+
+  ukv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(DATA_W)
+  ) u_cand_ram (
+      .clk  (clk),
+      .we   (p1_valid && p1_msg.line_valid && (p1_msg.kind == RD_BUCKET)),
+      .waddr(p1_msg.ctx),
+      .wdata(p1_msg.data),
+      .re   (p4_valid && p4_msg.done),
+      .raddr(p4_msg.ctx),
+      .rdata(cand_rdata)
+  );
+
+  // Key read stage
+  logic                    p2_valid;
+  rd_val_t                 p2_msg;
+  logic    [  STAMP_W-1:0] p2_stamp;
+
+  // Hash and key compare stage
+  logic                    p3_valid;
+  rd_val_t                 p3_msg;
+  logic    [  STAMP_W-1:0] p3_stamp;
+  logic    [KEY_REC_W-1:0] p3_key;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p2_valid <= 1'b0;
+      p3_valid <= 1'b0;
+    end else begin
+      p2_valid <= p1_valid;
+      p3_valid <= p2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p2_msg   <= p1_msg;
+    p2_stamp <= p1_stamp;
+    p3_msg   <= p2_msg;
+    p3_stamp <= p2_stamp;
+    p3_key   <= key_rd.rsp_data;
+  end
+
+  // Split the object header
+  logic [            7:0] p3_obj_key_len;
+  logic [            7:0] p3_obj_flags;
+  logic [ OBJ_VLEN_W-1:0] p3_obj_vlen;
+  logic [OBJ_LINES_W-1:0] p3_cur_lines;
+  logic [ KEY_CHUNKS-1:0] p3_chunk_eq;
+  logic                   p3_len_eq;
+  logic                   p3_vlen_ok;
+  logic                   p3_size_ok;
+  logic                   p3_fits;
+  logic [      SIG_W-1:0] p3_sig;
+
+  assign p3_obj_key_len = p3_msg.data[8*OBJ_KEY_LEN_OFFSET+:8];
+  assign p3_obj_flags = p3_msg.data[8*OBJ_FLAGS_OFFSET+:8];
+  assign p3_obj_vlen = p3_msg.data[8*OBJ_VALUE_LEN_OFFSET+:OBJ_VLEN_W];
+  assign p3_cur_lines = cur_lines_q[p3_msg.ctx];
+
+  always_comb begin
+    for (int chunk = 0; chunk < KEY_CHUNKS; chunk++) begin
+      p3_chunk_eq[chunk] = p3_msg.data[8*OBJ_KEY_OFFSET+32*chunk+:32] == p3_key[32*chunk+:32];
+    end
+  end
+
+  assign p3_len_eq = p3_obj_key_len == p3_key[KEY_W+:8];
+  assign p3_vlen_ok = p3_obj_vlen <= OBJ_VLEN_W'(VALUE_MAX_BYTES);
+  assign p3_size_ok = (SIZE_W'(p3_obj_vlen) + SIZE_W'(OBJ_VALUE_OFFSET)) <=
+      SIZE_W'({p3_cur_lines, LINE_SHIFT'(0)});
+  assign p3_fits = p3_msg.meta.new_lines <= p3_cur_lines;
+  // The low hash bits index the bucket and are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HASH_W-1:0] p3_hash;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign p3_hash = key_hash(p3_key);
+  assign p3_sig  = p3_hash[HASH_W-1-:SIG_W];
+
+  // Slot match stage
+  logic  [         STAMP_W-1:0] p4_stamp;
+  logic  [           SIG_W-1:0] p4_sig;
+  logic  [      KEY_CHUNKS-1:0] p4_chunk_eq;
+  logic                         p4_len_eq;
+  logic                         p4_live;
+  logic                         p4_vlen_ok;
+  logic                         p4_size_ok;
+  logic                         p4_fits;
+  logic  [     VALUE_LEN_W-1:0] p4_vlen;
+  logic  [SLOTS_PER_BUCKET-1:0] p4_mask;
+  slot_t [SLOTS_PER_BUCKET-1:0] p4_slots;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p4_valid <= 1'b0;
+    end else begin
+      p4_valid <= p3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p4_msg      <= p3_msg;
+    p4_stamp    <= p3_stamp;
+    p4_sig      <= p3_sig;
+    p4_chunk_eq <= p3_chunk_eq;
+    p4_len_eq   <= p3_len_eq;
+    p4_live     <= p3_obj_flags[OBJ_FLAG_LIVE];
+    p4_vlen_ok  <= p3_vlen_ok;
+    p4_size_ok  <= p3_size_ok;
+    p4_fits     <= p3_fits;
+    p4_vlen     <= p3_obj_vlen[VALUE_LEN_W-1:0];
+  end
+
+  assign p4_slots = p4_msg.data;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
+      p4_mask[slot] = (p4_slots[slot].sig == p4_sig) && (p4_slots[slot].lines != '0) &&
+          (p4_slots[slot].lines <= OBJ_LINES_W'(OBJ_MAX_LINES));
+    end
+  end
+
+  // Line results kept per context
+  logic                       res_we;
+  logic      [     CTX_W-1:0] res_waddr;
+  line_res_t                  res_wdata;
+  logic      [LINE_RES_W-1:0] res_rdata;
+
+  ukv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(LINE_RES_W)
+  ) u_res_ram (
+      .clk  (clk),
+      .we   (res_we),
+      .waddr(res_waddr),
+      .wdata(res_wdata),
+      .re   (p4_valid),
+      .raddr(p4_msg.ctx),
+      .rdata(res_rdata)
+  );
+
+  // Line merge stage
+  logic                             p5_valid;
+  rd_val_t                          p5_msg;
+  logic      [         STAMP_W-1:0] p5_stamp;
+  logic      [SLOTS_PER_BUCKET-1:0] p5_mask;
+  logic                             p5_key_match;
+  logic                             p5_sane;
+  logic                             p5_live;
+  logic                             p5_fits;
+  logic      [     VALUE_LEN_W-1:0] p5_vlen;
+  logic                             bypass_valid;
+  logic      [           CTX_W-1:0] bypass_ctx;
+  line_res_t                        bypass_res;
+  line_res_t                        p5_res_old;
+  line_res_t                        p5_res;
+  logic                             p5_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p5_valid <= 1'b0;
+    end else begin
+      p5_valid <= p4_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p5_msg       <= p4_msg;
+    p5_stamp     <= p4_stamp;
+    p5_mask      <= p4_mask;
+    p5_key_match <= (&p4_chunk_eq) && p4_len_eq;
+    p5_sane      <= p4_live && p4_len_eq && p4_vlen_ok && p4_size_ok;
+    p5_live      <= p4_live;
+    p5_fits      <= p4_fits;
+    p5_vlen      <= p4_vlen;
+  end
+
+  // Forward the write of the previous cycle, which the RAM read missed
+  assign p5_res_old = (bypass_valid && (bypass_ctx == p5_msg.ctx)) ? bypass_res : res_rdata;
+
+  always_comb begin
+    p5_res = p5_res_old;
+    if (p5_msg.line_valid) begin
+      case (p5_msg.kind)
+        RD_OBJECT, RD_LINE0: begin
+          p5_res.v1        = p5_msg.data[31:0];
+          p5_res.stamp     = p5_stamp;
+          p5_res.value_len = p5_vlen;
+          p5_res.key_match = p5_key_match;
+          p5_res.sane      = p5_sane;
+          p5_res.live      = p5_live;
+          p5_res.fits      = p5_fits;
+        end
+        RD_VERSION: begin
+          p5_res.v2 = p5_msg.data[31:0];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign res_we = p5_valid && p5_msg.line_valid && (p5_msg.kind != RD_BUCKET);
+  assign res_waddr = p5_msg.ctx;
+  assign res_wdata = p5_res;
+  assign p5_seen = p5_msg.line_valid || seen_q[p5_msg.ctx];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_valid <= 1'b0;
+    end else begin
+      bypass_valid <= res_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bypass_ctx <= res_waddr;
+    bypass_res <= res_wdata;
+  end
+
+  // Candidate and record match stage
+  logic                             p6_valid;
+  msg_ctl_t                         p6_msg;
+  line_res_t                        p6_res;
+  logic                             p6_seen;
+  cand_t     [SLOTS_PER_BUCKET-1:0] p6_cands;
+  slot_t     [SLOTS_PER_BUCKET-1:0] p5_cand_slots;
+  logic      [SLOTS_PER_BUCKET-1:0] p6_remaining;
+  logic      [      SLOT_IDX_W-1:0] p6_cur_idx;
+  logic      [      SLOT_IDX_W-1:0] p6_next_idx;
+  logic                             p6_next_any;
+  logic      [       VERSION_W-1:0] p6_vb;
+  cand_t                            p6_cur;
+  logic      [  NUM_LOCK_SLOTS-1:0] p6_rec_hit;
+
+  assign p5_cand_slots = cand_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p6_valid <= 1'b0;
+    end else begin
+      p6_valid <= p5_valid && p5_msg.done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p6_msg <= '{ctx: p5_msg.ctx, kind: p5_msg.kind, meta: p5_msg.meta, status: p5_msg.status};
+    p6_cur_idx <= cur_idx_q[p5_msg.ctx];
+    // A bucket line writes the remaining mask in this same cycle
+    p6_remaining <= (p5_msg.line_valid && p5_msg.kind == RD_BUCKET) ? p5_mask :
+        remaining_q[p5_msg.ctx];
+    p6_res <= p5_res;
+    p6_seen <= p5_seen;
+    for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
+      p6_cands[slot].line_addr <= p5_cand_slots[slot].line_addr;
+      p6_cands[slot].lines     <= p5_cand_slots[slot].lines;
+    end
+  end
+
+  assign p6_cur = p6_cands[p6_cur_idx];
+  assign p6_vb  = (p6_msg.kind == RD_VERSION) ? p6_res.v2 : p6_res.v1;
+
+  // Pick the lowest remaining candidate
+  always_comb begin
+    p6_next_idx = '0;
+    p6_next_any = 1'b0;
+    for (int slot = SLOTS_PER_BUCKET - 1; slot >= 0; slot--) begin
+      if (p6_remaining[slot]) begin
+        p6_next_idx = SLOT_IDX_W'(slot);
+        p6_next_any = 1'b1;
+      end
+    end
+  end
+
+  // Match the read-only records, versions v to v+2 and line 0 before the release
+  always_comb begin
+    for (int rec = 0; rec < NUM_LOCK_SLOTS; rec++) begin
+      logic [VERSION_W-1:0] dist_a;
+      logic [VERSION_W-1:0] dist_b;
+      logic [  STAMP_W-1:0] age;
+      dist_a = p6_res.v1 - lockrec.rec[rec].version;
+      dist_b = p6_vb - lockrec.rec[rec].version;
+      age = p6_res.stamp - lockrec.rec[rec].release_stamp;
+      p6_rec_hit[rec] = lockrec.rec[rec].valid &&
+          (lockrec.rec[rec].line_addr == p6_cur.line_addr) && (dist_a < VERSION_W'(3)) &&
+          (dist_b < VERSION_W'(3)) && (!lockrec.rec[rec].released || age[STAMP_W-1]);
+    end
+  end
+
+  // Decision stage
+  logic                             p7_valid;
+  msg_ctl_t                         p7_msg;
+  // The line 0 stamp is used up by the record match
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_res_t                        p7_res;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             p7_seen;
+  cand_t                            p7_cur;
+  cand_t                            p7_next;
+  logic      [      SLOT_IDX_W-1:0] p7_next_idx;
+  logic                             p7_next_any;
+  logic      [SLOTS_PER_BUCKET-1:0] p7_remaining;
+  logic                             p7_rec_ok;
+  logic      [  NUM_LOCK_SLOTS-1:0] p7_rec_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p7_valid <= 1'b0;
+    end else begin
+      p7_valid <= p6_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p7_msg       <= p6_msg;
+    p7_res       <= p6_res;
+    p7_seen      <= p6_seen;
+    p7_cur       <= p6_cur;
+    p7_next      <= p6_cands[p6_next_idx];
+    p7_next_idx  <= p6_next_idx;
+    p7_next_any  <= p6_next_any;
+    p7_remaining <= p6_remaining;
+    p7_rec_hit   <= p6_rec_hit;
+  end
+
+  assign p7_rec_ok = |p7_rec_hit;
+
+  typedef enum logic [1:0] {
+    ACT_NONE,
+    ACT_NEXT,
+    ACT_FAIL
+  } action_e;
+
+  logic     [ATTEMPT_W-1:0] p7_attempt;
+  logic     [ATTEMPT_W-1:0] p7_budget;
+  logic     [  ATTEMPT_W:0] p7_attempt_next;
+  action_e                  p7_action;
+  verdict_t                 p7_verdict;
+  logic                     p7_key_mismatch;
+  logic                     p7_fallback;
+
+  assign p7_attempt = (p7_msg.kind == RD_BUCKET && p7_msg.meta.fresh) ? '0 : attempt_q[p7_msg.ctx];
+  assign p7_budget = (cfg.cfg.retry_budget == '0) ? ATTEMPT_W'(1) : cfg.cfg.retry_budget;
+  assign p7_attempt_next = (p7_attempt == '1) ? {1'b0, p7_attempt} : p7_attempt + 1'b1;
+  assign p7_fallback = p7_attempt_next >= {1'b0, p7_budget};
+
+  // Choose the verdict
+  always_comb begin
+    p7_action            = ACT_NONE;
+    p7_key_mismatch      = 1'b0;
+    p7_verdict           = '0;
+    p7_verdict.ctx       = p7_msg.ctx;
+    p7_verdict.line_addr = p7_cur.line_addr;
+    p7_verdict.lines     = p7_cur.lines;
+    p7_verdict.value_len = p7_res.value_len;
+    p7_verdict.attempt   = p7_attempt;
+    p7_verdict.verdict   = VD_ERROR;
+
+    if (p7_msg.status == RS_OK && p7_seen) begin
+      case (p7_msg.kind)
+        RD_BUCKET: begin
+          p7_action = ACT_NEXT;
+        end
+
+        RD_OBJECT: begin
+          if (p7_msg.meta.locked) begin
+            p7_verdict.verdict = (p7_res.key_match && p7_res.sane) ? VD_CHECK_OK : VD_CHECK_FAIL;
+            p7_verdict.version = p7_res.v1;
+          end else if (!p7_res.key_match) begin
+            p7_action = ACT_NEXT;
+            p7_key_mismatch = 1'b1;
+          end else if (!p7_res.sane || (p7_res.v1[0] && !p7_rec_ok)) begin
+            p7_action = ACT_FAIL;
+          end else begin
+            p7_verdict.verdict = VD_OBJECT_OK;
+            p7_verdict.version = p7_res.v1;
+          end
+        end
+
+        RD_VERSION: begin
+          if ((p7_res.v2 == p7_res.v1 && !p7_res.v1[0]) || p7_rec_ok) begin
+            p7_verdict.verdict = VD_HIT;
+            p7_verdict.version = even_version(p7_res.v1);
+          end else begin
+            p7_action = ACT_FAIL;
+          end
+        end
+
+        default: begin
+          if (p7_msg.meta.locked) begin
+            p7_verdict.verdict = (p7_res.key_match && p7_res.live) ? VD_CHECK_OK : VD_CHECK_FAIL;
+            p7_verdict.version = p7_res.v1;
+          end else if (!p7_res.key_match) begin
+            p7_action = ACT_NEXT;
+            p7_key_mismatch = 1'b1;
+          end else if (p7_msg.meta.is_put && !p7_res.fits) begin
+            p7_verdict.verdict = VD_TOO_LARGE;
+          end else if (!p7_res.live) begin
+            p7_verdict.verdict = VD_NOT_FOUND;
+          end else begin
+            p7_verdict.verdict = VD_OBJECT_OK;
+            p7_verdict.version = even_version(p7_res.v1);
+          end
+        end
+      endcase
+    end
+
+    // Move to the next candidate or give up
+    if (p7_action == ACT_NEXT) begin
+      if (p7_next_any) begin
+        p7_verdict.verdict   = VD_CANDIDATE;
+        p7_verdict.line_addr = p7_next.line_addr;
+        p7_verdict.lines     = p7_next.lines;
+      end else begin
+        p7_verdict.verdict = VD_NOT_FOUND;
+      end
+    end
+
+    // Count a failed attempt
+    if (p7_action == ACT_FAIL) begin
+      p7_verdict.attempt = p7_attempt_next[ATTEMPT_W-1:0];
+      if (p7_fallback) begin
+        p7_verdict.verdict = VD_FALLBACK;
+        if (p7_msg.kind == RD_VERSION && !p7_res.v2[0]) begin
+          p7_verdict.version = p7_res.v2;
+        end else begin
+          p7_verdict.version = even_version(p7_res.v1);
+        end
+      end else begin
+        p7_verdict.verdict = VD_RETRY;
+      end
+    end
+  end
+
+  // Update the per-context state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+    end else if (p5_valid) begin
+      if (p5_msg.done) begin
+        seen_q[p5_msg.ctx] <= 1'b0;
+      end else if (p5_msg.line_valid) begin
+        seen_q[p5_msg.ctx] <= 1'b1;
+      end
+    end
+  end
+
+  // Decision state is written before any later command of the context can arrive
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        remaining_q[ctx] <= '0;
+        cur_idx_q[ctx]   <= '0;
+        cur_lines_q[ctx] <= '0;
+        attempt_q[ctx]   <= '0;
+      end
+    end else begin
+      if (p5_valid && p5_msg.line_valid && p5_msg.kind == RD_BUCKET) begin
+        remaining_q[p5_msg.ctx] <= p5_mask;
+      end
+      if (p7_valid) begin
+        attempt_q[p7_msg.ctx] <= p7_verdict.attempt;
+        if (p7_verdict.verdict == VD_CANDIDATE) begin
+          remaining_q[p7_msg.ctx] <= p7_remaining & ~(SLOTS_PER_BUCKET'(1) << p7_next_idx);
+          cur_idx_q[p7_msg.ctx]   <= p7_next_idx;
+          cur_lines_q[p7_msg.ctx] <= p7_next.lines;
+        end
+      end
+    end
+  end
+
+  // Verdict and statistics outputs
+  logic     verdict_valid_q;
+  verdict_t verdict_q;
+  logic     stat_fail_q;
+  logic     stat_mismatch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_valid_q <= 1'b0;
+      stat_fail_q     <= 1'b0;
+      stat_mismatch_q <= 1'b0;
+    end else begin
+      verdict_valid_q <= p7_valid;
+      stat_fail_q     <= p7_valid && (p7_action == ACT_FAIL);
+      stat_mismatch_q <= p7_valid && p7_key_mismatch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    verdict_q <= p7_verdict;
+  end
+
+  assign verdict.valid   = rst_n && verdict_valid_q;
+  assign verdict.verdict = verdict_q;
+
+  always_comb begin
+    evt.stat_inc = '0;
+    evt.stat_inc[STAT_ATTEMPT_FAIL] = rst_n && stat_fail_q;
+    evt.stat_inc[STAT_KEY_MISMATCH] = rst_n && stat_mismatch_q;
+  end
+
+  assign evt.err_valid = 1'b0;
+  assign evt.err = '0;
+  assign evt.inflight_inc = 1'b0;
+  assign evt.inflight_inc_table = '0;
+  assign evt.inflight_dec = 1'b0;
+  assign evt.inflight_dec_table = '0;
+
+endmodule

@@ -1,0 +1,93 @@
+// Validator checks
+
+module ukv_val_chk
+  import ukv_pkg::*;
+#(
+    parameter int unsigned LATENCY = 8
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 rdval_valid,
+    input logic     [CTX_W-1:0] rdval_ctx,
+    input logic                 rdval_line_valid,
+    input logic                 rdval_done,
+    input logic                 key_req_valid,
+    input logic                 key_rsp_valid,
+    input logic                 verdict_valid,
+    input verdict_t             verdict
+);
+
+  // Track commands whose line has arrived
+  logic [NUM_CTX-1:0] line_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_open <= '0;
+    end else if (rdval_valid) begin
+      line_open[rdval_ctx] <= rdval_line_valid && !rdval_done;
+    end
+  end
+
+  // At most one line message per command
+  a_one_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdval_valid && rdval_line_valid |-> !line_open[rdval_ctx]);
+
+  // Every done gets exactly one verdict after a fixed latency
+  a_done_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdval_valid && rdval_done |-> ##LATENCY verdict_valid &&
+      (verdict.ctx == $past(
+      rdval_ctx, LATENCY
+  )));
+
+  a_verdict_done :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> $past(
+      rdval_valid && rdval_done, LATENCY
+  ));
+
+  a_verdict_known :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> !$isunknown(verdict));
+
+  // The key read answers in the next cycle
+  a_key_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) key_req_valid |=> key_rsp_valid);
+
+  // Count cycles since reset so that history before it is ignored
+  localparam int unsigned COUNT_W = $clog2(LATENCY + 2);
+
+  logic [COUNT_W-1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= '0;
+    end else if (since_reset <= COUNT_W'(LATENCY)) begin
+      since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  // Per-context state is written late, so a context sends nothing until its verdict is out
+  for (genvar gap = 1; gap <= LATENCY; gap++) begin : g_gap
+    a_quiet_after_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rdval_valid && (since_reset >= COUNT_W'(gap)) && $past(
+        rdval_valid && rdval_done, gap
+    ) |-> rdval_ctx != $past(
+        rdval_ctx, gap
+    ));
+  end
+
+endmodule
+
+bind ukv_val ukv_val_chk u_val_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rdval_valid     (rdval.valid),
+    .rdval_ctx       (rdval.msg.ctx),
+    .rdval_line_valid(rdval.msg.line_valid),
+    .rdval_done      (rdval.msg.done),
+    .key_req_valid   (key_rd.req_valid),
+    .key_rsp_valid   (key_rd.rsp_valid),
+    .verdict_valid   (verdict.valid),
+    .verdict         (verdict.verdict)
+);

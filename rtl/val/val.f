@@ -1,0 +1,1 @@
+rtl/val/ukv_val.sv
