@@ -1,0 +1,2 @@
+rtl/lock/ukv_lock_slot.sv
+rtl/lock/ukv_lock.sv

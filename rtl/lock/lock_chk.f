@@ -1,0 +1,1 @@
+rtl/lock/ukv_lock_chk.sv

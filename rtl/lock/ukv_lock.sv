@@ -1,0 +1,466 @@
+// Lock slots
+
+module ukv_lock
+  import ukv_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          ukv_cfg_if.unit     cfg,
+          ukv_lock_if.lock    lock,
+          ukv_txreq_if.src    txreq,
+          ukv_cpl_if.dst      cpl,
+          ukv_wrcmd_if.lock   wrcmd,
+          ukv_lockrec_if.lock lockrec,
+          ukv_event_if.src    evt
+);
+
+  localparam int unsigned SLOTS = NUM_LOCK_SLOTS;
+  localparam int unsigned SLOT_W = LOCK_SLOT_W;
+  localparam int unsigned CMD_W = $bits(lock_cmd_t);
+  localparam int unsigned CAS_LEN_DW = 2;
+  localparam logic [BE_W-1:0] CAS_BE = BE_W'(8'hFF);
+  localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
+
+  // Round-robin pick, starting at the slot after the last one served
+  function automatic logic [SLOT_W-1:0] rr_pick(input logic [SLOTS-1:0] req,
+                                                input logic [SLOT_W-1:0] last);
+    logic [SLOT_W-1:0] pick;
+    pick = last;
+    for (int offset = SLOTS; offset >= 1; offset--) begin
+      if (req[SLOT_W'(last+SLOT_W'(offset))]) begin
+        pick = SLOT_W'(last + SLOT_W'(offset));
+      end
+    end
+    return pick;
+  endfunction
+
+  // Slot signals
+  logic      [  SLOTS-1:0]                  slot_alloc;
+  logic      [  SLOTS-1:0]                  slot_cmd_valid;
+  logic      [  SLOTS-1:0]                  slot_cmd_ready;
+  logic      [  SLOTS-1:0]                  slot_free;
+  logic      [  SLOTS-1:0]                  slot_owned;
+  logic      [  SLOTS-1:0][      CTX_W-1:0] slot_owner;
+  logic      [  SLOTS-1:0]                  slot_cas_req;
+  logic      [  SLOTS-1:0][LINE_ADDR_W-1:0] slot_cas_line_addr;
+  logic      [  SLOTS-1:0][  VERSION_W-1:0] slot_cas_version;
+  logic      [  SLOTS-1:0][    TABLE_W-1:0] slot_cas_table;
+  logic      [  SLOTS-1:0][ LOCK_GEN_W-1:0] slot_gen;
+  logic      [  SLOTS-1:0]                  slot_cas_load;
+  logic      [  SLOTS-1:0]                  slot_cas_accept;
+  logic      [  SLOTS-1:0]                  slot_cas_wait;
+  logic      [  SLOTS-1:0]                  slot_cpl_valid;
+  logic      [  SLOTS-1:0]                  slot_cas_failed;
+  logic      [  SLOTS-1:0]                  slot_backoff_start;
+  logic      [  SLOTS-1:0][            3:0] slot_backoff_attempt;
+  logic      [  SLOTS-1:0]                  slot_backoff_valid;
+  logic      [  SLOTS-1:0]                  slot_wr_req;
+  wr_cmd_t   [  SLOTS-1:0]                  slot_wr_cmd;
+  logic      [  SLOTS-1:0]                  slot_wr_load;
+  logic      [  SLOTS-1:0]                  slot_wr_wait;
+  logic      [  SLOTS-1:0]                  slot_wr_done;
+  logic      [  SLOTS-1:0]                  slot_evt_req;
+  lock_evt_t [  SLOTS-1:0]                  slot_evt;
+  logic      [  SLOTS-1:0]                  slot_evt_load;
+  logic      [  SLOTS-1:0]                  slot_err_req;
+  err_t      [  SLOTS-1:0]                  slot_err;
+  logic      [  SLOTS-1:0]                  slot_err_load;
+  logic      [       31:0]                  backoff_delay;
+
+  // Stamp and random source
+  logic      [STAMP_W-1:0]                  stamp;
+  logic      [       31:0]                  lfsr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp <= '0;
+      lfsr  <= 32'h1;
+    end else begin
+      stamp <= stamp + 1'b1;
+      lfsr  <= lfsr[0] ? ((lfsr >> 1) ^ LFSR_TAPS) : (lfsr >> 1);
+    end
+  end
+
+  assign lockrec.stamp = stamp;
+
+  // Stage the incoming command
+  logic      cmd_valid_q;
+  lock_cmd_t cmd_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+    end else begin
+      cmd_valid_q <= lock.cmd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmd_q <= lock.cmd;
+  end
+
+  // Find the slot the context already owns
+  logic [SLOTS-1:0] owner_hit;
+  logic             owner_found;
+  logic             queue_push;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      owner_hit[slot] = slot_owned[slot] && (slot_owner[slot] == cmd_q.ctx);
+    end
+  end
+
+  assign owner_found = |owner_hit;
+  assign slot_cmd_valid = (cmd_valid_q && owner_found) ? owner_hit : '0;
+  assign queue_push = cmd_valid_q && !owner_found && (cmd_q.op == LK_ACQUIRE);
+
+  // Queue first acquires until a slot is free
+  logic                          queue_valid;
+  logic      [        CMD_W-1:0] queue_data;
+  lock_cmd_t                     queue_cmd;
+  logic                          queue_pop;
+  logic      [       SLOT_W-1:0] free_pick;
+  logic                          free_any;
+  logic      [$clog2(NUM_CTX):0] queue_count;
+
+  ukv_fifo #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(CMD_W)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (queue_push),
+      .push_data (cmd_q),
+      .pop       (queue_pop),
+      .head_valid(queue_valid),
+      .head_data (queue_data),
+      .count     (queue_count)
+  );
+
+  assign queue_cmd = queue_data;
+
+  always_comb begin
+    free_pick = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (slot_free[slot]) begin
+        free_pick = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign free_any   = |slot_free;
+  assign queue_pop  = queue_valid && free_any;
+  assign slot_alloc = queue_pop ? (SLOTS'(1) << free_pick) : '0;
+
+  // CAS request register
+  logic                    tx_valid_q;
+  tlp_hdr_t                tx_hdr_q;
+  logic       [DATA_W-1:0] tx_data_q;
+  logic       [SLOT_W-1:0] tx_slot_q;
+  logic       [SLOT_W-1:0] cas_last;
+  logic       [SLOT_W-1:0] cas_pick;
+  logic                    cas_load;
+  logic                    tx_accept;
+  tlp_hdr_t                cas_hdr;
+  // A CAS needs only the requester ID and the IDO enable of its table
+  /* verilator lint_off UNUSEDSIGNAL */
+  table_cfg_t              cas_table_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cas_pick = rr_pick(slot_cas_req, cas_last);
+  assign tx_accept = tx_valid_q && txreq.ready;
+  assign cas_load = (|slot_cas_req) && (!tx_valid_q || txreq.ready);
+  assign slot_cas_load = cas_load ? (SLOTS'(1) << cas_pick) : '0;
+  assign slot_cas_accept = tx_accept ? (SLOTS'(1) << tx_slot_q) : '0;
+  assign cas_table_cfg = cfg.cfg.tables[slot_cas_table[cas_pick]];
+
+  // Build the CAS, compare value in lanes 0..3 and swap value in lanes 4..7
+  always_comb begin
+    cas_hdr            = '0;
+    cas_hdr.ttype      = TLP_CAS;
+    cas_hdr.addr       = ADDR_W'({slot_cas_line_addr[cas_pick], LINE_SHIFT'(0)});
+    cas_hdr.len_dw     = 10'(CAS_LEN_DW);
+    cas_hdr.first_be   = 4'hF;
+    cas_hdr.last_be    = 4'hF;
+    cas_hdr.tag        = {TAG_LOCK, slot_gen[cas_pick], cas_pick};
+    cas_hdr.req_id     = cas_table_cfg.req_id;
+    cas_hdr.ido        = cas_table_cfg.ido_enable;
+    cas_hdr.cpl_status = CPL_SC;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_valid_q <= 1'b0;
+      cas_last   <= '1;
+    end else if (cas_load) begin
+      tx_valid_q <= 1'b1;
+      cas_last   <= cas_pick;
+    end else if (tx_accept) begin
+      tx_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cas_load) begin
+      tx_hdr_q <= cas_hdr;
+      tx_slot_q <= cas_pick;
+      tx_data_q <= {
+        (DATA_W - 2 * VERSION_W)'(0), slot_cas_version[cas_pick] + 1'b1, slot_cas_version[cas_pick]
+      };
+    end
+  end
+
+  assign txreq.valid = rst_n && tx_valid_q;
+  assign txreq.sop = 1'b1;
+  assign txreq.eop = 1'b1;
+  assign txreq.hdr = tx_hdr_q;
+  assign txreq.data = tx_data_q;
+  assign txreq.be = CAS_BE;
+
+  // Register the completion
+  logic                 cpl_valid_q;
+  logic [    TAG_W-1:0] cpl_tag_q;
+  logic                 cpl_error_q;
+  logic [VERSION_W-1:0] cpl_value_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_valid_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= cpl.valid && cpl.sop;
+    end
+  end
+
+  // The CAS address is line aligned, so the old value is in lanes 0..3
+  always_ff @(posedge clk) begin
+    cpl_tag_q   <= cpl.hdr.tag;
+    cpl_error_q <= cpl.hdr.cpl_status != CPL_SC;
+    cpl_value_q <= cpl.data[VERSION_W-1:0];
+  end
+
+  // Match the slot and its generation
+  logic [SLOT_W-1:0] cpl_slot;
+  logic              cpl_match;
+  logic              cpl_stale;
+
+  assign cpl_slot = cpl_tag_q[SLOT_W-1:0];
+  assign cpl_match = (cpl_tag_q[TAG_W-1-:2] == TAG_LOCK) && slot_cas_wait[cpl_slot] &&
+      (slot_gen[cpl_slot] == cpl_tag_q[SLOT_W+:LOCK_GEN_W]);
+  assign cpl_stale = cpl_valid_q && !cpl_match;
+  assign slot_cpl_valid = (cpl_valid_q && cpl_match) ? (SLOTS'(1) << cpl_slot) : '0;
+
+  // Backoff: (base << n) + (lfsr & ((base << n) - 1)), n = min(attempt - 1, max)
+  logic              backoff1_valid;
+  logic [SLOT_W-1:0] backoff1_slot;
+  logic [       3:0] backoff1_attempt;
+  logic [       3:0] backoff1_shift;
+  logic [      31:0] backoff1_span;
+  logic [      31:0] backoff1_mask;
+  logic [      31:0] base_minus_one;
+  logic              backoff2_valid;
+  logic [SLOT_W-1:0] backoff2_slot;
+  logic [      31:0] backoff2_span;
+  logic [      31:0] backoff2_jitter;
+
+  // Precompute base - 1 so the mask needs only shifts
+  always_ff @(posedge clk) begin
+    base_minus_one <= 32'(cfg.cfg.backoff_base) - 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backoff1_valid <= 1'b0;
+      backoff2_valid <= 1'b0;
+    end else begin
+      backoff1_valid <= cpl_valid_q && cpl_match && slot_backoff_start[cpl_slot];
+      backoff2_valid <= backoff1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    backoff1_slot    <= cpl_slot;
+    backoff1_attempt <= slot_backoff_attempt[cpl_slot];
+    backoff2_slot    <= backoff1_slot;
+    backoff2_span    <= backoff1_span;
+    backoff2_jitter  <= lfsr & backoff1_mask;
+  end
+
+  assign backoff1_shift = ((backoff1_attempt - 1'b1) < cfg.cfg.backoff_max) ?
+      backoff1_attempt - 1'b1 : cfg.cfg.backoff_max;
+  assign backoff1_span = 32'(cfg.cfg.backoff_base) << backoff1_shift;
+  assign backoff1_mask = (base_minus_one << backoff1_shift) | ((32'd1 << backoff1_shift) - 1'b1);
+  assign backoff_delay = backoff2_span + backoff2_jitter;
+  assign slot_backoff_valid = backoff2_valid ? (SLOTS'(1) << backoff2_slot) : '0;
+
+  // Release commands to the write engine
+  logic                 wr_valid_q;
+  wr_cmd_t              wr_cmd_q;
+  logic    [SLOT_W-1:0] wr_last;
+  logic    [SLOT_W-1:0] wr_pick;
+
+  assign wr_pick = rr_pick(slot_wr_req, wr_last);
+  assign slot_wr_load = (|slot_wr_req) ? (SLOTS'(1) << wr_pick) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+      wr_last    <= '1;
+    end else begin
+      wr_valid_q <= |slot_wr_req;
+      if (|slot_wr_req) begin
+        wr_last <= wr_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_cmd_q <= slot_wr_cmd[wr_pick];
+  end
+
+  assign wrcmd.cmd_valid = rst_n && wr_valid_q;
+  assign wrcmd.cmd = wr_cmd_q;
+
+  // Route the write done to the slot waiting for it
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_wr_done[slot] = wrcmd.done_valid && slot_wr_wait[slot] &&
+          (slot_owner[slot] == wrcmd.done_ctx);
+    end
+  end
+
+  // Lock events
+  logic                   evt_valid_q;
+  lock_evt_t              evt_q;
+  logic      [SLOT_W-1:0] evt_last;
+  logic      [SLOT_W-1:0] evt_pick;
+  logic                   evt_busy_q;
+
+  assign evt_pick = rr_pick(slot_evt_req, evt_last);
+  assign slot_evt_load = (|slot_evt_req) ? (SLOTS'(1) << evt_pick) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_valid_q <= 1'b0;
+      evt_busy_q  <= 1'b0;
+      evt_last    <= '1;
+    end else begin
+      evt_valid_q <= |slot_evt_req;
+      evt_busy_q  <= (|slot_evt_req) && (slot_evt[evt_pick].evt == LE_BUSY);
+      if (|slot_evt_req) begin
+        evt_last <= evt_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    evt_q <= slot_evt[evt_pick];
+  end
+
+  assign lock.evt_valid = rst_n && evt_valid_q;
+  assign lock.evt = evt_q;
+
+  // Error reports
+  logic              err_valid_q;
+  err_t              err_q;
+  logic [SLOT_W-1:0] err_last;
+  logic [SLOT_W-1:0] err_pick;
+
+  assign err_pick = rr_pick(slot_err_req, err_last);
+  assign slot_err_load = (|slot_err_req) ? (SLOTS'(1) << err_pick) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_last    <= '1;
+    end else begin
+      err_valid_q <= |slot_err_req;
+      if (|slot_err_req) begin
+        err_last <= err_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_q <= slot_err[err_pick];
+  end
+
+  // Statistics
+  logic stat_issued_q;
+  logic stat_failed_q;
+  logic stat_stale_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_issued_q <= 1'b0;
+      stat_failed_q <= 1'b0;
+      stat_stale_q  <= 1'b0;
+    end else begin
+      stat_issued_q <= tx_accept;
+      stat_failed_q <= |slot_cas_failed;
+      stat_stale_q  <= cpl_stale;
+    end
+  end
+
+  always_comb begin
+    evt.stat_inc = '0;
+    evt.stat_inc[STAT_CAS_ISSUED] = rst_n && stat_issued_q;
+    evt.stat_inc[STAT_CAS_FAILED] = rst_n && stat_failed_q;
+    evt.stat_inc[STAT_LEASE_EXPIRED] = rst_n && evt_valid_q && evt_busy_q;
+    evt.stat_inc[STAT_CPL_STALE] = rst_n && stat_stale_q;
+  end
+
+  assign evt.err_valid = rst_n && err_valid_q;
+  assign evt.err = err_q;
+  assign evt.inflight_inc = 1'b0;
+  assign evt.inflight_inc_table = '0;
+  assign evt.inflight_dec = 1'b0;
+  assign evt.inflight_dec_table = '0;
+
+  // Slots
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    ukv_lock_slot u_slot (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .cpl_timeout    (cfg.cfg.cpl_timeout),
+        .lease          (cfg.cfg.lease),
+        .stamp          (stamp),
+        .alloc          (slot_alloc[slot]),
+        .alloc_cmd      (queue_cmd),
+        .cmd_valid      (slot_cmd_valid[slot]),
+        .cmd            (cmd_q),
+        .cmd_ready      (slot_cmd_ready[slot]),
+        .free           (slot_free[slot]),
+        .owned          (slot_owned[slot]),
+        .owner          (slot_owner[slot]),
+        .cas_req        (slot_cas_req[slot]),
+        .cas_line_addr  (slot_cas_line_addr[slot]),
+        .cas_version    (slot_cas_version[slot]),
+        .cas_table      (slot_cas_table[slot]),
+        .gen            (slot_gen[slot]),
+        .cas_load       (slot_cas_load[slot]),
+        .cas_accept     (slot_cas_accept[slot]),
+        .cas_wait       (slot_cas_wait[slot]),
+        .cpl_valid      (slot_cpl_valid[slot]),
+        .cpl_error      (cpl_error_q),
+        .cpl_value      (cpl_value_q),
+        .cas_failed     (slot_cas_failed[slot]),
+        .backoff_start  (slot_backoff_start[slot]),
+        .backoff_attempt(slot_backoff_attempt[slot]),
+        .backoff_valid  (slot_backoff_valid[slot]),
+        .backoff_delay  (backoff_delay),
+        .wr_req         (slot_wr_req[slot]),
+        .wr_cmd         (slot_wr_cmd[slot]),
+        .wr_load        (slot_wr_load[slot]),
+        .wr_wait        (slot_wr_wait[slot]),
+        .wr_done        (slot_wr_done[slot]),
+        .evt_req        (slot_evt_req[slot]),
+        .evt            (slot_evt[slot]),
+        .evt_load       (slot_evt_load[slot]),
+        .err_req        (slot_err_req[slot]),
+        .err            (slot_err[slot]),
+        .err_load       (slot_err_load[slot]),
+        .rec            (lockrec.rec[slot])
+    );
+  end
+
+endmodule

@@ -1,0 +1,396 @@
+// Lock slot
+
+module ukv_lock_slot
+  import ukv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Settings
+    input logic [31:0] cpl_timeout,
+    input logic [31:0] lease,
+    input logic [STAMP_W-1:0] stamp,
+
+    // Allocation and commands of the owner
+    // An acquire carries no image size and later commands keep the owner fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                  alloc,
+    input  lock_cmd_t             alloc_cmd,
+    input  logic                  cmd_valid,
+    input  lock_cmd_t             cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                  cmd_ready,
+    output logic                  free,
+    output logic                  owned,
+    output logic      [CTX_W-1:0] owner,
+
+    // CAS request
+    output logic                   cas_req,
+    output logic [LINE_ADDR_W-1:0] cas_line_addr,
+    output logic [  VERSION_W-1:0] cas_version,
+    output logic [    TABLE_W-1:0] cas_table,
+    output logic [ LOCK_GEN_W-1:0] gen,
+    input  logic                   cas_load,
+    input  logic                   cas_accept,
+
+    // CAS completion and backoff
+    output logic                 cas_wait,
+    input  logic                 cpl_valid,
+    input  logic                 cpl_error,
+    input  logic [VERSION_W-1:0] cpl_value,
+    output logic                 cas_failed,
+    output logic                 backoff_start,
+    output logic [          3:0] backoff_attempt,
+    input  logic                 backoff_valid,
+    input  logic [         31:0] backoff_delay,
+
+    // Release write
+    output logic    wr_req,
+    output wr_cmd_t wr_cmd,
+    input  logic    wr_load,
+    output logic    wr_wait,
+    input  logic    wr_done,
+
+    // Lock event
+    output logic      evt_req,
+    output lock_evt_t evt,
+    input  logic      evt_load,
+
+    // Error report
+    output logic err_req,
+    output err_t err,
+    input  logic err_load,
+
+    // Read-only lock record
+    output lock_rec_t rec
+);
+
+  typedef enum logic [3:0] {
+    SLOT_FREE,
+    SLOT_QUARANTINE,
+    SLOT_CAS_REQ,
+    SLOT_CAS_OUT,
+    SLOT_CAS_WAIT,
+    SLOT_BACKOFF_CALC,
+    SLOT_BACKOFF,
+    SLOT_HELD,
+    SLOT_OWNED,
+    SLOT_WR_REQ,
+    SLOT_WR_WAIT,
+    SLOT_EVENT
+  } slot_state_e;
+
+  typedef enum logic [1:0] {
+    REL_FINAL,
+    REL_RESTART,
+    REL_EXPIRED
+  } release_e;
+
+  slot_state_e                   state;
+  slot_state_e                   after_evt;
+  release_e                      rel_kind;
+  lock_evt_e                     evt_kind;
+  logic        [      CTX_W-1:0] ctx;
+  logic                          is_put;
+  logic        [    TABLE_W-1:0] table_id;
+  logic        [LINE_ADDR_W-1:0] line_addr;
+  logic        [  VERSION_W-1:0] version;
+  logic                          with_image;
+  logic        [OBJ_LINES_W-1:0] image_lines;
+  logic        [            3:0] odd_count;
+  logic        [           31:0] timer;
+  logic        [           31:0] lease_left;
+  logic                          lease_run;
+  logic                          expired;
+  logic                          err_pend;
+  err_code_e                     err_code;
+  logic                          grant;
+
+  assign expired = lease_run && (lease_left == '0);
+  assign grant = cpl_value == version;
+
+  // Status toward the arbiters
+  assign cmd_ready = (state == SLOT_HELD) || (state == SLOT_OWNED);
+  assign free = state == SLOT_FREE;
+  assign owned = (state != SLOT_FREE) && (state != SLOT_QUARANTINE);
+  assign owner = ctx;
+  assign cas_req = state == SLOT_CAS_REQ;
+  assign cas_line_addr = line_addr;
+  assign cas_version = version;
+  assign cas_table = table_id;
+  assign cas_wait = state == SLOT_CAS_WAIT;
+  assign wr_req = state == SLOT_WR_REQ;
+  assign wr_wait = state == SLOT_WR_WAIT;
+  assign evt_req = state == SLOT_EVENT;
+  assign err_req = err_pend;
+
+  assign cas_failed = cpl_valid && !cpl_error && !grant;
+  assign backoff_start = cas_failed && !expired && cpl_value[0];
+  assign backoff_attempt = odd_count + 1'b1;
+
+  assign wr_cmd.ctx = ctx;
+  assign wr_cmd.with_image = with_image;
+  assign wr_cmd.table_id = table_id;
+  assign wr_cmd.line_addr = line_addr;
+  assign wr_cmd.lines = image_lines;
+  assign wr_cmd.release_version = version + VERSION_W'(2);
+
+  assign evt.ctx = ctx;
+  assign evt.evt = evt_kind;
+  assign evt.version = (evt_kind == LE_RELEASED) ? version + VERSION_W'(2) : version;
+
+  assign err.code = err_code;
+  assign err.addr = ADDR_W'({line_addr, LINE_SHIFT'(0)});
+  assign err.info = version + 1'b1;
+
+  // Lease runs from the first CAS of the operation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lease_run  <= 1'b0;
+      lease_left <= '0;
+    end else if (state == SLOT_FREE || state == SLOT_QUARANTINE) begin
+      lease_run <= 1'b0;
+    end else if (cas_accept && !lease_run) begin
+      lease_run  <= 1'b1;
+      lease_left <= lease;
+    end else if (lease_run && lease_left != '0) begin
+      lease_left <= lease_left - 1'b1;
+    end
+  end
+
+  // Slot state machine
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state       <= SLOT_FREE;
+      after_evt   <= SLOT_FREE;
+      rel_kind    <= REL_FINAL;
+      evt_kind    <= LE_GRANTED;
+      gen         <= '0;
+      timer       <= '0;
+      odd_count   <= '0;
+      err_pend    <= 1'b0;
+      err_code    <= ERR_NONE;
+      rec         <= '0;
+      ctx         <= '0;
+      is_put      <= 1'b0;
+      table_id    <= '0;
+      line_addr   <= '0;
+      version     <= '0;
+      with_image  <= 1'b0;
+      image_lines <= '0;
+    end else begin
+      if (timer != '0) begin
+        timer <= timer - 1'b1;
+      end
+      if (err_load) begin
+        err_pend <= 1'b0;
+      end
+
+      case (state)
+        SLOT_FREE: begin
+          if (alloc) begin
+            ctx       <= alloc_cmd.ctx;
+            is_put    <= alloc_cmd.is_put;
+            table_id  <= alloc_cmd.table_id;
+            line_addr <= alloc_cmd.line_addr;
+            version   <= alloc_cmd.version;
+            odd_count <= '0;
+            state     <= SLOT_CAS_REQ;
+          end
+        end
+
+        SLOT_CAS_REQ: begin
+          if (cas_load) begin
+            state <= SLOT_CAS_OUT;
+          end else if (expired) begin
+            evt_kind  <= LE_BUSY;
+            after_evt <= SLOT_FREE;
+            state     <= SLOT_EVENT;
+          end
+        end
+
+        SLOT_CAS_OUT: begin
+          if (cas_accept) begin
+            timer <= cpl_timeout;
+            state <= SLOT_CAS_WAIT;
+          end
+        end
+
+        SLOT_CAS_WAIT: begin
+          if (cpl_valid) begin
+            if (cpl_error) begin
+              gen       <= gen + 1'b1;
+              err_pend  <= 1'b1;
+              err_code  <= ERR_CAS_STATUS;
+              evt_kind  <= LE_ERROR;
+              after_evt <= SLOT_QUARANTINE;
+              state     <= SLOT_EVENT;
+            end else if (grant) begin
+              // A locked GET changes no data, so its record excuses v to v+2
+              rec.valid     <= !is_put;
+              rec.released  <= 1'b0;
+              rec.line_addr <= line_addr;
+              rec.version   <= version;
+              if (expired) begin
+                rel_kind   <= REL_EXPIRED;
+                with_image <= 1'b0;
+                state      <= SLOT_WR_REQ;
+              end else begin
+                evt_kind  <= LE_GRANTED;
+                after_evt <= SLOT_HELD;
+                state     <= SLOT_EVENT;
+              end
+            end else if (expired) begin
+              evt_kind  <= LE_BUSY;
+              after_evt <= SLOT_FREE;
+              state     <= SLOT_EVENT;
+            end else if (cpl_value[0]) begin
+              version   <= cpl_value + 1'b1;
+              odd_count <= backoff_attempt;
+              state     <= SLOT_BACKOFF_CALC;
+            end else begin
+              version <= cpl_value;
+              state   <= SLOT_CAS_REQ;
+            end
+          end else if (timer == '0) begin
+            // The lock may belong to a host writer, so a timeout never releases
+            gen       <= gen + 1'b1;
+            err_pend  <= 1'b1;
+            err_code  <= ERR_CAS_TIMEOUT;
+            evt_kind  <= LE_ERROR;
+            after_evt <= SLOT_QUARANTINE;
+            state     <= SLOT_EVENT;
+          end
+        end
+
+        SLOT_BACKOFF_CALC: begin
+          if (expired) begin
+            evt_kind  <= LE_BUSY;
+            after_evt <= SLOT_FREE;
+            state     <= SLOT_EVENT;
+          end else if (backoff_valid) begin
+            timer <= backoff_delay;
+            state <= SLOT_BACKOFF;
+          end
+        end
+
+        SLOT_BACKOFF: begin
+          if (expired) begin
+            evt_kind  <= LE_BUSY;
+            after_evt <= SLOT_FREE;
+            state     <= SLOT_EVENT;
+          end else if (timer == '0) begin
+            state <= SLOT_CAS_REQ;
+          end
+        end
+
+        SLOT_HELD: begin
+          if (cmd_valid) begin
+            case (cmd.op)
+              LK_RELEASE: begin
+                rel_kind    <= REL_FINAL;
+                with_image  <= is_put && (cmd.lines != '0);
+                image_lines <= cmd.lines;
+                state       <= SLOT_WR_REQ;
+              end
+              LK_RESTART: begin
+                rel_kind   <= REL_RESTART;
+                with_image <= 1'b0;
+                state      <= SLOT_WR_REQ;
+              end
+              LK_FINISH: begin
+                state <= SLOT_FREE;
+              end
+              default: begin
+                evt_kind  <= LE_GRANTED;
+                after_evt <= SLOT_HELD;
+                state     <= SLOT_EVENT;
+              end
+            endcase
+          end
+        end
+
+        // Lock given back by a restart, the lease still runs
+        SLOT_OWNED: begin
+          if (cmd_valid) begin
+            case (cmd.op)
+              LK_ACQUIRE: begin
+                if (expired) begin
+                  evt_kind  <= LE_BUSY;
+                  after_evt <= SLOT_FREE;
+                  state     <= SLOT_EVENT;
+                end else begin
+                  table_id  <= cmd.table_id;
+                  line_addr <= cmd.line_addr;
+                  version   <= cmd.version;
+                  state     <= SLOT_CAS_REQ;
+                end
+              end
+              LK_FINISH: begin
+                state <= SLOT_FREE;
+              end
+              LK_RELEASE: begin
+                evt_kind  <= LE_RELEASED;
+                after_evt <= SLOT_FREE;
+                state     <= SLOT_EVENT;
+              end
+              default: begin
+                evt_kind  <= expired ? LE_BUSY : LE_RELEASED;
+                after_evt <= expired ? SLOT_FREE : SLOT_OWNED;
+                state     <= SLOT_EVENT;
+              end
+            endcase
+          end
+        end
+
+        SLOT_WR_REQ: begin
+          if (wr_load) begin
+            rec.released      <= 1'b1;
+            rec.release_stamp <= stamp;
+            state             <= SLOT_WR_WAIT;
+          end
+        end
+
+        SLOT_WR_WAIT: begin
+          if (wr_done) begin
+            state <= SLOT_EVENT;
+            case (rel_kind)
+              REL_FINAL: begin
+                evt_kind  <= LE_RELEASED;
+                after_evt <= SLOT_FREE;
+              end
+              REL_RESTART: begin
+                evt_kind  <= expired ? LE_BUSY : LE_RELEASED;
+                after_evt <= expired ? SLOT_FREE : SLOT_OWNED;
+              end
+              default: begin
+                evt_kind  <= LE_BUSY;
+                after_evt <= SLOT_FREE;
+              end
+            endcase
+          end
+        end
+
+        SLOT_EVENT: begin
+          if (evt_load) begin
+            state <= after_evt;
+            if (after_evt == SLOT_QUARANTINE) begin
+              timer <= cpl_timeout;
+            end
+          end
+        end
+
+        SLOT_QUARANTINE: begin
+          if (timer == '0) begin
+            state <= SLOT_FREE;
+          end
+        end
+
+        default: begin
+          state <= SLOT_FREE;
+        end
+      endcase
+    end
+  end
+
+endmodule
