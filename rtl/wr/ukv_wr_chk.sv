@@ -1,0 +1,128 @@
+// Write engine checks
+
+module ukv_wr_chk
+  import ukv_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                cmd_valid,
+    input logic     [$clog2(NUM_LOCK_SLOTS):0] cmdq_count,
+    input logic                                linebuf_push,
+    input logic     [  $clog2(REGION_LINES):0] linebuf_count,
+    input logic                                rd_req_valid,
+    input logic                                rd_req_ready,
+    input logic     [               CTX_W-1:0] rd_req_ctx,
+    input logic     [          LINE_IDX_W-1:0] rd_req_line,
+    input logic                                msi_valid,
+    input logic                                msi_ready,
+    input logic     [                    63:0] msi_addr,
+    input logic                                tx_valid,
+    input logic                                tx_ready,
+    input logic                                tx_sop,
+    input logic                                tx_eop,
+    input tlp_hdr_t                            tx_hdr,
+    input logic     [              DATA_W-1:0] tx_data,
+    input logic     [                BE_W-1:0] tx_be,
+    input logic                                tx_release,
+    input logic                                done_valid
+);
+
+  // Queues never overflow
+  a_cmdq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmdq_count < ($clog2(
+      NUM_LOCK_SLOTS
+  ) + 1)'(NUM_LOCK_SLOTS));
+
+  a_linebuf_room :
+  assert property (@(posedge clk) disable iff (!rst_n) linebuf_push |-> linebuf_count < ($clog2(
+      REGION_LINES
+  ) + 1)'(REGION_LINES));
+
+  // Requests hold until taken
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req_ctx
+  ) && $stable(
+      rd_req_line
+  ));
+
+  a_msi_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msi_valid && !msi_ready |=> msi_valid && $stable(
+      msi_addr
+  ));
+
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && !tx_ready |=> tx_valid && $stable(
+      tx_sop
+  ) && $stable(
+      tx_eop
+  ) && $stable(
+      tx_hdr
+  ) && $stable(
+      tx_data
+  ) && $stable(
+      tx_be
+  ));
+
+  // Beats of one TLP are never interleaved with another
+  logic in_tlp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_tlp <= 1'b0;
+    end else if (tx_valid && tx_ready) begin
+      in_tlp <= !tx_eop;
+    end
+  end
+
+  a_tx_framing :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_sop == !in_tlp);
+
+  // Every beat is a write with data, within 256 bytes, released with RO clear
+  a_tx_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && tx_sop |-> tx_hdr.ttype == TLP_MWR && tx_hdr.len_dw != '0 &&
+      tx_hdr.len_dw <= 10'd64 && (tx_hdr.addr[7:0] + 9'(4 * tx_hdr.len_dw)) <= 9'd256);
+
+  a_tx_be :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_be != '0);
+
+  a_release_ro :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && tx_release |-> tx_sop && tx_eop && !tx_hdr.ro && tx_hdr.len_dw == 10'd1);
+
+  // The done follows the release into the transmit queue
+  a_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(
+      tx_valid && tx_ready && tx_release
+  ));
+
+endmodule
+
+bind ukv_wr ukv_wr_chk u_wr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cmd_valid    (wrcmd.cmd_valid),
+    .cmdq_count   (cmdq_count),
+    .linebuf_push (image_rd.rsp_valid),
+    .linebuf_count(linebuf_count),
+    .rd_req_valid (image_rd.req_valid),
+    .rd_req_ready (image_rd.req_ready),
+    .rd_req_ctx   (image_rd.req_ctx),
+    .rd_req_line  (image_rd.req_line),
+    .msi_valid    (msi.valid),
+    .msi_ready    (msi.ready),
+    .msi_addr     (msi.addr),
+    .tx_valid     (txreq.valid),
+    .tx_ready     (txreq.ready),
+    .tx_sop       (txreq.sop),
+    .tx_eop       (txreq.eop),
+    .tx_hdr       (txreq.hdr),
+    .tx_data      (txreq.data),
+    .tx_be        (txreq.be),
+    .tx_release   (tx_release_q),
+    .done_valid   (wrcmd.done_valid)
+);

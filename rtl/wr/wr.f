@@ -1,0 +1,1 @@
+rtl/wr/ukv_wr.sv
