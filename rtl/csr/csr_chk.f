@@ -1,0 +1,1 @@
+rtl/csr/ukv_csr_chk.sv
