@@ -1,0 +1,1 @@
+rtl/rxq/ukv_rxq_chk.sv

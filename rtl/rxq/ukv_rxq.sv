@@ -1,0 +1,264 @@
+// PCIe receive queue
+
+module ukv_rxq
+  import ukv_pkg::*;
+#(
+    parameter bit IDO_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    ukv_cfg_if.unit cfg,
+
+    // PCIe receive stream
+    input  logic              pcie_rx_valid,
+    output logic              pcie_rx_ready,
+    input  logic              pcie_rx_sop,
+    input  logic              pcie_rx_eop,
+    input  logic [       2:0] pcie_rx_type,
+    input  logic [      63:0] pcie_rx_addr,
+    input  logic [       9:0] pcie_rx_len,
+    input  logic [       3:0] pcie_rx_first_be,
+    input  logic [       3:0] pcie_rx_last_be,
+    input  logic [       9:0] pcie_rx_tag,
+    input  logic [      15:0] pcie_rx_req_id,
+    input  logic [      15:0] pcie_rx_cpl_id,
+    input  logic              pcie_rx_ro,
+    input  logic              pcie_rx_ido,
+    input  logic [       2:0] pcie_rx_cpl_status,
+    input  logic [      11:0] pcie_rx_byte_count,
+    input  logic [       6:0] pcie_rx_lower_addr,
+    input  logic [DATA_W-1:0] pcie_rx_data,
+    input  logic [  BE_W-1:0] pcie_rx_be,
+    input  logic [       5:0] pcie_rx_bar_hit,
+
+    // Receive credits released
+    output logic [CRED_H_W-1:0] pcie_rx_cred_ph,
+    output logic [CRED_D_W-1:0] pcie_rx_cred_pd,
+    output logic [CRED_H_W-1:0] pcie_rx_cred_nph,
+    output logic [CRED_D_W-1:0] pcie_rx_cred_npd,
+
+    ukv_cpl_if.src   rd_cpl,
+    ukv_cpl_if.src   lock_cpl,
+    ukv_mmio_if.src  mmio,
+    ukv_txreq_if.src txreq,
+    ukv_event_if.src evt
+);
+
+  localparam int unsigned ORDER_W = 8;
+
+  typedef enum logic [2:0] {
+    KIND_NONE,
+    KIND_CPL_RD,
+    KIND_CPL_LOCK,
+    KIND_CPL_STALE,
+    KIND_HOST,
+    KIND_OTHER
+  } kind_e;
+
+  // Take a beat every cycle out of reset
+  logic ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pcie_rx_ready = ready_q;
+
+  // Register the beat
+  logic                  in_valid;
+  logic                  in_sop;
+  logic                  in_eop;
+  tlp_hdr_t              in_hdr;
+  logic     [DATA_W-1:0] in_data;
+  logic     [  BE_W-1:0] in_be;
+  logic     [       5:0] in_bar_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= pcie_rx_valid && ready_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_sop <= pcie_rx_sop;
+    in_eop <= pcie_rx_eop;
+    in_hdr <= '{
+        ttype: tlp_type_e'(pcie_rx_type),
+        addr: pcie_rx_addr,
+        len_dw: pcie_rx_len,
+        first_be: pcie_rx_first_be,
+        last_be: pcie_rx_last_be,
+        tag: pcie_rx_tag,
+        req_id: pcie_rx_req_id,
+        cpl_id: pcie_rx_cpl_id,
+        ro: pcie_rx_ro,
+        ido: pcie_rx_ido,
+        cpl_status: cpl_status_e'(pcie_rx_cpl_status),
+        byte_count: pcie_rx_byte_count,
+        lower_addr: pcie_rx_lower_addr
+    };
+    in_data <= pcie_rx_data;
+    in_be <= pcie_rx_be;
+    in_bar_hit <= pcie_rx_bar_hit;
+  end
+
+  // Classify the TLP on its first beat
+  kind_e sop_kind;
+  kind_e kind_q;
+  kind_e beat_kind;
+
+  always_comb begin
+    case (in_hdr.ttype)
+      TLP_CPL, TLP_CPLD: begin
+        if (in_hdr.tag[TAG_W-1-:2] == TAG_LOCK) begin
+          sop_kind = KIND_CPL_LOCK;
+        end else if (in_hdr.tag[TAG_W-1-:2] == 2'b00) begin
+          sop_kind = KIND_CPL_STALE;
+        end else begin
+          sop_kind = KIND_CPL_RD;
+        end
+      end
+      TLP_MWR, TLP_MRD, TLP_CAS: sop_kind = KIND_HOST;
+      default: sop_kind = KIND_OTHER;
+    endcase
+  end
+
+  assign beat_kind = in_sop ? sop_kind : kind_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kind_q <= KIND_NONE;
+    end else if (in_valid) begin
+      kind_q <= in_eop ? KIND_NONE : beat_kind;
+    end
+  end
+
+  // Host requests
+  logic                host_unsupported;
+  logic [ ORDER_W-1:0] write_received;
+  logic [ ORDER_W-1:0] write_applied;
+  logic [CRED_H_W-1:0] release_ph;
+  logic [CRED_D_W-1:0] release_pd;
+  logic [CRED_H_W-1:0] release_nph;
+  logic [CRED_D_W-1:0] release_npd;
+
+  ukv_rxq_host #(
+      .IDO_EN(IDO_EN)
+  ) u_host (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid      (in_valid && in_sop && (sop_kind == KIND_HOST)),
+      .req_hdr        (in_hdr),
+      .req_data       (in_data),
+      .req_bar0       (in_bar_hit[0]),
+      .req_unsupported(host_unsupported),
+      .completer_id   (cfg.cfg.completer_id),
+      .mmio           (mmio),
+      .txreq          (txreq),
+      .write_received (write_received),
+      .write_applied  (write_applied),
+      .release_ph     (release_ph),
+      .release_pd     (release_pd),
+      .release_nph    (release_nph),
+      .release_npd    (release_npd)
+  );
+
+  // Completions to the engine
+  ukv_rxq_cpl u_cpl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .beat_valid    (in_valid && (beat_kind == KIND_CPL_RD || beat_kind == KIND_CPL_LOCK)),
+      .beat_lock     (beat_kind == KIND_CPL_LOCK),
+      .beat_sop      (in_sop),
+      .beat_eop      (in_eop),
+      .beat_hdr      (in_hdr),
+      .beat_data     (in_data),
+      .beat_be       (in_be),
+      .write_received(write_received),
+      .write_applied (write_applied),
+      .rd_cpl        (rd_cpl),
+      .lock_cpl      (lock_cpl)
+  );
+
+  // Announce the buffers once after reset
+  logic started_q;
+  logic announced_q;
+  logic announce;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_q   <= 1'b0;
+      announced_q <= 1'b0;
+    end else begin
+      started_q   <= 1'b1;
+      announced_q <= announced_q || started_q;
+    end
+  end
+
+  assign announce = started_q && !announced_q;
+
+  // Release credits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pcie_rx_cred_ph  <= '0;
+      pcie_rx_cred_pd  <= '0;
+      pcie_rx_cred_nph <= '0;
+      pcie_rx_cred_npd <= '0;
+    end else begin
+      pcie_rx_cred_ph  <= release_ph + (announce ? CRED_H_W'(RXQ_POSTED_ENTRIES) : '0);
+      pcie_rx_cred_pd  <= release_pd + (announce ? CRED_D_W'(RXQ_POSTED_DATA_CREDITS) : '0);
+      pcie_rx_cred_nph <= release_nph + (announce ? CRED_H_W'(RXQ_NONPOSTED_ENTRIES) : '0);
+      pcie_rx_cred_npd <= release_npd + (announce ? CRED_D_W'(RXQ_NONPOSTED_ENTRIES) : '0);
+    end
+  end
+
+  // Report drops and unsupported requests
+  logic stale_q;
+  logic unsupported_q;
+  logic err_valid_q;
+  err_t err_q;
+  logic unsupported;
+
+  assign unsupported = in_valid && in_sop && (host_unsupported || sop_kind == KIND_OTHER);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_q       <= 1'b0;
+      unsupported_q <= 1'b0;
+      err_valid_q   <= 1'b0;
+    end else begin
+      stale_q       <= in_valid && in_sop && (sop_kind == KIND_CPL_STALE);
+      unsupported_q <= unsupported;
+      err_valid_q   <= unsupported;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_q <= '{
+        code: ERR_MMIO,
+        addr: in_hdr.addr,
+        info: {15'd0, in_hdr.ttype == TLP_MWR, in_bar_hit, in_hdr.len_dw}
+    };
+  end
+
+  always_comb begin
+    evt.stat_inc = '0;
+    evt.stat_inc[STAT_CPL_STALE] = stale_q;
+    evt.stat_inc[STAT_MMIO_UNSUPP] = unsupported_q;
+  end
+
+  assign evt.err_valid = err_valid_q;
+  assign evt.err = err_q;
+  assign evt.inflight_inc = 1'b0;
+  assign evt.inflight_inc_table = '0;
+  assign evt.inflight_dec = 1'b0;
+  assign evt.inflight_dec_table = '0;
+
+endmodule

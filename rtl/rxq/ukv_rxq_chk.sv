@@ -1,0 +1,217 @@
+// Receive queue checker
+
+module ukv_rxq_chk
+  import ukv_pkg::*;
+#(
+    parameter int unsigned ORDER_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Receive stream and credits
+    input logic                pcie_rx_valid,
+    input logic                pcie_rx_ready,
+    input logic                pcie_rx_sop,
+    input logic [         2:0] pcie_rx_type,
+    input logic [         9:0] pcie_rx_len,
+    input logic [CRED_H_W-1:0] pcie_rx_cred_ph,
+    input logic [CRED_D_W-1:0] pcie_rx_cred_pd,
+    input logic [CRED_H_W-1:0] pcie_rx_cred_nph,
+
+    // Buffers
+    input logic posted_push,
+    input logic posted_full,
+    input logic np_push,
+    input logic np_full,
+    input logic hold_push,
+    input logic hold_full,
+    input logic hold_valid,
+    input logic hold_pop,
+    input logic rdata_push,
+    input logic rdata_full,
+
+    // Completions to the engine
+    input logic               rd_cpl_valid,
+    input logic               lock_cpl_valid,
+    input logic               cpl_sop,
+    input logic [        1:0] cpl_tag_high,
+    input logic               out_lock,
+    input logic [ORDER_W-1:0] out_stamp,
+    input logic [ORDER_W-1:0] write_applied,
+
+    // Register access
+    input logic                    mmio_req_valid,
+    input logic                    mmio_req_ready,
+    input logic                    mmio_req_write,
+    input logic [BAR_OFFSET_W-1:0] mmio_req_addr,
+    input logic [            31:0] mmio_req_wdata,
+    input logic [             3:0] mmio_req_be,
+
+    // Completions to the host
+    input logic                  txreq_valid,
+    input logic                  txreq_ready,
+    input logic                  txreq_sop,
+    input logic                  txreq_eop,
+    input tlp_hdr_t              txreq_hdr,
+    input logic     [DATA_W-1:0] txreq_data,
+    input logic     [  BE_W-1:0] txreq_be
+);
+
+  // Writes drain at one per cycle, so a held completion leaves within a few cycles
+  localparam int unsigned HOLD_BOUND = 4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Track the credits the host holds
+  logic               accepted_sop;
+  logic               accepted_posted;
+  logic               accepted_nonposted;
+  logic        [15:0] posted_dwords;
+  logic signed [15:0] host_ph;
+  logic signed [15:0] host_pd;
+  logic signed [15:0] host_nph;
+
+  assign accepted_sop = pcie_rx_valid && pcie_rx_ready && pcie_rx_sop;
+  assign accepted_posted = accepted_sop && (pcie_rx_type == TLP_MWR);
+  assign accepted_nonposted = accepted_sop && (pcie_rx_type == TLP_MRD || pcie_rx_type == TLP_CAS);
+  assign posted_dwords = (pcie_rx_len == '0) ? 16'd1024 : 16'(pcie_rx_len);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_ph  <= '0;
+      host_pd  <= '0;
+      host_nph <= '0;
+    end else begin
+      host_ph <= host_ph + 16'(pcie_rx_cred_ph) - 16'(accepted_posted);
+      host_pd <= host_pd + 16'(pcie_rx_cred_pd) -
+          (accepted_posted ? ((posted_dwords + 16'd3) >> 2) : 16'd0);
+      host_nph <= host_nph + 16'(pcie_rx_cred_nph) - 16'(accepted_nonposted);
+    end
+  end
+
+  // Stay idle in reset and the cycle after
+  a_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !pcie_rx_ready && !rd_cpl_valid && !lock_cpl_valid &&
+      !mmio_req_valid && !txreq_valid && pcie_rx_cred_ph == '0 && pcie_rx_cred_nph == '0);
+
+  // Never hold the receive stream
+  a_ready :
+  assert property ($past(rst_n) |-> pcie_rx_ready);
+
+  // Keep the host within the buffers
+  localparam logic signed [15:0] PH_MAX = 16'(RXQ_POSTED_ENTRIES);
+  localparam logic signed [15:0] PD_MAX = 16'(RXQ_POSTED_DATA_CREDITS);
+  localparam logic signed [15:0] NPH_MAX = 16'(RXQ_NONPOSTED_ENTRIES);
+
+  a_posted_credits :
+  assert property (host_ph >= 16'sd0 && host_ph <= PH_MAX);
+  a_posted_data_credits :
+  assert property (host_pd >= 16'sd0 && host_pd <= PD_MAX);
+  a_nonposted_credits :
+  assert property (host_nph >= 16'sd0 && host_nph <= NPH_MAX);
+
+  // Lose nothing
+  a_posted_room :
+  assert property (!(posted_push && posted_full));
+  a_nonposted_room :
+  assert property (!(np_push && np_full));
+  a_hold_room :
+  assert property (!(hold_push && hold_full));
+  a_rdata_room :
+  assert property (!(rdata_push && rdata_full));
+  a_hold_bounded :
+  assert property (hold_valid |-> ##[0:HOLD_BOUND] hold_pop);
+
+  // Deliver a completion only after the writes ahead of it
+  logic [ORDER_W-1:0] out_wait;
+
+  assign out_wait = out_stamp - write_applied;
+
+  a_after_writes :
+  assert property (rd_cpl_valid || lock_cpl_valid |-> out_wait == '0 || out_wait[ORDER_W-1]);
+
+  // Route by tag bits 9 and 8
+  a_one_port :
+  assert property (!(rd_cpl_valid && lock_cpl_valid));
+  a_rd_port :
+  assert property (rd_cpl_valid |-> !out_lock);
+  a_lock_port :
+  assert property (lock_cpl_valid |-> out_lock);
+  a_rd_tag :
+  assert property (rd_cpl_valid && cpl_sop |->
+      cpl_tag_high == TAG_READ_GEN0 || cpl_tag_high == TAG_READ_GEN1);
+  a_lock_tag :
+  assert property (lock_cpl_valid && cpl_sop |-> cpl_tag_high == TAG_LOCK);
+
+  // Hold register requests until taken
+  a_mmio_hold :
+  assert property (mmio_req_valid && !mmio_req_ready |=> mmio_req_valid && $stable(
+      mmio_req_write
+  ) && $stable(
+      mmio_req_addr
+  ) && $stable(
+      mmio_req_be
+  ) && (!mmio_req_write || $stable(
+      mmio_req_wdata
+  )));
+
+  // Hold completions until taken
+  a_txreq_hold :
+  assert property (txreq_valid && !txreq_ready |=> txreq_valid && $stable(
+      txreq_hdr
+  ) && $stable(
+      txreq_data
+  ) && $stable(
+      txreq_be
+  ));
+  a_txreq_single :
+  assert property (txreq_valid |-> txreq_sop && txreq_eop);
+  a_txreq_type :
+  assert property (txreq_valid |-> txreq_hdr.ttype == TLP_CPL || txreq_hdr.ttype == TLP_CPLD);
+
+endmodule
+
+bind ukv_rxq ukv_rxq_chk u_rxq_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pcie_rx_valid   (pcie_rx_valid),
+    .pcie_rx_ready   (pcie_rx_ready),
+    .pcie_rx_sop     (pcie_rx_sop),
+    .pcie_rx_type    (pcie_rx_type),
+    .pcie_rx_len     (pcie_rx_len),
+    .pcie_rx_cred_ph (pcie_rx_cred_ph),
+    .pcie_rx_cred_pd (pcie_rx_cred_pd),
+    .pcie_rx_cred_nph(pcie_rx_cred_nph),
+    .posted_push     (u_host.posted_ok),
+    .posted_full     (u_host.posted_full),
+    .np_push         (u_host.is_nonposted),
+    .np_full         (u_host.np_full),
+    .hold_push       (u_cpl.hold_push),
+    .hold_full       (u_cpl.hold_full),
+    .hold_valid      (u_cpl.hold_valid),
+    .hold_pop        (u_cpl.hold_pop),
+    .rdata_push      (mmio.rsp_valid),
+    .rdata_full      (u_host.rdata_full),
+    .rd_cpl_valid    (rd_cpl.valid),
+    .lock_cpl_valid  (lock_cpl.valid),
+    .cpl_sop         (rd_cpl.sop),
+    .cpl_tag_high    (rd_cpl.hdr.tag[TAG_W-1-:2]),
+    .out_lock        (u_cpl.out_q.lock),
+    .out_stamp       (u_cpl.out_q.stamp),
+    .write_applied   (write_applied),
+    .mmio_req_valid  (mmio.req_valid),
+    .mmio_req_ready  (mmio.req_ready),
+    .mmio_req_write  (mmio.req_write),
+    .mmio_req_addr   (mmio.req_addr),
+    .mmio_req_wdata  (mmio.req_wdata),
+    .mmio_req_be     (mmio.req_be),
+    .txreq_valid     (txreq.valid),
+    .txreq_ready     (txreq.ready),
+    .txreq_sop       (txreq.sop),
+    .txreq_eop       (txreq.eop),
+    .txreq_hdr       (txreq.hdr),
+    .txreq_data      (txreq.data),
+    .txreq_be        (txreq.be)
+);
