@@ -18,6 +18,7 @@ rtl/if/ukv_verdict_if.sv
 rtl/if/ukv_wrcmd_if.sv
 rtl/ram/ukv_ram_1p.sv
 rtl/ram/ukv_ram_1r1w.sv
+-f rtl/common/common.f
 -f rtl/rx/rx.f
 -f rtl/ctx/ctx.f
 -f rtl/val/val.f

@@ -97,12 +97,12 @@ package ukv_pkg;
 
   // Reply fields kept per context
   typedef struct packed {
-    logic [47:0]        mac;
-    logic [31:0]        ip;
-    logic [15:0]        port;
-    logic [31:0]        request_id;
-    logic [7:0]         opcode;
-    logic [TABLE_W-1:0] table_id;
+    logic [47:0] mac;
+    logic [31:0] ip;
+    logic [15:0] port;
+    logic [31:0] request_id;
+    logic [7:0]  opcode;
+    logic [7:0]  table_id;
   } reply_t;
 
   localparam int unsigned REPLY_W = $bits(reply_t);

@@ -247,7 +247,7 @@ module ukv_rx_check
         port: field16(d3_beat0, UDP_START),
         request_id: field32(d3_beat0, KV_START + 4),
         opcode: opcode,
-        table_id: table_byte[TABLE_W-1:0]
+        table_id: table_byte
     };
     d4.key_rec <= {key_len, key_masked};
     d4.is_get <= is_get;

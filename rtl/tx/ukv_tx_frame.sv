@@ -58,7 +58,7 @@ module ukv_tx_frame
     status_e                status;
     logic [31:0]            request_id;
     logic [VALUE_LEN_W-1:0] value_len;
-    logic [TABLE_W-1:0]     table_id;
+    logic [7:0]             table_id;
     logic [VERSION_W-1:0]   version;
     logic [15:0]            udp_len;
     logic [15:0]            total_len;
@@ -178,7 +178,7 @@ module ukv_tx_frame
     f1.request_id[31:16],
     f1.request_id[15:0],
     16'(f1.value_len),
-    {5'd0, f1.table_id, 8'd0},
+    {f1.table_id, 8'd0},
     f1.version[31:16],
     f1.version[15:0]
   };
@@ -287,7 +287,6 @@ module ukv_tx_frame
       cur.version[23:16],
       cur.version[31:24],
       8'd0,
-      5'd0,
       cur.table_id,
       8'(cur.value_len),
       7'd0,
