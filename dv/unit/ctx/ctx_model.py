@@ -1,0 +1,344 @@
+"""Transaction-level model of the context table sequencer."""
+
+from dataclasses import dataclass, field
+
+NUM_CTX = 128
+CONFLICT_MASK = 0xFF
+
+# Read kinds
+RD_BUCKET, RD_OBJECT, RD_VERSION, RD_LINE0 = range(4)
+RD_NAMES = ["BUCKET", "OBJECT", "VERSION", "LINE0"]
+
+# Verdicts
+(VD_CANDIDATE, VD_NOT_FOUND, VD_OBJECT_OK, VD_HIT, VD_RETRY, VD_FALLBACK,
+ VD_CHECK_OK, VD_CHECK_FAIL, VD_TOO_LARGE, VD_ERROR) = range(10)
+
+# Lock commands and events
+LK_ACQUIRE, LK_RELEASE, LK_RESTART, LK_FINISH = range(4)
+LE_GRANTED, LE_RELEASED, LE_BUSY, LE_ERROR = range(4)
+
+# Response status
+(ST_OK, ST_NOT_FOUND, ST_BUSY, ST_ERROR, ST_TOO_LARGE, ST_UNSUPPORTED,
+ ST_BAD_TABLE) = range(7)
+
+# Event sources of the pipeline
+SRC_ADMIT, SRC_VERDICT, SRC_LOCK, SRC_DONE, SRC_EXPIRY, SRC_WAKE = range(6)
+SRC_NAMES = ["ADMIT", "VERDICT", "LOCK", "DONE", "EXPIRY", "WAKE"]
+
+# Statistics bits
+STAT_RESP = {ST_OK: 17, ST_NOT_FOUND: 18, ST_BUSY: 19, ST_ERROR: 20,
+             ST_TOO_LARGE: 21, ST_UNSUPPORTED: 22, ST_BAD_TABLE: 23}
+STAT_LOCKED_PATH = 26
+STAT_CONFLICT_WAIT = 35
+
+# Jitter source of the unit
+LFSR_TAPS = 0x80200003
+LFSR_SEED = 0x1D872B41
+SPAN_BITS = 22
+
+
+class Lfsr:
+    """Right-shifting Galois LFSR, stepped once per backoff."""
+
+    def __init__(self):
+        self.value = LFSR_SEED
+
+    def step(self):
+        low = self.value & 1
+        self.value >>= 1
+        if low:
+            self.value ^= LFSR_TAPS
+
+
+def backoff_delay(attempt, base, max_shift, lfsr_value):
+    """Delay of the contract: span + (random AND (span - 1))."""
+    attempt = attempt if attempt else 1
+    shift = min(attempt - 1, max_shift)
+    span = (base << shift) & ((1 << SPAN_BITS) - 1)
+    jitter = 0 if span == 0 else (lfsr_value & (span - 1))
+    return span + jitter
+
+
+@dataclass
+class Request:
+    is_put: bool
+    table: int
+    hash: int
+    new_lines: int
+    status: int
+
+
+@dataclass
+class Context:
+    req: Request = None
+    phase: str = "IDLE"
+    writer: bool = False
+    owner: bool = False
+    lock_path: bool = False
+    held: bool = False
+    fresh: bool = False
+    final_status: int = ST_OK
+    line_addr: int = 0
+    lines: int = 0
+    version: int = 0
+    value_len: int = 0
+
+
+@dataclass
+class Entry:
+    owner: int = None
+    owner_hash: int = 0
+    handoff: bool = False
+    chain: list = field(default_factory=list)
+
+    @property
+    def busy(self):
+        return self.owner is not None or self.handoff
+
+
+@dataclass
+class Outcome:
+    """Everything the unit emits for one decided event."""
+    rd: dict = None
+    lock: dict = None
+    resp: dict = None
+    wake: int = None
+    free: bool = False
+    backoff: int = None
+    stats: set = field(default_factory=set)
+
+
+class SeqModel:
+    """Sequencer rules: GET, PUT and locked flows, conflict chains, backoff."""
+
+    def __init__(self, bases, geoms, backoff_base, backoff_max):
+        self.bases = bases
+        self.geoms = geoms
+        self.backoff_base = backoff_base
+        self.backoff_max = backoff_max
+        self.reset()
+
+    def reset(self):
+        self.ctx = [Context() for _ in range(NUM_CTX)]
+        self.entries = [Entry() for _ in range(CONFLICT_MASK + 1)]
+        self.lfsr = Lfsr()
+
+    def admit(self, ctx, req):
+        self.ctx[ctx] = Context(req=req)
+
+    def entry_of(self, ctx):
+        return self.entries[self.ctx[ctx].req.hash & CONFLICT_MASK]
+
+    def bucket_addr(self, req):
+        geom = min(self.geoms[req.table], 24)
+        index = req.hash & ((1 << geom) - 1)
+        return (self.bases[req.table] & ~0x3F) + (index << 6)
+
+    # Command builders
+    def _read(self, out, ctx, kind, locked=False):
+        state = self.ctx[ctx]
+        req = state.req
+        fresh = False
+        if kind == RD_BUCKET:
+            fresh = state.fresh
+            state.fresh = False
+            addr = self.bucket_addr(req)
+            state.phase = "BUCKET"
+        else:
+            addr = state.line_addr << 6
+            state.phase = {RD_OBJECT: "OBJECT", RD_VERSION: "VERSION",
+                           RD_LINE0: "LINE0"}[kind]
+            if locked:
+                state.phase = "CHECK"
+        out.rd = dict(ctx=ctx, kind=kind, table=req.table, addr=addr,
+                      lines=state.lines if kind == RD_OBJECT else 1,
+                      fresh=fresh, locked=locked, is_put=req.is_put,
+                      new_lines=req.new_lines)
+
+    def _lock(self, out, ctx, op, lines=0):
+        state = self.ctx[ctx]
+        out.lock = dict(ctx=ctx, op=op, is_put=state.req.is_put,
+                        table=state.req.table, line_addr=state.line_addr,
+                        lines=lines, version=state.version)
+
+    def _respond(self, out, ctx, status, value_len=0, version=0):
+        out.resp = dict(ctx=ctx, status=status, value_len=value_len,
+                        version=version & 0xFFFFFFFF)
+        out.stats.add(STAT_RESP[status])
+        self.ctx[ctx].phase = "RESPOND"
+
+    def _acquire(self, out, ctx):
+        state = self.ctx[ctx]
+        state.lock_path = True
+        state.phase = "ACQUIRE"
+        self._lock(out, ctx, LK_ACQUIRE, lines=state.lines)
+
+    def _append(self, out, ctx):
+        self.entry_of(ctx).chain.append(ctx)
+        self.ctx[ctx].phase = "WAIT"
+        out.stats.add(STAT_CONFLICT_WAIT)
+
+    def _own(self, ctx):
+        entry = self.entry_of(ctx)
+        assert entry.owner is None, "model: entry already owned"
+        entry.owner = ctx
+        entry.owner_hash = self.ctx[ctx].req.hash
+        entry.handoff = False
+        self.ctx[ctx].owner = True
+
+    def _end_owner(self, out, ctx):
+        state = self.ctx[ctx]
+        if not state.owner:
+            return
+        entry = self.entry_of(ctx)
+        state.owner = False
+        entry.owner = None
+        entry.handoff = bool(entry.chain)
+        if entry.chain:
+            out.wake = entry.chain[0]
+
+    def _exit(self, out, ctx, status):
+        """Final answer that needs no lock, or a release first if one is held."""
+        state = self.ctx[ctx]
+        if state.held:
+            state.final_status = status
+            state.phase = "RELEASE"
+            self._lock(out, ctx, LK_RELEASE, lines=0)
+            return
+        if state.lock_path:
+            self._lock(out, ctx, LK_FINISH)
+        self._respond(out, ctx, status)
+        self._end_owner(out, ctx)
+
+    # Event handlers
+    def process(self, source, ctx, payload=None):
+        out = Outcome()
+        state = self.ctx[ctx]
+        if source == SRC_ADMIT:
+            self._on_admit(out, ctx)
+        elif source == SRC_VERDICT:
+            self._on_verdict(out, ctx, payload)
+        elif source == SRC_LOCK:
+            self._on_lock(out, ctx, payload)
+        elif source == SRC_DONE:
+            assert state.phase == "RESPOND", f"model: done for ctx {ctx} in {state.phase}"
+            out.free = True
+            self.ctx[ctx] = Context()
+        elif source == SRC_EXPIRY:
+            assert state.phase == "BACKOFF"
+            self._read(out, ctx, RD_BUCKET)
+        elif source == SRC_WAKE:
+            self._on_wake(out, ctx)
+        return out
+
+    def _on_admit(self, out, ctx):
+        state = self.ctx[ctx]
+        req = state.req
+        state.writer = req.is_put
+        state.fresh = True
+        entry = self.entry_of(ctx)
+        if req.status != ST_OK:
+            self._respond(out, ctx, req.status)
+        elif req.is_put:
+            if entry.busy:
+                self._append(out, ctx)
+            else:
+                self._own(ctx)
+                self._read(out, ctx, RD_BUCKET)
+        elif entry.busy and entry.owner_hash == req.hash:
+            self._append(out, ctx)
+        else:
+            self._read(out, ctx, RD_BUCKET)
+
+    def _on_verdict(self, out, ctx, v):
+        state = self.ctx[ctx]
+        kind = v["verdict"]
+        if kind == VD_CANDIDATE:
+            state.line_addr = v["line_addr"]
+            state.lines = v["lines"]
+            use_line0 = state.req.is_put or state.lock_path
+            self._read(out, ctx, RD_LINE0 if use_line0 else RD_OBJECT)
+        elif kind == VD_NOT_FOUND:
+            self._exit(out, ctx, ST_NOT_FOUND)
+        elif kind == VD_OBJECT_OK:
+            state.version = v["version"]
+            state.value_len = v["value_len"]
+            if state.phase == "LINE0":
+                self._acquire(out, ctx)
+            else:
+                self._read(out, ctx, RD_VERSION)
+        elif kind == VD_HIT:
+            self._respond(out, ctx, ST_OK, v["value_len"], v["version"])
+        elif kind == VD_RETRY:
+            out.backoff = backoff_delay(v["attempt"], self.backoff_base,
+                                        self.backoff_max, self.lfsr.value)
+            self.lfsr.step()
+            state.phase = "BACKOFF"
+        elif kind == VD_FALLBACK:
+            out.stats.add(STAT_LOCKED_PATH)
+            state.line_addr = v["line_addr"]
+            state.lines = v["lines"]
+            state.version = v["version"]
+            state.writer = True
+            if self.entry_of(ctx).busy:
+                self._append(out, ctx)
+            else:
+                self._own(ctx)
+                self._acquire(out, ctx)
+        elif kind == VD_CHECK_OK:
+            state.value_len = v["value_len"]
+            state.final_status = ST_OK
+            state.phase = "RELEASE"
+            self._lock(out, ctx, LK_RELEASE,
+                       lines=state.req.new_lines if state.req.is_put else 0)
+        elif kind == VD_CHECK_FAIL:
+            state.phase = "RESTART"
+            self._lock(out, ctx, LK_RESTART, lines=0)
+        elif kind == VD_TOO_LARGE:
+            self._exit(out, ctx, ST_TOO_LARGE)
+        else:
+            self._exit(out, ctx, ST_ERROR)
+
+    def _on_lock(self, out, ctx, e):
+        state = self.ctx[ctx]
+        kind = e["evt"]
+        if kind == LE_GRANTED:
+            state.held = True
+            state.version = e["version"]
+            self._read(out, ctx, RD_LINE0 if state.req.is_put else RD_OBJECT, locked=True)
+        elif kind == LE_RELEASED:
+            state.held = False
+            if state.phase == "RESTART":
+                self._read(out, ctx, RD_BUCKET)
+            else:
+                status = state.final_status
+                if status == ST_OK and state.req.is_put:
+                    self._respond(out, ctx, status, 0, state.version + 2)
+                elif status == ST_OK:
+                    self._respond(out, ctx, status, state.value_len, state.version)
+                else:
+                    self._respond(out, ctx, status)
+                self._end_owner(out, ctx)
+        else:
+            state.held = False
+            self._respond(out, ctx, ST_BUSY if kind == LE_BUSY else ST_ERROR)
+            self._end_owner(out, ctx)
+
+    def _on_wake(self, out, ctx):
+        state = self.ctx[ctx]
+        entry = self.entry_of(ctx)
+        assert entry.chain and entry.chain[0] == ctx, f"model: wake of ctx {ctx} not at head"
+        assert entry.handoff and entry.owner is None
+        entry.chain.pop(0)
+        if state.writer:
+            self._own(ctx)
+            if state.req.is_put:
+                self._read(out, ctx, RD_BUCKET)
+            else:
+                self._acquire(out, ctx)
+        else:
+            self._read(out, ctx, RD_BUCKET)
+            if entry.chain:
+                out.wake = entry.chain[0]
+            else:
+                entry.handoff = False

@@ -1,0 +1,66 @@
+"""Runs the context table unit tests under Verilator."""
+
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[3]
+BUILD = ROOT / "build" / "ctx" / "sim"
+TESTS = [
+    "test_admit_full_rate",
+    "test_free_list_exhaustion",
+    "test_same_key_race",
+    "test_owner_exits",
+    "test_backoff_same_slot",
+    "test_backoff_whole_lap",
+    "test_reset_mid_traffic",
+    "test_random_seed1",
+    "test_random_seed2",
+    "test_random_seed3",
+]
+
+
+def sources():
+    files = [ROOT / "rtl" / "ukv_pkg.sv"]
+    files += sorted((ROOT / "rtl" / "if").glob("*.sv"))
+    files += [ROOT / "rtl" / "ram" / "ukv_ram_1p.sv", ROOT / "rtl" / "ram" / "ukv_ram_1r1w.sv"]
+    files += sorted((ROOT / "rtl" / "ram" / "models").glob("*.sv"))
+    for listing in ("ctx.f", "ctx_chk.f"):
+        for line in (ROOT / "rtl" / "ctx" / listing).read_text().split():
+            files.append(ROOT / line)
+    files.append(Path(__file__).parent / "ukv_ctx_tb.sv")
+    return files
+
+
+@pytest.fixture(scope="module")
+def runner():
+    sim = get_runner("verilator")
+    sim.build(
+        sources=sources(),
+        hdl_toplevel="ukv_ctx_tb",
+        build_dir=BUILD,
+        build_args=[
+            "--assert",
+            "--x-assign", "unique",
+            "--x-initial", "unique",
+            "-DUKV_CTX_LIVE_BOUND=20000",
+            "-j", "4",
+        ],
+        timescale=("1ns", "1ps"),
+        always=True,
+    )
+    return sim
+
+
+@pytest.mark.parametrize("name", TESTS)
+def test_ctx(runner, name):
+    runner.test(
+        hdl_toplevel="ukv_ctx_tb",
+        test_module="tb_ctx",
+        testcase=name,
+        build_dir=BUILD,
+        test_dir=Path(__file__).parent,
+        seed=1,
+        extra_env={"COCOTB_RESULTS_FILE": str(BUILD / f"results_{name}.xml")},
+    )

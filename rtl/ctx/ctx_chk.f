@@ -1,0 +1,1 @@
+rtl/ctx/ukv_ctx_chk.sv

@@ -1,0 +1,411 @@
+// Context table and lifecycle sequencer
+
+module ukv_ctx
+  import ukv_pkg::*;
+  import ukv_ctx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    ukv_cfg_if.unit    cfg,
+    ukv_admit_if.ctx   admit,
+    ukv_ctxrd_if.dst   key_rd,
+    ukv_ctxrd_if.dst   reply_rd,
+    ukv_rdcmd_if.src   rdcmd,
+    ukv_verdict_if.dst verdict,
+    ukv_lock_if.ctx    lock,
+    ukv_resp_if.ctx    resp,
+    ukv_event_if.src   evt
+);
+
+  // Per-context storage
+  ctx_info_t                    info           [NUM_CTX];
+  ctx_ctrl_t                    ctrl           [NUM_CTX];
+  ctx_data_t                    data           [NUM_CTX];
+  logic      [       CTX_W-1:0] next_ctx       [NUM_CTX];
+
+  // Admission
+  logic                         admit_take;
+  logic                         admit_drop;
+  logic      [     NUM_CTX-1:0] free_map;
+
+  // Event sources
+  logic                         pick_valid;
+  logic      [       CTX_W-1:0] pick_ctx;
+  source_e                      pick_source;
+  logic                         pick_take;
+  verdict_t                     verdict_data;
+  lock_evt_t                    lock_data;
+  logic      [     NUM_CTX-1:0] pend_admit;
+  logic      [     NUM_CTX-1:0] pend_verdict;
+  logic      [     NUM_CTX-1:0] pend_lock;
+  logic      [     NUM_CTX-1:0] pend_done;
+  logic      [     NUM_CTX-1:0] pend_expire;
+  logic      [     NUM_CTX-1:0] pend_wake;
+  logic                         expire_valid;
+  logic      [       CTX_W-1:0] expire_ctx;
+
+  // Pipeline stages
+  logic                         s0_valid;
+  logic      [       CTX_W-1:0] s0_ctx;
+  source_e                      s0_source;
+  logic      [  CONFLICT_W-1:0] s0_entry;
+  logic                         s0_hold;
+  logic                         s0_go;
+
+  logic                         s1_valid;
+  logic      [       CTX_W-1:0] s1_ctx;
+  source_e                      s1_source;
+  logic      [  CONFLICT_W-1:0] s1_entry;
+  ctx_info_t                    s1_info;
+  logic      [      ADDR_W-1:0] s1_bucket_addr;
+  entry_t                       s1_entry_data;
+
+  logic                         s2_valid;
+  logic      [       CTX_W-1:0] s2_ctx;
+  source_e                      s2_source;
+  logic      [  CONFLICT_W-1:0] s2_entry;
+  ctx_info_t                    s2_info;
+  ctx_ctrl_t                    s2_ctrl;
+  ctx_data_t                    s2_data;
+  logic      [       CTX_W-1:0] s2_next;
+  entry_t                       s2_entry_data;
+  verdict_t                     s2_verdict;
+  lock_evt_t                    s2_lock;
+  logic      [      ADDR_W-1:0] s2_bucket_addr;
+  update_t                      s2_update;
+
+  logic                         s3_valid;
+  logic      [       CTX_W-1:0] s3_ctx;
+  logic      [  CONFLICT_W-1:0] s3_entry;
+  logic      [     TABLE_W-1:0] s3_table;
+  update_t                      s3_update;
+
+  logic      [      LFSR_W-1:0] lfsr;
+  logic      [NUM_CONFLICT-1:0] entry_owned;
+  logic      [NUM_CONFLICT-1:0] entry_handoff;
+  logic      [NUM_CONFLICT-1:0] entry_chain;
+
+  localparam ctx_ctrl_t CTRL_RESET = '{
+      phase: PH_IDLE,
+      writer: 1'b0,
+      owner: 1'b0,
+      lock_path: 1'b0,
+      held: 1'b0,
+      fresh: 1'b0,
+      final_status: ST_OK
+  };
+
+  // Only the admission fields below are kept, the rest travel in the key and
+  // reply records or are not needed after the frame checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_admit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_admit = ^{admit.admit.key_len, admit.admit.value_len};
+
+  // Take admitted requests
+  assign admit_take   = admit.admit_valid && !admit.admit.drop;
+  assign admit_drop   = admit.admit_valid && admit.admit.drop;
+
+  always_ff @(posedge clk) begin
+    if (admit_take) begin
+      info[admit.admit.ctx] <= '{
+          is_put: admit.admit.is_put,
+          table_id: admit.admit.table_id,
+          hash: admit.admit.hash,
+          new_lines: admit.admit.new_lines,
+          status: admit.admit.status
+      };
+    end
+  end
+
+  // Offer free contexts
+  ukv_ctx_free u_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .offer_valid(admit.free_valid),
+      .offer_ctx  (admit.free_ctx),
+      .claim      (admit.claim),
+      .drop_valid (admit_drop),
+      .drop_ctx   (admit.admit.ctx),
+      .done_valid (s3_valid && s3_update.free),
+      .done_ctx   (s3_ctx),
+      .free_map   (free_map)
+  );
+
+  // Keep key and reply records
+  ukv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(KEY_REC_W)
+  ) u_key_ram (
+      .clk  (clk),
+      .we   (admit_take),
+      .waddr(admit.admit.ctx),
+      .wdata(admit.key_rec),
+      .re   (key_rd.req_valid),
+      .raddr(key_rd.req_ctx),
+      .rdata(key_rd.rsp_data)
+  );
+
+  // Size the reply record by the port, which the top level sets to REPLY_W
+  ukv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(reply_rd.WIDTH)
+  ) u_reply_ram (
+      .clk  (clk),
+      .we   (admit_take),
+      .waddr(admit.admit.ctx),
+      .wdata(reply_rd.WIDTH'(admit.reply)),
+      .re   (reply_rd.req_valid),
+      .raddr(reply_rd.req_ctx),
+      .rdata(reply_rd.rsp_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_rd.rsp_valid   <= 1'b0;
+      reply_rd.rsp_valid <= 1'b0;
+    end else begin
+      key_rd.rsp_valid   <= key_rd.req_valid;
+      reply_rd.rsp_valid <= reply_rd.req_valid;
+    end
+  end
+
+  // Buffer events and pick one per cycle
+  ukv_ctx_events u_events (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .admit_valid  (admit_take),
+      .admit_ctx    (admit.admit.ctx),
+      .verdict_valid(verdict.valid),
+      .verdict      (verdict.verdict),
+      .lock_valid   (lock.evt_valid),
+      .lock_evt     (lock.evt),
+      .done_valid   (resp.done_valid),
+      .done_ctx     (resp.done_ctx),
+      .expire_valid (expire_valid),
+      .expire_ctx   (expire_ctx),
+      .wake_valid   (s3_valid && s3_update.wake),
+      .wake_ctx     (s3_update.wake_ctx),
+      .pick_valid   (pick_valid),
+      .pick_ctx     (pick_ctx),
+      .pick_source  (pick_source),
+      .take         (pick_take),
+      .read_valid   (s0_go),
+      .read_ctx     (s0_ctx),
+      .verdict_data (verdict_data),
+      .lock_data    (lock_data),
+      .pend_admit   (pend_admit),
+      .pend_verdict (pend_verdict),
+      .pend_lock    (pend_lock),
+      .pend_done    (pend_done),
+      .pend_expire  (pend_expire),
+      .pend_wake    (pend_wake)
+  );
+
+  // Hold S0 while an older event on the same conflict entry is in S1 to S3.
+  // Events of one context share its entry, so this also covers the context.
+  assign s0_hold = s0_valid && ((s1_valid && (s1_entry == s0_entry)) ||
+                                (s2_valid && (s2_entry == s0_entry)) ||
+                                (s3_valid && (s3_entry == s0_entry)));
+  assign s0_go = s0_valid && !s0_hold;
+  assign pick_take = pick_valid && (!s0_valid || s0_go);
+
+  // Stage S0, arbitration
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s0_valid <= 1'b0;
+    end else if (!s0_valid || s0_go) begin
+      s0_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!s0_valid || s0_go) begin
+      s0_ctx    <= pick_ctx;
+      s0_source <= pick_source;
+      s0_entry  <= info[pick_ctx].hash[CONFLICT_W-1:0];
+    end
+  end
+
+  // Read the conflict entry as the event leaves S0
+  ukv_ctx_conflict u_conflict (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_valid (s0_go),
+      .read_index (s0_entry),
+      .read_entry (s1_entry_data),
+      .write_valid(s3_valid && s3_update.entry_we),
+      .write_index(s3_entry),
+      .write_entry(s3_update.entry),
+      .owned      (entry_owned),
+      .handoff    (entry_handoff),
+      .chain      (entry_chain)
+  );
+
+  // Stage S1, read the context state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= s0_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_ctx    <= s0_ctx;
+    s1_source <= s0_source;
+    s1_entry  <= s0_entry;
+  end
+
+  assign s1_info = info[s1_ctx];
+
+  // Form the bucket address from the table descriptor
+  always_comb begin
+    logic [GEOM_MAX-1:0] index_mask;
+    logic [GEOM_MAX-1:0] bucket_index;
+    logic [ADDR_W-1:LINE_SHIFT] table_base;
+    table_base = cfg.cfg.tables[s1_info.table_id].base[ADDR_W-1:LINE_SHIFT];
+    index_mask = ~({GEOM_MAX{1'b1}} << cfg.cfg.tables[s1_info.table_id].geom);
+    bucket_index = s1_info.hash[GEOM_MAX-1:0] & index_mask;
+    s1_bucket_addr = {table_base + (ADDR_W - LINE_SHIFT)'(bucket_index), LINE_SHIFT'(0)};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_ctx         <= s1_ctx;
+    s2_source      <= s1_source;
+    s2_entry       <= s1_entry;
+    s2_info        <= s1_info;
+    s2_ctrl        <= ctrl[s1_ctx];
+    s2_data        <= data[s1_ctx];
+    s2_next        <= next_ctx[s1_ctx];
+    s2_entry_data  <= s1_entry_data;
+    s2_verdict     <= verdict_data;
+    s2_lock        <= lock_data;
+    s2_bucket_addr <= s1_bucket_addr;
+  end
+
+  // Stage S2, decide
+  ukv_ctx_decide u_decide (
+      .source      (s2_source),
+      .ctx         (s2_ctx),
+      .info        (s2_info),
+      .ctrl        (s2_ctrl),
+      .data        (s2_data),
+      .next        (s2_next),
+      .entry       (s2_entry_data),
+      .verdict     (s2_verdict),
+      .lock_evt    (s2_lock),
+      .bucket_addr (s2_bucket_addr),
+      .backoff_base(cfg.cfg.backoff_base),
+      .backoff_max (cfg.cfg.backoff_max),
+      .lfsr        (lfsr),
+      .update      (s2_update)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_ctx    <= s2_ctx;
+    s3_entry  <= s2_entry;
+    s3_table  <= s2_info.table_id;
+    s3_update <= s2_update;
+  end
+
+  // Stage S3, write the context state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl <= '{default: CTRL_RESET};
+    end else if (s3_valid) begin
+      ctrl[s3_ctx] <= s3_update.ctrl;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      data[s3_ctx] <= s3_update.data;
+    end
+    if (s3_valid && s3_update.link_we) begin
+      next_ctx[s3_update.link_ctx] <= s3_update.link_next;
+    end
+  end
+
+  // Step the jitter source once per backoff as S2 uses it, so that back-to-back
+  // backoffs draw different values
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr <= LFSR_SEED;
+    end else if (s2_valid && s2_update.backoff) begin
+      lfsr <= {1'b0, lfsr[LFSR_W-1:1]} ^ (lfsr[0] ? LFSR_TAPS : '0);
+    end
+  end
+
+  // Wait out backoffs
+  ukv_ctx_wheel u_wheel (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .insert_valid(s3_valid && s3_update.backoff),
+      .insert_ctx  (s3_ctx),
+      .insert_delay(s3_update.delay),
+      .expire_valid(expire_valid),
+      .expire_ctx  (expire_ctx)
+  );
+
+  // Emit commands
+  assign rdcmd.valid    = s3_valid && s3_update.rd_valid;
+  assign rdcmd.cmd      = s3_update.rd;
+  assign lock.cmd_valid = s3_valid && s3_update.lock_valid;
+  assign lock.cmd       = s3_update.lock;
+  assign resp.valid     = s3_valid && s3_update.resp_valid;
+  assign resp.resp      = s3_update.resp;
+
+  // Count responses and conflict events
+  always_comb begin
+    evt.stat_inc = '0;
+    if (s3_valid && s3_update.resp_valid) begin
+      case (s3_update.resp.status)
+        ST_OK:          evt.stat_inc[STAT_RESP_OK] = 1'b1;
+        ST_NOT_FOUND:   evt.stat_inc[STAT_RESP_NOT_FOUND] = 1'b1;
+        ST_BUSY:        evt.stat_inc[STAT_RESP_BUSY] = 1'b1;
+        ST_ERROR:       evt.stat_inc[STAT_RESP_ERROR] = 1'b1;
+        ST_TOO_LARGE:   evt.stat_inc[STAT_RESP_TOO_LARGE] = 1'b1;
+        ST_UNSUPPORTED: evt.stat_inc[STAT_RESP_UNSUPP] = 1'b1;
+        default:        evt.stat_inc[STAT_RESP_BAD_TABLE] = 1'b1;
+      endcase
+    end
+    evt.stat_inc[STAT_LOCKED_PATH]   = s3_valid && s3_update.locked_path;
+    evt.stat_inc[STAT_CONFLICT_WAIT] = s3_valid && s3_update.append;
+  end
+
+  assign evt.err_valid = 1'b0;
+  assign evt.err = '0;
+
+  // Track requests in flight per table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt.inflight_inc       <= 1'b0;
+      evt.inflight_inc_table <= '0;
+    end else begin
+      evt.inflight_inc       <= admit_take;
+      evt.inflight_inc_table <= admit.admit.table_id;
+    end
+  end
+
+  assign evt.inflight_dec = s3_valid && s3_update.free;
+  assign evt.inflight_dec_table = s3_table;
+
+endmodule

@@ -1,0 +1,404 @@
+// Sequencer decision for one event
+
+module ukv_ctx_decide
+  import ukv_pkg::*;
+  import ukv_ctx_pkg::*;
+(
+    input source_e                source,
+    input logic      [ CTX_W-1:0] ctx,
+    input ctx_info_t              info,
+    input ctx_ctrl_t              ctrl,
+    input ctx_data_t              data,
+    input logic      [ CTX_W-1:0] next,
+    input entry_t                 entry,
+    input verdict_t               verdict,
+    input lock_evt_t              lock_evt,
+    input logic      [ADDR_W-1:0] bucket_addr,
+    input logic      [      15:0] backoff_base,
+    input logic      [       3:0] backoff_max,
+    input logic      [LFSR_W-1:0] lfsr,
+
+    output update_t update
+);
+
+  logic                 busy;
+  logic                 same_key;
+  logic [ATTEMPT_W-1:0] attempt;
+  logic [ATTEMPT_W-1:0] shift;
+  logic [   SPAN_W-1:0] span;
+  logic [   SPAN_W-1:0] jitter;
+  logic [  DELAY_W-1:0] delay;
+
+  // The payloads carry their context again, and the jitter needs only the
+  // span's width
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 unused_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_fields = ^{verdict.ctx, lock_evt.ctx, lfsr[LFSR_W-1:SPAN_W]};
+
+  // Compute the backoff delay
+  always_comb begin
+    attempt = (verdict.attempt == '0) ? ATTEMPT_W'(1) : verdict.attempt;
+    shift   = attempt - 1'b1;
+    if ({1'b0, shift} > backoff_max) begin
+      shift = backoff_max[ATTEMPT_W-1:0];
+    end
+    span   = SPAN_W'(backoff_base) << shift;
+    jitter = (span == '0) ? '0 : (lfsr[SPAN_W-1:0] & (span - 1'b1));
+    delay  = DELAY_W'(span) + DELAY_W'(jitter);
+  end
+
+  // A plain GET waits only behind its own key
+  assign busy = entry.flags.owned || entry.flags.handoff;
+  assign same_key = busy && (entry.fields.owner_hash == info.hash);
+
+  always_comb begin
+    ctx_ctrl_t ctrl_next;
+    ctx_data_t data_next;
+    entry_t entry_next;
+    logic issue_rd;
+    rd_kind_e rd_kind;
+    logic rd_locked;
+    logic rd_fresh;
+    logic issue_lock;
+    lock_op_e lock_op;
+    logic [OBJ_LINES_W-1:0] lock_lines;
+    logic respond;
+    status_e resp_status;
+    logic [VALUE_LEN_W-1:0] resp_value_len;
+    logic [VERSION_W-1:0] resp_version;
+    logic exit_now;
+    status_e exit_status;
+    logic end_owner;
+    logic append;
+    logic take_owner;
+    logic acquire;
+
+    ctrl_next = ctrl;
+    data_next = data;
+    entry_next = entry;
+    issue_rd = 1'b0;
+    rd_kind = RD_BUCKET;
+    rd_locked = 1'b0;
+    issue_lock = 1'b0;
+    lock_op = LK_ACQUIRE;
+    lock_lines = '0;
+    respond = 1'b0;
+    resp_status = ST_OK;
+    resp_value_len = '0;
+    resp_version = '0;
+    exit_now = 1'b0;
+    exit_status = ST_OK;
+    end_owner = 1'b0;
+    append = 1'b0;
+    take_owner = 1'b0;
+    acquire = 1'b0;
+    update = '0;
+
+    // Decide by source
+    case (source)
+      SRC_ADMIT: begin
+        ctrl_next = '{
+            phase: PH_IDLE,
+            writer: info.is_put,
+            owner: 1'b0,
+            lock_path: 1'b0,
+            held: 1'b0,
+            fresh: 1'b1,
+            final_status: ST_OK
+        };
+        if (info.status != ST_OK) begin
+          respond = 1'b1;
+          resp_status = info.status;
+        end else if (info.is_put ? busy : same_key) begin
+          append = 1'b1;
+        end else begin
+          take_owner = info.is_put;
+          issue_rd = 1'b1;
+          rd_kind = RD_BUCKET;
+        end
+      end
+
+      SRC_VERDICT: begin
+        case (verdict.verdict)
+          VD_CANDIDATE: begin
+            data_next.line_addr = verdict.line_addr;
+            data_next.lines = verdict.lines;
+            issue_rd = 1'b1;
+            rd_kind = (info.is_put || ctrl.lock_path) ? RD_LINE0 : RD_OBJECT;
+          end
+          VD_NOT_FOUND: begin
+            exit_now = 1'b1;
+            exit_status = ST_NOT_FOUND;
+          end
+          VD_OBJECT_OK: begin
+            data_next.version   = verdict.version;
+            data_next.value_len = verdict.value_len;
+            if (ctrl.phase == PH_LINE0) begin
+              acquire = 1'b1;
+            end else begin
+              issue_rd = 1'b1;
+              rd_kind  = RD_VERSION;
+            end
+          end
+          VD_HIT: begin
+            respond = 1'b1;
+            resp_status = ST_OK;
+            resp_value_len = verdict.value_len;
+            resp_version = verdict.version;
+          end
+          VD_RETRY: begin
+            update.backoff  = 1'b1;
+            ctrl_next.phase = PH_BACKOFF;
+          end
+          VD_FALLBACK: begin
+            update.locked_path = 1'b1;
+            data_next.line_addr = verdict.line_addr;
+            data_next.lines = verdict.lines;
+            data_next.version = verdict.version;
+            ctrl_next.writer = 1'b1;
+            if (busy) begin
+              append = 1'b1;
+            end else begin
+              take_owner = 1'b1;
+              acquire = 1'b1;
+            end
+          end
+          VD_CHECK_OK: begin
+            data_next.value_len = verdict.value_len;
+            issue_lock = 1'b1;
+            lock_op = LK_RELEASE;
+            lock_lines = info.is_put ? info.new_lines : '0;
+            ctrl_next.final_status = ST_OK;
+            ctrl_next.phase = PH_RELEASE;
+          end
+          VD_CHECK_FAIL: begin
+            issue_lock = 1'b1;
+            lock_op = LK_RESTART;
+            ctrl_next.phase = PH_RESTART;
+          end
+          VD_TOO_LARGE: begin
+            exit_now = 1'b1;
+            exit_status = ST_TOO_LARGE;
+          end
+          default: begin
+            exit_now = 1'b1;
+            exit_status = ST_ERROR;
+          end
+        endcase
+      end
+
+      SRC_LOCK: begin
+        case (lock_evt.evt)
+          LE_GRANTED: begin
+            ctrl_next.held = 1'b1;
+            data_next.version = lock_evt.version;
+            issue_rd = 1'b1;
+            rd_kind = info.is_put ? RD_LINE0 : RD_OBJECT;
+            rd_locked = 1'b1;
+          end
+          LE_RELEASED: begin
+            ctrl_next.held = 1'b0;
+            if (ctrl.phase == PH_RESTART) begin
+              issue_rd = 1'b1;
+              rd_kind  = RD_BUCKET;
+            end else begin
+              respond = 1'b1;
+              resp_status = ctrl.final_status;
+              if (ctrl.final_status == ST_OK) begin
+                resp_value_len = info.is_put ? '0 : data.value_len;
+                resp_version   = info.is_put ? data.version + 32'd2 : data.version;
+              end
+              end_owner = ctrl.owner;
+            end
+          end
+          LE_BUSY: begin
+            ctrl_next.held = 1'b0;
+            respond = 1'b1;
+            resp_status = ST_BUSY;
+            end_owner = ctrl.owner;
+          end
+          default: begin
+            ctrl_next.held = 1'b0;
+            respond = 1'b1;
+            resp_status = ST_ERROR;
+            end_owner = ctrl.owner;
+          end
+        endcase
+      end
+
+      SRC_DONE: begin
+        update.free = 1'b1;
+        ctrl_next.phase = PH_IDLE;
+        ctrl_next.owner = 1'b0;
+        ctrl_next.held = 1'b0;
+        ctrl_next.lock_path = 1'b0;
+      end
+
+      SRC_EXPIRY: begin
+        issue_rd = 1'b1;
+        rd_kind  = RD_BUCKET;
+      end
+
+      default: begin
+        // Wake the head of the chain
+        if (entry.fields.tail == ctx) begin
+          entry_next.flags.chain = 1'b0;
+        end else begin
+          entry_next.fields.head = next;
+        end
+        if (ctrl.writer) begin
+          entry_next.flags.handoff = 1'b0;
+          take_owner = 1'b1;
+          if (info.is_put) begin
+            issue_rd = 1'b1;
+            rd_kind  = RD_BUCKET;
+          end else begin
+            acquire = 1'b1;
+          end
+        end else begin
+          issue_rd = 1'b1;
+          rd_kind  = RD_BUCKET;
+          if (entry.fields.tail == ctx) begin
+            entry_next.flags.handoff = 1'b0;
+          end else begin
+            update.wake = 1'b1;
+            update.wake_ctx = next;
+          end
+        end
+        update.entry_we = 1'b1;
+      end
+    endcase
+
+    // Answer without a lock held, or release first when it is held
+    if (exit_now) begin
+      if (ctrl.held) begin
+        issue_lock = 1'b1;
+        lock_op = LK_RELEASE;
+        lock_lines = '0;
+        ctrl_next.final_status = exit_status;
+        ctrl_next.phase = PH_RELEASE;
+      end else begin
+        if (ctrl.lock_path) begin
+          issue_lock = 1'b1;
+          lock_op = LK_FINISH;
+        end
+        respond = 1'b1;
+        resp_status = exit_status;
+        end_owner = ctrl.owner;
+      end
+    end
+
+    // Take the lock on the recorded candidate
+    if (acquire) begin
+      issue_lock = 1'b1;
+      lock_op = LK_ACQUIRE;
+      lock_lines = data_next.lines;
+      ctrl_next.lock_path = 1'b1;
+      ctrl_next.phase = PH_ACQUIRE;
+    end
+
+    // Join the chain of the entry
+    if (append) begin
+      ctrl_next.phase = PH_WAIT;
+      entry_next.flags.chain = 1'b1;
+      entry_next.fields.tail = ctx;
+      if (entry.flags.chain) begin
+        update.link_we   = 1'b1;
+        update.link_ctx  = entry.fields.tail;
+        update.link_next = ctx;
+      end else begin
+        entry_next.fields.head = ctx;
+      end
+      update.entry_we = 1'b1;
+      update.append   = 1'b1;
+    end
+
+    if (take_owner) begin
+      ctrl_next.owner = 1'b1;
+      entry_next.flags.owned = 1'b1;
+      entry_next.fields.owner = ctx;
+      entry_next.fields.owner_hash = info.hash;
+      update.entry_we = 1'b1;
+    end
+
+    // Hand the entry on when the owner leaves for good
+    if (end_owner) begin
+      ctrl_next.owner = 1'b0;
+      entry_next.flags.owned = 1'b0;
+      entry_next.flags.handoff = entry.flags.chain;
+      if (entry.flags.chain) begin
+        update.wake = 1'b1;
+        update.wake_ctx = entry.fields.head;
+      end
+      update.entry_we = 1'b1;
+    end
+
+    // Build the read command
+    if (issue_rd) begin
+      case (rd_kind)
+        RD_BUCKET: ctrl_next.phase = PH_BUCKET;
+        RD_OBJECT: ctrl_next.phase = rd_locked ? PH_CHECK : PH_OBJECT;
+        RD_VERSION: ctrl_next.phase = PH_VERSION;
+        default: ctrl_next.phase = rd_locked ? PH_CHECK : PH_LINE0;
+      endcase
+    end
+    rd_fresh = (rd_kind == RD_BUCKET) && ctrl_next.fresh;
+    if (issue_rd && rd_kind == RD_BUCKET) begin
+      ctrl_next.fresh = 1'b0;
+    end
+    update.rd_valid = issue_rd;
+    update.rd = '{
+        ctx: ctx,
+        kind: rd_kind,
+        table_id: info.table_id,
+        addr:
+        (
+        rd_kind == RD_BUCKET
+        ) ?
+        bucket_addr
+        :
+        ADDR_W
+        '(
+        {data_next.line_addr, LINE_SHIFT'(0)}
+        ),
+        lines: (rd_kind == RD_OBJECT) ? data_next.lines : OBJ_LINES_W'(1),
+        meta: '{
+            fresh: rd_fresh,
+            locked: rd_locked,
+            is_put: info.is_put,
+            new_lines: info.new_lines
+        }
+    };
+
+    // Build the lock command
+    update.lock_valid = issue_lock;
+    update.lock = '{
+        ctx: ctx,
+        op: lock_op,
+        is_put: info.is_put,
+        table_id: info.table_id,
+        line_addr: data_next.line_addr,
+        lines: lock_lines,
+        version: data_next.version
+    };
+
+    // Build the response
+    if (respond) begin
+      ctrl_next.phase = PH_RESPOND;
+    end
+    update.resp_valid = respond;
+    update.resp = '{
+        ctx: ctx,
+        status: resp_status,
+        value_len: resp_value_len,
+        version: resp_version
+    };
+
+    update.ctrl = ctrl_next;
+    update.data = data_next;
+    update.entry = entry_next;
+    update.delay = delay;
+  end
+
+endmodule

@@ -1,0 +1,119 @@
+// Context table local definitions
+
+package ukv_ctx_pkg;
+  import ukv_pkg::*;
+
+  // Request phase of one context
+  typedef enum logic [3:0] {
+    PH_IDLE    = 4'd0,
+    PH_WAIT    = 4'd1,
+    PH_BUCKET  = 4'd2,
+    PH_OBJECT  = 4'd3,
+    PH_VERSION = 4'd4,
+    PH_BACKOFF = 4'd5,
+    PH_LINE0   = 4'd6,
+    PH_ACQUIRE = 4'd7,
+    PH_CHECK   = 4'd8,
+    PH_RELEASE = 4'd9,
+    PH_RESTART = 4'd10,
+    PH_RESPOND = 4'd11
+  } phase_e;
+
+  // Event sources into the pipeline
+  typedef enum logic [2:0] {
+    SRC_ADMIT   = 3'd0,
+    SRC_VERDICT = 3'd1,
+    SRC_LOCK    = 3'd2,
+    SRC_DONE    = 3'd3,
+    SRC_EXPIRY  = 3'd4,
+    SRC_WAKE    = 3'd5
+  } source_e;
+
+  // Backoff wheel geometry
+  localparam int unsigned DELAY_W = 24;
+  localparam int unsigned WHEEL_SLOT_W = 8;
+  localparam int unsigned WHEEL_SLOTS = 1 << WHEEL_SLOT_W;
+  localparam int unsigned ROUNDS_W = DELAY_W - WHEEL_SLOT_W;
+  localparam int unsigned SHIFT_MAX = 6;
+  localparam int unsigned SPAN_W = 16 + SHIFT_MAX;
+
+  // Jitter generator, a right-shifting Galois LFSR stepped once per backoff
+  localparam int unsigned LFSR_W = 32;
+  localparam logic [LFSR_W-1:0] LFSR_TAPS = 32'h8020_0003;
+  localparam logic [LFSR_W-1:0] LFSR_SEED = 32'h1D87_2B41;
+
+  // Fields written once at admission
+  typedef struct packed {
+    logic                   is_put;
+    logic [TABLE_W-1:0]     table_id;
+    logic [HASH_W-1:0]      hash;
+    logic [OBJ_LINES_W-1:0] new_lines;
+    status_e                status;
+  } ctx_info_t;
+
+  // Control state, reset
+  typedef struct packed {
+    phase_e  phase;
+    logic    writer;
+    logic    owner;
+    logic    lock_path;
+    logic    held;
+    logic    fresh;
+    status_e final_status;
+  } ctx_ctrl_t;
+
+  // Candidate and result fields
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [OBJ_LINES_W-1:0] lines;
+    logic [VERSION_W-1:0]   version;
+    logic [VALUE_LEN_W-1:0] value_len;
+  } ctx_data_t;
+
+  // Conflict entry flags, kept in flops
+  typedef struct packed {
+    logic owned;
+    logic handoff;
+    logic chain;
+  } entry_flags_t;
+
+  // Conflict entry fields, kept in a register file
+  typedef struct packed {
+    logic [CTX_W-1:0]  owner;
+    logic [HASH_W-1:0] owner_hash;
+    logic [CTX_W-1:0]  head;
+    logic [CTX_W-1:0]  tail;
+  } entry_fields_t;
+
+  localparam int unsigned ENTRY_FIELDS_W = $bits(entry_fields_t);
+
+  typedef struct packed {
+    entry_flags_t  flags;
+    entry_fields_t fields;
+  } entry_t;
+
+  // Everything stage S3 writes and emits
+  typedef struct packed {
+    ctx_ctrl_t          ctrl;
+    ctx_data_t          data;
+    logic               entry_we;
+    entry_t             entry;
+    logic               link_we;
+    logic [CTX_W-1:0]   link_ctx;
+    logic [CTX_W-1:0]   link_next;
+    logic               wake;
+    logic [CTX_W-1:0]   wake_ctx;
+    logic               append;
+    logic               free;
+    logic               backoff;
+    logic [DELAY_W-1:0] delay;
+    logic               rd_valid;
+    rd_cmd_t            rd;
+    logic               lock_valid;
+    lock_cmd_t          lock;
+    logic               resp_valid;
+    resp_t              resp;
+    logic               locked_path;
+  } update_t;
+
+endpackage
