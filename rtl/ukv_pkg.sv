@@ -216,6 +216,7 @@ package ukv_pkg;
     logic                   locked;
     logic                   is_put;
     logic [OBJ_LINES_W-1:0] new_lines;
+    logic [SIG_W-1:0]       sig;
   } val_meta_t;
 
   typedef struct packed {

@@ -367,7 +367,8 @@ module ukv_ctx_decide
             fresh: rd_fresh,
             locked: rd_locked,
             is_put: info.is_put,
-            new_lines: info.new_lines
+            new_lines: info.new_lines,
+            sig: info.hash[HASH_W-1-:SIG_W]
         }
     };
 

@@ -16,7 +16,6 @@ module ukv_val
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS_PER_BUCKET);
   localparam int unsigned OBJ_VLEN_W = 16;
   localparam int unsigned SIZE_W = OBJ_VLEN_W + 1;
-  localparam logic [HASH_W-1:0] CRC32C_POLY = 32'h82F6_3B78;
   localparam int unsigned KEY_CHUNKS = KEY_W / 32;
 
   // Results of a line message kept until the done of its command
@@ -44,20 +43,6 @@ module ukv_val
     val_meta_t        meta;
     rd_status_e       status;
   } msg_ctl_t;
-
-  // Signature of a key record, the same CRC-32C as the receive hash
-  function automatic logic [HASH_W-1:0] key_hash(input logic [KEY_REC_W-1:0] key_rec);
-    logic [HASH_W-1:0] crc;
-    crc = '1;
-    for (int i = 0; i < KEY_REC_W; i++) begin
-      if (crc[0] ^ key_rec[i]) begin
-        crc = (crc >> 1) ^ CRC32C_POLY;
-      end else begin
-        crc = crc >> 1;
-      end
-    end
-    return ~crc;
-  endfunction
 
   // Version from which a lock may be taken
   function automatic logic [VERSION_W-1:0] even_version(input logic [VERSION_W-1:0] version);
@@ -168,13 +153,7 @@ module ukv_val
   assign p3_size_ok = (SIZE_W'(p3_obj_vlen) + SIZE_W'(OBJ_VALUE_OFFSET)) <=
       SIZE_W'({p3_cur_lines, LINE_SHIFT'(0)});
   assign p3_fits = p3_msg.meta.new_lines <= p3_cur_lines;
-  // The low hash bits index the bucket and are not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [HASH_W-1:0] p3_hash;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign p3_hash = key_hash(p3_key);
-  assign p3_sig  = p3_hash[HASH_W-1-:SIG_W];
+  assign p3_sig = p3_msg.meta.sig;
 
   // Slot match stage
   logic  [         STAMP_W-1:0] p4_stamp;
