@@ -1,0 +1,745 @@
+"""Read engine unit tests."""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from rd_model import (
+    CPL_CA,
+    CPL_UR,
+    ERR_CPL_STATUS,
+    ERR_CPL_TIMEOUT,
+    LINE,
+    RD_BUCKET,
+    RD_LINE0,
+    RD_OBJECT,
+    RD_VERSION,
+    RS_CPL_ERROR,
+    RS_OK,
+    RS_TIMEOUT,
+    TLP_CPLD,
+    TLP_MRD,
+    BufferModel,
+    Command,
+    HostMemory,
+    Request,
+    beat,
+    new_rng,
+    random_object,
+)
+
+TIMEOUT_DEFAULT = 200000
+
+
+class Bench:
+    """Drives every port of the read engine once per cycle, on the falling edge."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = new_rng(seed)
+        self.mem = HostMemory(self.rng)
+        self.buffer = BufferModel()
+        self.cycle = 0
+        self.in_reset = False
+        self.reset_cycles = 0
+        self.after_reset = []
+        self.cpl_timeout = TIMEOUT_DEFAULT
+        # commands
+        self.cmd_queue = []
+        self.open = {}
+        self.finished = []
+        self.expected_requests = {}
+        # link core
+        self.requests = {}
+        self.all_requests = []
+        self.inject_queue = []
+        self.current = []
+        self.txreq_ready_prob = 1.0
+        self.cpl_gap_prob = 0.0
+        self.latency = (20, 120)
+        self.split_prob = 0.5
+        self.hold_new = None
+        self.error_plan = {}
+        self.max_pending = 0
+        # buffer ports
+        self.stage_queue = []
+        self.stage_busy_cycles = 0
+        self.stage_accepted = 0
+        self.read_queue = []
+        self.read_pending = {0: [], 1: []}
+        self.read_results = []
+        self.read_contended = 0
+        # events
+        self.stats = {"timeout": 0, "error": 0, "stale": 0}
+        self.errors = []
+        self.messages = []
+        self.request_log = []
+
+    # Setup and waiting
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2604, unit="ps").start())
+        self.idle_inputs()
+        self.dut.rst_n.value = 0
+        self.dut.cpl_timeout.value = self.cpl_timeout
+        for _ in range(4):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        cocotb.start_soon(self.loop())
+        await self.cycles(4)
+
+    def idle_inputs(self):
+        d = self.dut
+        for name in ("rdcmd_valid", "cpl_valid", "stage_valid", "value_req_valid", "image_req_valid"):
+            getattr(d, name).value = 0
+        d.txreq_ready.value = 0
+        for name in ("rdcmd_ctx", "rdcmd_kind", "rdcmd_table", "rdcmd_addr", "rdcmd_lines", "rdcmd_meta",
+                     "cpl_sop", "cpl_eop", "cpl_type", "cpl_tag", "cpl_status", "cpl_byte_count",
+                     "cpl_lower_addr", "cpl_len", "cpl_data", "cpl_be", "stage_ctx", "stage_line",
+                     "stage_data", "value_req_ctx", "value_req_line", "image_req_ctx", "image_req_line"):
+            getattr(d, name).value = 0
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+
+    async def wait_for(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await FallingEdge(self.dut.clk)
+        if not condition():
+            self.dump()
+        assert condition(), f"timed out after {limit} cycles waiting for {what}"
+
+    def dump(self):
+        log = self.dut._log
+        log.info("cycle %d: %d commands open, %d queued", self.cycle, len(self.open), len(self.cmd_queue))
+        for cmd in list(self.open.values())[:8]:
+            log.info("  open %s got_line %s requests %s", cmd.describe(), cmd.got_line,
+                     [(hex(r.tag), r.delivered, len(r.completions), r.hold_after) for r in cmd.requests])
+
+    def set_timeout(self, cycles):
+        self.cpl_timeout = cycles
+        self.dut.cpl_timeout.value = cycles
+
+    # Commands
+
+    def send(self, cmd):
+        self.cmd_queue.append(cmd)
+        return cmd
+
+    def idle(self):
+        return not self.cmd_queue and not self.open
+
+    # Main loop
+
+    async def loop(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            if self.reset_cycles > 0:
+                self.reset_step()
+                continue
+            self.monitor()
+            self.drive()
+
+    def reset_step(self):
+        d = self.dut
+        self.reset_cycles -= 1
+        self.reset_steps += 1
+        self.idle_inputs()
+        # The first step may share its edge with the call that started the reset
+        if self.reset_steps >= 2:
+            assert int(d.stage_ready.value) == 0, "staging ready in reset"
+            assert int(d.value_req_ready.value) == 0, "read ready in reset"
+            assert int(d.image_req_ready.value) == 0, "read ready in reset"
+        if self.reset_steps >= 3:
+            assert int(d.txreq_valid.value) == 0, "request offered in reset"
+            assert int(d.rdval_valid.value) == 0, "message sent in reset"
+        if self.reset_cycles == 0:
+            d.rst_n.value = 1
+            self.in_reset = False
+            self.cmd_queue = list(self.after_reset) + self.cmd_queue
+            self.after_reset = []
+            self.drive()
+            assert int(d.stage_ready.value) == 0, "staging ready in the first cycle after reset"
+
+    async def reset(self, cycles, then=()):
+        """Reset in mid-traffic; the link core forgets every request sent before it."""
+        self.dut._log.info("cycle %d: reset for %d cycles with %d requests outstanding",
+                           self.cycle, cycles, len(self.requests))
+        self.reset_start = self.cycle
+        self.reset_steps = 0
+        self.reset_cycles = cycles + 1
+        self.in_reset = True
+        self.dut.rst_n.value = 0
+        self.idle_inputs()
+        self.requests.clear()
+        self.current = []
+        self.inject_queue = []
+        self.open.clear()
+        self.cmd_queue = []
+        self.expected_requests.clear()
+        self.read_pending = {0: [], 1: []}
+        self.stage_queue = []
+        self.read_queue = []
+        self.after_reset = list(then)
+        await self.wait_for(lambda: not self.in_reset, cycles + 4, "reset end")
+
+    # Sampling outputs
+
+    def monitor(self):
+        d = self.dut
+        self.check_txreq()
+        if int(d.rdval_valid.value):
+            self.check_message()
+        if int(d.stat_timeout.value):
+            self.stats["timeout"] += 1
+        if int(d.stat_error.value):
+            self.stats["error"] += 1
+        if int(d.stat_stale.value):
+            self.stats["stale"] += 1
+        assert int(d.stat_other.value) == 0, "read engine touched another unit's counter"
+        if int(d.err_valid.value):
+            self.errors.append((self.cycle, int(d.err_code.value), int(d.err_addr.value),
+                                int(d.err_info.value)))
+        for port, prefix in ((0, "value"), (1, "image")):
+            if int(getattr(d, prefix + "_rsp_valid").value):
+                assert self.read_pending[port], f"{prefix} response without a request"
+                ctx, line, expect = self.read_pending[port].pop(0)
+                data = int(getattr(d, prefix + "_rsp_data").value).to_bytes(LINE, "little")
+                self.read_results.append((ctx, line, data))
+                if expect is not None:
+                    assert data == expect, f"buffer ctx {ctx} line {line} differs from the model"
+
+    def check_txreq(self):
+        d = self.dut
+        if not int(d.txreq_valid.value):
+            return
+        ready = int(self.rng.random() < self.txreq_ready_prob)
+        d.txreq_ready.value = ready
+        if not ready:
+            return
+        tag = int(d.txreq_tag.value)
+        addr = int(d.txreq_addr.value)
+        len_dw = int(d.txreq_len.value)
+        assert int(d.txreq_type.value) == TLP_MRD
+        assert int(d.txreq_sop.value) == 1 and int(d.txreq_eop.value) == 1
+        assert int(d.txreq_be.value) == 0
+        assert tag >> 8 in (1, 2), f"tag {tag:#x} has illegal bits 9:8"
+        assert int(d.txreq_ro.value) == 0
+        assert all(r.tag != tag for r in self.requests.values()), f"tag {tag:#x} reused while pending"
+        assert addr in self.expected_requests, f"unexpected read at {addr:#x}"
+        cmd, index, first_line = self.expected_requests.pop(addr)
+        want_addr, want_len, _, _ = cmd.split()[index]
+        assert len_dw == want_len, f"{cmd.describe()}: request {index} length {len_dw} DW, expected {want_len}"
+        assert int(d.txreq_first_be.value) == 0xF
+        assert int(d.txreq_last_be.value) == (0 if len_dw == 1 else 0xF)
+        assert int(d.txreq_req_id.value) == 0x100 + cmd.table
+        assert int(d.txreq_ido.value) == cmd.table & 1
+        if index > 0:
+            first = cmd.requests[0]
+            assert first.first_cpl_cycle is not None and first.first_cpl_cycle < self.cycle, (
+                f"{cmd.describe()}: request {index} issued before the first completion of request 0")
+        request = Request(cmd, index, tag, addr, len_dw, first_line, self.cycle)
+        low, high = self.latency
+        request.ready_cycle = self.cycle + self.rng.randint(low, high)
+        plan = self.error_plan.get((cmd.ctx, index))
+        request.build(self.mem, self.rng.random() < self.split_prob if plan is None else plan[0],
+                      error_at=None if plan is None else plan[1],
+                      error_status=CPL_CA if plan is None else plan[2])
+        if self.hold_new is not None:
+            request.hold_after = self.hold_new(request)
+        cmd.requests.append(request)
+        self.requests[tag] = request
+        self.all_requests.append(request)
+        self.request_log.append((self.cycle, tag, addr, cmd.ctx, index))
+        self.max_pending = max(self.max_pending, len(self.requests))
+
+    def check_message(self):
+        d = self.dut
+        ctx = int(d.rdval_ctx.value)
+        line_valid = int(d.rdval_line_valid.value)
+        done = int(d.rdval_done.value)
+        self.messages.append((self.cycle, ctx, line_valid, done))
+        assert line_valid or done, "empty validator message"
+        assert ctx in self.open, f"message for ctx {ctx} with no command open"
+        cmd = self.open[ctx]
+        assert int(d.rdval_kind.value) == cmd.kind, f"{cmd.describe()}: wrong kind"
+        assert int(d.rdval_meta.value) == cmd.meta, f"{cmd.describe()}: wrong meta"
+        if line_valid:
+            assert cmd.expect_line is not False, f"{cmd.describe()}: unexpected line message"
+            assert not cmd.got_line, f"{cmd.describe()}: second line message"
+            data = int(d.rdval_data.value).to_bytes(LINE, "little")
+            assert data == cmd.expected_line(self.mem), f"{cmd.describe()}: line data differs"
+            cmd.got_line = True
+        if done:
+            status = int(d.rdval_status.value)
+            assert status == cmd.expect_status, (
+                f"{cmd.describe()}: status {status}, expected {cmd.expect_status}")
+            if cmd.expect_line is True:
+                assert cmd.got_line, f"{cmd.describe()}: done without its line message"
+            cmd.done_cycle = self.cycle
+            del self.open[ctx]
+            self.finished.append(cmd)
+            if cmd.kind == RD_OBJECT:
+                for line in range(cmd.lines):
+                    if status == RS_OK:
+                        self.buffer.set(ctx, line, self.mem.line(cmd.addr // LINE + line))
+                    else:
+                        self.buffer.forget(ctx, line)
+
+    # Driving inputs
+
+    def drive(self):
+        self.drive_command()
+        self.drive_completion()
+        self.drive_stage()
+        self.drive_reads()
+
+    def drive_command(self):
+        d = self.dut
+        d.rdcmd_valid.value = 0
+        for i, cmd in enumerate(self.cmd_queue):
+            if cmd.ctx in self.open:
+                continue
+            del self.cmd_queue[i]
+            d.rdcmd_valid.value = 1
+            d.rdcmd_ctx.value = cmd.ctx
+            d.rdcmd_kind.value = cmd.kind
+            d.rdcmd_table.value = cmd.table
+            d.rdcmd_addr.value = cmd.addr
+            d.rdcmd_lines.value = cmd.lines
+            d.rdcmd_meta.value = cmd.meta
+            self.open[cmd.ctx] = cmd
+            for index, (addr, _, first_line, _) in enumerate(cmd.split()):
+                assert addr not in self.expected_requests, "test reuses an address in flight"
+                self.expected_requests[addr] = (cmd, index, first_line)
+            return
+
+    def drive_completion(self):
+        d = self.dut
+        if not self.current:
+            self.current = self.next_completion()
+        if not self.current:
+            d.cpl_valid.value = 0
+            return
+        b, request = self.current.pop(0)
+        if request is not None and b["sop"] and request.first_cpl_cycle is None:
+            request.first_cpl_cycle = self.cycle
+        d.cpl_valid.value = 1
+        d.cpl_sop.value = b["sop"]
+        d.cpl_eop.value = b["eop"]
+        d.cpl_type.value = b["ttype"]
+        d.cpl_tag.value = b["tag"]
+        d.cpl_status.value = b["status"]
+        d.cpl_byte_count.value = b["byte_count"]
+        d.cpl_lower_addr.value = b["lower_addr"]
+        d.cpl_len.value = b["length"]
+        d.cpl_data.value = b["data"]
+        d.cpl_be.value = b["be"]
+
+    def next_completion(self):
+        if self.inject_queue:
+            return [(b, None) for b in self.inject_queue.pop(0)]
+        if self.rng.random() < self.cpl_gap_prob:
+            return []
+        ready = [r for r in self.requests.values() if r.schedulable(self.cycle)]
+        if not ready:
+            return []
+        request = self.rng.choice(ready)
+        beats = request.completions[request.delivered]
+        request.delivered += 1
+        if request.delivered == len(request.completions):
+            del self.requests[request.tag]
+        return [(b, request) for b in beats]
+
+    def release(self, request, after=None):
+        request.hold_after = after
+
+    def drive_stage(self):
+        d = self.dut
+        ready = int(d.stage_ready.value)
+        if self.stage_queue and ready:
+            ctx, line, data = self.stage_queue.pop(0)
+            d.stage_valid.value = 1
+            d.stage_ctx.value = ctx
+            d.stage_line.value = line
+            d.stage_data.value = int.from_bytes(data, "little")
+            self.buffer.set(ctx, line, data)
+            self.stage_accepted += 1
+        else:
+            if self.stage_queue:
+                self.stage_busy_cycles += 1
+            d.stage_valid.value = 0
+
+    def drive_reads(self):
+        d = self.dut
+        wants = {0: None, 1: None}
+        for item in list(self.read_queue):
+            port = item[0]
+            if wants[port] is None:
+                wants[port] = item
+        for port, prefix in ((0, "value"), (1, "image")):
+            item = wants[port]
+            ready = int(getattr(d, prefix + "_req_ready").value)
+            if item is not None and ready:
+                _, ctx, line = item
+                self.read_queue.remove(item)
+                getattr(d, prefix + "_req_valid").value = 1
+                getattr(d, prefix + "_req_ctx").value = ctx
+                getattr(d, prefix + "_req_line").value = line
+                self.read_pending[port].append((ctx, line, self.buffer.get(ctx, line)))
+            else:
+                if item is not None:
+                    self.read_contended += 1
+                getattr(d, prefix + "_req_valid").value = 0
+
+    # Helpers for tests
+
+    def stage_line(self, ctx, line, data):
+        self.stage_queue.append((ctx, line, data))
+
+    def read_line(self, ctx, line, port=None):
+        self.read_queue.append((self.rng.randrange(2) if port is None else port, ctx, line))
+
+    async def check_regions(self, ctxs, lines=range(8)):
+        count = len(self.read_results)
+        total = 0
+        for ctx in ctxs:
+            for line in lines:
+                self.read_line(ctx, line)
+                total += 1
+        await self.wait_for(lambda: len(self.read_results) >= count + total, 20 * total + 100,
+                            "buffer reads")
+        return self.read_results[count:]
+
+
+def object_cmd(ctx, base, lines, offset, table=0, meta=0):
+    return Command(ctx=ctx, kind=RD_OBJECT, table=table, addr=base + offset * LINE, lines=lines, meta=meta)
+
+
+@cocotb.test()
+async def test_reads(dut):
+    """Bucket, version, line-0 and object reads with random splits and interleaving."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    bench.txreq_ready_prob = 0.7
+    bench.split_prob = 0.5
+    rng = bench.rng
+    issued = 0
+    last_object = {}
+    total = 600
+    next_base = 0x1000_0000
+    while issued < total:
+        ctx = rng.randrange(128)
+        if ctx in bench.open or any(c.ctx == ctx for c in bench.cmd_queue):
+            await bench.cycles(1)
+            continue
+        kind = rng.choice([RD_BUCKET, RD_OBJECT, RD_OBJECT, RD_VERSION, RD_LINE0])
+        table = rng.randrange(8)
+        meta = rng.getrandbits(23)
+        base = next_base
+        next_base += 0x1000
+        if kind == RD_OBJECT:
+            lines, offset = random_object(rng)
+            cmd = Command(ctx=ctx, kind=kind, table=table, addr=base + offset * LINE, lines=lines, meta=meta)
+            last_object[ctx] = cmd
+        else:
+            cmd = Command(ctx=ctx, kind=kind, table=table, addr=base, meta=meta)
+        bench.send(cmd)
+        issued += 1
+        if issued % 100 == 0:
+            dut._log.info("cycle %d: %d commands sent, %d finished", bench.cycle, issued, len(bench.finished))
+        if rng.random() < 0.3:
+            await bench.cycles(1)
+    await bench.wait_for(bench.idle, 60000, "all commands done")
+    assert len(bench.finished) == total
+    kinds = {k: sum(1 for c in bench.finished if c.kind == k) for k in (RD_BUCKET, RD_OBJECT, RD_VERSION, RD_LINE0)}
+    multi = sum(1 for c in bench.finished if len(c.requests) > 1)
+    dut._log.info("finished %s, %d with follow-up requests, peak %d tags pending", kinds, multi, bench.max_pending)
+    assert all(kinds.values()) and multi > 20
+    ctxs = sorted(last_object)
+    await bench.check_regions(ctxs)
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0} and not bench.errors
+    dut._log.info("buffer regions of %d contexts match", len(ctxs))
+
+
+@cocotb.test()
+async def test_follow_up_waits(dut):
+    """The second request of a two-request object waits for the first completion of the first."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    bench.split_prob = 1.0
+    bench.latency = (400, 400)
+    cmds = [bench.send(object_cmd(ctx, 0x2000_0000 + ctx * 0x1000, 8, 0)) for ctx in range(4)]
+    cmds.append(bench.send(object_cmd(4, 0x2000_8000, 6, 2)))
+    await bench.wait_for(lambda: len(bench.request_log) >= 5, 200, "first requests")
+    await bench.cycles(300)
+    assert len(bench.request_log) == 5, "a follow-up request left before any completion"
+    await bench.wait_for(bench.idle, 5000, "objects done")
+    for cmd in cmds:
+        first, *rest = cmd.requests
+        assert rest, f"{cmd.describe()} used one request"
+        for follow in rest:
+            assert follow.issue_cycle > first.first_cpl_cycle
+    dut._log.info("follow-ups left %s cycles after the first completion",
+                  [c.requests[1].issue_cycle - c.requests[0].first_cpl_cycle for c in cmds])
+    await bench.check_regions(range(5))
+
+
+@cocotb.test()
+async def test_all_tags_timeout(dut):
+    """All 256 tags pending, one times out, its late completions are stale, its slot waits out quarantine."""
+    bench = Bench(dut, 13)
+    timeout = 3000
+    bench.set_timeout(timeout)
+    await bench.start()
+    bench.split_prob = 1.0
+    bench.latency = (5, 40)
+
+    # Hold every request after its first completion
+    bench.hold_new = lambda request: 1 if request.index == 0 else 0
+    cmds = [bench.send(object_cmd(ctx, 0x3000_0000 + ctx * 0x1000, 8, 0)) for ctx in range(128)]
+    await bench.wait_for(lambda: len(bench.requests) == 256, 3000, "256 pending tags")
+    await bench.cycles(20)
+    assert len(bench.requests) == 256 and bench.max_pending == 256
+    assert len(bench.request_log) == 256
+    dut._log.info("cycle %d: 256 tags pending", bench.cycle)
+    victim = bench.requests[0x100]
+    assert victim.cmd is cmds[0] and victim.index == 0
+    victim.cmd.expect_status = RS_TIMEOUT
+    for request in list(bench.requests.values()):
+        if request is not victim:
+            bench.release(request)
+    bench.hold_new = None
+    await bench.wait_for(lambda: len(bench.finished) == 127, 4000, "other commands")
+    assert 0 in bench.open
+
+    # Wait for the timeout
+    await bench.wait_for(lambda: bench.errors, timeout + 1000, "timeout report")
+    cycle, code, addr, info = bench.errors[0]
+    age = cycle - victim.issue_cycle
+    dut._log.info("timeout reported %d cycles after issue (limit %d)", age, timeout)
+    assert code == ERR_CPL_TIMEOUT and addr == victim.addr and info == 0x100
+    assert timeout < age <= timeout + 256 + 16
+    await bench.wait_for(lambda: 0 not in bench.open, 50, "timed-out command done")
+    assert bench.stats["timeout"] == 1 and victim.cmd.got_line
+    before = await bench.check_regions([0], range(1, 4))
+
+    # Late completion during quarantine
+    late = victim.completions[1:]
+    bench.inject_queue.append(late[0])
+    await bench.cycles(30)
+    assert bench.stats["stale"] == 1
+    after = await bench.check_regions([0], range(1, 4))
+    assert [r[2] for r in before] == [r[2] for r in after], "stale completion wrote the buffer"
+
+    # Keep asking for tags until slot 0 comes back
+    timeout_cycle = cycle
+    reuse = None
+    ctx = 1
+    base = 0x3800_0000
+    while reuse is None:
+        cmd = bench.send(Command(ctx=ctx, kind=RD_BUCKET, table=1, addr=base))
+        base += 0x1000
+        ctx = ctx % 127 + 1
+        await bench.wait_for(lambda c=cmd: c.requests, 200, "bucket request")
+        if cmd.requests[0].tag & 0xFF == 0:
+            reuse = cmd
+        if bench.cycle > timeout_cycle + 3 * timeout:
+            break
+    assert reuse is not None, "slot 0 never came back"
+    wait = reuse.requests[0].issue_cycle - timeout_cycle
+    dut._log.info("slot 0 reused %d cycles after the timeout as tag %#x", wait, reuse.requests[0].tag)
+    assert reuse.requests[0].tag == 0x200
+    assert timeout - 256 - 16 <= wait <= 2 * timeout + 300
+
+    # Late completion with the old generation while slot 0 is pending again
+    await bench.wait_for(bench.idle, 1000, "quiet")
+    held = bench.send(Command(ctx=5, kind=RD_LINE0, table=2, addr=0x3F00_0000))
+    bench.hold_new = lambda request: 0
+    await bench.wait_for(lambda: held.requests, 200, "held request")
+    bench.hold_new = None
+    assert held.requests[0].tag == 0x200
+    bench.inject_queue.append(late[1])
+    await bench.cycles(30)
+    assert bench.stats["stale"] == 2 and 5 in bench.open
+    bench.release(held.requests[0])
+    await bench.wait_for(bench.idle, 500, "held request done")
+    assert bench.stats == {"timeout": 1, "error": 0, "stale": 2} and len(bench.errors) == 1
+
+
+@cocotb.test()
+async def test_error_mid_object(dut):
+    """Error status in the middle of object reads, reported once after the other tags end."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    bench.latency = (10, 30)
+
+    # Error in the second request after two good lines
+    a = object_cmd(10, 0x4000_0000, 8, 0)
+    a.expect_status = RS_CPL_ERROR
+    bench.error_plan[(10, 1)] = (True, 2, CPL_CA)
+    # Error in the first request after line 0, while the second is held
+    b = object_cmd(11, 0x4001_0000, 8, 0)
+    b.expect_status = RS_CPL_ERROR
+    bench.error_plan[(11, 0)] = (True, 1, CPL_UR)
+    # Error as the first completion: no line, no follow-up
+    c = object_cmd(12, 0x4002_0000, 7, 1)
+    c.expect_status = RS_CPL_ERROR
+    c.expect_line = False
+    bench.error_plan[(12, 0)] = (False, 0, CPL_CA)
+    # Plain object alongside
+    d = object_cmd(13, 0x4003_0000, 5, 0)
+    bench.hold_new = lambda request: 0 if (request.cmd is b and request.index == 1) else None
+    for cmd in (a, b, c, d):
+        bench.send(cmd)
+    await bench.wait_for(lambda: b.requests[1:] if b.requests else False, 500, "second request of b")
+    await bench.wait_for(lambda: b.requests[0].delivered == len(b.requests[0].completions), 500, "error of b")
+    bench.hold_new = None
+    await bench.cycles(200)
+    assert 11 in bench.open, "error reported before the other tag ended"
+    bench.release(b.requests[1])
+    await bench.wait_for(bench.idle, 2000, "commands done")
+    assert len(c.requests) == 1, "follow-up issued after a failed first completion"
+    reports = sorted(bench.errors, key=lambda e: e[3])
+    expect = sorted([(ERR_CPL_STATUS, a.requests[1].addr, a.requests[1].tag),
+                     (ERR_CPL_STATUS, b.requests[0].addr, b.requests[0].tag),
+                     (ERR_CPL_STATUS, c.requests[0].addr, c.requests[0].tag)], key=lambda e: e[2])
+    assert [(e[1], e[2], e[3]) for e in reports] == expect
+    assert bench.stats == {"timeout": 0, "error": 3, "stale": 0}
+    dones = [m for m in bench.messages if m[3]]
+    assert sorted(m[1] for m in dones) == [10, 11, 12, 13]
+    await bench.check_regions([13], range(5))
+    dut._log.info("three error reports, one done each")
+
+
+@cocotb.test()
+async def test_stale_tags(dut):
+    """Completions for tags never issued, of the wrong kind, or of the wrong generation are dropped."""
+    bench = Bench(dut, 15)
+    await bench.start()
+    bench.split_prob = 0.0
+
+    # Fill ctx 20's region with a finished object read
+    first = bench.send(object_cmd(20, 0x5000_0000, 8, 0))
+    await bench.wait_for(bench.idle, 2000, "object")
+    old_tags = [r.tag for r in first.requests]
+
+    # Hold a bucket read and throw stale completions around it
+    bench.hold_new = lambda request: 0
+    pending = bench.send(Command(ctx=21, kind=RD_BUCKET, table=3, addr=0x5100_0000))
+    await bench.wait_for(lambda: pending.requests, 200, "bucket request")
+    bench.hold_new = None
+    tag = pending.requests[0].tag
+    garbage = bench.rng.randbytes(LINE)
+    stale_tags = [
+        0x100 | 0x77,
+        tag & 0xFF,
+        0x300 | (tag & 0xFF),
+        tag ^ 0x300,
+    ] + [old for old in old_tags if old != tag]
+    assert len(stale_tags) == 5
+    quiet_from = len(bench.messages)
+    for stale in stale_tags:
+        bench.inject_queue.append([
+            beat(sop=1, eop=1, ttype=TLP_CPLD, tag=stale, status=0, byte_count=64, lower_addr=0,
+                 length=16, data=int.from_bytes(garbage, "little"), be=(1 << 64) - 1)])
+    await bench.cycles(40)
+    assert bench.stats["stale"] == len(stale_tags)
+    assert 21 in bench.open and len(bench.messages) == quiet_from, "stale completion made a message"
+    bench.release(pending.requests[0])
+    await bench.wait_for(bench.idle, 500, "bucket done")
+    await bench.check_regions([20])
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": len(stale_tags)} and not bench.errors
+    dut._log.info("%d stale completions dropped", len(stale_tags))
+
+
+@cocotb.test()
+async def test_bank_contention(dut):
+    """Completion writes, staging writes and both read ports on the same banks at once."""
+    bench = Bench(dut, 16)
+    await bench.start()
+    bench.split_prob = 0.0
+    bench.latency = (2, 6)
+    rng = bench.rng
+
+    # Preload regions 40..47 by staging
+    for ctx in range(40, 48):
+        for line in range(8):
+            bench.stage_line(ctx, line, rng.randbytes(LINE))
+    await bench.wait_for(lambda: not bench.stage_queue, 500, "preload")
+    await bench.cycles(4)
+
+    # Object reads into 0..31, staging into 48..63, reads of 40..47, all at once
+    base = 0x6000_0000
+    for round_number in range(4):
+        for ctx in range(32):
+            bench.send(object_cmd(ctx, base, 8, 0))
+            base += 0x1000
+        for ctx in range(48, 64):
+            for line in range(8):
+                bench.stage_line(ctx, line, rng.randbytes(LINE))
+        for _ in range(128):
+            bench.read_line(rng.randrange(40, 48), rng.randrange(8))
+        await bench.wait_for(lambda: bench.idle() and not bench.stage_queue and not bench.read_queue,
+                             5000, "round done")
+        await bench.cycles(10)
+    dut._log.info("staging waited %d cycles, reads waited %d cycles",
+                  bench.stage_busy_cycles, bench.read_contended)
+    assert bench.stage_busy_cycles > 0 and bench.read_contended > 0
+    await bench.check_regions(range(0, 64))
+
+
+@cocotb.test()
+async def test_validator_only_reads(dut):
+    """Bucket, version and line-0 reads leave a staged image untouched."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    rng = bench.rng
+    for line in range(8):
+        bench.stage_line(9, line, rng.randbytes(LINE))
+    await bench.wait_for(lambda: not bench.stage_queue, 100, "staging")
+    kinds = [RD_LINE0, RD_BUCKET, RD_VERSION, RD_LINE0]
+    for number, kind in enumerate(kinds):
+        bench.send(Command(ctx=9, kind=kind, table=4, addr=0x7000_0000 + number * 0x1000, meta=0x5A_3C45))
+        bench.send(object_cmd(30 + number, 0x7100_0000 + number * 0x1000, 8, 0))
+        await bench.wait_for(bench.idle, 2000, "reads")
+    results = await bench.check_regions([9] + [30 + n for n in range(len(kinds))])
+    dut._log.info("image in ctx 9 unchanged after %d validator-only reads", len(kinds))
+    assert len(results) == 8 * (1 + len(kinds))
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with reads outstanding, then a command in the first cycle after reset."""
+    bench = Bench(dut, 18)
+    await bench.start()
+    bench.latency = (50, 300)
+    rng = bench.rng
+    base = 0x8000_0000
+    for ctx in range(100):
+        lines, offset = random_object(rng)
+        bench.send(object_cmd(ctx, base, lines, offset))
+        base += 0x1000
+    await bench.wait_for(lambda: len(bench.requests) >= 60 and len(bench.finished) > 5, 2000, "traffic")
+    dut._log.info("cycle %d: %d requests outstanding, %d commands done", bench.cycle, len(bench.requests),
+                  len(bench.finished))
+    before = len(bench.request_log)
+    first = Command(ctx=3, kind=RD_BUCKET, table=5, addr=0x8F00_0000, meta=0x41_0012)
+    await bench.reset(3, then=[first])
+    await bench.wait_for(lambda: first.done_cycle is not None, 500, "first command after reset")
+    assert bench.request_log[before][1] == 0x100, "first request after reset did not get slot 0"
+    assert bench.request_log[before][0] <= bench.reset_start + 3 + 10
+    # Ordinary traffic afterwards
+    for ctx in range(64):
+        lines, offset = random_object(rng)
+        bench.send(object_cmd(ctx, base, lines, offset))
+        base += 0x1000
+    await bench.wait_for(bench.idle, 5000, "traffic after reset")
+    await bench.check_regions(range(64))
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0} and not bench.errors
+    dut._log.info("first request after reset left %d cycles after reset",
+                  bench.request_log[before][0] - bench.reset_start - 3)

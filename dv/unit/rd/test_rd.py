@@ -1,0 +1,60 @@
+"""Read engine unit test runner."""
+
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[3]
+BUILD = ROOT / "build" / "rd" / "sim"
+RUN = ROOT / "build" / "rd" / "run"
+TESTS = [
+    "test_reads",
+    "test_follow_up_waits",
+    "test_all_tags_timeout",
+    "test_error_mid_object",
+    "test_stale_tags",
+    "test_bank_contention",
+    "test_validator_only_reads",
+    "test_reset_mid_traffic",
+]
+
+
+def sources():
+    shared = [ROOT / "rtl" / "ukv_pkg.sv"]
+    shared += sorted((ROOT / "rtl" / "if").glob("*.sv"))
+    shared += [ROOT / "rtl" / "ram" / "ukv_ram_1p.sv", ROOT / "rtl" / "ram" / "ukv_ram_1r1w.sv"]
+    shared += sorted((ROOT / "rtl" / "ram" / "models").glob("*.sv"))
+    unit = []
+    for name in ("rd.f", "rd_chk.f"):
+        for line in (ROOT / "rtl" / "rd" / name).read_text().split():
+            unit.append(ROOT / line)
+    return shared + unit + [ROOT / "dv" / "unit" / "rd" / "ukv_rd_tb.sv"]
+
+
+@pytest.fixture(scope="module")
+def runner():
+    RUN.mkdir(parents=True, exist_ok=True)
+    r = get_runner("verilator")
+    r.build(
+        sources=sources(),
+        hdl_toplevel="ukv_rd_tb",
+        build_dir=BUILD,
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+        always=True,
+    )
+    return r
+
+
+@pytest.mark.parametrize("name", TESTS)
+def test_rd(runner, name):
+    results = runner.test(
+        hdl_toplevel="ukv_rd_tb",
+        test_module="tb_rd",
+        testcase=name,
+        build_dir=BUILD,
+        test_dir=RUN,
+        seed=1,
+    )
+    total, failed = get_results(results)
+    assert total == 1 and failed == 0

@@ -1,0 +1,1 @@
+rtl/rd/ukv_rd_chk.sv

@@ -1,0 +1,376 @@
+// Read engine
+
+module ukv_rd
+  import ukv_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+          ukv_cfg_if.unit  cfg,
+          ukv_rdcmd_if.dst rdcmd,
+          ukv_txreq_if.src txreq,
+          ukv_cpl_if.dst   cpl,
+          ukv_rdval_if.src rdval,
+          ukv_bufwr_if.dst stage,
+          ukv_bufrd_if.dst value_rd,
+          ukv_bufrd_if.dst image_rd,
+          ukv_event_if.src evt
+);
+
+  logic       [    STAMP_W-1:0]       now;
+  logic       [ NUM_TABLES-1:0][15:0] table_req_id;
+  logic       [ NUM_TABLES-1:0]       table_ido;
+
+  // Command queue
+  logic                               head_valid;
+  rd_cmd_t                            head_cmd;
+  logic                               head_pop;
+
+  // Tag slots
+  logic                               pick_valid;
+  logic       [READ_SLOT_W-1:0]       pick_slot;
+  logic       [            1:0]       pick_gen_bits;
+  logic                               alloc_valid;
+  logic       [READ_SLOT_W-1:0]       alloc_slot;
+  logic       [      CTX_W-1:0]       alloc_ctx;
+  logic                               alloc_first;
+  logic       [ LINE_IDX_W-1:0]       alloc_end_line;
+  logic                               alloc_to_buffer;
+  logic       [     ADDR_W-1:0]       alloc_addr;
+  logic       [READ_SLOT_W-1:0]       cpl_lookup_slot;
+  logic                               cpl_lookup_pending;
+  logic       [            1:0]       cpl_lookup_gen_bits;
+  logic       [      CTX_W-1:0]       cpl_lookup_ctx;
+  logic                               cpl_lookup_first;
+  logic       [ LINE_IDX_W-1:0]       cpl_lookup_end_line;
+  logic                               cpl_lookup_to_buffer;
+  logic       [READ_SLOT_W-1:0]       sweep_lookup_slot;
+  logic                               sweep_lookup_pending;
+  logic                               sweep_lookup_quarantined;
+  logic       [            1:0]       sweep_lookup_gen_bits;
+  logic       [      CTX_W-1:0]       sweep_lookup_ctx;
+  logic                               sweep_lookup_first;
+  logic                               end_valid;
+  logic       [READ_SLOT_W-1:0]       end_slot;
+  logic                               timeout_valid;
+  logic       [READ_SLOT_W-1:0]       timeout_slot;
+  logic                               release_valid;
+  logic       [READ_SLOT_W-1:0]       release_slot;
+  logic                               busy_valid               [3];
+  logic       [READ_SLOT_W-1:0]       busy_slot                [3];
+
+  // Command state
+  logic                               accept_valid;
+  logic       [      CTX_W-1:0]       accept_ctx;
+  rd_kind_e                           accept_kind;
+  val_meta_t                          accept_meta;
+  logic       [            1:0]       accept_requests;
+  logic       [ LINE_IDX_W-1:0]       accept_next_line;
+  logic                               follow_pick_valid;
+  logic       [      CTX_W-1:0]       follow_pick_ctx;
+  logic                               follow_take;
+  logic       [      CTX_W-1:0]       follow_lookup_ctx;
+  logic       [ LINE_IDX_W-1:0]       follow_next_line;
+  logic                               follow_issued;
+  logic       [      CTX_W-1:0]       follow_issued_ctx;
+  logic                               state_valid;
+  logic       [      CTX_W-1:0]       state_ctx;
+  logic                               state_line0;
+  logic                               state_end;
+  logic                               state_first;
+  logic                               state_error;
+  logic                               state_last;
+  rd_status_e                         state_status;
+  rd_kind_e                           state_kind;
+  val_meta_t                          state_meta;
+  logic                               done_pick_valid;
+  logic       [      CTX_W-1:0]       done_pick_ctx;
+  logic                               done_take;
+  rd_kind_e                           done_kind;
+  val_meta_t                          done_meta;
+  rd_status_e                         done_status;
+
+  // Buffer writes
+  logic                               write_valid;
+  logic       [      CTX_W-1:0]       write_ctx;
+  logic       [ LINE_IDX_W-1:0]       write_line;
+  logic       [     DATA_W-1:0]       write_data;
+
+  // Error reports
+  logic                               cpl_error_valid;
+  logic       [READ_SLOT_W-1:0]       cpl_error_slot;
+  logic       [      TAG_W-1:0]       cpl_error_tag;
+  logic                               stale_valid;
+  logic                               log_valid;
+  logic       [READ_SLOT_W-1:0]       log_slot;
+  err_t                               log_entry;
+  logic                               log_pending;
+  err_t                               log_pending_entry;
+  logic       [     ADDR_W-1:0]       log_addr;
+
+  // Count issue time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  // Pick the requester ID and IDO enable of each table
+  always_comb begin
+    for (int index = 0; index < NUM_TABLES; index++) begin
+      table_req_id[index] = cfg.cfg.tables[index].req_id;
+      table_ido[index]    = cfg.cfg.tables[index].ido_enable;
+    end
+  end
+
+  ukv_rd_cmdq u_cmdq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (rdcmd.valid),
+      .push_cmd  (rdcmd.cmd),
+      .head_valid(head_valid),
+      .head_cmd  (head_cmd),
+      .pop       (head_pop)
+  );
+
+  ukv_rd_issue u_issue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .table_req_id     (table_req_id),
+      .table_ido        (table_ido),
+      .head_valid       (head_valid),
+      .head_cmd         (head_cmd),
+      .head_pop         (head_pop),
+      .pick_valid       (pick_valid),
+      .pick_slot        (pick_slot),
+      .pick_gen_bits    (pick_gen_bits),
+      .alloc_valid      (alloc_valid),
+      .alloc_slot       (alloc_slot),
+      .alloc_ctx        (alloc_ctx),
+      .alloc_first      (alloc_first),
+      .alloc_end_line   (alloc_end_line),
+      .alloc_to_buffer  (alloc_to_buffer),
+      .alloc_addr       (alloc_addr),
+      .accept_valid     (accept_valid),
+      .accept_ctx       (accept_ctx),
+      .accept_kind      (accept_kind),
+      .accept_meta      (accept_meta),
+      .accept_requests  (accept_requests),
+      .accept_next_line (accept_next_line),
+      .follow_pick_valid(follow_pick_valid),
+      .follow_pick_ctx  (follow_pick_ctx),
+      .follow_take      (follow_take),
+      .follow_lookup_ctx(follow_lookup_ctx),
+      .follow_next_line (follow_next_line),
+      .follow_issued    (follow_issued),
+      .follow_issued_ctx(follow_issued_ctx),
+      .txreq            (txreq)
+  );
+
+  ukv_rd_tags u_tags (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pick_valid       (pick_valid),
+      .pick_slot        (pick_slot),
+      .pick_gen_bits    (pick_gen_bits),
+      .alloc_valid      (alloc_valid),
+      .alloc_slot       (alloc_slot),
+      .alloc_ctx        (alloc_ctx),
+      .alloc_first      (alloc_first),
+      .alloc_end_line   (alloc_end_line),
+      .alloc_to_buffer  (alloc_to_buffer),
+      .cpl_slot         (cpl_lookup_slot),
+      .cpl_pending      (cpl_lookup_pending),
+      .cpl_gen_bits     (cpl_lookup_gen_bits),
+      .cpl_ctx          (cpl_lookup_ctx),
+      .cpl_first        (cpl_lookup_first),
+      .cpl_end_line     (cpl_lookup_end_line),
+      .cpl_to_buffer    (cpl_lookup_to_buffer),
+      .sweep_slot       (sweep_lookup_slot),
+      .sweep_pending    (sweep_lookup_pending),
+      .sweep_quarantined(sweep_lookup_quarantined),
+      .sweep_gen_bits   (sweep_lookup_gen_bits),
+      .sweep_ctx        (sweep_lookup_ctx),
+      .sweep_first      (sweep_lookup_first),
+      .end_valid        (end_valid),
+      .end_slot         (end_slot),
+      .timeout_valid    (timeout_valid),
+      .timeout_slot     (timeout_slot),
+      .release_valid    (release_valid),
+      .release_slot     (release_slot)
+  );
+
+  ukv_rd_sweep u_sweep (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .timeout           (cfg.cfg.cpl_timeout),
+      .now               (now),
+      .alloc_valid       (alloc_valid),
+      .alloc_slot        (alloc_slot),
+      .lookup_slot       (sweep_lookup_slot),
+      .lookup_pending    (sweep_lookup_pending),
+      .lookup_quarantined(sweep_lookup_quarantined),
+      .busy_valid        (busy_valid),
+      .busy_slot         (busy_slot),
+      .log_busy          (cpl_error_valid),
+      .timeout_valid     (timeout_valid),
+      .timeout_slot      (timeout_slot),
+      .release_valid     (release_valid),
+      .release_slot      (release_slot)
+  );
+
+  ukv_rd_cmdstate u_cmdstate (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .accept_valid     (accept_valid),
+      .accept_ctx       (accept_ctx),
+      .accept_kind      (accept_kind),
+      .accept_meta      (accept_meta),
+      .accept_requests  (accept_requests),
+      .accept_next_line (accept_next_line),
+      .cpl_valid        (state_valid),
+      .cpl_ctx          (state_ctx),
+      .cpl_line0        (state_line0),
+      .cpl_end          (state_end),
+      .cpl_first        (state_first),
+      .cpl_error        (state_error),
+      .cpl_last         (state_last),
+      .cpl_status       (state_status),
+      .cpl_kind         (state_kind),
+      .cpl_meta         (state_meta),
+      .timeout_valid    (timeout_valid),
+      .timeout_ctx      (sweep_lookup_ctx),
+      .timeout_first    (sweep_lookup_first),
+      .follow_pick_valid(follow_pick_valid),
+      .follow_pick_ctx  (follow_pick_ctx),
+      .follow_take      (follow_take),
+      .follow_lookup_ctx(follow_lookup_ctx),
+      .follow_next_line (follow_next_line),
+      .follow_issued    (follow_issued),
+      .follow_issued_ctx(follow_issued_ctx),
+      .done_pick_valid  (done_pick_valid),
+      .done_pick_ctx    (done_pick_ctx),
+      .done_take        (done_take),
+      .done_kind        (done_kind),
+      .done_meta        (done_meta),
+      .done_status      (done_status)
+  );
+
+  ukv_rd_place u_place (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cpl             (cpl),
+      .lookup_slot     (cpl_lookup_slot),
+      .lookup_pending  (cpl_lookup_pending),
+      .lookup_gen_bits (cpl_lookup_gen_bits),
+      .lookup_ctx      (cpl_lookup_ctx),
+      .lookup_first    (cpl_lookup_first),
+      .lookup_end_line (cpl_lookup_end_line),
+      .lookup_to_buffer(cpl_lookup_to_buffer),
+      .busy_valid      (busy_valid),
+      .busy_slot       (busy_slot),
+      .end_valid       (end_valid),
+      .end_slot        (end_slot),
+      .state_valid     (state_valid),
+      .state_ctx       (state_ctx),
+      .state_line0     (state_line0),
+      .state_end       (state_end),
+      .state_first     (state_first),
+      .state_error     (state_error),
+      .state_last      (state_last),
+      .state_status    (state_status),
+      .state_kind      (state_kind),
+      .state_meta      (state_meta),
+      .done_pick_valid (done_pick_valid),
+      .done_pick_ctx   (done_pick_ctx),
+      .done_take       (done_take),
+      .done_kind       (done_kind),
+      .done_meta       (done_meta),
+      .done_status     (done_status),
+      .write_valid     (write_valid),
+      .write_ctx       (write_ctx),
+      .write_line      (write_line),
+      .write_data      (write_data),
+      .error_valid     (cpl_error_valid),
+      .error_slot      (cpl_error_slot),
+      .error_tag       (cpl_error_tag),
+      .stale_valid     (stale_valid),
+      .rdval           (rdval)
+  );
+
+  ukv_rd_buf u_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cpl_valid(write_valid),
+      .cpl_ctx  (write_ctx),
+      .cpl_line (write_line),
+      .cpl_data (write_data),
+      .stage    (stage),
+      .value_rd (value_rd),
+      .image_rd (image_rd)
+  );
+
+  // Log one error per cycle with completion errors first. A timeout that loses the port is
+  // skipped by the sweep and found again on its next round.
+  assign log_valid = cpl_error_valid || timeout_valid;
+  assign log_slot  = cpl_error_valid ? cpl_error_slot : timeout_slot;
+
+  always_comb begin
+    log_entry      = '0;
+    log_entry.code = cpl_error_valid ? ERR_CPL_STATUS : ERR_CPL_TIMEOUT;
+    log_entry.info = 32'(cpl_error_valid ? cpl_error_tag : {sweep_lookup_gen_bits, timeout_slot});
+  end
+
+  // Read the request address of the slot
+  ukv_ram_1r1w #(
+      .DEPTH(NUM_READ_SLOTS),
+      .WIDTH(ADDR_W)
+  ) u_addr (
+      .clk  (clk),
+      .we   (alloc_valid),
+      .waddr(alloc_slot),
+      .wdata(alloc_addr),
+      .re   (log_valid),
+      .raddr(log_slot),
+      .rdata(log_addr)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_pending   <= 1'b0;
+      evt.err_valid <= 1'b0;
+    end else begin
+      log_pending   <= log_valid;
+      evt.err_valid <= log_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (log_valid) begin
+      log_pending_entry <= log_entry;
+    end
+    if (log_pending) begin
+      evt.err      <= log_pending_entry;
+      evt.err.addr <= log_addr;
+    end
+  end
+
+  // Count events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt.stat_inc <= '0;
+    end else begin
+      evt.stat_inc                   <= '0;
+      evt.stat_inc[STAT_CPL_TIMEOUT] <= timeout_valid;
+      evt.stat_inc[STAT_CPL_ERROR]   <= cpl_error_valid;
+      evt.stat_inc[STAT_CPL_STALE]   <= stale_valid;
+    end
+  end
+
+  assign evt.inflight_inc       = 1'b0;
+  assign evt.inflight_inc_table = '0;
+  assign evt.inflight_dec       = 1'b0;
+  assign evt.inflight_dec_table = '0;
+
+endmodule

@@ -1,0 +1,209 @@
+// Request data buffer and bank arbiter
+
+module ukv_rd_buf
+  import ukv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Completion writes, never held
+    input logic                  cpl_valid,
+    input logic [     CTX_W-1:0] cpl_ctx,
+    input logic [LINE_IDX_W-1:0] cpl_line,
+    input logic [    DATA_W-1:0] cpl_data,
+
+    // Staging writes and reads
+    ukv_bufwr_if.dst stage,
+    ukv_bufrd_if.dst value_rd,
+    ukv_bufrd_if.dst image_rd
+);
+
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned BANK_DEPTH = NUM_CTX * REGION_LINES / BANKS;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned READERS = 2;
+
+  logic                   running;
+
+  // Held requests
+  logic                   stage_held;
+  logic [      CTX_W-1:0] stage_ctx;
+  logic [ LINE_IDX_W-1:0] stage_line;
+  logic [     DATA_W-1:0] stage_data;
+  logic                   stage_grant;
+  logic [    READERS-1:0] read_held;
+  logic [      CTX_W-1:0] read_ctx       [READERS];
+  logic [ LINE_IDX_W-1:0] read_line      [READERS];
+  logic [    READERS-1:0] read_grant;
+  logic                   read_priority;
+
+  // Bank ports
+  logic [      BANKS-1:0] bank_en;
+  logic [      BANKS-1:0] bank_we;
+  logic [BANK_ADDR_W-1:0] bank_addr      [  BANKS];
+  logic [     DATA_W-1:0] bank_wdata     [  BANKS];
+  logic [     DATA_W-1:0] bank_rdata     [  BANKS];
+
+  // Read returns
+  logic [    READERS-1:0] return_pending;
+  logic [     BANK_W-1:0] return_bank    [READERS];
+  logic [    READERS-1:0] rsp_valid;
+  logic [     DATA_W-1:0] rsp_data       [READERS];
+
+  // Accept nothing during reset and in the first cycle after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  // Arbitrate per bank: completion, staging, then the two readers in turn
+  always_comb begin
+    logic [BANKS-1:0] bank_busy;
+    logic [BANK_W-1:0] reader_bank[READERS];
+    logic first_reader;
+    logic reader;
+
+    bank_en     = '0;
+    bank_we     = '0;
+    bank_busy   = '0;
+    stage_grant = 1'b0;
+    read_grant  = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_addr[bank]  = '0;
+      bank_wdata[bank] = cpl_data;
+    end
+
+    if (cpl_valid) begin
+      bank_busy[cpl_line[BANK_W-1:0]] = 1'b1;
+      bank_en[cpl_line[BANK_W-1:0]]   = 1'b1;
+      bank_we[cpl_line[BANK_W-1:0]]   = 1'b1;
+      bank_addr[cpl_line[BANK_W-1:0]] = {cpl_ctx, cpl_line[LINE_IDX_W-1]};
+    end
+
+    if (stage_held && !bank_busy[stage_line[BANK_W-1:0]]) begin
+      stage_grant                        = 1'b1;
+      bank_busy[stage_line[BANK_W-1:0]]  = 1'b1;
+      bank_en[stage_line[BANK_W-1:0]]    = 1'b1;
+      bank_we[stage_line[BANK_W-1:0]]    = 1'b1;
+      bank_addr[stage_line[BANK_W-1:0]]  = {stage_ctx, stage_line[LINE_IDX_W-1]};
+      bank_wdata[stage_line[BANK_W-1:0]] = stage_data;
+    end
+
+    first_reader = read_priority;
+    for (int turn = 0; turn < READERS; turn++) begin
+      reader = (turn == 0) ? first_reader : !first_reader;
+      reader_bank[reader] = read_line[reader][BANK_W-1:0];
+      if (read_held[reader] && !bank_busy[reader_bank[reader]]) begin
+        read_grant[reader]             = 1'b1;
+        bank_busy[reader_bank[reader]] = 1'b1;
+        bank_en[reader_bank[reader]]   = 1'b1;
+        bank_addr[reader_bank[reader]] = {read_ctx[reader], read_line[reader][LINE_IDX_W-1]};
+      end
+    end
+  end
+
+  // Four line-interleaved banks
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    ukv_ram_1p #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(DATA_W)
+    ) u_bank (
+        .clk  (clk),
+        .en   (bank_en[bank]),
+        .we   (bank_we[bank]),
+        .addr (bank_addr[bank]),
+        .wdata(bank_wdata[bank]),
+        .rdata(bank_rdata[bank])
+    );
+  end
+
+  // Hold one staging write
+  assign stage.ready = rst_n && running && (!stage_held || stage_grant);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_held <= 1'b0;
+    end else if (stage.valid && stage.ready) begin
+      stage_held <= 1'b1;
+    end else if (stage_grant) begin
+      stage_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage.valid && stage.ready) begin
+      stage_ctx  <= stage.ctx;
+      stage_line <= stage.line;
+      stage_data <= stage.data;
+    end
+  end
+
+  // Hold one read per port
+  assign value_rd.req_ready = rst_n && running && (!read_held[0] || read_grant[0]);
+  assign image_rd.req_ready = rst_n && running && (!read_held[1] || read_grant[1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_held     <= '0;
+      read_priority <= 1'b0;
+    end else begin
+      if (value_rd.req_valid && value_rd.req_ready) begin
+        read_held[0] <= 1'b1;
+      end else if (read_grant[0]) begin
+        read_held[0] <= 1'b0;
+      end
+      if (image_rd.req_valid && image_rd.req_ready) begin
+        read_held[1] <= 1'b1;
+      end else if (read_grant[1]) begin
+        read_held[1] <= 1'b0;
+      end
+      if (read_held[0] && read_held[1] &&
+          (read_line[0][BANK_W-1:0] == read_line[1][BANK_W-1:0]) && (read_grant != '0)) begin
+        read_priority <= !read_priority;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (value_rd.req_valid && value_rd.req_ready) begin
+      read_ctx[0]  <= value_rd.req_ctx;
+      read_line[0] <= value_rd.req_line;
+    end
+    if (image_rd.req_valid && image_rd.req_ready) begin
+      read_ctx[1]  <= image_rd.req_ctx;
+      read_line[1] <= image_rd.req_line;
+    end
+  end
+
+  // Return read data two cycles after the grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      return_pending <= '0;
+      rsp_valid      <= '0;
+    end else begin
+      return_pending <= read_grant;
+      rsp_valid      <= return_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int reader = 0; reader < READERS; reader++) begin
+      if (read_grant[reader]) begin
+        return_bank[reader] <= read_line[reader][BANK_W-1:0];
+      end
+      if (return_pending[reader]) begin
+        rsp_data[reader] <= bank_rdata[return_bank[reader]];
+      end
+    end
+  end
+
+  assign value_rd.rsp_valid = rsp_valid[0];
+  assign value_rd.rsp_data  = rsp_data[0];
+  assign image_rd.rsp_valid = rsp_valid[1];
+  assign image_rd.rsp_data  = rsp_data[1];
+
+endmodule

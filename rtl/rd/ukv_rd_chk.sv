@@ -1,0 +1,213 @@
+// Read engine checker
+
+module ukv_rd_chk
+  import ukv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Commands and requests
+    input logic                  rdcmd_valid,
+    input logic     [ CTX_W-1:0] rdcmd_ctx,
+    input rd_kind_e              rdcmd_kind,
+    input logic                  txreq_valid,
+    input logic                  txreq_ready,
+    input logic                  txreq_sop,
+    input logic                  txreq_eop,
+    input tlp_hdr_t              txreq_hdr,
+    input logic     [DATA_W-1:0] txreq_data,
+    input logic     [  BE_W-1:0] txreq_be,
+    input logic                  stage_ready,
+    input logic                  value_ready,
+    input logic                  image_ready,
+    input logic                  rdval_valid,
+    input logic     [ CTX_W-1:0] rdval_ctx,
+    input rd_kind_e              rdval_kind,
+    input logic                  rdval_line_valid,
+    input logic                  rdval_done,
+
+    // Tag slots
+    input logic                   alloc_valid,
+    input logic [READ_SLOT_W-1:0] alloc_slot,
+    input logic                   end_valid,
+    input logic [READ_SLOT_W-1:0] end_slot,
+    input logic                   timeout_valid,
+    input logic [READ_SLOT_W-1:0] timeout_slot,
+    input logic                   release_valid,
+    input logic [READ_SLOT_W-1:0] release_slot,
+
+    // Buffer
+    input logic                  write_valid,
+    input logic [     CTX_W-1:0] write_ctx,
+    input logic [LINE_IDX_W-1:0] write_line,
+    input logic [    DATA_W-1:0] write_data,
+    input logic [           3:0] bank_en,
+    input logic [           3:0] bank_we,
+    input logic [           7:0] bank_addr  [4],
+    input logic [    DATA_W-1:0] bank_wdata [4]
+);
+
+  logic     [NUM_READ_SLOTS-1:0] pending;
+  logic     [NUM_READ_SLOTS-1:0] quarantined;
+  logic     [     READ_SLOT_W:0] pending_count;
+  logic     [       NUM_CTX-1:0] open;
+  logic     [       NUM_CTX-1:0] line_sent;
+  rd_kind_e                      open_kind     [NUM_CTX];
+  logic     [               1:0] write_bank;
+
+  // Track tag slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending       <= '0;
+      quarantined   <= '0;
+      pending_count <= '0;
+    end else begin
+      if (alloc_valid) begin
+        pending[alloc_slot] <= 1'b1;
+      end
+      if (end_valid) begin
+        pending[end_slot] <= 1'b0;
+      end
+      if (timeout_valid) begin
+        pending[timeout_slot]     <= 1'b0;
+        quarantined[timeout_slot] <= 1'b1;
+      end
+      if (release_valid) begin
+        quarantined[release_slot] <= 1'b0;
+      end
+      pending_count <= pending_count + (READ_SLOT_W + 1)'(alloc_valid) -
+          (READ_SLOT_W + 1)'(end_valid) - (READ_SLOT_W + 1)'(timeout_valid);
+    end
+  end
+
+  // Track commands per context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open      <= '0;
+      line_sent <= '0;
+    end else begin
+      if (rdval_valid && rdval_done) begin
+        open[rdval_ctx] <= 1'b0;
+      end
+      if (rdval_valid && rdval_line_valid) begin
+        line_sent[rdval_ctx] <= 1'b1;
+      end
+      if (rdcmd_valid) begin
+        open[rdcmd_ctx]      <= 1'b1;
+        line_sent[rdcmd_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rdcmd_valid) begin
+      open_kind[rdcmd_ctx] <= rdcmd_kind;
+    end
+  end
+
+  assign write_bank = write_line[1:0];
+
+  // Tag slots return exactly once
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> !pending[alloc_slot] && !quarantined[alloc_slot]);
+  a_end_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> pending[end_slot]);
+  a_timeout_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_valid |-> pending[timeout_slot]);
+  a_end_timeout_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && timeout_valid |-> end_slot != timeout_slot);
+  a_release_quarantined :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> quarantined[release_slot]);
+  a_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_count <= (READ_SLOT_W + 1)'(NUM_READ_SLOTS));
+
+  // Requests carry legal read tags and hold still under backpressure
+  a_tag_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txreq_valid |-> (txreq_hdr.tag[9:8] == TAG_READ_GEN0) || (txreq_hdr.tag[9:8] == TAG_READ_GEN1));
+  a_txreq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txreq_valid && !txreq_ready |=> txreq_valid && $stable(
+      txreq_hdr
+  ) && $stable(
+      txreq_sop
+  ) && $stable(
+      txreq_eop
+  ));
+  a_txreq_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txreq_valid |-> txreq_sop && txreq_eop && (txreq_hdr.ttype == TLP_MRD) && (txreq_data == '0) &&
+      (txreq_be == '0));
+
+  // One command per context, a line message before the done, one done
+  a_cmd_one_per_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) rdcmd_valid |-> !open[rdcmd_ctx]);
+  a_msg_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rdval_valid |-> open[rdval_ctx]);
+  a_msg_one_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdval_valid && rdval_line_valid |-> !line_sent[rdval_ctx]);
+  a_msg_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdval_valid |-> rdval_kind == open_kind[rdval_ctx]);
+  a_msg_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdval_valid |-> rdval_line_valid || rdval_done);
+
+  // Completion writes always reach their bank, and only for object reads
+  a_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> bank_en[write_bank] && bank_we[write_bank] &&
+      (bank_addr[write_bank] == {write_ctx, write_line[2]}) &&
+      (bank_wdata[write_bank] == write_data));
+  a_write_object_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> open[write_ctx] && (open_kind[write_ctx] == RD_OBJECT));
+
+  // Nothing is accepted in reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> !stage_ready && !value_ready && !image_ready && !txreq_valid && !rdval_valid);
+
+endmodule
+
+bind ukv_rd ukv_rd_chk u_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rdcmd_valid     (rdcmd.valid),
+    .rdcmd_ctx       (rdcmd.cmd.ctx),
+    .rdcmd_kind      (rdcmd.cmd.kind),
+    .txreq_valid     (txreq.valid),
+    .txreq_ready     (txreq.ready),
+    .txreq_sop       (txreq.sop),
+    .txreq_eop       (txreq.eop),
+    .txreq_hdr       (txreq.hdr),
+    .txreq_data      (txreq.data),
+    .txreq_be        (txreq.be),
+    .stage_ready     (stage.ready),
+    .value_ready     (value_rd.req_ready),
+    .image_ready     (image_rd.req_ready),
+    .rdval_valid     (rdval.valid),
+    .rdval_ctx       (rdval.msg.ctx),
+    .rdval_kind      (rdval.msg.kind),
+    .rdval_line_valid(rdval.msg.line_valid),
+    .rdval_done      (rdval.msg.done),
+    .alloc_valid     (alloc_valid),
+    .alloc_slot      (alloc_slot),
+    .end_valid       (end_valid),
+    .end_slot        (end_slot),
+    .timeout_valid   (timeout_valid),
+    .timeout_slot    (timeout_slot),
+    .release_valid   (release_valid),
+    .release_slot    (release_slot),
+    .write_valid     (write_valid),
+    .write_ctx       (write_ctx),
+    .write_line      (write_line),
+    .write_data      (write_data),
+    .bank_en         (u_buf.bank_en),
+    .bank_we         (u_buf.bank_we),
+    .bank_addr       (u_buf.bank_addr),
+    .bank_wdata      (u_buf.bank_wdata)
+);
