@@ -22,10 +22,14 @@ lint-verilator:
 	  verilator --lint-only -Wall --top-module ukv_top $(LINT_WAIVERS) -f rtl/build_$$build.f || exit 1; \
 	done
 
+# Width casts stay explicit where a parameter decides whether they change the
+# width, so slang's useless-cast warning is off
+SLANG_WAIVERS := -Wno-useless-cast
+
 lint-slang:
 	@for build in $(BUILDS); do \
 	  echo "lint: slang, build $$build"; \
-	  slang --top ukv_top -Wextra --error-limit=20 -f rtl/build_$$build.f || exit 1; \
+	  slang --top ukv_top -Wextra $(SLANG_WAIVERS) --error-limit=20 -f rtl/build_$$build.f || exit 1; \
 	done
 
 # Check the generated tables, then run unit and top-level tests

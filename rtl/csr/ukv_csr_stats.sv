@@ -84,13 +84,26 @@ module ukv_csr_stats
     end
   end
 
+  // Pad the counters to a power of two so that every index reads a defined value
+  localparam int unsigned SLOTS = 1 << INDEX_W;
+
+  logic [SLOTS-1:0][ LOW_W-1:0] low_view;
+  logic [SLOTS-1:0]             carry_view;
+  logic [SLOTS-1:0][HIGH_W-1:0] high_view;
+  logic [SLOTS-1:0][SNAP_W-1:0] snapshot_view;
+
+  assign low_view = $bits(low_view)'(low_q);
+  assign carry_view = $bits(carry_view)'(carry_q);
+  assign high_view = $bits(high_view)'(high_q);
+  assign snapshot_view = $bits(snapshot_view)'(snapshot_q);
+
   always_ff @(posedge clk) begin
     if (rd_en) begin
       sel_high_q  <= rd_high;
       sel_index_q <= rd_index;
-      sel_low_q   <= low_q[rd_index];
-      sel_carry_q <= carry_q[rd_index];
-      sel_upper_q <= high_q[rd_index];
+      sel_low_q   <= low_view[rd_index];
+      sel_carry_q <= carry_view[rd_index];
+      sel_upper_q <= high_view[rd_index];
     end
   end
 
@@ -98,13 +111,13 @@ module ukv_csr_stats
   logic [HIGH_W-1:0] sel_sum;
 
   assign sel_sum = sel_upper_q + HIGH_W'(sel_carry_q);
-  assign rd_data = sel_high_q ? 32'(snapshot_q[sel_index_q]) : {sel_sum[31-LOW_W:0], sel_low_q};
+  assign rd_data = sel_high_q ? 32'(snapshot_view[sel_index_q]) : {sel_sum[31-LOW_W:0], sel_low_q};
 
   // Keep bits 47:32 for the HI read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snapshot_q <= '0;
-    end else if (sel_valid_q && !sel_high_q) begin
+    end else if (sel_valid_q && !sel_high_q && (sel_index_q < INDEX_W'(NUM_STATS))) begin
       snapshot_q[sel_index_q] <= sel_sum[HIGH_W-1-:SNAP_W];
     end
   end
