@@ -285,8 +285,9 @@ counted.
    * - ``DROP_UDP_CSUM``
      - the UDP checksum is not zero and is wrong
    * - ``DROP_LENGTH``
-     - the UDP length is not the IPv4 total length less 20, or is not 56 for
-       a GET, or is not 56 plus the value length for a PUT
+     - the frame is longer than 14 bytes plus the IPv4 total length, the UDP
+       length is not the IPv4 total length less 20, or is not 56 for a GET, or
+       is not 56 plus the value length for a PUT
    * - ``DROP_MAGIC``
      - the magic is not 0x554B
    * - ``DROP_KEY_LEN``
@@ -360,7 +361,7 @@ gives a 122-byte frame (two beats).
      - 0
    * - 12-15
      - version
-     - GET answered OK: the even version the value was read at. PUT answered
+     - GET answered OK: an even version at which the object held the value. PUT answered
        OK: the version written by the release. Otherwise 0
 
 .. list-table:: Status codes
@@ -530,7 +531,9 @@ first version was sampled before the lock's release was sent treats versions
 v, v+1 and v+2 as unchanged, because a locked GET writes no data. An attempt
 whose line 0 arrived after the release was sent never uses the record, so a
 version that wraps, or an object reused after the lifetime of host rule 5,
-cannot pass as unchanged.
+cannot pass as unchanged. A record is dropped between 2\ :sup:`30` and
+2\ :sup:`31` cycles after its release, and an attempt still in flight by then
+fails safe and retries.
 
 Locked path
 ~~~~~~~~~~~
@@ -538,7 +541,8 @@ Locked path
 The locked path works on the candidate whose key matched.
 
 1. The engine sends a CAS of the version from v to v+1, where v is the latest
-   even version it saw on the object. A failed CAS returns the current value r.
+   version it saw on the object, or one more than that version when it was
+   odd. A failed CAS returns the current value r.
    An even r is retried at once with v = r, and an odd r is retried after a
    backoff with v = r + 1.
 2. The lease (``LEASE`` cycles) starts with the first CAS. When it expires, no
@@ -546,8 +550,8 @@ The locked path works on the candidate whose key matched.
    lock, the release is written and the request answers BUSY, otherwise it
    answers BUSY at once.
 3. Once the lock is held, the engine reads the object (the whole object for a
-   GET, the first line for a PUT) and checks the key and the live bit. A failed
-   check releases the lock and restarts at the bucket read, still on the
+   GET, the first line for a PUT) and checks the key and the live bit, and for
+   a GET also that the header is sane. A failed check releases the lock and restarts at the bucket read, still on the
    locked path and within the lease.
 4. A GET answers OK with the value read under the lock. A PUT writes its new
    image and answers OK.
@@ -851,7 +855,7 @@ after every earlier write.
      - RW
      - 4
      - Failed optimistic attempts before the locked path, bits 2:0, 1 to 7
-       (0 acts as 1)
+       (a write of 0 stores 1)
    * - 0x040
      - MSI_ADDR_LO
      - RW
@@ -985,7 +989,7 @@ the counter increments. Counters wrap and are cleared only by reset.
      - Failed optimistic attempts
    * - 25
      - KEY_MISMATCH
-     - Candidates whose key did not match
+     - Candidates whose key did not match, before any lock is taken
    * - 26
      - LOCKED_PATH
      - GETs that took the locked path
@@ -1051,8 +1055,8 @@ captured and ``MSI_CTRL.ENABLE`` is set, the engine sends one MSI.
      - Version the CAS tried to set
    * - 5
      - MMIO
-     - Register offset
-     - Request type and length
+     - Request address, or register offset for an unmapped register
+     - Write flag (bit 16), BAR hit (bits 15:10) and length (bits 9:0)
 
 Errors
 ------

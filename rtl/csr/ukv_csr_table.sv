@@ -70,7 +70,8 @@ module ukv_csr_table
         REG_TBL_BASE_LO: base_low_q <= write_data[31:LINE_SHIFT];
         REG_TBL_BASE_HI: base_high_q <= write_data;
         REG_TBL_GEOMETRY:
-        geom_q <= (write_data > GEOM_MAX) ? GEOM_W'(GEOM_MAX) : write_data[GEOM_W-1:0];
+        geom_q <= (write_data[GEOM_W-1:0] > GEOM_W'(GEOM_MAX)) ? GEOM_W'(GEOM_MAX) :
+            write_data[GEOM_W-1:0];
         REG_TBL_REQ_ID: req_id_q <= write_data[15:0];
         REG_TBL_CTRL: begin
           enable_q <= write_data[TBL_CTRL_ENABLE];

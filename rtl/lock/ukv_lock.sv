@@ -407,6 +407,8 @@ module ukv_lock
     evt.stat_inc[STAT_CAS_FAILED] = rst_n && stat_failed_q;
     evt.stat_inc[STAT_LEASE_EXPIRED] = rst_n && evt_valid_q && evt_busy_q;
     evt.stat_inc[STAT_CPL_STALE] = rst_n && stat_stale_q;
+    evt.stat_inc[STAT_CPL_TIMEOUT] = rst_n && err_valid_q && (err_q.code == ERR_CAS_TIMEOUT);
+    evt.stat_inc[STAT_CPL_ERROR] = rst_n && err_valid_q && (err_q.code == ERR_CAS_STATUS);
   end
 
   assign evt.err_valid = rst_n && err_valid_q;

@@ -186,6 +186,13 @@ module ukv_lock_slot
         err_pend <= 1'b0;
       end
 
+      // Drop a released record 2^30 to 2^31 cycles after its release, before the wrapping
+      // stamp compare could take it for an unreleased one
+      if (rec.valid && rec.released &&
+          (stamp[STAMP_W-1-:2] == rec.release_stamp[STAMP_W-1-:2] + 2'd2)) begin
+        rec.valid <= 1'b0;
+      end
+
       case (state)
         SLOT_FREE: begin
           if (alloc) begin

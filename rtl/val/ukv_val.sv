@@ -470,10 +470,10 @@ module ukv_val
           end else if (!p7_res.key_match) begin
             p7_action = ACT_NEXT;
             p7_key_mismatch = 1'b1;
-          end else if (p7_msg.meta.is_put && !p7_res.fits) begin
-            p7_verdict.verdict = VD_TOO_LARGE;
           end else if (!p7_res.live) begin
             p7_verdict.verdict = VD_NOT_FOUND;
+          end else if (p7_msg.meta.is_put && !p7_res.fits) begin
+            p7_verdict.verdict = VD_TOO_LARGE;
           end else begin
             p7_verdict.verdict = VD_OBJECT_OK;
             p7_verdict.version = even_version(p7_res.v1);

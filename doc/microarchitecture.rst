@@ -1,0 +1,1279 @@
+Updraft-KVS microarchitecture
+=============================
+
+The engine is built from ten units around a table of 128 request contexts. A
+request owns one context from the first beat of its frame until the last beat
+of its response has left for the MAC. A context has at most one command
+outstanding on any path between units, so most paths have no ready signal and
+end in a queue or a pending bitmap with one place per context. The whole block
+runs on ``clk`` and is reset synchronously by ``rst_n``.
+
+The ports, frames, host table layout, transaction layer and registers are
+specified in the Updraft-KVS interface specification. This guide does not
+repeat them and names that document's sections where you need them. It
+describes the RTL as it stands in ``rtl/``.
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Unit
+     - Job
+     - Files
+   * - ``ukv_rx``
+     - MAC receive stream, frame checks, CRC-32C key hash, PUT image staging,
+       admission
+     - ``rtl/rx/``
+   * - ``ukv_ctx``
+     - Context state, event pipeline, free list, conflict table, backoff wheel
+     - ``rtl/ctx/``
+   * - ``ukv_val``
+     - Slot match, header and key checks, version compare, verdicts
+     - ``rtl/val/``
+   * - ``ukv_lock``
+     - 16 lock slots, CAS, lease, release commands, read-only lock records
+     - ``rtl/lock/``
+   * - ``ukv_rd``
+     - Read commands, 256 read tags, completion placement, timeout sweep,
+       request data buffer
+     - ``rtl/rd/``
+   * - ``ukv_wr``
+     - PUT image writes, release writes, MSI writes
+     - ``rtl/wr/``
+   * - ``ukv_txq``
+     - Transmit pool, ordering table, credits, PCIe transmit stream
+     - ``rtl/txq/``
+   * - ``ukv_rxq``
+     - PCIe receive stream, host MMIO, completion routing, receive credits
+     - ``rtl/rxq/``
+   * - ``ukv_tx``
+     - Response frames and checksums, MAC transmit stream
+     - ``rtl/tx/``
+   * - ``ukv_csr``
+     - Registers, table descriptors, statistics, error log, MSI request
+     - ``rtl/csr/``
+
+Shared definitions (message types, the ordering table, register offsets) are
+in ``rtl/ukv_pkg.sv``, the interfaces in ``rtl/if/``, the FIFO and the
+pipelined word-sum tree in ``rtl/common/`` and the RAM wrappers with the macro
+simulation models in ``rtl/ram/``. Every unit has a checker module
+(``ukv_<unit>_chk``) that is bound into it through ``rtl/ukv_chk.f`` and
+carries the handshake and invariant assertions.
+
+Unit-to-unit paths
+------------------
+
+``ukv_top`` instantiates one interface per path. A path marked valid only has
+no ready, and its receiver takes a transfer in every cycle. A request and
+response path returns its data a fixed number of cycles after the request,
+in request order, and the response is always taken.
+
+.. list-table:: Paths
+   :header-rows: 1
+   :widths: 17 9 9 17 48
+
+   * - Path (interface)
+     - From
+     - To
+     - Handshake
+     - One transfer
+   * - ``admit_bus`` free offer (``ukv_admit_if``)
+     - ctx
+     - rx
+     - valid, claim
+     - A free context number. ``ukv_rx`` claims it on the first beat of a
+       frame
+   * - ``admit_bus`` admission
+     - rx
+     - ctx
+     - valid only
+     - ``admit_t`` (context, drop, PUT, table, hash, key length, value length,
+       new object lines, early status), the 264-bit key record and
+       ``reply_t``
+   * - ``stage_bus`` (``ukv_bufwr_if``)
+     - rx
+     - rd
+     - valid/ready
+     - One 64-byte PUT image line with its context and line index
+   * - ``key_rd_bus`` (``ukv_ctxrd_if``)
+     - val
+     - ctx
+     - request valid only, data one cycle later
+     - The key record (key field and key length) of a context
+   * - ``reply_rd_bus`` (``ukv_ctxrd_if``)
+     - tx
+     - ctx
+     - request valid only, data one cycle later
+     - The reply record of a context
+   * - ``rdcmd_bus`` (``ukv_rdcmd_if``)
+     - ctx
+     - rd
+     - valid only
+     - ``rd_cmd_t``: context, kind (``RD_BUCKET``, ``RD_OBJECT``,
+       ``RD_VERSION``, ``RD_LINE0``), table, byte address, lines and the
+       validator metadata (fresh, locked, PUT, new lines, signature)
+   * - ``rdval_bus`` (``ukv_rdval_if``)
+     - rd
+     - val
+     - valid only
+     - ``rd_val_t``: line 0 of a read, the end of the command, or both, with
+       status ``RS_OK``, ``RS_CPL_ERROR`` or ``RS_TIMEOUT``
+   * - ``verdict_bus`` (``ukv_verdict_if``)
+     - val
+     - ctx
+     - valid only
+     - ``verdict_t``: a ``VD_*`` code, candidate line address and size,
+       version, value length and attempt count
+   * - ``lock_bus`` commands (``ukv_lock_if``)
+     - ctx
+     - lock
+     - valid only
+     - ``lock_cmd_t``: ``LK_ACQUIRE``, ``LK_RELEASE``, ``LK_RESTART`` or
+       ``LK_FINISH`` with the object, the version and the image lines
+   * - ``lock_bus`` events
+     - lock
+     - ctx
+     - valid only
+     - ``lock_evt_t``: ``LE_GRANTED``, ``LE_RELEASED``, ``LE_BUSY`` or
+       ``LE_ERROR`` with a version
+   * - ``lockrec_bus`` (``ukv_lockrec_if``)
+     - lock
+     - val
+     - level
+     - The 16 read-only lock records and the 32-bit stamp counter
+   * - ``wrcmd_bus`` commands (``ukv_wrcmd_if``)
+     - lock
+     - wr
+     - valid only
+     - ``wr_cmd_t``: context, image flag, table, object line address, image
+       lines and release version
+   * - ``wrcmd_bus`` done
+     - wr
+     - lock
+     - valid only
+     - The context whose release write has entered ``ukv_txq``
+   * - ``msi_bus`` (``ukv_msi_if``)
+     - csr
+     - wr
+     - valid/ready
+     - MSI address and data
+   * - ``image_rd_bus`` (``ukv_bufrd_if``)
+     - wr
+     - rd
+     - request valid/ready, data two cycles after the grant
+     - One line of a context's region
+   * - ``value_rd_bus`` (``ukv_bufrd_if``)
+     - tx
+     - rd
+     - request valid/ready, data two cycles after the grant
+     - One line of a context's region
+   * - ``rd_txreq_bus`` (``ukv_txreq_if``)
+     - rd
+     - txq
+     - valid/ready
+     - One MRd, single beat
+   * - ``lock_txreq_bus``
+     - lock
+     - txq
+     - valid/ready
+     - One CAS, single beat
+   * - ``wr_txreq_bus``
+     - wr
+     - txq
+     - valid/ready
+     - One beat of an MWr (image, release or MSI)
+   * - ``cpl_txreq_bus``
+     - rxq
+     - txq
+     - valid/ready
+     - One Cpl or CplD answering a host read
+   * - ``rd_cpl_bus`` (``ukv_cpl_if``)
+     - rxq
+     - rd
+     - valid only
+     - One beat of a completion whose tag bits 9:8 are 01 or 10
+   * - ``lock_cpl_bus`` (``ukv_cpl_if``)
+     - rxq
+     - lock
+     - valid only
+     - One beat of a completion whose tag bits 9:8 are 11
+   * - ``mmio_bus`` (``ukv_mmio_if``)
+     - rxq
+     - csr
+     - request valid/ready, read data valid only, in order
+     - One 1-DW register read or write
+   * - ``resp_bus`` responses (``ukv_resp_if``)
+     - ctx
+     - tx
+     - valid only
+     - ``resp_t``: context, status, value length, version
+   * - ``resp_bus`` done
+     - tx
+     - ctx
+     - valid only
+     - The context whose frame has left
+   * - ``cfg_bus`` (``ukv_cfg_if``)
+     - csr
+     - all
+     - level
+     - ``cfg_t``, driven straight from the registers
+   * - ``*_evt_bus`` (``ukv_event_if``)
+     - rx, ctx, val, lock, rd, rxq, tx
+     - csr
+     - pulses
+     - A counter increment vector, one error report and the in-flight
+       increment and decrement of a table
+
+``ukv_wr`` and ``ukv_txq`` have no event interface and count nothing.
+
+Storage
+-------
+
+RAMs sit behind two wrappers. ``ukv_ram_1r1w`` and ``ukv_ram_1p`` keep an
+array of up to 4,096 bits in flops and map a larger one onto ASAP7 macros,
+tiling banks in depth and columns in width. Neither wrapper has a write mask,
+and neither output holds its value, so every user registers what it needs.
+``ukv_fifo`` keeps its entries in a ``ukv_ram_1r1w`` and the head in a
+register, holds one entry more than its depth, and has no full flag. Its
+writer must bound the occupancy.
+
+.. list-table:: RAMs
+   :header-rows: 1
+   :widths: 10 32 16 12 30
+
+   * - Unit
+     - Array
+     - Words x bits
+     - Wrapper
+     - Macros
+   * - ctx
+     - Key records
+     - 128 x 264
+     - 1R1W
+     - 5 x ``fakeregfile_128x64``
+   * - ctx
+     - Reply records
+     - 128 x 144
+     - 1R1W
+     - 3 x ``fakeregfile_128x64``
+   * - ctx
+     - Pending verdict payloads
+     - 128 x 103
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - ctx
+     - Pending lock event payloads
+     - 128 x 41
+     - 1R1W
+     - 1 x ``fakeregfile_128x64``
+   * - ctx
+     - Conflict entry fields (owner, owner hash, head, tail)
+     - 256 x 53
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - val
+     - Candidate list (the bucket line)
+     - 128 x 512
+     - 1R1W
+     - 8 x ``fakeregfile_128x64``
+   * - val
+     - Line results (v1, v2, stamp, value length, flags)
+     - 128 x 109
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - lock
+     - Acquire queue (``ukv_fifo``)
+     - 128 x 93
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - rd
+     - Command queue
+     - 128 x 103
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - rd
+     - Command base (line, size, table) for follow-ups
+     - 128 x 65
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - rd
+     - Tag request addresses, for the error log
+     - 256 x 64
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - rd
+     - Tag issue stamps
+     - 256 x 32
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - rd
+     - Request data buffer, four banks
+     - 4 x 256 x 512
+     - 1P
+     - 8 x ``fakeram7_256x256``
+   * - txq
+     - Posted payload, 16 slots of 4 lines with byte enables
+     - 64 x 576
+     - 1R1W
+     - 9 x ``fakeregfile_64x64``
+   * - txq
+     - Entry store (header and one 8-byte payload word)
+     - 32 x 226
+     - 1R1W
+     - 5 x ``fakeregfile_32x46``
+   * - tx
+     - Response queue (``ukv_fifo``)
+     - 128 x 51
+     - 1R1W
+     - 1 x ``fakeregfile_128x64``
+   * - tx
+     - Value ring
+     - 64 x 512
+     - 1R1W
+     - 8 x ``fakeregfile_64x64``
+
+The request data buffer is 64 KB. Context c owns region lines 8c to 8c+7, and
+line l of a region is in bank l mod 4 at address {c, l div 4}. The remaining
+models in ``rtl/ram/models/`` are shapes the wrappers can select and are not
+used by the current sizes.
+
+The large flop arrays are the per-context control state of ``ukv_ctx``
+(admission fields, phase and flags, candidate and version, chain link, six
+pending bitmaps), the conflict flags (3 x 256), the backoff wheel (two 256 x 7
+slot lists and per-context link, rounds and home slot), the per-context
+decision state of ``ukv_val``, the 16 lock slots, the 256-slot tag table and
+per-context command state of ``ukv_rd``, the 32 x 32 dependency and age
+matrices of ``ukv_txq``, the receive FIFOs of ``ukv_rxq``, the 36 counters of
+``ukv_csr`` (48 bits plus a 16-bit snapshot each), and the shallow wide FIFOs
+that the wrapper keeps in flops (the staging and admission FIFOs of ``ukv_rx``,
+the line buffer and command queue of ``ukv_wr``, and the descriptor and output
+FIFOs of ``ukv_tx``).
+
+ukv_rx
+------
+
+``ukv_rx`` accepts a frame only when it can claim a context for it. It raises
+``mac_rx_tready`` at a frame start when ``CTRL.ENABLE`` is set, ``ukv_ctx``
+offers a free context, one of 8 admission credits is left and the staging FIFO
+has room. Inside a frame only staging room is needed. The context claimed on
+the first beat travels with every beat of the frame, and a dropped frame gives
+it back through the admission path with ``drop`` set.
+
+.. list-table:: Receive pipeline
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - in
+     - Registers the beat with its context and beat number
+   * - S2
+     - Keeps beat 0 and the first 26 bytes of beat 1 (the rest of the key)
+   * - D3
+     - Snapshot of the frame at its last beat
+   * - D4
+     - Header field checks, key masked past the key length, early status,
+       new object lines of a PUT
+   * - D5
+     - Frame, IPv4 and UDP length checks, IPv4 header sum tree
+   * - D6 to D8
+     - IPv4 checksum check, key hash ready (computed from D4 in two cycles),
+       UDP checksum joined, first failing check selected
+   * - queue
+     - 8-entry admission FIFO, popped once every staged line of the frame has
+       been written, then one register to ``ukv_ctx``
+
+The UDP checksum (``ukv_rx_udp``) runs beside the pipeline. It masks each beat
+to the datagram, puts the pseudo-header fields into the words of the MAC
+header, sums 32 words per beat in a three-stage tree and folds the frame's sum
+in time for D8. The CRC-32C is linear in the data, so ``ukv_rx_crc`` hashes
+three chunks of the key record in parallel and combines them with a constant
+for the initial value and final inversion.
+
+``ukv_rx_stage`` writes the PUT image into the context's region while the
+frame arrives, for a PUT with a value of at most 472 bytes in a build with the
+PUT path. Region line l is frame bytes 64l+50 to 64l+113. Line 0 is rewritten
+with a zero version, the key length, flags 0x01 and the little-endian value
+length, key bytes past the key length are zeroed, and bytes past the image are
+zeroed. One line leaves per beat after the first, plus one more after the last
+beat when the image runs past it. The request is held in the admission FIFO
+until the write counter has passed the count taken at its last beat, so
+``ukv_ctx`` never reads or writes a region that is still being staged.
+
+The staging FIFO keeps room for the two lines a beat can add and throttles
+``mac_rx_tready``. The admission FIFO cannot overflow because a context is
+claimed only with a credit, and the credit returns when its entry pops.
+
+``ukv_rx`` counts ``RX_FRAMES``, the first failing ``DROP_*`` reason,
+``GET_REQUESTS`` and ``PUT_REQUESTS`` at D8. A PUT that later answers at once
+(UNSUPPORTED, TOO_LARGE, BAD_TABLE) is still counted as a PUT request.
+
+Note these points when you test it:
+
+- Staging does not look at the table's PUT enable. A PUT that will answer
+  UNSUPPORTED still writes its lines, which is harmless because that context
+  answers without reading its region.
+- A frame longer than 14 bytes plus its IPv4 total length is dropped as
+  ``DROP_LENGTH``.
+- The first beat after reset is taken as a frame start.
+
+ukv_ctx
+-------
+
+``ukv_ctx`` keeps the state of every context and decides each step of a
+request. Events arrive from six sources, and each sets a pending bit of its
+context. Verdicts and lock events also write their payload into a RAM indexed
+by context, so one place per context is enough because a context has only one
+command outstanding.
+
+.. list-table:: Event pipeline
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - pick
+     - Takes a wake-up first (lowest context), otherwise rotates over the
+       contexts with a pending admit, verdict, lock event, done or expiry. For
+       one context the order is admit, verdict, lock, done, expiry
+   * - S0
+     - Holds the event while an older event on the same conflict entry (hash
+       bits 7:0) is in S1, S2 or S3. Events of one context share its entry,
+       so this also serializes the context. Reads the conflict entry and the
+       payload RAMs as the event leaves
+   * - S1
+     - Reads the admission fields and forms the bucket address, table base
+       plus (hash AND (2^geometry - 1)) times 64
+   * - S2
+     - Reads phase, flags, candidate and chain link, and computes the update
+       in ``ukv_ctx_decide``
+   * - S3
+     - Writes the context and the conflict entry, and emits the read, lock
+       and response commands, a backoff, a wake-up and a free
+
+An event leaves the pipeline every cycle unless it is held, and a hold lasts at
+most three cycles. The interlock holds the younger event instead of forwarding
+the older one's result.
+
+.. list-table:: Context phases
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Phase
+     - Waiting for
+   * - ``PH_IDLE``
+     - Nothing, the context is free or just admitted
+   * - ``PH_WAIT``
+     - A wake-up, the context is in a conflict chain
+   * - ``PH_BUCKET``
+     - The verdict on a bucket read
+   * - ``PH_LINE0``
+     - The verdict on an unlocked first-line read
+   * - ``PH_OBJECT``
+     - The verdict on an optimistic object read
+   * - ``PH_VERSION``
+     - The verdict on the version re-read
+   * - ``PH_BACKOFF``
+     - Expiry on the backoff wheel
+   * - ``PH_ACQUIRE``
+     - A lock event after ``LK_ACQUIRE``
+   * - ``PH_CHECK``
+     - The verdict on a read under the lock
+   * - ``PH_RELEASE``
+     - ``LE_RELEASED`` after the final release
+   * - ``PH_RESTART``
+     - ``LE_RELEASED`` after a restart release
+   * - ``PH_RESPOND``
+     - The done of its response frame
+
+Besides the phase, a context keeps ``writer`` (a PUT or a GET that reached the
+locked path), ``owner`` (it owns its conflict entry), ``lock_path``, ``held``
+(a lock is held), ``fresh`` (no bucket read yet) and the final status to
+answer after a release.
+
+.. list-table:: Decisions of ``ukv_ctx_decide``
+   :header-rows: 1
+   :widths: 18 28 54
+
+   * - Event
+     - Condition
+     - Action
+   * - admit
+     - early status is not OK
+     - Respond with that status
+   * - admit
+     - PUT and the entry is owned or handing off, or GET and the owner's
+       hash equals the request's
+     - Append to the chain, ``CONFLICT_WAIT`` counted
+   * - admit
+     - otherwise
+     - ``RD_BUCKET`` marked fresh. A PUT becomes the owner
+   * - ``VD_CANDIDATE``
+     -
+     - Record the candidate. ``RD_LINE0`` for a PUT or on the locked path,
+       ``RD_OBJECT`` otherwise
+   * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_ERROR``
+     - lock held
+     - ``LK_RELEASE`` without image, then answer NOT_FOUND, TOO_LARGE or
+       ERROR
+   * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_ERROR``
+     - no lock held
+     - Respond. On the locked path send ``LK_FINISH`` as well
+   * - ``VD_OBJECT_OK``
+     - phase ``PH_LINE0``
+     - ``LK_ACQUIRE`` with the verdict's version
+   * - ``VD_OBJECT_OK``
+     - otherwise
+     - ``RD_VERSION``
+   * - ``VD_HIT``
+     -
+     - Respond OK with the verdict's value length and version
+   * - ``VD_RETRY``
+     -
+     - Backoff on the wheel, ``RD_BUCKET`` at expiry
+   * - ``VD_FALLBACK``
+     - entry owned or handing off
+     - Become a writer and append, ``LOCKED_PATH`` counted
+   * - ``VD_FALLBACK``
+     - otherwise
+     - Become writer and owner, ``LK_ACQUIRE``, ``LOCKED_PATH`` counted
+   * - ``VD_CHECK_OK``
+     -
+     - ``LK_RELEASE`` with the new object's lines for a PUT and none for a
+       GET, final status OK
+   * - ``VD_CHECK_FAIL``
+     -
+     - ``LK_RESTART``
+   * - ``LE_GRANTED``
+     -
+     - Held. ``RD_LINE0`` for a PUT or ``RD_OBJECT`` for a GET, marked locked
+   * - ``LE_RELEASED``
+     - phase ``PH_RESTART``
+     - ``RD_BUCKET``
+   * - ``LE_RELEASED``
+     - otherwise
+     - Respond with the final status. OK carries v+2 for a PUT, and v and the
+       value length for a GET
+   * - ``LE_BUSY``, ``LE_ERROR``
+     -
+     - Respond BUSY or ERROR
+   * - done
+     -
+     - Free the context, decrement the table's in-flight count
+   * - expiry
+     -
+     - ``RD_BUCKET``
+   * - wake
+     - PUT
+     - Become the owner, ``RD_BUCKET``
+   * - wake
+     - locked GET
+     - Become the owner, ``LK_ACQUIRE`` with the candidate and version of
+       its ``VD_FALLBACK``
+   * - wake
+     - plain GET
+     - ``RD_BUCKET``, and wake the next context of the chain
+
+A context that owns its entry gives it up with every response from the
+locked path (final ``LE_RELEASED``, ``LE_BUSY``, ``LE_ERROR``, or an answer
+without a lock held). If the chain is not empty, the entry enters hand-off and
+the chain head is woken. A release followed by a restart keeps ownership.
+
+The conflict entry flags (owned, handoff, chain) are flops so that reset
+clears them. The owner, the owner's full hash and the chain head and tail are
+in a register file, and the chain links are per-context flops.
+
+The backoff wheel (``ukv_ctx_wheel``) has 256 slots and advances one slot per
+cycle. An insertion goes to slot now + delay mod 256 with delay div 256 rounds
+left. A visited slot moves its list onto a due list, whose head expires when
+its rounds are zero and otherwise goes back to its home slot with one round
+less. One context expires per cycle, and a new insertion wins over a requeue.
+The delay is span plus jitter, where span is ``BACKOFF_BASE`` shifted left by
+min(attempt - 1, ``BACKOFF_MAX``) and the jitter is a 32-bit Galois LFSR ANDed
+with span - 1. The LFSR steps once per backoff.
+
+``ukv_ctx`` counts ``RESP_*`` when it issues a response, ``LOCKED_PATH`` at
+``VD_FALLBACK`` and ``CONFLICT_WAIT`` at each append. It raises the in-flight
+increment one cycle after an admission and the decrement when the context is
+freed.
+
+Note these points when you test it:
+
+- A plain GET compares its hash with the owner's hash only. During a hand-off
+  the stored hash is still the former owner's, so a GET with that hash queues
+  behind the chain while a GET for the key of a waiting PUT does not wait.
+- A woken locked GET sends its CAS with the version recorded at
+  ``VD_FALLBACK``, which may be stale by then. Its CAS then returns an even
+  value and is retried at once.
+- The payload RAMs hold one message per context. A second verdict or lock
+  event for a context before the first is picked would overwrite it. The
+  checker asserts that a context has one command out and one pending event at
+  a time.
+
+ukv_val
+-------
+
+``ukv_val`` receives line 0 of every read and one done message per command
+from ``ukv_rd``. It keeps the bucket line of each context as its candidate
+list and the results of line 0 until the command is done, and sends one
+verdict per done message.
+
+.. list-table:: Validator pipeline
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - P1
+     - Input register, samples the lock stamp. Requests the key record for
+       line messages other than ``RD_VERSION``. Writes a bucket line to the
+       candidate RAM
+   * - P2
+     - Key record read
+   * - P3
+     - Splits the object header, compares the key field in eight 32-bit
+       chunks and the key length, checks value length at most 472, 40 plus
+       value length within the slot size, and the new PUT object within the
+       slot size
+   * - P4
+     - Slot match over the eight slots (signature equal, size 1 to 8). Reads
+       the line results, and the candidate RAM for a done message
+   * - P5
+     - Merges the message into the line results with a one-cycle write
+       bypass. Line 0 of an object or first line sets v1, stamp, value
+       length, key match, sane, live and fits. A version read sets v2
+   * - P6
+     - Picks the lowest remaining candidate and matches the 16 lock records
+   * - P7
+     - Decides the verdict, updates the attempt count, remaining mask and
+       current candidate
+   * - out
+     - Verdict register, ``ATTEMPT_FAIL`` and ``KEY_MISMATCH`` pulses
+
+.. list-table:: Verdicts on a done message
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Command
+     - Outcome
+     - Verdict
+   * - any
+     - status not ``RS_OK``, or no line arrived
+     - ``VD_ERROR``
+   * - ``RD_BUCKET``
+     - a candidate remains
+     - ``VD_CANDIDATE`` with the lowest one
+   * - ``RD_BUCKET``
+     - no candidate
+     - ``VD_NOT_FOUND``
+   * - ``RD_OBJECT`` locked
+     - key match and sane, or not
+     - ``VD_CHECK_OK`` or ``VD_CHECK_FAIL``
+   * - ``RD_OBJECT``
+     - key mismatch
+     - next candidate or ``VD_NOT_FOUND``, ``KEY_MISMATCH`` counted
+   * - ``RD_OBJECT``
+     - not sane, or v1 odd and no record excuses it
+     - failed attempt
+   * - ``RD_OBJECT``
+     - otherwise
+     - ``VD_OBJECT_OK`` with v1
+   * - ``RD_VERSION``
+     - v2 equals v1 and v1 is even, or a record excuses both
+     - ``VD_HIT`` with v1 made even
+   * - ``RD_VERSION``
+     - otherwise
+     - failed attempt
+   * - ``RD_LINE0`` locked
+     - key match and live, or not
+     - ``VD_CHECK_OK`` or ``VD_CHECK_FAIL``
+   * - ``RD_LINE0``
+     - key mismatch
+     - next candidate or ``VD_NOT_FOUND``, ``KEY_MISMATCH`` counted
+   * - ``RD_LINE0``
+     - not live
+     - ``VD_NOT_FOUND``
+   * - ``RD_LINE0``
+     - PUT whose new object exceeds the slot size
+     - ``VD_TOO_LARGE``
+   * - ``RD_LINE0``
+     - otherwise
+     - ``VD_OBJECT_OK`` with v1 made even
+
+A failed attempt increments the attempt count. It gives ``VD_RETRY``, or
+``VD_FALLBACK`` when the count reaches ``RETRY_BUDGET``. The fallback version
+is v2 when a version re-read returned an even v2, and v1 made even otherwise.
+Made even means v1 + 1 when v1 is odd. A fresh bucket read resets the count.
+
+A lock record excuses a version when it is valid, its object is the current
+candidate, both v1 and the compared version lie in v to v+2 of the record
+(unsigned wrapping distance below 3), and either the record is not released or
+the line 0 stamp is older than the release stamp by the wrapping 32-bit
+compare. ``ukv_lock`` clears a released record when the top two stamp bits
+have advanced by two since its release, which is 2\ :sup:`30` to
+2\ :sup:`31` cycles later, so the wrapping compare never sees it again.
+
+``ukv_val`` has no queue. It takes one message per cycle, and its per-context
+state is written before the next command of the context can arrive.
+
+ukv_lock
+--------
+
+``ukv_lock`` runs the locks of the engine in 16 slots, one per locked
+operation. A slot is allocated by the first ``LK_ACQUIRE`` of a context and
+stays with the context across restarts until the operation ends.
+
+Commands are registered and matched against the owners of all slots. A command
+for an owned slot goes to that slot. A first ``LK_ACQUIRE`` goes into a
+128-entry acquire queue, which is popped into the lowest free slot. A command
+that finds no owned slot and is not an acquire is dropped. One CAS register,
+one release register toward ``ukv_wr``, one event register toward ``ukv_ctx``
+and one error register toward ``ukv_csr`` are each filled by a round-robin
+pick over the slots that request them.
+
+The CAS is built from the slot: address {line address, 0}, ``len`` 2,
+``first_be`` and ``last_be`` 0xF, tag {11, generation, slot}, the table's
+requester ID and IDO enable, compare value v in lanes 0 to 3 and swap value
+v+1 in lanes 4 to 7. Its completion is registered, matched to a slot in
+``SLOT_CAS_WAIT`` with the same generation, and the value in lanes 0 to 3 is
+compared with v. A completion that does not match is counted as
+``CPL_STALE``.
+
+.. list-table:: Lock slot states
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Behaviour
+   * - ``SLOT_FREE``
+     - Takes an allocation with context, table, object and version v
+   * - ``SLOT_CAS_REQ``
+     - Requests the CAS register. At lease expiry sends ``LE_BUSY``
+   * - ``SLOT_CAS_OUT``
+     - Waits for ``ukv_txq`` to take the CAS, then loads the completion timer.
+       The first accepted CAS starts the lease
+   * - ``SLOT_CAS_WAIT``
+     - Old value equal to v sets the lock record (valid only for a GET) and
+       sends ``LE_GRANTED``, or after lease expiry writes a release and sends
+       ``LE_BUSY``. An even old value r retries at once with v = r. An odd r
+       backs off and retries with v = r + 1, unless the lease has expired
+       (``LE_BUSY``). An error status or a timeout sends ``LE_ERROR``, logs
+       ``CAS_STATUS`` or ``CAS_TIMEOUT`` and never releases
+   * - ``SLOT_BACKOFF_CALC``, ``SLOT_BACKOFF``
+     - Waits for the two-stage backoff computation and then for the delay.
+       Lease expiry sends ``LE_BUSY``
+   * - ``SLOT_HELD``
+     - Takes ``LK_RELEASE`` (with the image when the operation is a PUT and
+       lines are given), ``LK_RESTART`` or ``LK_FINISH``
+   * - ``SLOT_WR_REQ``, ``SLOT_WR_WAIT``
+     - Sends the write command with release version v+2, stamps the record
+       as released, and waits for the done from ``ukv_wr``. A final release
+       sends ``LE_RELEASED``. A restart sends ``LE_RELEASED`` and keeps the
+       slot, or ``LE_BUSY`` and frees it when the lease has expired
+   * - ``SLOT_OWNED``
+     - Lock given back after a restart. ``LK_ACQUIRE`` sends a new CAS with
+       the new object and version, or ``LE_BUSY`` when the lease has expired.
+       ``LK_FINISH`` frees the slot without an event
+   * - ``SLOT_EVENT``
+     - Waits for the event register, then moves on
+   * - ``SLOT_QUARANTINE``
+     - After an error the generation has changed, and the slot stays out of
+       use for one more completion timeout
+
+The lease counts ``LEASE`` cycles from the first accepted CAS. Once
+``LE_GRANTED`` has been sent, the operation runs to its release, and the lease
+only decides whether a restart may continue and whether a CAS still in flight
+at expiry is answered with a release and ``LE_BUSY``. The backoff after an odd CAS result uses the same formula
+as the optimistic path, with the number of odd results as the attempt and its
+own LFSR.
+
+``ukv_lock`` counts ``CAS_ISSUED`` when ``ukv_txq`` takes a CAS,
+``CAS_FAILED`` for a completion that did not take the lock,
+``LEASE_EXPIRED`` for every ``LE_BUSY`` and ``CPL_STALE``. It drives the
+stamp counter that ``ukv_val`` compares with the record release stamps.
+
+The acquire queue holds one entry per context, so it cannot fill. The release
+register needs no ready because ``ukv_wr`` queues one command per slot.
+
+ukv_rd
+------
+
+``ukv_rd`` turns read commands into MRd requests, gives each request a tag,
+places completion data in the request data buffer, and reports line 0 and the
+end of each command to ``ukv_val``.
+
+.. list-table:: Read engine blocks
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Block
+     - Work
+   * - ``ukv_rd_cmdq``
+     - 128-entry command queue in a RAM with a two-entry prefetch buffer
+   * - ``ukv_rd_issue``
+     - Sizes the first request of a command, keeps the command base for
+       follow-ups, issues one request per cycle (follow-ups first) when a tag
+       is free, and holds up to two requests for ``ukv_txq``
+   * - ``ukv_rd_tags``
+     - 256 tag slots (free, pending, quarantine) with a generation bit,
+       owner context, first-request flag, end line and destination
+   * - ``ukv_rd_pick``
+     - Free-slot picker in two pipelined levels of 16, so a slot taken in one
+       cycle is hidden from the next pick
+   * - ``ukv_rd_sweep``
+     - Visits one slot per cycle, reads its issue stamp and times it out
+   * - ``ukv_rd_cmdstate``
+     - Per context the outstanding requests, the first error, the follow-ups
+       left and their next line, and the done request
+   * - ``ukv_rd_place``
+     - Completion input register, tag lookup, placement and the validator
+       channel
+   * - ``ukv_rd_buf``
+     - Four banks and their per-bank arbiter
+
+A bucket read and a first-line read are one 16-DW request, and a version read
+is one DW with ``first_be`` 0xF and ``last_be`` 0. None of the three writes the
+buffer. An object read goes to the buffer. Its first request runs to the next
+256-byte boundary, and the rest is split into follow-ups of at most four lines
+that are armed only when line 0 of the first request has arrived. With the
+layout rule an object needs at most two requests. A misplaced object can need
+three, which still works. The tag is {generation, slot}, generation 01 or 10.
+
+A completion is looked up on its first beat. It is valid when bits 9:8 are a
+read generation, the slot is pending with that generation and the slot is not
+ending in the placement stage. The first beat's region line is the request's
+end line minus the lines still to come by ``byte_count``, and later beats
+follow. ``lower_addr`` is not used, because every read is line aligned. A beat
+is written to the buffer when the slot's destination is the buffer, and line 0
+is sent to ``ukv_val`` whatever the destination. A completion ends its tag when
+it carries all remaining bytes or has an error status. An error status also
+cancels the follow-ups not yet issued when line 0 has not arrived, and the
+command's status becomes ``RS_CPL_ERROR``.
+
+The sweep compares the age of every pending slot with ``CPL_TIMEOUT``. A
+timed-out slot flips its generation, enters quarantine and is reported to the
+command state as a lost request with status ``RS_TIMEOUT``. It is freed at the
+first visit past twice ``CPL_TIMEOUT`` from its issue. Each slot is visited
+every 256 cycles, so a timeout is reported 1 to 259 cycles past the limit. A
+slot that the completion path holds in that cycle, or any slot in a cycle
+when a completion error is being logged, is skipped and found on the next
+round.
+
+The done message of a command is sent when its last request ends. When that
+last request ends with line 0, the line message carries the done flag.
+Otherwise a done picker sends it in a cycle without a line message.
+
+The buffer arbiter gives each bank, in order, to the completion write, the
+staging write from ``ukv_rx`` and the two readers (``ukv_tx`` and ``ukv_wr``)
+in alternating priority. Completion writes are never held. Staging and each
+reader hold one request, and read data returns two cycles after the grant.
+
+``ukv_rd`` counts ``CPL_ERROR`` and ``CPL_STALE`` at the placement stage and
+``CPL_TIMEOUT`` at the sweep. It logs ``CPL_STATUS`` with the tag and
+``CPL_TIMEOUT`` with the tag, both with the request address from the address
+RAM, one per cycle with completion errors first.
+
+The command queue holds one command per context and cannot fill. Issue stalls
+when no tag is free or ``ukv_txq`` has not taken the two held requests. The
+return path (placement, command state, validator channel) has no stall.
+
+ukv_wr
+------
+
+``ukv_wr`` sends the MWr requests of the engine, one command at a time. Its
+command queue has 16 places, one per lock slot, because a slot has at most
+one write outstanding.
+
+In the idle phase a pending MSI goes first. It is one DW at the MSI address
+with the data in its own lane, RO clear and requester ID ``pcie_completer_id``.
+A command with an image reads the context's region lines through
+``image_rd_bus`` into an 8-line buffer and sends them as MWr TLPs with RO set,
+split at 256-byte boundaries. The first TLP starts at object offset 4 with one
+DW less and byte enables that leave out bytes 0 to 3. The release follows, a
+1-DW MWr of v+2 at the object's version word with RO clear. IDO and requester
+ID come from the table descriptor. A command without an image sends only the
+release.
+
+One cycle after ``ukv_txq`` takes the release beat, ``ukv_wr`` reports done
+for the context. ``ukv_lock`` turns it into ``LE_RELEASED`` or ``LE_BUSY``, so
+a response never leaves before its release has entered the transmit queue.
+
+ukv_txq
+-------
+
+``ukv_txq`` holds every TLP the engine sends in a 32-entry pool, partitioned
+as entries 0 to 15 posted, 16 to 27 non-posted and 28 to 31 completion.
+
+.. list-table:: Transmit queue blocks
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Block
+     - Work
+   * - ``ukv_txq_ingress``
+     - Round-robin commit grant over the four writers (rd, lock, wr, rxq). A
+       writer requests only when its class has a free entry. Posted beats
+       go into the payload buffer as they arrive, and the entry commits on
+       the last beat. Computes the ordering ID (requester ID, or completer
+       ID for a completion), the data credits and the 8-byte payload word of
+       a single-beat TLP. Clears IDO in a build without IDO
+   * - ``ukv_txq_pool``
+     - Busy bits and the lowest free entry per class
+   * - ``ukv_txq_dep``
+     - At commit, a dependency row against every older waiting entry from
+       ``ORDER_TABLE`` through ``ord_must_wait``. Columns clear as entries
+       leave
+   * - ``ukv_txq_age``
+     - Age matrix. Picks the oldest ready entry of each class and the oldest
+       eligible entry overall
+   * - ``ukv_txq_credit``
+     - Header and data credit counters per class, less the entry picked in
+       the previous cycle
+   * - ``ukv_txq_sched``
+     - Ready is waiting with a clear row. The oldest ready entry of each
+       class with enough credits becomes eligible one cycle later. The class
+       picked in the previous cycle is skipped, and the oldest eligible
+       entry is handed to the sequencer
+   * - ``ukv_txq_seq``
+     - Reads the entry store and the posted payload one beat per cycle into
+       a four-beat output FIFO, and frees the entry when its last beat is
+       read
+   * - ``ukv_txq_pbuf``
+     - 16 slots of four lines with byte enables. A fifth beat of an
+       unaligned 256-byte payload is merged into line 0 of its slot
+
+A posted entry depends only on older posted entries, so posted writes pass
+reads and completions that lack credits. Non-posted entries keep their order,
+and completions keep theirs. The cells left free by the specification are
+those marked in ``ORDER_FREE``.
+
+Because of the class skip, one class is picked at most every other cycle. The
+sequencer accepts a new pick only when it is idle or issues the last beat of
+the current TLP.
+
+ukv_rxq
+-------
+
+``ukv_rxq`` takes a beat in every cycle out of reset and never stalls the
+link. It classifies a TLP on its first beat. A completion with tag bits 9:8
+equal to 11 goes to ``ukv_lock``, 01 or 10 to ``ukv_rd``, and 00 is counted as
+``CPL_STALE`` and dropped. MWr, MRd and CAS are host requests, and any other
+type is unsupported.
+
+.. list-table:: Host request buffers
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Buffer
+     - Entries
+     - Content
+   * - posted
+     - 8
+     - Offset, data and byte enables of a 1-DW MWr to BAR 0
+   * - non-posted
+     - 8
+     - Every MRd and CAS, with completion fields, data credits and the count
+       of host writes received before it
+   * - pending
+     - 4
+     - Completions whose read has gone to ``ukv_csr``
+   * - read data
+     - 4
+     - Register values returned by ``ukv_csr``
+
+An MWr of more than one DW or outside BAR 0 is dropped at once and its credits
+released. A non-posted request leaves its buffer only after every earlier
+host write has been taken by ``ukv_csr``. A supported MRd then goes to
+``ukv_csr``, and its completion is sent when the data has returned. An
+unsupported one (another BAR, more than one DW, or a CAS) goes straight to
+the pending buffer and is answered with a UR completion. Writes have priority
+at ``mmio_bus``, but a read already offered is kept until taken. Credits are
+released as entries leave the posted and non-posted buffers, and the initial
+8 of each kind are announced in the third cycle after reset ends. The two
+buffers cannot overflow because the link core sends a host request only with
+credits. The pending and read data buffers hold a read back while the pending
+buffer is full.
+
+Completions to the engine pass a 4-entry hold FIFO. A beat waits there until
+``ukv_csr`` has applied every host write received before it, and once a beat
+waits, later beats queue behind it. ``ukv_csr`` takes a request in every cycle,
+so a beat waits for at most two cycles.
+
+``ukv_rxq`` counts ``CPL_STALE`` (tag bits 00) and ``MMIO_UNSUPP``, and logs
+``MMIO`` for unsupported requests with the request address and
+{write, BAR hit, length} as info.
+
+ukv_tx
+------
+
+``ukv_tx`` builds one response frame per context. The response queue has a
+place per context. A response is popped when the 16-entry descriptor queue has
+room, and its reply record is read from ``ukv_ctx``. A GET answered OK with a
+non-zero value length also claims ring lines for the whole value and reads its
+region lines, at most 16 in flight, into the 64-line value ring. Each line is
+masked to the value bytes and summed in a tree, and the value's sum waits in a
+16-entry queue.
+
+.. list-table:: Frame pipeline
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - F1
+     - Takes the descriptor and, for a value, its sum. Captures the engine
+       MAC, IP and port
+   * - F2
+     - Lengths, beat and line counts, header words summed in groups of four
+   * - F3
+     - Partial sums added
+   * - F4
+     - Folded and complemented checksums. A UDP checksum of zero is sent as
+       0xFFFF
+   * - emit
+     - One beat per cycle while the 8-beat output FIFO has room. Beat b reads
+       value line b from the ring
+   * - S1
+     - Places the 58 header bytes in beat 0 and shifts the value by 18 bytes
+       across later beats, masks the last beat by ``tkeep``
+
+The context is reported done one cycle after the MAC takes the last beat, and
+``TX_FRAMES`` counts the same event. The response queue has a place per
+context, and the descriptor, line read and sum queues are bounded by the 16
+descriptor credits. The checksum pipeline stalls only while
+F4 waits for the emitter.
+
+ukv_csr
+-------
+
+``ukv_csr`` accepts a register access in every cycle out of reset. A read
+returns its word three cycles after the request is taken (request register,
+word select, response register). Writes to read-only and unmapped offsets are
+ignored and logged, reads of unmapped offsets return zero and are logged, and
+the absent descriptors of the one-table build read zero and ignore writes
+without a log entry. ``RETRY_BUDGET`` 0 is stored as 1, and a ``GEOMETRY``
+write above 24 is stored as 24, so that ``cfg_t`` is plain registers.
+
+Each counter is split into a 16-bit low part that adds the registered pulses
+of all units and a 32-bit high part that adds the low part's carry one cycle
+later. A read of +0 resolves the pending carry and stores bits 47:32 in the
+counter's snapshot, which +4 returns.
+
+.. list-table:: Counter sources
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Counters
+     - Unit
+     - Event
+   * - ``RX_FRAMES``, ``DROP_*``, ``GET_REQUESTS``, ``PUT_REQUESTS``
+     - rx
+     - End of the frame checks
+   * - ``RESP_*``, ``LOCKED_PATH``, ``CONFLICT_WAIT``
+     - ctx
+     - Response issued, ``VD_FALLBACK``, chain append
+   * - ``ATTEMPT_FAIL``, ``KEY_MISMATCH``
+     - val
+     - Failed optimistic attempt, unlocked key mismatch
+   * - ``CAS_ISSUED``, ``CAS_FAILED``, ``LEASE_EXPIRED``
+     - lock
+     - CAS taken by ``ukv_txq``, CAS not granted, ``LE_BUSY``
+   * - ``CPL_TIMEOUT``, ``CPL_ERROR``
+     - rd
+     - Read tag timed out, read completion with an error status
+   * - ``CPL_STALE``
+     - rd, lock, rxq
+     - Stale read completion, stale lock completion, tag bits 00
+   * - ``TX_FRAMES``
+     - tx
+     - Last beat taken by the MAC
+   * - ``MMIO_UNSUPP``
+     - rxq
+     - Unsupported host request
+
+The error log takes at most one report per source per cycle. Reports are
+registered, the lowest source wins (rx, ctx, val, lock, rd, rxq, tx, then
+``ukv_csr`` itself), every report adds to ``ERR_COUNT``, and a second report
+in the capture cycle sets ``OVERFLOW``. A capture with ``MSI_CTRL.ENABLE``
+set raises one MSI request toward ``ukv_wr``. The in-flight count of each
+table adds the increments and decrements of all units.
+
+Request flows
+-------------
+
+GET
+~~~
+
+1. ``ukv_rx`` claims a context on the first beat, checks the frame, hashes the
+   key and admits the request. ``ukv_ctx`` writes the key and reply records.
+2. ``ukv_ctx`` sends ``RD_BUCKET`` marked fresh. ``ukv_rd`` sends a 16-DW MRd,
+   and line 0 with done goes to ``ukv_val``, which stores it as the candidate
+   list and answers ``VD_CANDIDATE`` or ``VD_NOT_FOUND``.
+3. ``ukv_ctx`` sends ``RD_OBJECT``. The completions go to the region, line 0
+   also goes to ``ukv_val``, and a second request is issued after line 0 when
+   the object is over four lines.
+4. At done, ``ukv_val`` answers ``VD_OBJECT_OK`` with v1. A key mismatch gives
+   ``VD_CANDIDATE`` for the next slot, and a torn or odd object gives
+   ``VD_RETRY`` or ``VD_FALLBACK``.
+5. ``ukv_ctx`` sends ``RD_VERSION``, a 1-DW read. ``ukv_val`` answers
+   ``VD_HIT`` when v2 equals v1 and is even.
+6. ``ukv_ctx`` sends the response to ``ukv_tx``, which reads the reply record
+   and the value lines and sends the frame. Its done frees the context.
+
+A ``VD_RETRY`` puts the context on the wheel, and the expiry restarts it at
+step 2 without the fresh mark.
+
+Locked GET
+~~~~~~~~~~
+
+1. The failed attempt that reaches ``RETRY_BUDGET`` gives ``VD_FALLBACK`` with
+   the candidate and version v. ``ukv_ctx`` appends the context when the
+   conflict entry is owned or handing off, and otherwise takes ownership and
+   sends ``LK_ACQUIRE``.
+2. ``ukv_lock`` allocates a slot and sends the CAS of v to v+1. When it returns
+   v, the slot records the object and v for ``ukv_val`` and sends
+   ``LE_GRANTED``.
+3. ``ukv_ctx`` sends ``RD_OBJECT`` marked locked. ``ukv_val`` answers
+   ``VD_CHECK_OK`` when the key matches and the header is sane.
+4. ``ukv_ctx`` sends ``LK_RELEASE`` without image. ``ukv_lock`` sends the
+   release command, ``ukv_wr`` sends the 1-DW MWr of v+2 and reports done, and
+   ``ukv_lock`` sends ``LE_RELEASED``.
+5. ``ukv_ctx`` responds OK with v and the value length, ends its ownership and
+   wakes the chain head.
+
+A ``VD_CHECK_FAIL`` in step 3 sends ``LK_RESTART``. After ``LE_RELEASED`` the
+context reads the bucket again (``RD_BUCKET``, then ``RD_LINE0`` on the
+candidate, ``VD_OBJECT_OK``) and sends ``LK_ACQUIRE`` to the slot it still
+owns. ``VD_NOT_FOUND`` on that path sends ``LK_FINISH`` and answers at once.
+``LE_BUSY`` and ``LE_ERROR`` answer BUSY and ERROR.
+
+PUT
+~~~
+
+1. ``ukv_rx`` writes the new object image into the context's region while the
+   frame arrives and admits the request once the lines are written.
+2. ``ukv_ctx`` appends the PUT when its conflict entry is owned or handing off.
+   Otherwise it takes ownership and sends ``RD_BUCKET``.
+3. After ``VD_CANDIDATE`` it sends ``RD_LINE0``, whose data goes only to
+   ``ukv_val``. ``ukv_val`` answers ``VD_TOO_LARGE``, ``VD_NOT_FOUND`` or
+   ``VD_OBJECT_OK`` with v1 made even.
+4. ``ukv_ctx`` sends ``LK_ACQUIRE``, and ``ukv_lock`` answers ``LE_GRANTED``
+   as for a locked GET.
+5. ``ukv_ctx`` sends ``RD_LINE0`` marked locked, and ``ukv_val`` answers
+   ``VD_CHECK_OK`` when the key matches and the object is live.
+6. ``ukv_ctx`` sends ``LK_RELEASE`` with the new object's lines. ``ukv_wr``
+   reads the image from the region, sends it from offset 4 with RO set and
+   then the release of v+2 with RO clear, and reports done when the release
+   is in ``ukv_txq``.
+7. On ``LE_RELEASED``, ``ukv_ctx`` responds OK with version v+2 and hands the
+   conflict entry on.
+
+Flow control and deadlock
+-------------------------
+
+Every command path into a unit is a queue with a place per context (read
+commands, responses, acquires), a queue with a place per lock slot (write
+commands) or a pending bitmap (events in ``ukv_ctx``). Each context sends a
+command only after the answer to its previous one, so none of them can fill,
+and ``ukv_ctx`` never waits on an output.
+
+.. list-table:: Places that may stall
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Place
+     - Stalls when
+     - Effect
+   * - MAC receive stream
+     - no free context, no admission credit, staging FIFO full, or
+       ``CTRL.ENABLE`` clear at a frame start
+     - Frames wait at the MAC
+   * - ``ukv_ctx`` S0
+     - an older event on the same conflict entry is in S1 to S3
+     - At most three cycles
+   * - Read issue
+     - no free tag, or two requests waiting for ``ukv_txq``
+     - Read commands wait in their queue
+   * - Writers into ``ukv_txq``
+     - the class partition is full, or the port loses the commit grant
+     - The writer holds its beat
+   * - ``ukv_txq`` scheduler
+     - a dependency row is set, or the class lacks credits
+     - The entry waits in the pool
+   * - Buffer readers
+     - the bank is taken by a completion or staging write
+     - One cycle per conflict
+   * - MMIO reads
+     - the pending buffer is full, or an earlier host write has not been
+       taken
+     - The host's non-posted requests wait in the receive buffer
+   * - MAC transmit stream
+     - ``mac_tx_tready`` low
+     - Frames wait in ``ukv_tx``
+
+The return path is ``ukv_rxq``, ``ukv_rd`` placement, ``ukv_val`` and the
+``ukv_ctx`` pending bitmaps. It has no ready anywhere. ``pcie_rx_ready`` is
+high out of reset, completion writes win every bank, the validator takes a
+message every cycle, and verdicts and lock events only set pending bits. The
+only wait on it is the hold behind host writes in ``ukv_rxq``, and host writes
+drain into ``ukv_csr`` at one per cycle whatever the transmit side does. A
+stall on the transmit side therefore cannot stop a completion, and tags, lock
+slots and contexts are always returned.
+
+Inside ``ukv_txq`` a posted entry never waits for a non-posted or completion
+entry, so a release or image write can leave while reads lack credits. Reads
+issued after a posted write wait for it, as the ordering table requires. When
+the link withholds posted credits, reads behind a PUT stall until the credits
+return, and the completions of earlier reads and the host's MMIO writes still
+flow.
+
+Reset
+-----
+
+``rst_n`` is synchronous. It clears every control register, valid bit,
+pointer, counter, pending bitmap, conflict flag, tag state and lock slot, and
+sets the registers to their reset values. RAM contents are not cleared,
+because every word is written before it is read. Where a word can be read
+before its first write (the conflict fields, the payload RAMs of ``ukv_ctx``,
+the candidate and line result RAMs of ``ukv_val``), the value read is used
+only behind a flag or pending bit that reset clears.
+
+``mac_rx_tready``, ``pcie_rx_ready``, the buffer port readies and the
+``ukv_csr`` request ready are low during reset and in the first cycle after it
+(each unit keeps a running or ready register for this). Every valid toward
+the MAC and the link is gated by ``rst_n``, and the output FIFOs are empty
+after reset. ``ukv_rxq`` announces its receive credits in the third cycle
+after reset ends. The ``ukv_txq`` credit counters start at zero and count the
+increments the link core releases from the first cycle after reset.
+Statistics, the error log and the lock records start cleared, and the read tag
+generations start at 01.
+
+Build options
+-------------
+
+.. list-table:: Build parameters as implemented
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Parameter
+     - Reaches
+     - Effect
+   * - ``PUT_EN``
+     - ``ukv_rx``, ``ukv_csr``
+     - 0 makes every PUT answer UNSUPPORTED at admission, turns off staging,
+       forces the PUT enable bits of the descriptors to zero and clears
+       ``BUILD`` bit 0. The PUT logic of ``ukv_ctx``, ``ukv_val``,
+       ``ukv_lock`` and ``ukv_wr`` stays in the RTL and is unreachable
+   * - ``IDO_EN``
+     - ``ukv_txq``, ``ukv_rxq``, ``ukv_csr``
+     - 0 forces the IDO enable bits of the descriptors to zero, clears the IDO
+       bit of host completions and of every committed entry, removes the
+       ordering ID compare from the dependency rows and clears ``BUILD`` bit 1
+   * - ``TABLES``
+     - ``ukv_rx``, ``ukv_csr``
+     - 1 answers requests for tables 1 to 7 with BAD_TABLE (UNSUPPORTED for a
+       PUT), ties their descriptors in ``cfg_t`` to zero and sets ``BUILD``
+       bits 7:4 to 1. Other values than 1 and 8 are rejected at elaboration
+
+The four shipped builds are listed in ``rtl/build_full.f``,
+``rtl/build_noput.f``, ``rtl/build_noido.f`` and ``rtl/build_onetable.f``.
