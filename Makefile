@@ -48,9 +48,10 @@ test-top: tables
 # Protocol models, outside CI
 include model/model.mk
 
-# Ordering proof of the transmit queue
+# Bounded ordering check and cover of the transmit queue, depth in formal/txq/txq.sby
 formal:
-	cd formal/txq && sby -f txq.sby
+	sby -f -d build/formal/txq/bmc formal/txq/txq.sby bmc
+	sby -f -d build/formal/txq/cover formal/txq/txq.sby cover
 
 clean:
 	rm -rf build

@@ -1,0 +1,1 @@
+rtl/txq/ukv_txq_chk.sv
