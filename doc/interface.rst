@@ -484,9 +484,11 @@ The engine returns correct values only if host software keeps these rules.
 4. An object that has been unlinked from its slot is marked not live while its
    lock is held, and is not written again.
 5. The memory of an unlinked object is not reused for another key until the
-   engine's maximum request lifetime has passed. The lifetime is bounded by
-   the lease plus the retry budget times the sum of three completion timeouts
-   and the largest backoff.
+   engine's maximum request lifetime has passed and every write of the
+   requests alive at the unlink has reached memory. A release written at lease
+   expiry for a CAS that was in flight is such a write. The lifetime is bounded
+   by the lease plus the retry budget times the sum of three completion
+   timeouts and the largest backoff.
 6. When an object is replaced or moved to another address, its lock is held
    from before its value is copied until it has been unlinked and marked not
    live. Without this rule a PUT that takes the old object's lock between the

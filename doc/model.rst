@@ -1,0 +1,377 @@
+Protocol models
+===============
+
+The lock-elision protocol and the ``ukv_ctx`` event pipeline are checked with
+two Murphi models before their RTL is written. The message model
+(``model/ukv_protocol.m``) contains GETs, locked GETs and PUTs of the engine, a
+host thread that writes, moves, deletes and reuses objects, and a fabric that
+reorders transactions as far as the ordering rules allow. The pipeline model
+(``model/ukv_ctx_pipe.m``) runs the event pipeline of ``ukv_ctx`` cycle by
+cycle with its context table, its conflict table and its interlock. Both are
+checked by rumur at the smallest sizes at which requests collide.
+
+Running the models
+------------------
+
+You run both models with ``make model``, which is not part of CI. The target
+is defined in ``model/model.mk`` and also works on its own as
+``make -f model/model.mk model`` from the repository root. It installs the
+Debian package ``rumur`` when the tool is missing, writes each configuration
+into ``build/model/``, compiles the generated C with ``-O2 -mcx16`` and runs
+the verifier with all hardware threads (one for a planted run). Each run either must pass or, for a
+planted fault, must fail with a named check. The target fails if any run does
+not end as expected, and it prints the states explored and the wall time of
+each run.
+
+A configuration sets the constants at the top of a model. The planted runs
+turn one rule of the protocol off, which shows that the checks can see the
+fault that the rule prevents.
+
+.. list-table:: Runs of ``make model``
+   :header-rows: 1
+   :widths: 22 38 16 12 12
+
+   * - Run
+     - Configuration
+     - Expected
+     - States
+     - Time (s)
+   * - protocol
+     - 2 GETs, 1 PUT, 3 host writes, retry budget 2
+     - pass
+     - 4,925,294
+     - 86.7
+   * - protocol_two_puts
+     - 2 GETs, 2 PUTs, 2 host writes, retry budget 1
+     - pass
+     - 8,811,067
+     - 174.9
+   * - protocol_move
+     - 2 GETs, 1 PUT, 2 host writes, one move
+     - pass
+     - 7,037,766
+     - 75.0
+   * - protocol_reuse
+     - 2 GETs, 1 PUT, 2 host writes, one delete and reuse
+     - pass
+     - 6,580,445
+     - 68.6
+   * - pipe
+     - 3 contexts, 1 conflict entry, 2 full hashes
+     - pass
+     - 635,921
+     - 14.3
+   * - pipe_two_entries
+     - 3 contexts, 2 conflict entries, 3 full hashes
+     - pass
+     - 3,301,591
+     - 105.1
+   * - planted_move_unlocked
+     - move without the move rule
+     - GET value check fails
+     - 545,163
+     - 12.9
+   * - planted_record_wrap
+     - record used by any attempt, 4 host writes
+     - mixed value
+     - 3,732,151
+     - 112.5
+   * - planted_record_reuse
+     - record used by any attempt, delete and reuse
+     - mixed value
+     - 1,410,196
+     - 32.3
+   * - planted_release_ro
+     - release written with RO set
+     - release before data
+     - 3,117
+     - 0.1
+   * - planted_lease_release
+     - lease expiry releases a confirmed PUT lock
+     - mixed value
+     - 31,356
+     - 0.6
+   * - planted_reuse_early
+     - reuse before the last write has landed
+     - lock check fails
+     - 11,785
+     - 0.2
+   * - planted_no_interlock
+     - no interlock on the conflict entry
+     - two owners
+     - 5,715
+     - 0.1
+   * - planted_wake_race
+     - no entry interlock against WAKE events
+     - waiter lost
+     - 60,470
+     - 2.2
+   * - planted_wake_race_owner
+     - as above, chain, owner and idle checks off
+     - lock event from a non-owner
+     - 231,311
+     - 10.0
+
+Times were measured by ``make model`` on an 8-core machine that was shared
+with other jobs at the time, so a quiet machine runs faster. The whole target
+took 15 minutes 19 seconds of wall time in that run. A planted run uses one
+thread and stops at its first error, which is the shortest counterexample, so
+its state count is the number explored up to that error.
+
+Message model
+-------------
+
+The model holds one key K in one bucket slot. Its object has two 64-byte
+lines, a version of 3 bits (so that versions wrap within a run), a live bit,
+and a value identifier in each line. The key never changes, so the key field
+is not modelled. When a move is configured, a second object receives the copy.
+
+Each engine context serves one request. A GET reads the bucket, then the
+object as one read request, then the version. Line 0 is sampled when the read
+is delivered and line 1 at any later point, in address order, as each line's
+completion is formed. The validator declares a hit when both versions are
+equal and even, or when both fall in the versions v, v+1 and v+2 of a valid
+read-only lock record whose condition holds (see below). A failed attempt
+backs off and restarts at the bucket read, and after the retry budget the GET
+takes the locked path. The locked path and the PUT follow the architecture:
+CAS from the latest even version seen, retry at once on an even result and
+after backoff on an odd one, a lease that starts with the first CAS and can
+expire at any point until the lock is confirmed, the read and check of key and
+live bit under the lock, release and restart on a failed check, and posted
+data writes with RO set followed by a release with RO clear.
+
+The conflict entry of the key is modelled as it behaves, not cycle by cycle
+(that is the pipeline model's job). A GET admitted while the entry is owned
+waits in the chain, a PUT or a GET that reaches the locked path owns the entry
+or waits, and the chain is served in order when ownership ends.
+
+The outbound queue keeps every TLP in issue order. The fabric delivers any
+TLP that no earlier queued TLP blocks. Only a posted write blocks, and it
+blocks every later read or CAS, and every later posted write without RO. Reads
+and CAS may therefore pass each other but never an earlier posted write, and a
+data write with RO may pass anything. Each line of a PUT is its own posted write.
+Completions return to the engine in any order across requests, and the engine
+takes each at once, which costs no generality because a context has only one
+request outstanding.
+
+The host thread locks with the same CAS, writes line 0 and then line 1, and
+releases. It keeps the driver rules: a slot changes by one store, an object is
+written only under its lock, and an unlinked object is marked not live under
+its lock and not written again. A move locks the old object, copies it into
+the new one, stores the slot, marks the old object not live and releases it.
+A delete locks the object, empties the slot, marks the object not live and
+releases it. The object is reused for K, with any even version, only after
+every request alive at the delete has answered and its last write has reached
+memory.
+
+The checks are:
+
+- A GET returns a value whole (both lines carry the same identifier), and the
+  value is one that K held at an instant within the request's lifetime. A
+  NOT_FOUND is checked in the same way. Each GET keeps the set of values K
+  held since its admission. K's value changes when a host write releases,
+  when a delete or reuse stores the slot, and when an engine PUT's release
+  enters the outbound queue.
+- No release reaches memory while a data write of the same request is still
+  queued.
+- The version is odd exactly while one writer holds the lock, every CAS that
+  succeeds finds the lock free, and every read under the lock, data write and
+  release is made by the holder.
+- Every request is answered once, and every completion arrives in a state that
+  expects it (an unexpected completion is an error).
+- No state is stuck: a state with no enabled transition is a deadlock unless
+  every request has been answered, the queue is empty and the host is idle.
+
+Within one attempt the version is assumed to step fewer than 2^VBITS - 2
+times. Without the margin of 2, the record's three versions alias with an
+attempt that sampled its first version a full wrap earlier. At 32 bits this
+needs about 2^32 version steps during one request lifetime, which the
+maximum request lifetime excludes.
+
+The message model leaves out the following. A key mismatch and candidate
+lists are not modelled, because there is only one key. TOO_LARGE, error
+completions, completion timeouts and CAS timeouts are absent, and so are
+reset, MMIO and IDO (there is one requester). Credits are abstracted into the
+fabric's freedom to delay any TLP. Backoff, lease and request lifetime are
+nondeterministic rather than timed. The host writes its two lines in one fixed
+order, which the seqlock makes immaterial. Only safety and deadlock are
+checked. A CAS retry loop against a host that keeps the lock is a cycle in the
+state graph and is not checked for progress, which the lease covers in the
+RTL.
+
+Pipeline model
+--------------
+
+The model has four stages. The arbiter takes one event a cycle into S0, and a
+pending WAKE takes precedence over the other events. S1 reads the context
+state and the conflict entry, S2 decides, and S3 writes the context, the chain
+link and the entry and emits the command. An event whose context or conflict
+entry equals that of an event in S1, S2 or S3 is held at S0, and nothing is
+forwarded. A read in S1 sees the table as it was before the S3 write of the
+same cycle.
+
+The conflict entry holds an owner valid bit, the owner context, the owner's
+full hash, and the chain's head and tail, and each context holds its next
+pointer. Entry index is the hash modulo the number of entries, which stands
+for hash bits 7 to 0. The other units are replaced by a free choice of the
+next event for each context and of its outcome: admission as a GET or PUT on
+any hash, a validator verdict (hit or NOT_FOUND, retry, or locked path),
+backoff expiry, a lock event (release with restart, or the final exit), and
+response done. Each context has at most one event outstanding, and it
+becomes eligible for arbitration only after S3 has emitted the command it
+answers. The arbiter may take any eligible event or none, so every
+arbitration order is covered. Contexts are reused after response done, so runs
+are unbounded.
+
+The checks are:
+
+- A WAKE finds its context waiting (no context is woken twice).
+- A context on the locked path is the owner recorded in its entry (no two
+  owners), and a lock event comes from the owner.
+- When no event for an entry is in the pipeline and no WAKE is pending for
+  it, the chain from head to tail holds exactly the contexts waiting on that
+  entry (no waiter is lost or duplicated).
+- When the pipeline is empty, no WAKE is pending and every context is free or
+  waiting, no context waits and every entry is free.
+- An event is held at S0 for at most three cycles, so the pipeline cannot
+  deadlock.
+
+The pipeline model leaves out the free list, the timing wheel, the retry
+counter and every field of the context table that the conflict logic does not
+read, and it does not check fairness among new events. A run with four
+contexts and one entry passed with 21,732,823 states in 240 s, and it is not
+part of ``make model`` to keep the target short.
+
+Decisions for the specification
+-------------------------------
+
+The models fix the following points, which the specification states.
+
+- An engine PUT takes effect when its release enters ``ukv_txq``. A host write
+  takes effect at its release store, and a delete or reuse at its slot store.
+  Later reads cannot pass the release, so the PUT may answer at any time after
+  that point.
+- A read-only lock record holds the object and the version v that the locked
+  GET's CAS took. It is made when that CAS succeeds within the lease. When the
+  release is issued, the record marks every context whose current attempt has
+  received line 0 of that object. An attempt may treat versions v, v+1 and v+2
+  as unchanged only if the record is not yet released or the attempt is
+  marked. Starting a new attempt clears the mark. With this condition the
+  record needs no expiry, and dropping it early only fails more attempts. The
+  model judges the mark by sampling time, which admits more behaviours than
+  the arrival time the RTL can observe, so the rule holds for the RTL.
+- An optimistic GET consults the conflict entry only at admission. A retry
+  after backoff does not, and a woken GET restarts at the bucket read without
+  consulting it again.
+- A GET that reaches the locked path sends its first CAS with v taken from its
+  last version re-read, made even by adding one. A woken locked GET uses the
+  same v. A failed check under the lock restarts with a bucket read and a
+  first-line read, which supply the next v.
+- When the lease expires during the reads of a restart, the request answers
+  BUSY after those reads instead of sending a CAS, because it holds no lock.
+- Once a lock is confirmed within the lease, the request runs to its release
+  and answers its real result.
+- The release of a PUT and of a locked GET has RO clear. The PUT's data writes
+  have RO set and may land in any order among themselves.
+- Reads and CAS requests that have left ``ukv_txq`` may pass each other. The
+  protocol does not depend on their order.
+- The optimistic GET does not need to check the live bit. A GET that reads an
+  object after it was unlinked returns the value that the key held when the
+  slot was stored, which lies within its lifetime.
+- The host driver rules gain two statements. When an object is replaced or
+  moved, its lock is held from before its value is copied until it has been
+  unlinked and marked not live. Memory of an unlinked object is reused only
+  after every request alive at the unlink has answered and its last write has
+  reached memory, so the maximum request lifetime given to the driver
+  includes the drain time of a posted write. Any even starting version is safe
+  on reuse. The model's delete also holds the lock across the unlink, and only
+  that form was checked.
+- In the ``ukv_ctx`` pipeline, a WAKE is interlocked on its conflict entry
+  only, because its context is known only after S1 reads the chain head. That
+  context is waiting and has no event outstanding.
+- After ownership ends the entry stays valid while the chain is served, and
+  keeps the former owner's full hash. A PUT, a locked GET and a GET with that
+  hash therefore queue behind the chain. A GET with any other hash proceeds,
+  and a GET reaching the locked path queues whenever the entry is valid.
+- A WAKE that finds the chain empty frees the entry.
+
+Findings
+--------
+
+.. list-table:: Findings of the models
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Finding
+     - Run that shows it
+     - Resolution
+     - Test case
+   * - A host move that copies an object and stores the slot before it locks
+       the old object loses a PUT that was answered OK. The PUT locks the old
+       object between the copy and the unlink and writes into it, and a later
+       GET returns the copied old value.
+     - planted_move_unlocked (protocol_move passes with the rule)
+     - the move rule above is required
+     - ``model_move_unlocked``
+   * - A read-only lock record used by an attempt whose line 0 arrived after
+       the release accepts a torn value. After the object is reused at the
+       record's version, a GET samples line 0 and line 1 across a host write
+       and both versions read v+1.
+     - planted_record_reuse (protocol_reuse passes with the condition)
+     - record condition above
+     - ``model_record_reuse``
+   * - The same failure follows from a version wrap alone, with no reuse.
+     - planted_record_wrap (protocol passes with the condition)
+     - record condition above
+     - ``model_record_wrap``
+   * - A lease that releases a confirmed PUT lock at expiry, with one data
+       write sent and one waiting for credit, leaves an even version over a
+       mixed value.
+     - planted_lease_release
+     - a confirmed lock runs to its release
+     - ``model_lease_release``
+   * - A release with RO set passes the PUT's data writes.
+     - planted_release_ro
+     - release with RO clear
+     - ``model_release_ro``
+   * - A locked request whose lease expires with a CAS in flight may take the
+       lock on an unlinked object, queue its release and answer BUSY. If the
+       host reuses the memory once the request has answered, the late release
+       lands on the reused object and can unlock a lock that the host holds.
+     - planted_reuse_early (protocol_reuse passes with the wait)
+     - reuse waits for the last write of every request alive at the unlink
+     - ``model_reuse_early``
+   * - Without the entry interlock, two PUTs admitted on consecutive cycles
+       both read a free entry and both become owners.
+     - planted_no_interlock (pipe passes with the interlock)
+     - interlock on context and entry
+     - ``model_pipe_two_owners``
+   * - Without the entry interlock against WAKE events, a GET admitted
+       behind the final lock event reads the entry one cycle before the WAKE
+       does and appends itself. The WAKE still sees an empty chain and frees
+       the entry over the append, so the GET waits for ever.
+     - planted_wake_race
+     - interlock on context and entry, WAKE included
+     - ``model_pipe_wake_lost``
+   * - In the same variant, an admit that reads the entry one cycle after a
+       WAKE writes back the old chain with itself appended. When the WAKE
+       popped a plain GET, the next WAKE pops that GET a second time. When
+       it handed the entry to a writer, the entry lists the new owner as a
+       waiter and rejects its lock events.
+     - planted_wake_race_owner, and a multi-threaded run of the same variant
+       for the second waking
+     - interlock on context and entry, WAKE included
+     - ``model_pipe_wake_twice``, ``model_pipe_wake_owner``
+   * - The read-only lock record shrinks the wrap margin of an attempt from
+       2^32 to 2^32 - 2 version steps.
+     - found while building the message model
+     - bound by the maximum request lifetime
+     - none
+
+The test cases are in ``dv/tests/cases/``. Each gives the initial memory, the
+stimulus in order and the expected outcome, and adds the outcome without the
+rule for reference.
+
+The message model receives only completions, and the host never writes to the
+engine in it, so the order of host writes against host reads and completions
+in ``ukv_rxq`` is not exercised here.

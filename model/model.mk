@@ -1,0 +1,66 @@
+# Protocol models
+
+MODEL_DIR   ?= model
+MODEL_BUILD ?= build/model
+RUMUR       ?= rumur
+MODEL_CC    ?= cc
+MODEL_CFLAGS ?= -O2 -mcx16
+
+# run name, source, expected result (pass, or the failure text with dots for
+# spaces), constants. A planted run uses one thread so that it reports the
+# shortest counterexample.
+MODEL_RUNS := \
+  protocol:ukv_protocol:pass:HOST_WRITES=3,RETRY_BUDGET=2 \
+  protocol_two_puts:ukv_protocol:pass:NPUT=2 \
+  protocol_move:ukv_protocol:pass:HOST_MOVE=1 \
+  protocol_reuse:ukv_protocol:pass:HOST_REUSE=1 \
+  pipe:ukv_ctx_pipe:pass: \
+  pipe_two_entries:ukv_ctx_pipe:pass:NENT=2,NHASH=3 \
+  planted_move_unlocked:ukv_protocol:did.not.hold.in.its.lifetime:HOST_MOVE=1,MOVE_LOCK_RULE=0 \
+  planted_record_wrap:ukv_protocol:mix.of.two.values:HOST_WRITES=4,RECORD_SAMPLED_BEFORE_RELEASE=0 \
+  planted_record_reuse:ukv_protocol:mix.of.two.values:HOST_REUSE=1,RECORD_SAMPLED_BEFORE_RELEASE=0 \
+  planted_release_ro:ukv_protocol:release.visible.before.its.data:RELEASE_RO_CLEAR=0 \
+  planted_lease_release:ukv_protocol:mix.of.two.values:LEASE_KEEPS_CONFIRMED_LOCK=0 \
+  planted_reuse_early:ukv_protocol:odd.version.exactly.while.a.lock.is.held:HOST_REUSE=1,REUSE_WAITS_FOR_WRITES=0 \
+  planted_no_interlock:ukv_ctx_pipe:at.most.one.owner:ENTRY_INTERLOCK=0 \
+  planted_wake_race:ukv_ctx_pipe:chain.holds.exactly.the.waiters:ENTRY_INTERLOCK=2 \
+  planted_wake_race_owner:ukv_ctx_pipe:lock.event.from.a.non-owner:ENTRY_INTERLOCK=2,CHECK_CHAIN=0,CHECK_OWNERS=0,CHECK_IDLE=0
+
+.PHONY: model
+model:
+	@command -v $(RUMUR) >/dev/null 2>&1 || apt-get install -y rumur
+	@mkdir -p $(MODEL_BUILD)
+	@fail=0; \
+	for run in $(MODEL_RUNS); do \
+	  name=$$(echo "$$run" | cut -d: -f1); \
+	  src=$$(echo "$$run" | cut -d: -f2); \
+	  want=$$(echo "$$run" | cut -d: -f3); \
+	  sets=$$(echo "$$run" | cut -d: -f4 | tr ',' ' '); \
+	  echo "model: $$name ($$src $$sets)"; \
+	  cp $(MODEL_DIR)/$$src.m $(MODEL_BUILD)/$$name.m; \
+	  for kv in $$sets; do \
+	    sed -i "s/^  $${kv%%=*}: [0-9]*;/  $${kv%%=*}: $${kv#*=};/" $(MODEL_BUILD)/$$name.m; \
+	  done; \
+	  threads=; [ "$$want" = pass ] || threads="--threads 1"; \
+	  $(RUMUR) $$threads --deadlock-detection stuck $(MODEL_BUILD)/$$name.m -o $(MODEL_BUILD)/$$name.c || exit 1; \
+	  $(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$$name $(MODEL_BUILD)/$$name.c -lpthread || exit 1; \
+	  start=$$(date +%s.%N); \
+	  $(MODEL_BUILD)/$$name > $(MODEL_BUILD)/$$name.log 2>&1; \
+	  end=$$(date +%s.%N); \
+	  states=$$(grep -o '[0-9]* states' $(MODEL_BUILD)/$$name.log | tail -1); \
+	  secs=$$(awk "BEGIN { printf \"%.1f\", $$end - $$start }"); \
+	  if [ "$$want" = pass ]; then \
+	    if grep -q 'No error found' $(MODEL_BUILD)/$$name.log; then \
+	      echo "  PASS  $$states, $$secs s"; \
+	    else \
+	      echo "  FAIL  $$(grep -m1 -E 'failed|deadlock' $(MODEL_BUILD)/$$name.log)"; fail=1; \
+	    fi; \
+	  else \
+	    if grep -q "$$want" $(MODEL_BUILD)/$$name.log; then \
+	      echo "  PASS  planted fault found: $$want ($$states, $$secs s)"; \
+	    else \
+	      echo "  FAIL  planted fault not found: $$want"; fail=1; \
+	    fi; \
+	  fi; \
+	done; \
+	exit $$fail

@@ -1,0 +1,895 @@
+-- Updraft-KVS lock-elision protocol
+
+const
+  -- size
+  VBITS: 3;
+  NGET: 2;
+  NPUT: 1;
+  RETRY_BUDGET: 1;
+  HOST_WRITES: 2;
+
+  -- host operations besides writes (0 or 1)
+  HOST_MOVE: 0;
+  HOST_REUSE: 0;
+
+  -- rules under test (1 is the specified behaviour)
+  MOVE_LOCK_RULE: 1;
+  RECORD_SAMPLED_BEFORE_RELEASE: 1;
+  RELEASE_RO_CLEAR: 1;
+  LEASE_KEEPS_CONFIRMED_LOCK: 1;
+  REUSE_WAITS_FOR_WRITES: 1;
+
+  NVER: 1 << VBITS;
+  NCTX: NGET + NPUT;
+  NOBJ: 1 + HOST_MOVE;
+  EMPTY: NOBJ;
+  NONE: NCTX;
+  HOST: NCTX;
+  FREE: NCTX + 1;
+  QMAX: 2 * NCTX + 2;
+
+  -- value ids
+  ABSENT: 0;
+  V_INIT: 1;
+  V_REUSE: 2;
+  V_HOST: 3;
+  V_PUT: V_HOST + HOST_WRITES;
+  NVAL: V_PUT + NPUT;
+
+type
+  Ver: 0..NVER-1;
+  Ctx: 0..NCTX-1;
+  CtxOrNone: 0..NCTX;
+  Holder: 0..NCTX+1;
+  Obj: 0..NOBJ-1;
+  Slot: 0..NOBJ;
+  Val: 0..NVAL-1;
+  QIdx: 0..QMAX-1;
+  QLen: 0..QMAX;
+
+  Kind: enum { RD_BUCKET, RD_OBJ, RD_LINE0, RD_VER, CAS, WR_LINE0, WR_LINE1, WR_REL };
+
+  Tlp: record
+    kind: Kind;
+    ctx: Ctx;
+    obj: Obj;
+    ro: boolean;
+    ver: Ver;
+    val: Val;
+  end;
+
+  Phase: enum {
+    C_IDLE,     -- not admitted yet
+    C_WAIT,     -- in the conflict chain
+    C_BKT,      -- bucket read in flight
+    C_OBJ,      -- object read in flight, line 0 not sampled
+    C_OBJ1,     -- line 0 arrived, line 1 not sampled
+    C_VER,      -- version re-read in flight
+    C_BACKOFF,  -- optimistic retry pending
+    C_PL0,      -- first-line read before the lock
+    C_CAS,      -- CAS in flight
+    C_CASWAIT,  -- CAS retry after backoff
+    C_LOBJ,     -- read under the lock, line 0 not sampled
+    C_LOBJ1,    -- read under the lock, line 1 not sampled
+    C_PW0,      -- PUT issues line 0 write
+    C_PW1,      -- PUT issues line 1 write
+    C_PREL,     -- PUT issues release
+    C_DONE
+  };
+
+  Lease: enum { L_NONE, L_RUN, L_EXPIRED };
+
+  Context: record
+    ph: Phase;
+    locked: boolean;          -- on the locked path
+    obj: Obj;
+    ver0: Ver;
+    val0: Val;
+    val1: Val;
+    v: Ver;                   -- CAS compare value, then version locked
+    fails: 0..RETRY_BUDGET;
+    lease: Lease;
+    elig: boolean;            -- line 0 arrived before the record's release
+    bumps: 0..NVER;           -- ghost: version steps since line 0 was sampled
+    seen: array [Val] of boolean;  -- ghost: values the key held in the lifetime
+    answered: boolean;
+  end;
+
+  Object: record
+    ver: Ver;
+    live: boolean;
+    val0: Val;
+    val1: Val;
+  end;
+
+  HostPhase: enum {
+    H_IDLE, H_W0, H_W1, H_WREL,
+    H_MCOPY, H_MLINK, H_MLOCK, H_MMARK, H_MREL,
+    H_DUNLINK, H_DMARK, H_DREL, H_RLINK
+  };
+
+var
+  mem_slot: Slot;
+  mem: array [Obj] of Object;
+  holder: array [Obj] of Holder;   -- ghost lock holder
+
+  q: array [QIdx] of Tlp;
+  qlen: QLen;
+
+  ctx: array [Ctx] of Context;
+
+  -- conflict entry of the one key
+  owner: CtxOrNone;
+  chain: array [QIdx] of Ctx;
+  clen: QLen;
+
+  -- record of the last locked GET
+  rec_valid: boolean;
+  rec_obj: Obj;
+  rec_ver: Ver;
+  rec_released: boolean;
+
+  cur: Val;                        -- ghost: the key's value now
+
+  host_ph: HostPhase;
+  host_obj: Obj;
+  host_writes: 0..HOST_WRITES;
+  host_moved: boolean;
+  host_deleted: boolean;
+  host_reused: boolean;
+  host_old: array [Ctx] of boolean;  -- requests alive at the delete
+
+-- helpers
+
+function is_get(c: Ctx): boolean;
+begin
+  return c < NGET;
+end;
+
+function active(c: Ctx): boolean;
+begin
+  return ctx[c].ph != C_IDLE & ctx[c].ph != C_DONE;
+end;
+
+function inc(v: Ver): Ver;
+begin
+  return (v + 1) % NVER;
+end;
+
+function even(v: Ver): boolean;
+begin
+  return v % 2 = 0;
+end;
+
+function evenize(v: Ver): Ver;
+begin
+  if even(v) then return v; else return inc(v); endif;
+end;
+
+function posted(k: Kind): boolean;
+begin
+  return k = WR_LINE0 | k = WR_LINE1 | k = WR_REL;
+end;
+
+-- the version range a record excuses
+function in_record(v: Ver): boolean;
+begin
+  return v = rec_ver | v = inc(rec_ver) | v = inc(inc(rec_ver));
+end;
+
+procedure linearize(nv: Val);
+begin
+  cur := nv;
+  for c: Ctx do
+    if is_get(c) & active(c) then
+      ctx[c].seen[nv] := true;
+    endif;
+  endfor;
+end;
+
+-- ghost count of version steps seen by attempts on object o
+procedure bump(o: Obj);
+begin
+  for c: Ctx do
+    if active(c) & !isundefined(ctx[c].bumps) then
+      if ctx[c].obj = o & ctx[c].bumps < NVER then
+        ctx[c].bumps := ctx[c].bumps + 1;
+      endif;
+    endif;
+  endfor;
+end;
+
+procedure set_ver(o: Obj; v: Ver);
+begin
+  if mem[o].ver != v then
+    mem[o].ver := v;
+    bump(o);
+  endif;
+end;
+
+procedure send(k: Kind; c: Ctx; o: Obj; ro: boolean; v: Ver; x: Val);
+begin
+  assert qlen < QMAX "outbound queue overflow";
+  undefine q[qlen];
+  q[qlen].kind := k;
+  q[qlen].ctx := c;
+  q[qlen].obj := o;
+  q[qlen].ro := ro;
+  if k = CAS | k = WR_REL then q[qlen].ver := v; endif;
+  if k = WR_LINE0 | k = WR_LINE1 then q[qlen].val := x; endif;
+  qlen := qlen + 1;
+end;
+
+procedure qremove(i: QIdx);
+begin
+  for j: QIdx do
+    if j >= i & j + 1 < qlen then
+      q[j] := q[j + 1];
+    endif;
+  endfor;
+  qlen := qlen - 1;
+  undefine q[qlen];
+end;
+
+-- fabric freedom: a TLP may leave ahead of every earlier TLP except a posted
+-- write, which only a later write with RO set may pass
+function deliverable(i: QIdx): boolean;
+begin
+  for j: QIdx do
+    if j < i & posted(q[j].kind) then
+      if !posted(q[i].kind) | !q[i].ro then
+        return false;
+      endif;
+    endif;
+  endfor;
+  return true;
+end;
+
+procedure clear_attempt(c: Ctx);
+begin
+  undefine ctx[c].ver0;
+  undefine ctx[c].val0;
+  undefine ctx[c].val1;
+  undefine ctx[c].elig;
+  undefine ctx[c].bumps;
+end;
+
+procedure start_bucket(c: Ctx);
+begin
+  clear_attempt(c);
+  undefine ctx[c].obj;
+  ctx[c].ph := C_BKT;
+  send(RD_BUCKET, c, 0, false, 0, 0);
+end;
+
+procedure issue_cas(c: Ctx);
+begin
+  if ctx[c].lease = L_NONE then
+    ctx[c].lease := L_RUN;
+  endif;
+  ctx[c].ph := C_CAS;
+  send(CAS, c, ctx[c].obj, false, ctx[c].v, 0);
+end;
+
+-- hand the conflict entry to the chain in arrival order
+procedure end_ownership(c: Ctx);
+var w: Ctx;
+var stop: boolean;
+begin
+  assert owner = c "ownership ended by a non-owner";
+  owner := NONE;
+  stop := false;
+  while !stop & clen > 0 do
+    w := chain[0];
+    for j: QIdx do
+      if j + 1 < clen then chain[j] := chain[j + 1]; endif;
+    endfor;
+    clen := clen - 1;
+    undefine chain[clen];
+    assert ctx[w].ph = C_WAIT "woken context was not waiting";
+    if ctx[w].locked then
+      owner := w;
+      stop := true;
+      if is_get(w) then
+        issue_cas(w);
+      else
+        start_bucket(w);
+      endif;
+    else
+      start_bucket(w);
+    endif;
+  endwhile;
+end;
+
+procedure answer(c: Ctx; x: Val; hit: boolean);
+begin
+  assert !ctx[c].answered "second response to one request";
+  if is_get(c) then
+    if hit then
+      assert ctx[c].val0 = ctx[c].val1 "GET returned a mix of two values";
+      assert ctx[c].seen[x] "GET returned a value the key did not hold in its lifetime";
+    endif;
+  endif;
+  if owner = c then
+    end_ownership(c);
+  endif;
+  ctx[c].answered := true;
+  ctx[c].ph := C_DONE;
+  clear_attempt(c);
+  undefine ctx[c].obj;
+  undefine ctx[c].v;
+  undefine ctx[c].fails;
+  ctx[c].lease := L_NONE;
+  undefine ctx[c].locked;
+  undefine ctx[c].seen;
+end;
+
+procedure take_or_wait(c: Ctx);
+begin
+  if owner = NONE then
+    owner := c;
+  else
+    chain[clen] := c;
+    clen := clen + 1;
+    ctx[c].ph := C_WAIT;
+  endif;
+end;
+
+-- engine release write, queued behind everything of the locked phase
+procedure release(c: Ctx);
+begin
+  send(WR_REL, c, ctx[c].obj, RELEASE_RO_CLEAR = 0, inc(inc(ctx[c].v)), 0);
+  if is_get(c) & rec_valid & rec_obj = ctx[c].obj & !rec_released then
+    rec_released := true;
+    for d: Ctx do
+      if is_get(d) & d != c & active(d) then
+        if !ctx[d].locked & (ctx[d].ph = C_OBJ1 | ctx[d].ph = C_VER) then
+          ctx[d].elig := true;
+        elsif !isundefined(ctx[d].elig) then
+          ctx[d].elig := false;
+        endif;
+      endif;
+    endfor;
+  endif;
+end;
+
+startstate
+begin
+  mem_slot := 0;
+  for o: Obj do
+    undefine mem[o];
+    holder[o] := FREE;
+  endfor;
+  mem[0].ver := 0;
+  mem[0].live := true;
+  mem[0].val0 := V_INIT;
+  mem[0].val1 := V_INIT;
+  if HOST_MOVE = 1 then
+    -- spare object for the move, not yet written
+    mem[NOBJ - 1].ver := 0;
+    mem[NOBJ - 1].live := false;
+    mem[NOBJ - 1].val0 := ABSENT;
+    mem[NOBJ - 1].val1 := ABSENT;
+  endif;
+  undefine q;
+  qlen := 0;
+  for c: Ctx do
+    undefine ctx[c];
+    ctx[c].ph := C_IDLE;
+    ctx[c].lease := L_NONE;
+    ctx[c].answered := false;
+  endfor;
+  owner := NONE;
+  undefine chain;
+  clen := 0;
+  rec_valid := false;
+  undefine rec_obj;
+  undefine rec_ver;
+  undefine rec_released;
+  cur := V_INIT;
+  host_ph := H_IDLE;
+  undefine host_obj;
+  host_writes := 0;
+  host_moved := false;
+  host_deleted := false;
+  host_reused := false;
+  undefine host_old;
+end;
+
+-- admission
+
+ruleset c: Ctx do
+  rule "admit"
+    ctx[c].ph = C_IDLE
+  ==>
+  begin
+    if is_get(c) then
+      ctx[c].locked := false;
+      ctx[c].fails := 0;
+      for x: Val do ctx[c].seen[x] := false; endfor;
+      ctx[c].seen[cur] := true;
+      if owner = NONE then
+        start_bucket(c);
+      else
+        chain[clen] := c;
+        clen := clen + 1;
+        ctx[c].ph := C_WAIT;
+      endif;
+    else
+      ctx[c].locked := true;
+      ctx[c].lease := L_NONE;
+      take_or_wait(c);
+      if ctx[c].ph != C_WAIT then
+        start_bucket(c);
+      endif;
+    endif;
+  endrule;
+endruleset;
+
+-- optimistic retry after backoff
+
+ruleset c: Ctx do
+  rule "retry after backoff"
+    ctx[c].ph = C_BACKOFF
+  ==>
+  begin
+    start_bucket(c);
+  endrule;
+endruleset;
+
+-- CAS retry after backoff, or BUSY once the lease is over
+
+ruleset c: Ctx do
+  rule "CAS retry after backoff"
+    ctx[c].ph = C_CASWAIT & ctx[c].lease = L_RUN
+  ==>
+  begin
+    issue_cas(c);
+  endrule;
+
+  rule "lease expires"
+    ctx[c].lease = L_RUN &
+    (ctx[c].ph = C_BKT | ctx[c].ph = C_PL0 | ctx[c].ph = C_CAS | ctx[c].ph = C_CASWAIT)
+  ==>
+  begin
+    ctx[c].lease := L_EXPIRED;
+    if ctx[c].ph = C_CASWAIT then
+      answer(c, ABSENT, false);
+    endif;
+  endrule;
+
+  -- planted: the lease also ends a confirmed PUT lock with an early release
+  rule "lease expires under a confirmed lock"
+    LEASE_KEEPS_CONFIRMED_LOCK = 0 & ctx[c].lease = L_RUN &
+    (ctx[c].ph = C_PW1 | ctx[c].ph = C_PREL)
+  ==>
+  begin
+    ctx[c].lease := L_EXPIRED;
+    release(c);
+    answer(c, ABSENT, false);
+  endrule;
+endruleset;
+
+-- PUT writes and release
+
+ruleset c: Ctx do
+  rule "PUT writes line 0"
+    ctx[c].ph = C_PW0
+  ==>
+  begin
+    send(WR_LINE0, c, ctx[c].obj, true, 0, V_PUT + c - NGET);
+    ctx[c].ph := C_PW1;
+  endrule;
+
+  rule "PUT writes line 1"
+    ctx[c].ph = C_PW1
+  ==>
+  begin
+    send(WR_LINE1, c, ctx[c].obj, true, 0, V_PUT + c - NGET);
+    ctx[c].ph := C_PREL;
+  endrule;
+
+  rule "PUT releases and answers OK"
+    ctx[c].ph = C_PREL
+  ==>
+  begin
+    release(c);
+    linearize(V_PUT + c - NGET);
+    answer(c, ABSENT, false);
+  endrule;
+endruleset;
+
+-- line 1 of an object read is sampled after line 0, at any later time
+
+ruleset c: Ctx do
+  rule "line 1 sampled and returned"
+    ctx[c].ph = C_OBJ1 | ctx[c].ph = C_LOBJ1
+  ==>
+  begin
+    ctx[c].val1 := mem[ctx[c].obj].val1;
+    if ctx[c].ph = C_OBJ1 then
+      ctx[c].ph := C_VER;
+      send(RD_VER, c, ctx[c].obj, false, 0, 0);
+    else
+      assert holder[ctx[c].obj] = c "read under a lock the engine does not hold";
+      -- under-lock checks passed on line 0, so the GET answers
+      release(c);
+      answer(c, ctx[c].val0, true);
+    endif;
+  endrule;
+endruleset;
+
+-- host side of the fabric: one TLP is delivered; reads are sampled as their
+-- completion is formed and the completion is taken by the engine at once
+
+ruleset i: QIdx do
+  rule "deliver"
+    i < qlen & deliverable(i)
+  ==>
+  var t: Tlp;
+  var c: Ctx;
+  var o: Obj;
+  var r: Ver;
+  var ok: boolean;
+  begin
+    t := q[i];
+    qremove(i);
+    c := t.ctx;
+    o := t.obj;
+    switch t.kind
+
+    case RD_BUCKET:
+      assert ctx[c].ph = C_BKT "unexpected bucket completion";
+      if mem_slot = EMPTY then
+        if ctx[c].locked & owner != c then
+          error "locked path without ownership";
+        endif;
+        assert !is_get(c) | ctx[c].seen[ABSENT] "NOT_FOUND while the key existed throughout";
+        answer(c, ABSENT, false);
+      else
+        ctx[c].obj := mem_slot;
+        if ctx[c].locked then
+          ctx[c].ph := C_PL0;
+          send(RD_LINE0, c, mem_slot, false, 0, 0);
+        else
+          ctx[c].ph := C_OBJ;
+          send(RD_OBJ, c, mem_slot, false, 0, 0);
+        endif;
+      endif;
+
+    case RD_OBJ:
+      assert ctx[c].ph = C_OBJ | ctx[c].ph = C_LOBJ "unexpected object completion";
+      ctx[c].ver0 := mem[o].ver;
+      ctx[c].val0 := mem[o].val0;
+      if ctx[c].ph = C_OBJ then
+        ctx[c].bumps := 0;
+        ctx[c].elig := false;
+        ctx[c].ph := C_OBJ1;
+      else
+        assert holder[o] = c "read under a lock the engine does not hold";
+        if mem[o].live then
+          ctx[c].ph := C_LOBJ1;
+        else
+          release(c);
+          start_bucket(c);
+        endif;
+      endif;
+
+    case RD_LINE0:
+      assert ctx[c].ph = C_PL0 | ctx[c].ph = C_LOBJ "unexpected first-line completion";
+      if ctx[c].ph = C_PL0 then
+        ctx[c].v := evenize(mem[o].ver);
+        if ctx[c].lease = L_EXPIRED then
+          answer(c, ABSENT, false);
+        else
+          issue_cas(c);
+        endif;
+      else
+        assert holder[o] = c "read under a lock the engine does not hold";
+        if mem[o].live then
+          ctx[c].ph := C_PW0;
+        else
+          release(c);
+          start_bucket(c);
+        endif;
+      endif;
+
+    case RD_VER:
+      assert ctx[c].ph = C_VER "unexpected version completion";
+      r := mem[o].ver;
+      ok := ctx[c].ver0 = r & even(r);
+      if rec_valid & rec_obj = o & in_record(ctx[c].ver0) & in_record(r) then
+        if RECORD_SAMPLED_BEFORE_RELEASE = 0 | !rec_released | ctx[c].elig then
+          ok := true;
+        endif;
+      endif;
+      if ok then
+        answer(c, ctx[c].val0, true);
+      else
+        if ctx[c].fails + 1 < RETRY_BUDGET then
+          ctx[c].fails := ctx[c].fails + 1;
+          clear_attempt(c);
+          ctx[c].ph := C_BACKOFF;
+        else
+          -- the retry budget is spent: take the locked path on this candidate
+          clear_attempt(c);
+          ctx[c].locked := true;
+          ctx[c].lease := L_NONE;
+          ctx[c].v := evenize(r);
+          undefine ctx[c].fails;
+          take_or_wait(c);
+          if ctx[c].ph != C_WAIT then
+            issue_cas(c);
+          endif;
+        endif;
+      endif;
+
+    case CAS:
+      assert ctx[c].ph = C_CAS "unexpected CAS completion";
+      r := mem[o].ver;
+      if r = t.ver then
+        assert holder[o] = FREE "CAS took a lock that is held";
+        holder[o] := c;
+        set_ver(o, inc(r));
+        ctx[c].v := r;
+        if ctx[c].lease = L_EXPIRED then
+          -- the lease ran out while the CAS was in flight
+          release(c);
+          answer(c, ABSENT, false);
+        else
+          if is_get(c) then
+            rec_valid := true;
+            rec_obj := o;
+            rec_ver := r;
+            rec_released := false;
+            ctx[c].ph := C_LOBJ;
+            send(RD_OBJ, c, o, false, 0, 0);
+          else
+            ctx[c].ph := C_LOBJ;
+            send(RD_LINE0, c, o, false, 0, 0);
+          endif;
+        endif;
+      elsif ctx[c].lease = L_EXPIRED then
+        answer(c, ABSENT, false);
+      elsif even(r) then
+        ctx[c].v := r;
+        issue_cas(c);
+      else
+        ctx[c].v := inc(r);
+        ctx[c].ph := C_CASWAIT;
+      endif;
+
+    case WR_LINE0:
+      assert holder[o] = c "data write without the lock";
+      mem[o].val0 := t.val;
+
+    case WR_LINE1:
+      assert holder[o] = c "data write without the lock";
+      mem[o].val1 := t.val;
+
+    case WR_REL:
+      assert holder[o] = c "release of a lock the engine does not hold";
+      for j: QIdx do
+        if j < qlen then
+          assert !(q[j].ctx = c & (q[j].kind = WR_LINE0 | q[j].kind = WR_LINE1))
+            "release visible before its data";
+        endif;
+      endfor;
+      assert inc(mem[o].ver) = t.ver "release over a version the lock did not set";
+      set_ver(o, t.ver);
+      holder[o] := FREE;
+
+    endswitch;
+  endrule;
+endruleset;
+
+-- host writer: lock, two value lines, release
+
+rule "host locks for a write"
+  host_ph = H_IDLE & host_writes < HOST_WRITES & mem_slot != EMPTY &
+  even(mem[mem_slot].ver)
+==>
+begin
+  host_obj := mem_slot;
+  assert holder[host_obj] = FREE "host lock over a held lock";
+  holder[host_obj] := HOST;
+  set_ver(host_obj, inc(mem[host_obj].ver));
+  host_ph := H_W0;
+endrule;
+
+rule "host writes line 0"
+  host_ph = H_W0
+==>
+begin
+  mem[host_obj].val0 := V_HOST + host_writes;
+  host_ph := H_W1;
+endrule;
+
+rule "host writes line 1"
+  host_ph = H_W1
+==>
+begin
+  mem[host_obj].val1 := V_HOST + host_writes;
+  host_ph := H_WREL;
+endrule;
+
+rule "host releases a write"
+  host_ph = H_WREL
+==>
+begin
+  set_ver(host_obj, inc(mem[host_obj].ver));
+  holder[host_obj] := FREE;
+  linearize(V_HOST + host_writes);
+  host_writes := host_writes + 1;
+  host_ph := H_IDLE;
+  undefine host_obj;
+endrule;
+
+-- host move of the key from object 0 to object 1
+
+rule "host starts a move"
+  HOST_MOVE = 1 & host_ph = H_IDLE & !host_moved & mem_slot = 0 & even(mem[0].ver)
+==>
+begin
+  host_obj := 0;
+  if MOVE_LOCK_RULE = 1 then
+    holder[0] := HOST;
+    set_ver(0, inc(mem[0].ver));
+  endif;
+  host_ph := H_MCOPY;
+endrule;
+
+rule "host copies the object"
+  host_ph = H_MCOPY & (MOVE_LOCK_RULE = 1 | even(mem[0].ver))
+==>
+begin
+  mem[NOBJ - 1].val0 := mem[0].val0;
+  mem[NOBJ - 1].val1 := mem[0].val1;
+  mem[NOBJ - 1].live := true;
+  host_ph := H_MLINK;
+endrule;
+
+rule "host links the copy"
+  host_ph = H_MLINK
+==>
+begin
+  mem_slot := NOBJ - 1;
+  if MOVE_LOCK_RULE = 1 then
+    host_ph := H_MMARK;
+  else
+    host_ph := H_MLOCK;
+  endif;
+endrule;
+
+rule "host locks the old object"
+  host_ph = H_MLOCK & even(mem[0].ver)
+==>
+begin
+  assert holder[0] = FREE "host lock over a held lock";
+  holder[0] := HOST;
+  set_ver(0, inc(mem[0].ver));
+  host_ph := H_MMARK;
+endrule;
+
+rule "host marks the old object not live"
+  host_ph = H_MMARK
+==>
+begin
+  mem[0].live := false;
+  host_ph := H_MREL;
+endrule;
+
+rule "host releases the old object"
+  host_ph = H_MREL
+==>
+begin
+  set_ver(0, inc(mem[0].ver));
+  holder[0] := FREE;
+  host_moved := true;
+  host_ph := H_IDLE;
+  undefine host_obj;
+endrule;
+
+-- host delete under the lock, then reuse of the memory for the same key
+
+rule "host locks to delete"
+  HOST_REUSE = 1 & host_ph = H_IDLE & !host_deleted & mem_slot != EMPTY &
+  even(mem[mem_slot].ver)
+==>
+begin
+  host_obj := mem_slot;
+  holder[host_obj] := HOST;
+  set_ver(host_obj, inc(mem[host_obj].ver));
+  host_ph := H_DUNLINK;
+endrule;
+
+rule "host unlinks"
+  host_ph = H_DUNLINK
+==>
+begin
+  mem_slot := EMPTY;
+  linearize(ABSENT);
+  for c: Ctx do
+    host_old[c] := active(c);
+  endfor;
+  host_ph := H_DMARK;
+endrule;
+
+rule "host marks not live"
+  host_ph = H_DMARK
+==>
+begin
+  mem[host_obj].live := false;
+  host_ph := H_DREL;
+endrule;
+
+rule "host releases the deleted object"
+  host_ph = H_DREL
+==>
+begin
+  set_ver(host_obj, inc(mem[host_obj].ver));
+  holder[host_obj] := FREE;
+  host_deleted := true;
+  host_ph := H_IDLE;
+endrule;
+
+-- Reuse only after every request alive at the delete has ended and its last
+-- write has reached memory, with any even starting version.
+ruleset nv: Ver do
+  rule "host reuses the object"
+    host_ph = H_IDLE & host_deleted & !host_reused & even(nv) &
+    (forall c: Ctx do !host_old[c] | ctx[c].ph = C_DONE endforall) &
+    (REUSE_WAITS_FOR_WRITES = 0 |
+     forall j: QIdx do j >= qlen | !host_old[q[j].ctx] endforall)
+  ==>
+  begin
+    mem[host_obj].ver := nv;
+    mem[host_obj].val0 := V_REUSE;
+    mem[host_obj].val1 := V_REUSE;
+    mem[host_obj].live := true;
+    host_reused := true;
+    undefine host_old;
+    host_ph := H_RLINK;
+  endrule;
+endruleset;
+
+rule "host links the reused object"
+  host_ph = H_RLINK
+==>
+begin
+  mem_slot := host_obj;
+  linearize(V_REUSE);
+  host_ph := H_IDLE;
+  undefine host_obj;
+endrule;
+
+-- end of a run: every request answered and the fabric drained
+rule "quiescent"
+  qlen = 0 & host_ph = H_IDLE &
+  (forall c: Ctx do ctx[c].ph = C_DONE endforall)
+==>
+begin
+endrule;
+
+-- Limit the version steps within one attempt so that neither its two samples
+-- nor a record's three versions can alias by wrapping. At 32 bits this takes
+-- about 2^31 writes during one request lifetime.
+assume "no wrap within an attempt"
+  forall c: Ctx do
+    isundefined(ctx[c].bumps) | ctx[c].bumps < NVER - 2
+  endforall;
+
+invariant "odd version exactly while a lock is held"
+  forall o: Obj do
+    even(mem[o].ver) = (holder[o] = FREE)
+  endforall;
+
+invariant "at most one engine owner and no owner in its own chain"
+  forall j: QIdx do
+    j >= clen | chain[j] != owner
+  endforall;
+
+invariant "every request answered once and only at the end"
+  forall c: Ctx do
+    ctx[c].answered = (ctx[c].ph = C_DONE)
+  endforall;
