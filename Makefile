@@ -56,5 +56,8 @@ formal:
 clean:
 	rm -rf build
 
+# Coverage and mutants
+include mk/verify.mk
+
 # Synthesis, layout and equivalence steps
 include tools/flow.mk

@@ -1,0 +1,318 @@
+Mutant testing
+==============
+
+A mutant is a deliberate one-line fault placed in a copy of the RTL. If the
+test named for the line still passes with the fault in place, the tests do not
+check what that line does. The engine keeps 30 such faults in
+``dv/mutants.csv``, three for each of the ten units. They are deliberate test
+faults: each row is applied only to a copy of the tree under
+``build/mutants/``, and the RTL has no switch or define that selects them.
+
+The table has one row per mutant:
+
+.. list-table:: Columns of the mutant table
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Column
+     - Content
+   * - ``id``
+     - Row name (``M01`` upwards, in draw order, never reused)
+   * - ``unit``
+     - Unit whose RTL holds the line
+   * - ``file``, ``line``
+     - Source file and line number at the time of the draw
+   * - ``kind``
+     - ``control`` or ``data``, as defined below
+   * - ``operator``
+     - Name of the fault operator that produced the new text
+   * - ``old``, ``new``
+     - The whole line before and after the fault, without indentation
+   * - ``test``
+     - Pytest node ID of the test that must catch the fault
+   * - ``waiver``
+     - Empty, or the reason a survivor is accepted
+
+A table is committed before any of its rows is run. The first draw was run
+once on the rows of ctx, rd and txq before its commit. No row was changed
+after that run.
+
+Drawing the rows
+----------------
+
+The lines are drawn once by ``scripts/mutants.py draw`` (``make mutants-draw``)
+from the RTL files of each unit in ``rtl/<unit>/``. The bound checkers
+(``*_chk.sv``) are not drawn from, and neither are the shared FIFO and adder
+in ``rtl/common/``, the interfaces, the RAM wrappers and the top level, which
+belong to no unit.
+
+A candidate line is a logic statement of a unit: an assignment, a condition, a
+case item or a port connection. Declarations, module headers, parameter
+overrides, generate loop headers and lines holding only ``begin``, ``end`` or
+``else`` are not candidates. The reset condition ``if (!rst_n)`` is also left
+out, because it is the same line in every register block and any fault in it
+is caught by the first reset.
+
+Each candidate is either control or data. A line is control if it is an
+``if`` or ``case`` condition, if it contains a comparison, ``&&``, ``||`` or
+``?:``, or if it assigns a signal whose name marks state, a valid, a ready, a
+select, an enable or a counter (the name patterns are listed in the script).
+Every other line is data. To draw 15 control and 15 data lines, the units in
+the order rx, ctx, val, lock, wr, rd, txq, rxq, tx, csr alternately take two
+control lines and one data line, then one control line and two data lines.
+
+For each unit and kind, the candidates are listed as ``file:line`` in file and
+line order and shuffled with ``shuf --random-source``. The random source is
+SHA-256 run in counter mode over the seed string, the unit and the kind, so
+the draw can be repeated on the same RTL. The seed string is::
+
+    updraft-kvs mutants, first draw
+
+The script walks the shuffled list and gives each line the first operator in
+the list below that applies to it. A line to which no operator applies is
+skipped and the next line is drawn, and the script prints each such redraw.
+Because the shuffle depends on every line of a unit, a draw repeated after the
+RTL has changed gives different lines. The committed table, not a new draw, is
+therefore the record.
+
+A later draw only adds rows. A unit whose RTL lands after the first draw gets
+its rows on the next ``make mutants-draw``, and rows already in the table are
+never changed. A row leaves the table only if its mutant does not build or its
+line is gone. It is then turned into a comment line of the form
+``# retired: <reason>: <row>``, and the next draw replaces it with a new line
+of the same unit and kind. The draw never picks a line that is in the table or
+retired.
+
+Fault operators
+---------------
+
+An operator is applied to the expression part of the line, after the target
+of an assignment, and outside bracketed indices and ranges. Where the text
+matched by an operator occurs more than once, the first occurrence is
+changed.
+
+.. list-table:: Fault operators in the order they are tried
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Order
+     - Operator
+     - Change
+   * - 1
+     - ``eq-to-ne``
+     - ``==`` becomes ``!=``
+   * - 2
+     - ``ne-to-eq``
+     - ``!=`` becomes ``==``
+   * - 3
+     - ``and-to-or``
+     - ``&&`` becomes ``||``
+   * - 4
+     - ``or-to-and``
+     - ``||`` becomes ``&&``
+   * - 5
+     - ``lt-to-le``
+     - ``<`` becomes ``<=``
+   * - 6
+     - ``le-to-lt``
+     - ``<=`` as a comparison becomes ``<``
+   * - 7
+     - ``gt-to-ge``
+     - ``>`` becomes ``>=``
+   * - 8
+     - ``ge-to-gt``
+     - ``>=`` becomes ``>``
+   * - 9
+     - ``plus-one-to-minus-one``
+     - ``+ 1`` (also ``+ 1'b1`` or ``+ W'(1)``) becomes ``- 1``
+   * - 10
+     - ``minus-one-to-plus-one``
+     - ``- 1`` becomes ``+ 1``
+   * - 11
+     - ``one-to-zero``
+     - ``1'b1`` becomes ``1'b0``
+   * - 12
+     - ``zero-to-one``
+     - ``1'b0`` becomes ``1'b1``
+   * - 13
+     - ``drop-not``
+     - a logical ``!`` is removed
+   * - 14
+     - ``drop-invert``
+     - a ``~`` is removed
+   * - 15
+     - ``swap-ternary``
+     - the two branches of a ``?:`` that fills the whole right-hand side are
+       swapped
+   * - 16
+     - ``negate-if``
+     - ``if (c)`` becomes ``if (!(c))``
+
+Running the mutants
+-------------------
+
+Run the rows of the units in the run list with::
+
+    make -f mk/verify.mk mutants
+
+For each row the script copies the files that git tracks, and the untracked
+files that git does not ignore, into ``build/mutants/<id>/``. It checks that
+the old text stands at the recorded line, replaces exactly that line with the
+new text and runs the row's test in the copy with pytest. If the old text has
+moved, it is used where it now stands, provided it occurs exactly once in the
+file, and the report says so. Before any mutant, every test named by the rows
+to be run is run once without a fault in ``build/mutants/base/``. A row whose
+test fails without the fault is not run and counts as a failure.
+
+.. list-table:: Outcome of a row
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - The test failed: a check in the testbench, a bound assertion or the
+       testbench's cycle watchdog
+   * - survived
+     - The test passed with the fault in place
+   * - build-error
+     - The simulator build of the copy failed. This is not a kill, and the row
+       leaves the table.
+   * - timeout
+     - The run passed ``MUTANT_TIMEOUT`` of wall-clock time. This is not a kill.
+   * - line-gone
+     - The old text is no longer in the file, or is in it more than once
+   * - not-run
+     - The test does not pass without the fault
+
+The target fails unless every row that was run is killed or carries a waiver,
+and it fails if more than two rows carry a waiver. Logs are kept in
+``build/mutants/logs/``. The copies of killed and surviving rows are removed
+unless ``--keep`` is given to the script.
+
+.. list-table:: Make variables
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Variable
+     - Default
+     - Use
+   * - ``MUTANT_UNITS``
+     - ``txq rd ctx``
+     - Units whose rows are run
+   * - ``MUTANT_JOBS``
+     - ``4``
+     - Rows run at the same time
+   * - ``MUTANT_TIMEOUT``
+     - ``1200``
+     - Wall-clock limit of one test run, in seconds
+   * - ``MUTANT_ONLY``
+     - empty
+     - Row IDs to run, for example ``"M19 M20"``
+
+``make -f mk/verify.mk mutants-check`` confirms that every row's old text is
+still in its file, without running anything.
+
+Rows in CI
+----------
+
+A unit's rows join the run list once the unit's own tests pass. The context
+table (ctx), the read engine (rd) and the transmit queue (txq) have
+testbenches of their own that pass, so their nine rows are run. Their rows
+name the whole unit test module, which stops at the first failing test.
+
+The other seven units have no testbench of their own. Their rows name the
+top-level test in ``dv/top/test_top.py`` that exercises the unit most. These
+rows are listed by the target as not run until the unit is added to
+``MUTANT_UNITS``.
+
+Results
+-------
+
+The nine rows of ctx, rd and txq were run with ``make -f mk/verify.mk
+mutants`` before the table was committed. The other 21 rows were listed as
+not run. Row M19 was applied at line 68 of ``ukv_txq_dep.sv``, to which its
+old text had moved.
+
+.. list-table:: Mutant results
+   :header-rows: 1
+   :widths: 7 7 10 46 30
+
+   * - Row
+     - Unit
+     - Kind
+     - Fault
+     - Result
+   * - M04
+     - ctx
+     - control
+     - ``ctrl.phase == PH_LINE0`` becomes ``!=``
+     - killed (``test_owner_exits``)
+   * - M05
+     - ctx
+     - data
+     - ``ctrl_next.held`` set on a lock error
+     - survived
+   * - M06
+     - ctx
+     - data
+     - ``exit_now`` set by default
+     - killed (``test_admit_full_rate``)
+   * - M16
+     - rd
+     - control
+     - ``state_valid`` from ``||``
+     - killed (``test_reads``)
+   * - M17
+     - rd
+     - data
+     - ``running`` set during reset
+     - survived
+   * - M18
+     - rd
+     - data
+     - ``follow_req.to_buffer`` cleared
+     - killed (``test_reads``)
+   * - M19
+     - txq
+     - control
+     - commit index ``==`` becomes ``!=``
+     - killed (ordering assertion)
+   * - M20
+     - txq
+     - control
+     - ``ready_vec`` from ``||``
+     - killed (pick assertion)
+   * - M21
+     - txq
+     - data
+     - ``lane_mask`` from ``+ 1``
+     - killed (``random_mix``)
+
+Survivors and waivers
+---------------------
+
+A surviving row gets a new test, or it is shown to be equivalent to the
+original RTL by an equivalence check, in which case its ``waiver`` column
+gives the reason. At most two rows may be waived. No row is waived.
+
+.. list-table:: Surviving rows
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Row
+     - What the fault does
+     - What is missing
+   * - M05
+     - On a lock error the context keeps its lock marked as held until the
+       entry is freed.
+     - The ctx tests run this case arm (180 times in the coverage run), but
+       the entry is freed, which clears the flag, before any event reads it.
+       The row is probably equivalent. It stays unwaived until an equivalence
+       check shows it, or a test finds an event that reads the flag first.
+   * - M17
+     - The read buffer raises its stage and read readies in the first cycle
+       after reset, which the reset section of the interface specification
+       forbids.
+     - No rd test offers a transfer in the first cycle after reset and checks
+       that it is refused.

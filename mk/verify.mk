@@ -1,0 +1,35 @@
+# Coverage and mutant targets
+
+PYTHON ?= python3
+
+# Units whose mutant rows are run; a unit joins once its own tests pass
+MUTANT_UNITS ?= txq rd ctx
+MUTANT_JOBS ?= 4
+MUTANT_TIMEOUT ?= 1200
+MUTANT_ONLY ?=
+
+# Tests measured for coverage
+COVERAGE_TESTS ?= dv/unit dv/top
+
+.PHONY: mutants mutants-draw mutants-check coverage coverage-report
+
+# Add rows for units that have fewer than their share of the table
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw
+
+# Confirm each row's old text is still in the RTL
+mutants-check:
+	$(PYTHON) scripts/mutants.py check
+
+# Apply each row to its own copy of the tree and run its test there
+mutants:
+	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --only "$(MUTANT_ONLY)" \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+
+# Build the tests with line coverage, run them and report per unit
+coverage:
+	$(PYTHON) scripts/coverage.py $(COVERAGE_TESTS)
+
+# Report the last coverage run again without running the tests
+coverage-report:
+	$(PYTHON) scripts/coverage.py --report-only --missed 20

@@ -1,0 +1,560 @@
+#!/usr/bin/env python3
+"""RTL mutant draw and run"""
+
+import argparse
+import csv
+import hashlib
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.csv"
+BUILD = ROOT / "build" / "mutants"
+SEED = "updraft-kvs mutants, first draw"
+UNITS = ["rx", "ctx", "val", "lock", "wr", "rd", "txq", "rxq", "tx", "csr"]
+PER_UNIT = 3
+TITLE = "# Deliberate test faults. A row is applied only to a copy of the tree, never to the RTL."
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
+
+# Name the unit's own testbench where there is one, else the top-level test that drives the unit most
+UNIT_TESTS = {
+    "rx": "dv/top/test_top.py::test_frame_checks",
+    "ctx": "dv/unit/ctx/test_ctx.py",
+    "val": "dv/top/test_top.py::test_version_wrap",
+    "lock": "dv/top/test_top.py::test_busy_after_lease",
+    "wr": "dv/top/test_top.py::test_put_then_get",
+    "rd": "dv/unit/rd/test_rd.py",
+    "txq": "dv/unit/txq/test_txq.py",
+    "rxq": "dv/top/test_top.py::test_host_read_after_write_burst",
+    "tx": "dv/top/test_top.py::test_get_basic",
+    "csr": "dv/top/test_top.py::test_mmio_registers",
+}
+
+# Select candidate lines
+DECLARATION = re.compile(
+    r"^(logic|wire|reg|bit|byte|int|integer|genvar|localparam|parameter|typedef|input|output|inout|"
+    r"import|export|module|endmodule|package|endpackage|interface|endinterface|modport|task|endtask|"
+    r"function|endfunction|struct|enum|\w+_[te]\b|\w+::\w+_[te]\b|\w+\s+#\(|\)\s*\w+\s*\(|`)"
+)
+SKIPPED = re.compile(r"^(for\s*\(|if\s*\(\s*!\s*rst_n\s*\)|\.[A-Z]\w*\s*\()")
+CODE = re.compile(r"[^\s;:,(){}]")
+BLOCK_WORDS = re.compile(r"\b(begin|end|else|always_ff|always_comb|always_latch|default|endcase|endgenerate|generate)\b")
+CONTROL_NAMES = re.compile(
+    r"valid|ready|state|phase|count|cnt|ptr|sel|pick|grant|busy|full|empty|pop|push|accept|fire|"
+    r"take|credit|avail|pend|stall|hit|match|enable|_en\b|timer|retry|lease|head|tail|done|last|"
+    r"sop|eop|free|alloc|owner|wait|block|start|stop|ack|_we\b|_re\b|^we\b|^re\b"
+)
+CONDITION_OPS = re.compile(r"==|!=|&&|\|\||(?<![<])<(?![<])|(?<![->])>(?![>])")
+ASSIGNMENT = re.compile(r"^(\s*(?:assign\s+)?[\w.\[\]:+\-*' ]+?\s*)(<=|=)(?!=)(\s*)")
+IF_LINE = re.compile(r"^(\s*(?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*begin)?\s*$")
+
+
+def strip_comments(lines):
+    """Return the lines with comments blanked, keeping line numbers."""
+    code = []
+    in_block = False
+    for line in lines:
+        out = ""
+        index = 0
+        while index < len(line):
+            if in_block:
+                end = line.find("*/", index)
+                if end < 0:
+                    index = len(line)
+                else:
+                    in_block = False
+                    index = end + 2
+            elif line.startswith("/*", index):
+                in_block = True
+                index += 2
+            elif line.startswith("//", index):
+                break
+            else:
+                out += line[index]
+                index += 1
+        code.append(out.rstrip())
+    return code
+
+
+def mask_brackets(text):
+    """Blank bracketed index and range text so that operators there are left alone."""
+    out = []
+    depth = 0
+    for char in text:
+        if char == "[":
+            depth += 1
+        if depth:
+            out.append("\0" if char not in "[]" else char)
+        else:
+            out.append(char)
+        if char == "]" and depth:
+            depth -= 1
+    return "".join(out)
+
+
+def split_assignment(code):
+    """Split a statement into its target part and the expression that may be mutated."""
+    if IF_LINE.match(code) or re.match(r"^\s*(end\s+)?(else\b|case\b|unique\b|priority\b)", code):
+        return "", code
+    match = ASSIGNMENT.match(code)
+    if match:
+        return code[: match.end()], code[match.end():]
+    return "", code
+
+
+def target_name(code):
+    port = re.match(r"^\s*\.(\w+)\s*\(", code)
+    if port:
+        return port.group(1)
+    match = ASSIGNMENT.match(code)
+    if not match:
+        return ""
+    return re.sub(r"^\s*assign\s+", "", match.group(1)).strip()
+
+
+def classify(code):
+    """Tell control lines (conditions, selects, state, valid, ready, counters) from the rest."""
+    stripped = code.strip()
+    if re.match(r"^(end\s+)?(else\s+)?if\b|^(unique\s+|priority\s+)?case\b", stripped):
+        return "control"
+    _, expression = split_assignment(code)
+    expression = mask_brackets(expression)
+    if "?" in expression or CONDITION_OPS.search(expression):
+        return "control"
+    if CONTROL_NAMES.search(target_name(code).lower()):
+        return "control"
+    return "data"
+
+
+def substitute(pattern, replacement):
+    def apply(expression):
+        masked = mask_brackets(expression)
+        match = re.search(pattern, masked)
+        if not match:
+            return None
+        return expression[: match.start()] + match.expand(replacement) + expression[match.end():]
+    return apply
+
+
+def swap_ternary(expression):
+    masked = mask_brackets(expression)
+    body_end = masked.rfind(";")
+    if body_end < 0 or masked.count("?") != 1:
+        return None
+    question = masked.index("?")
+    depth = 0
+    colon = -1
+    for index in range(question + 1, body_end):
+        char = masked[index]
+        if char in "({":
+            depth += 1
+        elif char in ")}":
+            depth -= 1
+        elif char == ":" and depth == 0 and masked[index - 1] != ":" and masked[index + 1] != ":":
+            if colon >= 0:
+                return None
+            colon = index
+    prefix_depth = sum(1 if c in "({" else -1 if c in ")}" else 0 for c in masked[:question])
+    if colon < 0 or prefix_depth != 0:
+        return None
+    condition = expression[:question].rstrip()
+    first = expression[question + 1:colon].strip()
+    second = expression[colon + 1:body_end].strip()
+    return f"{condition} ? {second} : {first}{expression[body_end:]}"
+
+
+def negate_if(code):
+    match = IF_LINE.match(code)
+    if not match:
+        return None
+    condition = match.group(2)
+    depth = 0
+    for char in condition:
+        depth += {"(": 1, ")": -1}.get(char, 0)
+        if depth < 0:
+            return None
+    if depth:
+        return None
+    return f"{match.group(1)}(!({condition})){match.group(3) or ''}"
+
+
+# Try the fault operators in this order and use the first that applies
+OPERATORS = [
+    ("eq-to-ne", substitute(r"(?<![=!<>])==(?!=)", "!=")),
+    ("ne-to-eq", substitute(r"!=(?!=)", "==")),
+    ("and-to-or", substitute(r"&&", "||")),
+    ("or-to-and", substitute(r"\|\|", "&&")),
+    ("lt-to-le", substitute(r"(?<![<])<(?![<=])", "<=")),
+    ("le-to-lt", substitute(r"(?<![<])<=", "<")),
+    ("gt-to-ge", substitute(r"(?<![->=])>(?![>=])", ">=")),
+    ("ge-to-gt", substitute(r"(?<![>])>=", ">")),
+    ("plus-one-to-minus-one", substitute(r"\+(\s*(?:1|\d*'[bdh]0*1|\w+'\((?:1|1'b1)\)))(?![\w'.]|\s*\)\s*')", r"-\1")),
+    ("minus-one-to-plus-one", substitute(r"(?<!-)-(\s*(?:1|\d*'[bdh]0*1|\w+'\((?:1|1'b1)\)))(?![\w'.]|\s*\)\s*')", r"+\1")),
+    ("one-to-zero", substitute(r"1'b1", "1'b0")),
+    ("zero-to-one", substitute(r"1'b0", "1'b1")),
+    ("drop-not", substitute(r"!(?!=)\s*", "")),
+    ("drop-invert", substitute(r"~\s*", "")),
+    ("swap-ternary", swap_ternary),
+    ("negate-if", None),
+]
+
+
+def mutate(line):
+    """Return (operator, new line) for the first operator that applies, or None."""
+    code = strip_comments([line])[0]
+    comment = line[len(code):]
+    target, expression = split_assignment(code)
+    for name, apply in OPERATORS:
+        if apply is None:
+            new_code = negate_if(code)
+        else:
+            new_expression = apply(expression)
+            new_code = None if new_expression is None else target + new_expression
+        if new_code is not None and new_code != code:
+            return name, new_code + comment
+    return None
+
+
+def rtl_files(unit):
+    folder = ROOT / "rtl" / unit
+    return sorted(path for path in folder.glob("*.sv") if not path.name.endswith("_chk.sv"))
+
+
+def candidate_lines(unit):
+    """Yield (file, line number, kind) for every logic statement of a unit."""
+    for path in rtl_files(unit):
+        lines = path.read_text().splitlines()
+        code = strip_comments(lines)
+        in_header = False
+        for number, text in enumerate(code, start=1):
+            stripped = text.strip()
+            if re.match(r"^module\b", stripped):
+                in_header = True
+            if in_header:
+                if re.search(r"\)\s*;\s*$", stripped):
+                    in_header = False
+                continue
+            if not stripped or DECLARATION.match(stripped) or SKIPPED.match(stripped):
+                continue
+            if not CODE.search(BLOCK_WORDS.sub("", stripped)):
+                continue
+            yield path.relative_to(ROOT).as_posix(), number, classify(text)
+
+
+def random_source(stream):
+    """Write a repeatable byte stream for shuf, made from the seed string."""
+    path = BUILD / "random" / f"{stream}.bin"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("wb") as out:
+        for counter in range(8192):
+            out.write(hashlib.sha256(f"{SEED}/{stream}/{counter}".encode()).digest())
+    return path
+
+
+def shuffled(items, stream):
+    source = random_source(stream)
+    result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items) + "\n",
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def read_table():
+    """Return the active rows and the retired ones (lines starting with '#')."""
+    if not TABLE.exists():
+        return [], []
+    active, retired = [], []
+    text = TABLE.read_text().splitlines()
+    body = [line for line in text if line and not line.startswith("#")]
+    for row in csv.DictReader(body):
+        active.append(row)
+    for line in text:
+        match = re.match(r"^# retired: (.*?): (M\d+,.*)$", line)
+        if match:
+            row = dict(zip(FIELDS, next(csv.reader([match.group(2)]))))
+            row["reason"] = match.group(1)
+            retired.append(row)
+    return active, retired
+
+
+def write_table(rows, comment_lines):
+    """Write the comment lines (title and retired rows) ahead of the rows."""
+    with TABLE.open("w", newline="") as out:
+        for line in comment_lines or [TITLE]:
+            out.write(line + "\n")
+        writer = csv.DictWriter(out, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def quota(unit):
+    """Alternate two control lines and one data line between units, for 15 of each."""
+    control = 2 if UNITS.index(unit) % 2 == 0 else 1
+    return {"control": control, "data": PER_UNIT - control}
+
+
+def draw(args):
+    active, retired = read_table()
+    comment_lines = [line for line in TABLE.read_text().splitlines() if line.startswith("#")] if TABLE.exists() else []
+    taken = {(row["file"], row["old"]) for row in active + retired}
+    next_id = 1 + max([int(row["id"][1:]) for row in active + retired] or [0])
+    added = []
+    for unit in UNITS:
+        if not rtl_files(unit):
+            print(f"draw: {unit}: no RTL yet, no rows drawn")
+            continue
+        have = [row for row in active if row["unit"] == unit]
+        candidates = list(candidate_lines(unit))
+        for kind, wanted in quota(unit).items():
+            missing = wanted - sum(1 for row in have if row["kind"] == kind)
+            if missing <= 0:
+                continue
+            pool = [f"{file}:{number}" for file, number, line_kind in candidates if line_kind == kind]
+            print(f"draw: {unit} {kind}: {len(pool)} lines, {missing} to draw")
+            for entry in shuffled(pool, f"{unit}-{kind}"):
+                if missing == 0:
+                    break
+                file, number = entry.rsplit(":", 1)
+                line = (ROOT / file).read_text().splitlines()[int(number) - 1]
+                if (file, line.strip()) in taken:
+                    continue
+                fault = mutate(line)
+                if fault is None:
+                    print(f"draw: {entry}: no operator applies, drawing again")
+                    continue
+                operator, new_line = fault
+                row = {"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number, "kind": kind,
+                       "operator": operator, "old": line.strip(), "new": new_line.strip(),
+                       "test": UNIT_TESTS[unit], "waiver": ""}
+                next_id += 1
+                missing -= 1
+                taken.add((file, line.strip()))
+                added.append(row)
+                print(f"draw: {row['id']} {entry} {operator}")
+            if missing:
+                print(f"draw: {unit} {kind}: {missing} lines short, pool exhausted")
+                return 1
+    if not args.dry_run:
+        write_table(active + added, comment_lines)
+    print(f"draw: {len(added)} rows added, {len(active) + len(added)} in the table")
+    return 0
+
+
+# Run the mutants
+
+def copy_tree(destination):
+    """Copy the files git tracks or would track into a fresh folder."""
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    listing = subprocess.run(["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"],
+                             cwd=ROOT, capture_output=True, check=True).stdout.decode().split("\0")
+    for name in filter(None, listing):
+        source = ROOT / name
+        if not source.is_file():
+            continue
+        target = destination / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(source, target)
+
+
+def locate(row, lines):
+    """Find the row's old text, at its own line number or, if the file moved it, uniquely elsewhere."""
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number, ""
+    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0], f"old text moved from line {number} to {matches[0]}"
+    if matches:
+        return None, f"old text not at line {number} and found {len(matches)} times"
+    return None, "old text is gone"
+
+
+def apply_mutant(row, tree):
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number, note = locate(row, lines)
+    if number is None:
+        return False, note
+    old = lines[number - 1]
+    indent = old[: len(old) - len(old.lstrip())]
+    ending = old[len(old.rstrip("\r\n")):]
+    lines[number - 1] = indent + row["new"] + ending
+    path.write_text("".join(lines))
+    return True, note
+
+
+def run_test(tree, test, log, timeout):
+    """Run one pytest node in a tree; return (outcome, seconds)."""
+    marker = tree / "build-failed"
+    marker.unlink(missing_ok=True)
+    env = dict(os.environ)
+    env["PYTHONPATH"] = os.pathsep.join([str(tree / "dv"), str(tree)])
+    command = [sys.executable, str(Path(__file__).resolve()), "pytest", str(tree), test]
+    started = time.time()
+    with log.open("w") as out:
+        process = subprocess.Popen(command, cwd=tree, env=env, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", time.time() - started
+    elapsed = time.time() - started
+    if marker.exists():
+        return "build-error", elapsed
+    if code == 0:
+        return "passed", elapsed
+    if code == 1:
+        return "failed", elapsed
+    return "error", elapsed
+
+
+def first_failure(log):
+    """Return the first assertion, error or failed test named in a log."""
+    for line in log.read_text(errors="replace").splitlines():
+        match = re.search(r"(Assertion failed.*|%Error: [^/].*|\S+ failed$|FAILED \S+)", line)
+        if match:
+            return match.group(1).strip()[:90]
+    return "see log"
+
+
+def pytest_in_tree(args):
+    """Run pytest inside a copy, marking the copy when a simulator build fails."""
+    tree = Path(args.tree).resolve()
+    os.chdir(tree)
+    sys.path[:0] = [str(tree / "dv"), str(tree)]
+    from cocotb_tools import runner
+
+    build = runner.Verilator.build
+
+    # Mark a failed build, because a mutant that does not build is no kill
+    def guarded_build(self, *build_args, **build_kwargs):
+        try:
+            return build(self, *build_args, **build_kwargs)
+        except BaseException as error:
+            (tree / "build-failed").write_text(f"{error}\n")
+            raise
+
+    runner.Verilator.build = guarded_build
+    import pytest
+
+    return int(pytest.main(["-p", "no:cacheprovider", "-q", "-x", "-rxXf", args.test]))
+
+
+def run(args):
+    active, _ = read_table()
+    if not active:
+        print("mutants: the table has no rows")
+        return 1
+    units = set(args.units.split())
+    selected = [row for row in active if not args.only or row["id"] in args.only.split()]
+    to_run = [row for row in selected if row["unit"] in units]
+    for row in selected:
+        if row["unit"] not in units:
+            print(f"mutants: {row['id']} {row['unit']}: not run, unit not in the mutant run list")
+
+    # Run each catching test once without a mutant
+    tests = sorted({row["test"] for row in to_run})
+    (BUILD / "logs").mkdir(parents=True, exist_ok=True)
+
+    # Give each baseline its own copy, because top-level tests share one build folder
+    def base(test):
+        name = re.sub(r"[^\w.-]", "_", test)
+        tree = BUILD / "base" / name
+        print(f"mutants: baseline {test} in {tree.relative_to(ROOT)}", flush=True)
+        copy_tree(tree)
+        outcome, seconds = run_test(tree, test, BUILD / "logs" / f"base-{name}.log", args.timeout)
+        print(f"mutants: baseline {test}: {outcome} in {seconds:.0f} s", flush=True)
+        return test, outcome
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baseline = dict(pool.map(base, tests))
+
+    def one(row):
+        tree = BUILD / row["id"]
+        log = BUILD / "logs" / f"{row['id']}.log"
+        if baseline[row["test"]] != "passed":
+            return row, "not-run", f"test does not pass without the mutant ({baseline[row['test']]})"
+        copy_tree(tree)
+        applied, note = apply_mutant(row, tree)
+        if not applied:
+            return row, "line-gone", note
+        print(f"mutants: {row['id']} {row['file']}:{row['line']} running {row['test']}", flush=True)
+        outcome, seconds = run_test(tree, row["test"], log, args.timeout)
+        verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
+        detail = f"{seconds:.0f} s" + (f", {note}" if note else "")
+        if outcome == "failed":
+            detail += f", {first_failure(log)}"
+        if outcome in ("failed", "passed") and not args.keep:
+            shutil.rmtree(tree, ignore_errors=True)
+        print(f"mutants: {row['id']} {verdict} ({detail})", flush=True)
+        return row, verdict, detail
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(one, to_run))
+
+    print()
+    print(f"{'id':4} {'unit':5} {'kind':8} {'result':12} {'location':34} detail")
+    bad = 0
+    for row, verdict, detail in results:
+        waived = verdict == "survived" and row["waiver"]
+        if verdict != "killed" and not waived:
+            bad += 1
+        shown = "waived" if waived else verdict
+        print(f"{row['id']:4} {row['unit']:5} {row['kind']:8} {shown:12} {row['file'] + ':' + row['line']:34} {detail}")
+    counts = {}
+    for _, verdict, _ in results:
+        counts[verdict] = counts.get(verdict, 0) + 1
+    summary = ", ".join(f"{value} {key}" for key, value in sorted(counts.items()))
+    print(f"mutants: {len(results)} run of {len(selected)} rows: {summary or 'none'}")
+    waivers = sum(1 for row in active if row["waiver"])
+    if waivers > 2:
+        print(f"mutants: {waivers} rows carry a waiver, at most two are allowed")
+        bad += 1
+    return 1 if bad else 0
+
+
+def check(args):
+    """Confirm every row still applies to the tree, without running anything."""
+    active, _ = read_table()
+    bad = 0
+    for row in active:
+        lines = (ROOT / row["file"]).read_text().splitlines() if (ROOT / row["file"]).exists() else []
+        number, note = locate(row, lines)
+        state = "ok" if number is not None else "gone"
+        bad += number is None
+        print(f"{row['id']} {row['file']}:{row['line']} {state}{', ' + note if note else ''}")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="add rows for units that have fewer than their share")
+    draw_parser.add_argument("--dry-run", action="store_true")
+    run_parser = commands.add_parser("run", help="apply each mutant to a copy and run its test")
+    run_parser.add_argument("--units", default=" ".join(UNITS))
+    run_parser.add_argument("--only", default="", help="row ids to run, separated by spaces")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--timeout", type=int, default=1200)
+    run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed and survived rows")
+    commands.add_parser("check", help="confirm each row's old text is still in place")
+    pytest_parser = commands.add_parser("pytest", help="run one test inside a copy (used by run)")
+    pytest_parser.add_argument("tree")
+    pytest_parser.add_argument("test")
+    args = parser.parse_args()
+    return {"draw": draw, "run": run, "check": check, "pytest": pytest_in_tree}[args.command](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
