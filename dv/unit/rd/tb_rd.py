@@ -2,7 +2,7 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 from rd_model import (
     CPL_CA,
@@ -72,6 +72,7 @@ class Bench:
         # events
         self.stats = {"timeout": 0, "error": 0, "stale": 0}
         self.errors = []
+        self.reset_faults = []
         self.messages = []
         self.request_log = []
 
@@ -85,6 +86,7 @@ class Bench:
         for _ in range(4):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
+        cocotb.start_soon(self.check_first_cycle())
         cocotb.start_soon(self.loop())
         await self.cycles(4)
 
@@ -163,7 +165,7 @@ class Bench:
             self.cmd_queue = list(self.after_reset) + self.cmd_queue
             self.after_reset = []
             self.drive()
-            assert int(d.stage_ready.value) == 0, "staging ready in the first cycle after reset"
+            cocotb.start_soon(self.check_first_cycle())
 
     async def reset(self, cycles, then=()):
         """Reset in mid-traffic; the link core forgets every request sent before it."""
@@ -188,6 +190,13 @@ class Bench:
         await self.wait_for(lambda: not self.in_reset, cycles + 4, "reset end")
 
     # Sampling outputs
+
+    async def check_first_cycle(self):
+        """Sample the ports once the release of reset has settled, before the next edge."""
+        await Timer(1, unit="ps")
+        for name in ("stage_ready", "value_req_ready", "image_req_ready", "txreq_valid", "rdval_valid"):
+            if int(getattr(self.dut, name).value):
+                self.reset_faults.append((self.cycle, name))
 
     def monitor(self):
         d = self.dut
@@ -741,5 +750,6 @@ async def test_reset_mid_traffic(dut):
     await bench.wait_for(bench.idle, 5000, "traffic after reset")
     await bench.check_regions(range(64))
     assert bench.stats == {"timeout": 0, "error": 0, "stale": 0} and not bench.errors
+    assert not bench.reset_faults, f"ports open in reset or the cycle after it: {bench.reset_faults[:4]}"
     dut._log.info("first request after reset left %d cycles after reset",
                   bench.request_log[before][0] - bench.reset_start - 3)
