@@ -49,7 +49,7 @@ module ukv_rx_chk
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !mac_rx_tready);
   a_valid_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !stage_valid && !admit_valid);
+  assert property (@(posedge clk) !rst_n |=> !stage_valid && !admit_valid);
 
   // Claim only an offered context on an accepted beat
   a_claim_offered :
