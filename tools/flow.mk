@@ -35,8 +35,9 @@ BUILD ?= full
 SYN_THREADS ?= $(shell nproc)
 SYN_MEM_MAX_BITS ?= 4096
 SYN_PATHS ?= 20
+SYN_SDC ?= syn/ukv_top.sdc
 SYN_ARGS = tools/synth.tcl $(foreach lib,$(SYN_LIBS),-lib $(lib)) $(foreach lib,$(MACRO_LIBS),-macro_lib $(lib)) \
-  $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') -sdc syn/ukv_top.sdc -threads $(SYN_THREADS) \
+  $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') -sdc $(SYN_SDC) -threads $(SYN_THREADS) \
   -mem_max_bits $(SYN_MEM_MAX_BITS) -paths $(SYN_PATHS)
 
 # Files every unit reads: the full list without the top and the unit lists
@@ -75,7 +76,8 @@ synth-units:
 	done; \
 	test -z "$$failed" || { echo "synth-units: failed:$$failed"; exit 1; }
 
-# Lay out one unit from its netlist with the stock flow at both corners
+# Lay out one unit from its netlist with the stock flow at both corners, then check
+# that it is routed without violations and meets setup and hold at both
 PNR_EXE ?= $(shell command -v laypnr)
 PNR_TARGET ?= finish
 NUM_CORES ?= $(shell nproc)
@@ -89,5 +91,7 @@ pnr:
 	set -o pipefail; $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT) DESIGN_NAME=ukv_$(UNIT) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_DIR)/$(UNIT)/ukv_$(UNIT).v \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) $(PNR_TARGET) \
-	  2>&1 | tee $(PNR_DIR)/$(UNIT)/pnr.log
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) \
+	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl \
+	  $(PNR_TARGET) 2>&1 | tee $(PNR_DIR)/$(UNIT)/pnr.log
+	@if [ "$(PNR_TARGET)" = finish ]; then tclsh tools/pnr_check.tcl $(PNR_DIR)/$(UNIT) ukv_$(UNIT); fi
