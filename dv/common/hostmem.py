@@ -1,0 +1,201 @@
+# Host memory and table images
+
+import bisect
+import struct
+from dataclasses import dataclass
+
+from cocotbext.axi.address_space import MemoryRegion
+
+from dv.common.crc32c import key_field, key_hash
+
+LINE = 64
+BLOCK = 256
+OBJ_HEADER = 40
+VALUE_MAX = 472
+
+
+def run_now(coroutine):
+    """Run a coroutine that never suspends, such as a memory region access."""
+    try:
+        coroutine.send(None)
+    except StopIteration as stop:
+        return stop.value
+    raise RuntimeError("coroutine suspended outside the simulator")
+
+
+class ObjectHistory:
+    """Every state an object range has held, with the cycle it appeared."""
+
+    def __init__(self, addr, size, initial, time):
+        self.addr = addr
+        self.size = size
+        self.times = [time]
+        self.states = [bytes(initial)]
+
+    def record(self, time, state):
+        if state != self.states[-1]:
+            self.times.append(time)
+            self.states.append(bytes(state))
+
+    def between(self, start, end):
+        """States held at some instant in [start, end]."""
+        first = max(bisect.bisect_right(self.times, start) - 1, 0)
+        last = bisect.bisect_right(self.times, end)
+        return self.states[first:max(last, first + 1)]
+
+    def at(self, time):
+        return self.states[max(bisect.bisect_right(self.times, time) - 1, 0)]
+
+
+class HostMemory(MemoryRegion):
+    """Host DRAM seen by the root complex, with a history of watched objects."""
+
+    def __init__(self, base, size, clock=lambda: 0):
+        super().__init__(size, mem=bytearray(size))
+        self.origin = base
+        self.clock = clock
+        self.history = {}
+        self.line_owner = {}
+        self.write_log = []
+
+    async def _read(self, address, length, **kwargs):
+        return bytes(self.mem[address:address + length])
+
+    async def _write(self, address, data, **kwargs):
+        self.store(self.origin + address, data, source=kwargs.get("source", "pcie"))
+
+    def contains(self, addr, length=1):
+        return self.origin <= addr and addr + length <= self.origin + self.size
+
+    def load(self, addr, length):
+        offset = addr - self.origin
+        if offset < 0 or offset + length > self.size:
+            raise IndexError(f"host address {addr:#x}+{length} outside memory")
+        return bytes(self.mem[offset:offset + length])
+
+    def load32(self, addr):
+        return struct.unpack("<I", self.load(addr, 4))[0]
+
+    def store(self, addr, data, source="cpu"):
+        offset = addr - self.origin
+        if offset < 0 or offset + len(data) > self.size:
+            raise IndexError(f"host address {addr:#x}+{len(data)} outside memory")
+        self.mem[offset:offset + len(data)] = bytes(data)
+        now = self.clock()
+        self.write_log.append((now, addr, bytes(data), source))
+        touched = set()
+        for line in range(addr // LINE, (addr + len(data) - 1) // LINE + 1):
+            owner = self.line_owner.get(line)
+            if owner is not None:
+                touched.add(owner)
+        for owner in touched:
+            hist = self.history[owner]
+            hist.record(now, self.load(owner, hist.size))
+
+    def store32(self, addr, value, source="cpu"):
+        self.store(addr, struct.pack("<I", value & 0xFFFFFFFF), source)
+
+    def cas32(self, addr, compare, swap, source="cas"):
+        """Atomic compare-and-swap of a 32-bit word, returns the old value."""
+        old = self.load32(addr)
+        if old == compare & 0xFFFFFFFF:
+            self.store32(addr, swap, source)
+        return old
+
+    def watch(self, addr, size):
+        self.history[addr] = ObjectHistory(addr, size, self.load(addr, size), self.clock())
+        for line in range(addr // LINE, (addr + size - 1) // LINE + 1):
+            self.line_owner[line] = addr
+
+
+def object_bytes(key, value, version, lines, live=True):
+    size = lines * LINE
+    body = struct.pack("<IBBH", version & 0xFFFFFFFF, len(key), 1 if live else 0, len(value)) + key_field(key) + bytes(value)
+    if len(body) > size:
+        raise ValueError("object does not fit its lines")
+    return body + bytes(size - len(body))
+
+
+def lines_for(value_len):
+    return -(-(OBJ_HEADER + value_len) // LINE)
+
+
+def put_image(key, value, lines):
+    """Object bytes 4 to the end of the new object's last line, as a PUT writes them."""
+    return object_bytes(key, value, 0, lines)[4:]
+
+
+def slot_word(sig, lines, addr):
+    return (sig & 0xFFFF) | ((lines & 0xF) << 16) | ((addr >> 6) << 20)
+
+
+@dataclass
+class Entry:
+    key: bytes
+    addr: int
+    lines: int
+    table: int
+    bucket_addr: int
+    slot: int
+
+
+class TableImage:
+    """A table in host memory: buckets at the base and objects in their own area.
+
+    Objects go to random 256-byte blocks of the object area, so they are
+    spread over the whole table and never cross a 256-byte boundary when they
+    fit in one (a larger object starts on a 256-byte boundary).
+    """
+
+    def __init__(self, mem, table_id, base, geom, object_base, object_blocks, rng):
+        self.mem = mem
+        self.table_id = table_id
+        self.base = base
+        self.geom = geom
+        self.object_base = object_base
+        self.rng = rng
+        self.free_blocks = set(range(object_blocks))
+        self.entries = {}
+        mem.store(base, bytes(LINE << geom), source="init")
+
+    def bucket_addr(self, key):
+        return self.base + (key_hash(key) & ((1 << self.geom) - 1)) * LINE
+
+    def _allocate(self, lines):
+        if lines <= BLOCK // LINE:
+            block = self.rng.choice(sorted(self.free_blocks))
+            self.free_blocks.discard(block)
+            offset = self.rng.randrange(0, BLOCK // LINE - lines + 1) * LINE
+            return self.object_base + block * BLOCK + offset
+        pairs = [b for b in sorted(self.free_blocks) if b + 1 in self.free_blocks and b % 2 == 0]
+        block = self.rng.choice(pairs)
+        self.free_blocks -= {block, block + 1}
+        return self.object_base + block * BLOCK
+
+    def insert(self, key, value, version=0, lines=None, live=True, sig=None, slot_lines=None):
+        lines = lines or lines_for(len(value))
+        addr = self._allocate(lines)
+        self.mem.store(addr, object_bytes(key, value, version, lines, live), source="init")
+        self.mem.watch(addr, lines * LINE)
+        bucket = self.bucket_addr(key)
+        words = struct.unpack("<8Q", self.mem.load(bucket, LINE))
+        if 0 not in words:
+            raise ValueError(f"bucket {bucket:#x} full")
+        slot = words.index(0)
+        word = slot_word(key_hash(key) >> 16 if sig is None else sig, slot_lines or lines, addr)
+        self.mem.store(bucket + 8 * slot, struct.pack("<Q", word), source="init")
+        entry = Entry(bytes(key), addr, lines, self.table_id, bucket, slot)
+        self.entries[bytes(key)] = entry
+        return entry
+
+    def read_object(self, key):
+        entry = self.entries[bytes(key)]
+        return decode_object(self.mem.load(entry.addr, entry.lines * LINE))
+
+
+def decode_object(data):
+    version, key_len, flags, value_len = struct.unpack("<IBBH", data[:8])
+    key = bytes(data[8:8 + min(key_len, 32)])
+    value = bytes(data[OBJ_HEADER:OBJ_HEADER + value_len])
+    return {"version": version, "key_len": key_len, "live": bool(flags & 1), "value_len": value_len,
+            "key": key, "value": value}

@@ -1,0 +1,1 @@
+# Transaction-level model of the engine

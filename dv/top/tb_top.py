@@ -1,0 +1,1210 @@
+# Top-level tests of ukv_top
+
+import os
+import random
+import statistics
+import struct
+
+import cocotb
+import pyuvm
+from cocotb.clock import Clock
+from cocotb.triggers import Timer
+from pyuvm import ConfigDB, uvm_test
+
+from dv.common.crc32c import colliding_key, key_hash
+from dv.common.fabric import FabricConfig
+from dv.common.frames import OP_GET, OP_PUT, build_frame
+from dv.common.hostmem import decode_object, lines_for, put_image
+from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR
+from dv.common.writers import Zipf, poisson_writers, seqlock_writer
+from dv.model.kvs import EngineConfig
+from dv.top.env import CLOCK_NS, COMPLETER_ID, HOST_BASE, TbConfig, Testbench, TestbenchError, UkvEnv
+
+
+def build_options():
+    text = os.environ.get("UKV_BUILD", "PUT_EN=1,IDO_EN=1,TABLES=8")
+    options = dict(item.split("=") for item in text.split(","))
+    return int(options["PUT_EN"]), int(options["IDO_EN"]), int(options["TABLES"])
+
+
+def make_key(index, length=16):
+    """Keys are unique per index while the index fits in the key's first bytes."""
+    text = index.to_bytes(4, "little") + b"-key-filler-abcdefghijklmnopqrstuvwx"
+    return text[:length]
+
+
+def random_bytes(rng, count):
+    return bytes(rng.getrandbits(8) for _ in range(count))
+
+
+def populate(tb, image, count, key_len=16, value_len=64, start=0, version=None, lines=None):
+    entries = []
+    for index in range(start, start + count):
+        length = key_len(index) if callable(key_len) else key_len
+        size = value_len(index) if callable(value_len) else value_len
+        key = make_key(index, length)
+        ver = tb.rng.randrange(0, 1 << 31) * 2 if version is None else version
+        entries.append(image.insert(key, random_bytes(tb.rng, size), version=ver, lines=lines))
+    return entries
+
+
+def expect_current(tb, key, table=0):
+    """Expect the value the object holds now (no writer may touch it)."""
+    obj = decode_object(tb.host.mem.load(tb.tables[table].entries[key].addr, tb.tables[table].entries[key].lines * 64))
+    return {"status": tb.k.ST_OK, "value": obj["value"], "version": obj["version"], "value_len": obj["value_len"]}
+
+
+def get(tb, key, table=0, expect=None, allowed=None, not_before=0, client=None):
+    record = tb.send(tb.request(OP_GET, key, table, client=client), allowed=allowed, not_before=not_before)
+    record.expect = expect
+    return record
+
+
+def put(tb, key, value, table=0, expect=None, allowed=None, not_before=0):
+    record = tb.send(tb.request(OP_PUT, key, table, value), allowed=allowed, not_before=not_before)
+    record.expect = expect
+    return record
+
+
+def stat_names(k, names):
+    return {name: getattr(k, "STAT_" + name) for name in names}
+
+
+def check(condition, text):
+    if not condition:
+        raise TestbenchError(text)
+
+
+class UkvBase(uvm_test):
+    seed = 1
+    geom = 8
+
+    def config(self):
+        put_built, ido_built, tables = build_options()
+        engine = EngineConfig(put_built=bool(put_built), ido_built=bool(ido_built), tables_built=tables)
+        fabric = FabricConfig(ido_built=bool(ido_built))
+        return TbConfig(seed=self.seed, engine=engine, fabric=fabric)
+
+    def build_phase(self):
+        self.tb = Testbench(cocotb.top, self.config(), self.logger)
+        ConfigDB().set(None, "*", "tb", self.tb)
+        self.env = UkvEnv("env", self)
+
+    async def run_phase(self):
+        self.raise_objection()
+        tb = self.tb
+        tb.env = self.env
+        cocotb.top.clk.value = 0
+        await Timer(CLOCK_NS, unit="ns")
+        cocotb.top.started.value = 1
+        cocotb.start_soon(Clock(cocotb.top.clk, CLOCK_NS, unit="ns").start(start_high=False))
+        cocotb.start_soon(tb.run())
+        await tb.reset(first=True)
+        self.logger.info("%s: seed %d, constants from %s", type(self).__name__, self.seed, tb.k.source)
+        try:
+            await self.scenario(tb)
+            tb.final_checks(credits=getattr(self, "check_credits", True))
+        finally:
+            tb.stopped = True
+        self.logger.info("%s finished at cycle %d after %d responses", type(self).__name__, tb.now,
+                         tb.model.responses)
+        self.drop_objection()
+
+    async def scenario(self, tb):
+        raise NotImplementedError
+
+
+# MMIO and registers
+
+@pyuvm.test()
+class MmioRegisters(UkvBase):
+    """Reset values, field widths, byte enables, unsupported accesses, error log."""
+
+    check_credits = True
+
+    async def scenario(self, tb):
+        k = tb.k
+        put_built, ido_built, tables = build_options()
+
+        # Record each mismatch and go on, so one run lists every register that differs
+        def check(condition, text):
+            if not condition:
+                tb.problem(tb.now, text)
+
+        resets = {k.REG_ID: k.ID_VALUE, k.REG_CTRL: 0,
+                  k.REG_BUILD: (tables << k.BUILD_TABLES_LSB) | (ido_built << k.BUILD_IDO) | (put_built << k.BUILD_PUT),
+                  k.REG_UDP_PORT: k.UDP_PORT_RESET, k.REG_CPL_TIMEOUT: k.CPL_TIMEOUT_RESET, k.REG_LEASE: k.LEASE_RESET,
+                  k.REG_BACKOFF_BASE: k.BACKOFF_BASE_RESET, k.REG_BACKOFF_MAX: k.BACKOFF_MAX_RESET,
+                  k.REG_RETRY_BUDGET: k.RETRY_BUDGET_RESET, k.REG_MAC_LO: 0, k.REG_MAC_HI: 0, k.REG_IP_ADDR: 0,
+                  k.REG_ERR_STATUS: 0, k.REG_ERR_COUNT: 0, k.REG_MSI_CTRL: 0}
+        for table in range(8):
+            base = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table
+            for field in ("BASE_LO", "BASE_HI", "GEOMETRY", "REQ_ID", "CTRL", "INFLIGHT"):
+                resets[base + getattr(k, "REG_TBL_" + field)] = 0
+        self.logger.info("reading %d reset values", len(resets))
+        for offset, value in resets.items():
+            got = await tb.read_reg(offset)
+            check(got == value, f"register {offset:#06x} resets to {got:#x}, expected {value:#x}")
+        for index in range(k.NUM_STATS):
+            check(await tb.read_stat(index) == 0, f"statistics counter {index} not zero after reset")
+
+        self.logger.info("checking field widths")
+        table1 = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * 1
+        writes = [(k.REG_MAC_LO, 0xDEADBEEF, 0xDEADBEEF), (k.REG_MAC_HI, 0x12345678, 0x5678),
+                  (k.REG_IP_ADDR, 0x0A000001, 0x0A000001), (k.REG_UDP_PORT, 0x12345, 0x2345),
+                  (k.REG_CPL_TIMEOUT, 0x89ABCDEF, 0x89ABCDEF), (k.REG_LEASE, 0x1234, 0x1234),
+                  (k.REG_BACKOFF_BASE, 0xFFFF0040, 0x0040), (k.REG_BACKOFF_MAX, 0xFF, 0xF),
+                  (k.REG_RETRY_BUDGET, 0xFF, 0x7), (k.REG_MSI_ADDR_LO, 0x11223347, 0x11223347),
+                  (k.REG_MSI_ADDR_HI, 0x55667788, 0x55667788), (k.REG_MSI_DATA, 0xCAFEF00D, 0xCAFEF00D),
+                  (k.REG_TABLE_BASE + k.REG_TBL_BASE_LO, 0x12345678, 0x12345640),
+                  (k.REG_TABLE_BASE + k.REG_TBL_BASE_HI, 0x9ABCDEF0, 0x9ABCDEF0),
+                  (k.REG_TABLE_BASE + k.REG_TBL_GEOMETRY, 24, 24),
+                  (k.REG_TABLE_BASE + k.REG_TBL_REQ_ID, 0xABCDEF01, 0xEF01),
+                  (k.REG_TABLE_BASE + k.REG_TBL_CTRL, 0xFF, 0x7)]
+        if tables > 1:
+            writes.append((table1 + k.REG_TBL_GEOMETRY, 30, 24))
+        else:
+            writes.append((table1 + k.REG_TBL_GEOMETRY, 5, 0))
+        for offset, value, expected in writes:
+            await tb.write_reg(offset, value)
+            got = await tb.read_reg(offset)
+            check(got == expected, f"register {offset:#06x} written {value:#x} reads {got:#x}, expected {expected:#x}")
+
+        self.logger.info("checking byte enables")
+        await tb.write_reg(k.REG_MAC_LO, 0x000000AA, first_be=0x1)
+        got = await tb.read_reg(k.REG_MAC_LO)
+        check(got == 0xDEADBEAA, f"MAC_LO after a byte write reads {got:#x}, expected 0xdeadbeaa")
+        await tb.write_reg(k.REG_MAC_LO, 0x55000000, first_be=0x8)
+        got = await tb.read_reg(k.REG_MAC_LO, first_be=0x8)
+        check(got & 0xFF000000 == 0x55000000, f"MAC_LO byte 3 reads {got:#x}")
+
+        self.logger.info("checking unsupported accesses and the error log")
+        value, status = await tb.mmio_read(0x3000)
+        check(status == 0 and value == 0, f"unmapped read returned {value} status {status}")
+        await tb.write_reg(k.REG_TABLE_BASE + k.REG_TBL_INFLIGHT, 0x55)
+        check(await tb.read_reg(k.REG_TABLE_BASE + k.REG_TBL_INFLIGHT) == 0, "INFLIGHT took a write")
+        value, status = await tb.mmio_read(k.REG_ID, len_dw=2)
+        check(status == 1, f"2-DW read returned status {status}, expected UR")
+        value, status = await tb.mmio_read(k.REG_ID, bar=2)
+        check(status == 1, f"read of BAR 2 returned status {status}, expected UR")
+        await tb.write_reg(k.REG_IP_ADDR, 0, len_dw=2, data=bytes(8))
+        await tb.write_reg(k.REG_IP_ADDR, 0, bar=2)
+        check(await tb.read_reg(k.REG_IP_ADDR) == 0x0A000001, "dropped MMIO write changed IP_ADDR")
+        status = await tb.read_reg(k.REG_ERR_STATUS)
+        check(status == 0x3, f"ERR_STATUS {status:#x}, expected VALID and OVERFLOW")
+        code = await tb.read_reg(k.REG_ERR_CODE)
+        check(code == k.ERR_MMIO, f"ERR_CODE {code}, expected ERR_MMIO")
+        addr = await tb.read_reg(k.REG_ERR_ADDR_LO)
+        check(addr == 0x3000, f"ERR_ADDR_LO {addr:#x}, expected the unmapped offset 0x3000")
+        count = await tb.read_reg(k.REG_ERR_COUNT)
+        check(count == 6, f"ERR_COUNT {count}, expected 6")
+        unsupported = await tb.read_stat(k.STAT_MMIO_UNSUPP)
+        check(unsupported == 4, f"MMIO_UNSUPP {unsupported}, expected 4")
+        await tb.write_reg(k.REG_ERR_STATUS, 0x3)
+        check(await tb.read_reg(k.REG_ERR_STATUS) == 0, "ERR_STATUS not cleared by writing ones")
+
+        self.logger.info("checking completion attributes")
+        for ro, ido in ((1, 0), (0, 1), (1, 1)):
+            check(await tb.read_reg(k.REG_ID, ro=ro, ido=ido) == k.ID_VALUE, "ID with attributes")
+
+
+@pyuvm.test()
+class HostReadAfterWriteBurst(UkvBase):
+    """A host read after a burst of host writes returns the last value."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 256)
+        entries = populate(tb, image, 32)
+        await tb.configure()
+        for entry in entries:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        for burst in range(6):
+            values = [tb.rng.getrandbits(32) for _ in range(12)]
+            for value in values:
+                await tb.write_reg(k.REG_MSI_DATA, value)
+            got = await tb.read_reg(k.REG_MSI_DATA, ido=burst % 2, ro=burst // 2 % 2)
+            check(got == values[-1], f"burst {burst}: read {got:#x} after writing {values[-1]:#x} last")
+            offsets = [k.REG_MSI_ADDR_HI, k.REG_LEASE, k.REG_CPL_TIMEOUT,
+                       k.REG_TABLE_BASE + 7 * k.REG_TABLE_STRIDE + k.REG_TBL_BASE_HI]
+            written = {}
+            for _ in range(10):
+                offset = tb.rng.choice(offsets)
+                written.setdefault(offset, []).append(tb.rng.getrandbits(20) + 100000)
+                await tb.write_reg(offset, written[offset][-1])
+            for offset, values in written.items():
+                got = await tb.read_reg(offset)
+                if got != values[-1]:
+                    which = f"write {values.index(got) + 1} of {len(values)}" if got in values else "no write"
+                    raise TestbenchError(f"burst {burst}: register {offset:#x} reads {got:#x} ({which} to it in "
+                                         f"this burst of 10), last write {values[-1]:#x}")
+            self.logger.info("burst %d read back the last values", burst)
+        await tb.drain()
+
+
+# GET path
+
+@pyuvm.test()
+class GetBasic(UkvBase):
+    """GETs of keys of every length and values of every size, misses and statistics."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, 5, 512)
+        sizes = [0, 1, 23, 24, 64, 100, 216, 217, 300, 472]
+        entries = populate(tb, image, 40, key_len=lambda i: 1 + i % 32, value_len=lambda i: sizes[i % len(sizes)])
+        await tb.configure()
+        count = 0
+        for round_ in range(2):
+            for entry in entries:
+                get(tb, entry.key, expect=expect_current(tb, entry.key))
+                count += 1
+        misses = [make_key(1000 + i, 1 + i % 32) for i in range(12)]
+        for key in misses:
+            get(tb, key, expect={"status": k.ST_NOT_FOUND})
+        self.logger.info("sent %d GETs of present keys and %d misses", count, len(misses))
+        await tb.drain()
+        stats = await tb.read_stats(["STAT_RX_FRAMES", "STAT_GET_REQUESTS", "STAT_RESP_OK", "STAT_RESP_NOT_FOUND",
+                                     "STAT_TX_FRAMES", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH"])
+        expected = {"STAT_RX_FRAMES": count + len(misses), "STAT_GET_REQUESTS": count + len(misses),
+                    "STAT_RESP_OK": count, "STAT_RESP_NOT_FOUND": len(misses), "STAT_TX_FRAMES": count + len(misses),
+                    "STAT_ATTEMPT_FAIL": 0, "STAT_LOCKED_PATH": 0}
+        check(stats == expected, f"statistics {stats}, expected {expected}")
+        inflight = await tb.read_reg(k.REG_TABLE_BASE + k.REG_TBL_INFLIGHT)
+        check(inflight == 0, f"INFLIGHT {inflight} after draining")
+
+
+@pyuvm.test()
+class FrameChecks(UkvBase):
+    """One frame per drop reason, and the requests answered at once."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        put_built, ido_built, tables = build_options()
+        image = tb.add_table(0, 6, 64, put=False)
+        tb.add_table(1, 6, 64, put=True, base=HOST_BASE + 0x400000)
+        tb.cfg.engine.tables[1].enable = True
+        entries = populate(tb, image, 8)
+        await tb.configure()
+        key = entries[0].key
+        drops = [
+            ("RUNT", {"truncate": 80}), ("RUNT", {"truncate": 89}),
+            ("ETHERTYPE", {"ethertype": 0x86DD}), ("IP_HEADER", {"ip_version_ihl": 0x46}),
+            ("IP_HEADER", {"ip_version_ihl": 0x65}), ("FRAGMENT", {"ip_flags": 1}), ("FRAGMENT", {"frag": 8}),
+            ("DST_MAC", {"dst_mac": "02:00:00:00:00:02"}), ("DST_MAC", {"dst_mac": "ff:ff:ff:ff:ff:ff"}),
+            ("DST_IP", {"dst_ip": "10.0.0.2"}), ("PROTOCOL", {"proto": 6}), ("UDP_PORT", {"dport": 7001}),
+            ("IP_CSUM", {"bad_ip_csum": True}), ("UDP_CSUM", {"bad_udp_csum": True}),
+            ("LENGTH", {"udp_len_delta": -2}), ("MAGIC", {"magic": 0x554C}), ("KEY_LEN", {"key_len": 0}),
+            ("KEY_LEN", {"key_len": 33}),
+        ]
+        counts = {}
+        for reason, faults in drops:
+            record = tb.send(tb.request(OP_GET, key), faults=faults)
+            check(record.fate == "drop" and record.detail == getattr(k, "STAT_DROP_" + reason),
+                  f"model classifies {faults} as {record.fate}/{record.detail}, not DROP_{reason}")
+            counts[reason] = counts.get(reason, 0) + 1
+        tb.send(tb.request(OP_GET, key), tuser=True)
+        counts["MAC_ERROR"] = 1
+        truncated = tb.request(OP_GET, key)
+        frame = build_frame(truncated, tb.engine_endpoint, truncated.client)
+        tb.send_raw(frame[:-1])
+        counts["RUNT"] += 1
+
+        # accepted with a zero UDP checksum and junk past the key length
+        get(tb, key, expect=expect_current(tb, key))
+        zero = tb.request(OP_GET, key)
+        record = tb.send(zero, faults={"udp_csum_zero": True})
+        record.expect = expect_current(tb, key)
+        junk = tb.request(OP_GET, key, key_field_bytes=key + b"\xA5" * (32 - len(key)))
+        record = tb.send(junk)
+        record.expect = expect_current(tb, key)
+
+        answered = [(tb.request(OP_GET, key), {"opcode": 0x03}, k.ST_UNSUPPORTED),
+                    (tb.request(OP_PUT, key, 0, b"x" * 8), {}, k.ST_UNSUPPORTED),
+                    (tb.request(OP_GET, key, 5), {}, k.ST_BAD_TABLE),
+                    (tb.request(OP_GET, key, 7), {}, k.ST_BAD_TABLE)]
+        if put_built:
+            answered.append((tb.request(OP_PUT, key, 1, b"y" * 473), {}, k.ST_TOO_LARGE))
+        for request, faults, status in answered:
+            record = tb.send(request, faults=faults)
+            check(record.fate == "answer" and record.detail == status,
+                  f"model gives {record.fate}/{record.detail} for request {request.request_id}, expected {status}")
+        await tb.drain()
+        await tb.cycles(200)
+        names = ["RUNT", "MAC_ERROR", "ETHERTYPE", "IP_HEADER", "FRAGMENT", "DST_MAC", "DST_IP", "PROTOCOL",
+                 "UDP_PORT", "IP_CSUM", "UDP_CSUM", "LENGTH", "MAGIC", "KEY_LEN"]
+        for name in names:
+            got = await tb.read_stat(getattr(k, "STAT_DROP_" + name))
+            check(got == counts.get(name, 0), f"DROP_{name} counted {got}, expected {counts.get(name, 0)}")
+        frames = await tb.read_stat(k.STAT_RX_FRAMES)
+        total = sum(counts.values()) + 3 + len(answered)
+        check(frames == total, f"RX_FRAMES {frames}, expected {total}")
+        expected = {"UNSUPP": sum(1 for _, _, s in answered if s == k.ST_UNSUPPORTED),
+                    "BAD_TABLE": 2, "TOO_LARGE": int(bool(put_built))}
+        for name, value in expected.items():
+            got = await tb.read_stat(getattr(k, "STAT_RESP_" + name))
+            check(got == value, f"RESP_{name} counted {got}, expected {value}")
+
+
+# PUT path
+
+@pyuvm.test()
+class PutThenGet(UkvBase):
+    """PUT stores the object byte for byte and a GET after it returns the new value."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 512)
+        entries = populate(tb, image, 24, value_len=lambda i: [10, 60, 100, 200, 300, 440][i % 6])
+        dead = image.insert(make_key(500), b"gone" * 4, version=10, live=False)
+        await tb.configure()
+        expectations = []
+        for entry in entries[:18]:
+            old = tb.tables[0].read_object(entry.key)
+            value = random_bytes(tb.rng, tb.rng.randint(0, 64 * entry.lines - 40))
+            version = (old["version"] + 2) & 0xFFFFFFFF
+            put(tb, entry.key, value, expect={"status": k.ST_OK, "version": version})
+            get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": version})
+            expectations.append((entry, value, version))
+        # two PUTs in a row on one key apply in arrival order
+        entry = entries[18]
+        old = tb.tables[0].read_object(entry.key)
+        first, second = random_bytes(tb.rng, 16), random_bytes(tb.rng, 20)
+        put(tb, entry.key, first, expect={"status": k.ST_OK, "version": (old["version"] + 2) & 0xFFFFFFFF})
+        put(tb, entry.key, second, expect={"status": k.ST_OK, "version": (old["version"] + 4) & 0xFFFFFFFF})
+        get(tb, entry.key, expect={"status": k.ST_OK, "value": second, "version": (old["version"] + 4) & 0xFFFFFFFF})
+        expectations.append((entry, second, (old["version"] + 4) & 0xFFFFFFFF))
+        # too large, missing, not live
+        small = entries[19]
+        put(tb, small.key, bytes(64 * small.lines - 39), expect={"status": k.ST_TOO_LARGE})
+        put(tb, make_key(900), b"new", expect={"status": k.ST_NOT_FOUND})
+        put(tb, dead.key, b"new", expect={"status": k.ST_NOT_FOUND})
+        await tb.drain()
+        for entry, value, version in expectations:
+            written = lines_for(len(value))
+            stored = tb.host.mem.load(entry.addr, written * 64)
+            wanted = struct.pack("<I", version) + put_image(entry.key, value, written)
+            if stored != wanted:
+                offset = next(i for i in range(len(stored)) if stored[i] != wanted[i])
+                raise TestbenchError(f"object of {entry.key!r} ({entry.lines} lines, value {len(value)} bytes) "
+                                     f"differs from the PUT image from byte {offset}: stored "
+                                     f"{stored[offset:offset + 16].hex()}, expected {wanted[offset:offset + 16].hex()}")
+        self.logger.info("%d stored objects match their PUT images byte for byte", len(expectations))
+        stats = await tb.read_stats(["STAT_PUT_REQUESTS", "STAT_RESP_TOO_LARGE"])
+        check(stats["STAT_PUT_REQUESTS"] == 23 and stats["STAT_RESP_TOO_LARGE"] == 1, f"statistics {stats}")
+
+
+@pyuvm.test()
+class Dr1StagedImageAndVersionReread(UkvBase):
+    """PUT images staged while GET version re-reads land late; nothing mixes."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 512)
+        entries = populate(tb, image, 48, value_len=lambda i: 472 if i % 2 else 200)
+        tb.fabric.add_read_hook(lambda tlp, now: {"delay": 300} if tlp.ttype == MRD and tlp.len_dw == 1 else None)
+        await tb.configure()
+        readers, writers = entries[:24], entries[24:]
+        stored = []
+        for index in range(96):
+            entry = readers[index % len(readers)]
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+            if index % 3 == 0:
+                target = writers[(index // 3) % len(writers)]
+                if target.key not in [e.key for e, _ in stored]:
+                    value = random_bytes(tb.rng, 64 * target.lines - 40)
+                    put(tb, target.key, value, expect={"status": k.ST_OK})
+                    stored.append((target, value))
+        await tb.drain()
+        for entry, value in stored:
+            obj = decode_object(tb.host.mem.load(entry.addr, entry.lines * 64))
+            if obj["value"] != value:
+                offset = next((i for i in range(min(len(value), len(obj["value"]))) if obj["value"][i] != value[i]),
+                              None)
+                raise TestbenchError(f"object {entry.key!r} ({entry.lines} lines) holds a mixed value after its PUT: "
+                                     f"value length {obj['value_len']} for {len(value)}, first difference at value "
+                                     f"byte {offset}")
+
+
+# corner cases of the locked path
+
+def locked_config(base, lease, budget=None, backoff=16):
+    registers = {"LEASE": lease, "BACKOFF_BASE": backoff, "BACKOFF_MAX": 2}
+    if budget is not None:
+        registers["RETRY_BUDGET"] = budget
+    return registers
+
+
+def hold_lock(tb, entry):
+    version = tb.host.mem.load32(entry.addr)
+    check(version % 2 == 0, "object already locked")
+    tb.host.mem.cas32(entry.addr, version, version + 1, source="writer")
+    return version
+
+
+def release_lock(tb, entry, version):
+    tb.host.mem.store32(entry.addr, version + 2, source="writer")
+
+
+@pyuvm.test()
+class BusyAfterLease(UkvBase):
+    """A host writer holds the lock through the retry budget and past the lease: BUSY, not a hang."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 4)
+        await tb.configure(**locked_config(tb, lease=3000))
+        entry = entries[0]
+        version = hold_lock(tb, entry)
+        start = tb.now
+        record = get(tb, entry.key, expect={"status": k.ST_BUSY})
+        await tb.wait_for(lambda: record.response is not None, 20000, "BUSY response")
+        self.logger.info("BUSY after %d cycles", tb.now - start)
+        check(tb.host.mem.load32(entry.addr) == version + 1, "engine changed a version a host writer holds")
+        release_lock(tb, entry, version)
+        get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+        stats = await tb.read_stats(["STAT_LEASE_EXPIRED", "STAT_RESP_BUSY", "STAT_LOCKED_PATH"])
+        check(stats["STAT_LEASE_EXPIRED"] >= 1 and stats["STAT_RESP_BUSY"] == 1 and stats["STAT_LOCKED_PATH"] == 1,
+              f"statistics {stats}")
+
+
+@pyuvm.test()
+class Dr3LeaseExpiryWithCasInFlight(UkvBase):
+    """The lease ends while a CAS is in flight and the CAS takes the lock: release, then BUSY."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        lease = 3000
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 4)
+        await tb.configure(**locked_config(tb, lease=lease))
+        entry = entries[0]
+        version = hold_lock(tb, entry)
+        first_cas = {}
+
+        def cas_hook(tlp, now):
+            if tlp.ttype != CAS or tlp.addr != entry.addr:
+                return None
+            if not first_cas:
+                first_cas["time"] = now
+                release_at = now + lease - 200
+
+                def release(cycle):
+                    if cycle >= release_at and "released" not in first_cas:
+                        first_cas["released"] = cycle
+                        release_lock(tb, entry, version)
+                tb.cycle_hooks.append(release)
+                return {"delay": lease + 300 - tb.cfg.fabric.read_latency}
+            return None
+        tb.fabric.add_read_hook(cas_hook)
+        record = get(tb, entry.key, expect={"status": k.ST_BUSY})
+        await tb.wait_for(lambda: record.response is not None, 30000, "response")
+        await tb.drain()
+        final = tb.host.mem.load32(entry.addr)
+        check("released" in first_cas, "writer release never happened")
+        check(final == version + 4, f"version {final:#x} after the late CAS, expected {version + 4:#x} "
+                                    f"(CAS then release by the engine)")
+        stats = await tb.read_stats(["STAT_LEASE_EXPIRED", "STAT_RESP_BUSY"])
+        check(stats["STAT_LEASE_EXPIRED"] == 1 and stats["STAT_RESP_BUSY"] == 1, f"statistics {stats}")
+
+
+@pyuvm.test()
+class Dr2ExitsWithWaiters(UkvBase):
+    """Every final exit of a conflict owner wakes the requests chained behind it."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 128)
+        entries = populate(tb, image, 12, value_len=100)
+        await tb.configure(**locked_config(tb, lease=2500, budget=2))
+
+        self.logger.info("PUT owner answering NOT_FOUND")
+        missing = make_key(700)
+        put(tb, missing, b"v", expect={"status": k.ST_NOT_FOUND})
+        for _ in range(3):
+            get(tb, missing, expect={"status": k.ST_NOT_FOUND})
+        put(tb, missing, b"w", expect={"status": k.ST_NOT_FOUND})
+        await tb.drain()
+
+        self.logger.info("PUT owner answering TOO_LARGE")
+        entry = entries[0]
+        old = expect_current(tb, entry.key)
+        put(tb, entry.key, bytes(64 * entry.lines), expect={"status": k.ST_TOO_LARGE})
+        get(tb, entry.key, expect=old)
+        value = random_bytes(tb.rng, 30)
+        put(tb, entry.key, value, expect={"status": k.ST_OK, "version": old["version"] + 2})
+        get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": old["version"] + 2},
+            not_before=tb.now + 30)
+        await tb.drain()
+
+        self.logger.info("locked GET ending BUSY")
+        entry = entries[1]
+        version = hold_lock(tb, entry)
+        first = get(tb, entry.key, expect={"status": k.ST_BUSY})
+        waiters = [get(tb, entry.key, allowed={k.ST_BUSY}) for _ in range(3)]
+        later_put = put(tb, entry.key, b"after-busy", allowed={k.ST_BUSY})
+        await tb.wait_for(lambda: first.response is not None, 30000, "BUSY response")
+        release_lock(tb, entry, version)
+        await tb.drain(60000)
+        del waiters, later_put
+
+        self.logger.info("locked GET ending ERROR")
+        entry = entries[2]
+        version = hold_lock(tb, entry)
+        injected = []
+
+        def cas_error(tlp, now):
+            if tlp.ttype == CAS and tlp.addr == entry.addr and not injected:
+                injected.append(now)
+                release_lock(tb, entry, version)
+                return {"status": CA}
+            return None
+        tb.fabric.add_read_hook(cas_error)
+        first = get(tb, entry.key, allowed={k.ST_ERROR})
+        waiters = [get(tb, entry.key, allowed={k.ST_ERROR}) for _ in range(2)]
+        await tb.drain(60000)
+        check(injected, "no CAS reached the host")
+        errors = [r for r in [first] + waiters if r.response.status == k.ST_ERROR]
+        check(len(errors) == 1, f"{len(errors)} ERROR responses for one CAS error")
+
+        self.logger.info("PUT ending ERROR on its first-line read")
+        entry = entries[3]
+        hit = []
+
+        def line0_error(tlp, now):
+            if tlp.ttype == MRD and tlp.addr == entry.addr and tlp.len_dw == 16 and not hit:
+                hit.append(now)
+                return {"error_piece": 0, "status": CA}
+            return None
+        tb.fabric.add_read_hook(line0_error)
+        old = expect_current(tb, entry.key)
+        put(tb, entry.key, b"never", expect={"status": k.ST_ERROR})
+        get(tb, entry.key, expect=old)
+        get(tb, entry.key, expect=old)
+        await tb.drain(60000)
+
+
+@pyuvm.test()
+class VersionWrap(UkvBase):
+    """Versions wrap through zero while GETs and PUTs run against host writers."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 4, value_len=150, version=0xFFFFFFF0)
+        await tb.configure(**locked_config(tb, lease=16384))
+        stats = tb.new_writer_stats()
+        until = tb.now + 9000
+        for entry in entries[:2]:
+            tb.writers.spawn(seqlock_writer(tb.host.mem, lambda e=entry: e, tb.rng, (20, 100), (300, 600),
+                                            lambda e: random_bytes(tb.rng, 150), stats, until, lambda: tb.now), tb.now)
+        records = []
+        for index in range(80):
+            entry = entries[index % 2]
+            records.append(get(tb, entry.key, allowed=None, not_before=tb.now + index * 100))
+        put(tb, entries[2].key, b"wrap", expect={"status": k.ST_OK, "version": 0xFFFFFFF2})
+        await tb.drain(40000)
+        versions = [r.response.version for r in records if r.response and r.response.status == k.ST_OK]
+        check(any(v < 0x100 for v in versions) and any(v >= 0xFFFFFFF0 for v in versions),
+              f"GETs did not see both sides of the wrap: {sorted(set(versions))[:8]}")
+        self.logger.info("%d writer updates, %d GETs on both sides of the wrap", stats.updates, len(versions))
+
+
+# tags, errors and timeouts
+
+@pyuvm.test()
+class AllTagsPendingTimeout(UkvBase):
+    """All 256 read tags pending, one times out, then its late completion arrives and is dropped."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.split_probability = 1.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        timeout = 6000
+        image = tb.add_table(0, self.geom, 512)
+        entries = populate(tb, image, 140, value_len=472)
+        await tb.configure(CPL_TIMEOUT=timeout)
+        hold = 2500
+        victim = {}
+        peak = [0]
+
+        def shape(tlp, now):
+            if tlp.ttype != MRD or tlp.len_dw != 64:
+                return None
+            if tlp.addr % 512 == 0:
+                return {"piece_delay": hold}
+            if not victim and len(tb.fabric.pending) >= 200:
+                victim.update(tag=tlp.tag, addr=tlp.addr, sent=now, len_dw=tlp.len_dw)
+                return {"delay": timeout + 1500, "late": True}
+            return {"delay": hold}
+
+        def watch(now):
+            peak[0] = max(peak[0], len(tb.fabric.pending))
+            if now % 500 == 0:
+                self.logger.info("cycle %d: %d read tags pending", now, len(tb.fabric.pending))
+        tb.fabric.add_read_hook(shape)
+        tb.cycle_hooks.append(watch)
+        for entry in entries[:128]:
+            get(tb, entry.key, allowed={k.ST_ERROR})
+        await tb.drain(40000)
+        self.logger.info("peak of %d read tags pending, victim %s", peak[0], victim)
+        check(peak[0] == 256, f"peak of {peak[0]} read tags pending, expected all 256")
+        check(victim, "no victim read was chosen")
+        errors = [r for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR]
+        check(len(errors) == 1, f"{len(errors)} ERROR responses, expected one for the timed-out read")
+        stats = await tb.read_stats(["STAT_CPL_TIMEOUT", "STAT_CPL_STALE", "STAT_RESP_ERROR"])
+        pieces = 4 * victim["len_dw"] // 64
+        check(stats == {"STAT_CPL_TIMEOUT": 1, "STAT_CPL_STALE": pieces, "STAT_RESP_ERROR": 1},
+              f"statistics {stats}, expected one timeout, {pieces} stale completions (the late read's pieces) "
+              f"and one ERROR")
+        code = await tb.read_reg(k.REG_ERR_CODE)
+        addr = await tb.read_reg(k.REG_ERR_ADDR_LO) | await tb.read_reg(k.REG_ERR_ADDR_HI) << 32
+        info = await tb.read_reg(k.REG_ERR_INFO)
+        check(code == k.ERR_CPL_TIMEOUT and addr == victim["addr"] and info == victim["tag"],
+              f"error log {code}/{addr:#x}/{info:#x}, expected timeout of {victim['addr']:#x} tag {victim['tag']:#x}")
+        for entry in entries[128:]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain(20000)
+
+
+@pyuvm.test()
+class ErrorMidObject(UkvBase):
+    """An error-status completion in the middle of an object read, with a writer racing it."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 128)
+        entries = populate(tb, image, 6, value_len=lambda i: [472, 100, 300][i % 3])
+        await tb.configure(**locked_config(tb, lease=16384))
+        stats = tb.new_writer_stats()
+        until = tb.now + 8000
+        racer = entries[0]
+        tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: racer, tb.rng, (20, 200), (100, 300),
+                                        lambda e: random_bytes(tb.rng, 472), stats, until, lambda: tb.now), tb.now)
+        injected = []
+
+        def inject(tlp, now):
+            if tlp.ttype != MRD or tlp.len_dw < 32 or len(injected) >= 3:
+                return None
+            if tlp.addr in [i["addr"] for i in injected]:
+                return None
+            injected.append({"addr": tlp.addr, "tag": tlp.tag, "time": now})
+            return {"error_piece": 1, "status": CA}
+        tb.fabric.add_read_hook(inject)
+        for index in range(60):
+            entry = entries[index % 3]
+            get(tb, entry.key, allowed={k.ST_ERROR}, not_before=tb.now + index * 60)
+        await tb.drain(40000)
+        errors = [r for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR]
+        check(len(injected) == 3, f"{len(injected)} errors injected")
+        check(len(errors) == len(injected), f"{len(errors)} ERROR responses for {len(injected)} error completions")
+        counted = await tb.read_stats(["STAT_CPL_ERROR", "STAT_RESP_ERROR"])
+        check(counted == {"STAT_CPL_ERROR": 3, "STAT_RESP_ERROR": 3}, f"statistics {counted}")
+        code = await tb.read_reg(k.REG_ERR_CODE)
+        addr = await tb.read_reg(k.REG_ERR_ADDR_LO) | await tb.read_reg(k.REG_ERR_ADDR_HI) << 32
+        info = await tb.read_reg(k.REG_ERR_INFO)
+        check(code == k.ERR_CPL_STATUS and (addr, info) in [(i["addr"], i["tag"]) for i in injected],
+              f"error log {code}/{addr:#x}/{info:#x}, expected one of {injected}")
+        self.logger.info("writer made %d updates during the test", stats.updates)
+
+
+# resets
+
+async def repair_odd_versions(tb):
+    """Host repair after a reset: an object the engine left locked gets the next even version."""
+    held = set()
+    for stats in tb.writer_stats:
+        held |= stats.holding
+    for image in tb.tables.values():
+        for entry in image.entries.values():
+            version = tb.host.mem.load32(entry.addr)
+            if version % 2 and entry.addr not in held:
+                tb.host.mem.store32(entry.addr, version + 1, source="repair")
+
+
+@pyuvm.test()
+class Dr4ResetMidTraffic(UkvBase):
+    """Reset with reads and MMIO outstanding; a request in the first cycle after reset."""
+
+    check_credits = True
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 512)
+        entries = populate(tb, image, 64, value_len=lambda i: 472 if i % 4 == 0 else 64)
+        await tb.configure()
+        for index in range(100):
+            entry = entries[index % len(entries)]
+            if index % 7 == 3:
+                put(tb, entry.key, random_bytes(tb.rng, 20))
+            else:
+                get(tb, entry.key)
+        await tb.wait_for(lambda: len(tb.fabric.pending) >= 40, 5000, "40 reads outstanding")
+        mmio = [cocotb.start_soon(tb.mmio_read(k.REG_STAT_BASE + 8 * i, timeout=4000)) for i in range(3)]
+        await tb.cycles(2)
+        tb.env.mac_tx.ready_override = 0
+        await tb.cycles(30)
+        tb.env.mac_tx.ready_override = None
+        self.logger.info("reset at cycle %d with %d reads pending", tb.now, len(tb.fabric.pending))
+        await tb.reset(cycles=12)
+        first = get(tb, entries[1].key, expect=expect_current(tb, entries[1].key))
+        probe = cocotb.start_soon(tb.mmio_read(k.REG_ID))
+        for task in mmio:
+            try:
+                await task
+            except TestbenchError:
+                pass
+        tb.expect_no_response_for_lost()
+        await repair_odd_versions(tb)
+        first.expect = expect_current(tb, entries[1].key)
+        await tb.configure()
+        check(await probe == (k.ID_VALUE, 0), "MMIO read issued right after reset")
+        for entry in entries[:40]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+        check(first.response is not None and first.response.status == k.ST_OK, "request after reset not answered OK")
+
+
+@pyuvm.test()
+class MacResetMidFrame(UkvBase):
+    """Reset inside a receive frame and inside a transmit frame; both streams restart at a frame boundary."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 8, value_len=472)
+        await tb.configure()
+        hidden = tb.request(OP_GET, entries[0].key)
+        hidden_frame = build_frame(hidden, tb.engine_endpoint, hidden.client)
+        value = bytearray(random_bytes(tb.rng, 300))
+        value[38:38 + len(hidden_frame)] = hidden_frame
+        carrier = put(tb, entries[1].key, bytes(value))
+        await tb.wait_for(lambda: tb.env.mac_rx.current is not None and tb.env.mac_rx.index >= 2
+                          and tb.env.mac_rx.current["record"] is carrier, 3000, "carrier frame half delivered")
+        self.logger.info("receive reset after %d beats of the carrier frame", tb.env.mac_rx.index)
+        await tb.reset(cycles=6)
+        tb.expect_no_response_for_lost()
+        await repair_odd_versions(tb)
+        await tb.configure()
+        get(tb, entries[2].key, expect=expect_current(tb, entries[2].key))
+        await tb.drain()
+
+        tb.env.mac_tx.ready_override = 0
+        long_get = get(tb, entries[3].key, expect=expect_current(tb, entries[3].key))
+        await tb.wait_for(lambda: int(cocotb.top.mac_tx_tvalid.value) == 1, 5000, "response pending")
+        beats = [0]
+
+        def trickle(now):
+            if tb.env.mac_tx.beats and len(tb.env.mac_tx.beats) >= 3 * 64:
+                tb.env.mac_tx.ready_override = 0
+            elif beats[0] < 3:
+                tb.env.mac_tx.ready_override = 1
+                beats[0] += 1
+        tb.cycle_hooks.append(trickle)
+        await tb.wait_for(lambda: len(tb.env.mac_tx.beats) >= 3 * 64, 200, "three response beats")
+        tb.cycle_hooks.remove(trickle)
+        self.logger.info("transmit reset after %d response bytes", len(tb.env.mac_tx.beats))
+        await tb.reset(cycles=6)
+        tb.env.mac_tx.ready_override = None
+        tb.expect_no_response_for_lost()
+        check(long_get.response is None, "interrupted response was counted")
+        await repair_odd_versions(tb)
+        await tb.configure()
+        for entry in entries[4:8]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+
+
+# ordering
+
+@pyuvm.test()
+class PostedStarvationAndIdo(UkvBase):
+    """Posted credits at zero under a PUT flood; reads and IDO completions wait behind the stuck writes."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, ph=4, pd=64)
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        _, ido_built, _ = build_options()
+        image = tb.add_table(0, self.geom, 256, req_id=COMPLETER_ID, ido=True)
+        entries = populate(tb, image, 40, value_len=20)
+        tb.msi_address = HOST_BASE + 0x8000
+        await tb.configure(MSI_ADDR_LO=tb.msi_address & 0xFFFFFFFF, MSI_ADDR_HI=tb.msi_address >> 32,
+                           MSI_DATA=0x5A5A0001, MSI_CTRL=1)
+        link = tb.env.pcie
+        departures = []
+        original = tb.checker.on_engine_tlp
+
+        def record(tlp, now):
+            departures.append((now, tlp))
+            original(tlp, now)
+        tb.checker.on_engine_tlp = record
+
+        self.logger.info("PUT flood with posted credits withheld")
+        link.held_classes = {"ph", "pd"}
+        for entry in entries[:12]:
+            put(tb, entry.key, random_bytes(tb.rng, 20), expect={"status": k.ST_OK})
+        await tb.cycles(2500)
+        stuck = [addr for addr, grant in tb.checker.grants.items()
+                 if grant["images"] == 0 and tb.now - grant["granted"] > 300]
+        check(stuck, "no PUT is holding a lock with its image unsent: the flood did not stall posted writes")
+        block = tb.now
+        late = entries[20:24]
+        for entry in late:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        reads = [cocotb.start_soon(tb.mmio_read(k.REG_ID, ido=ido)) for ido in (1, 0)]
+        await tb.cycles(2000)
+        buckets = {tb.tables[0].bucket_addr(e.key) for e in late}
+        early = [t for when, t in departures if when > block and t.ttype in (MRD, CAS) and t.addr in buckets]
+        early += [t for when, t in departures if when > block + 200 and t.ttype in (CPL, CPLD)]
+        check(not early, f"{len(early)} reads or completions passed stuck posted writes: {early[:3]}")
+        link.held_classes = set()
+        for task in reads:
+            check(await task == (k.ID_VALUE, 0), "MMIO read after the stall")
+        await tb.drain()
+
+        self.logger.info("MSI stuck behind withheld credits; an IDO completion must wait for it")
+        base = k.REG_TABLE_BASE
+        await tb.write_reg(base + k.REG_TBL_REQ_ID, 0x0200)
+        tb.cfg.engine.tables[0].req_id = 0x0200
+        target = entries[30]
+        tb.fabric.add_read_hook(lambda tlp, now: {"error_piece": 0, "status": CA, "delay": 2000}
+                                if tlp.ttype == MRD and tlp.addr == target.addr else None)
+        get(tb, target.key, allowed={k.ST_ERROR})
+        await tb.wait_for(lambda: any(t.ttype == MRD and t.addr == target.addr for _, t in departures), 3000,
+                          "object read of the erroring GET")
+        link.held_classes = {"ph", "pd"}
+        for entry in entries[24:30]:
+            put(tb, entry.key, random_bytes(tb.rng, 20), expect={"status": k.ST_OK})
+        await tb.cycles(3500)
+        check(not tb.checker.msi, "MSI left although posted credits are withheld")
+        check(await tb.read_reg(k.REG_ERR_STATUS, ro=1) & 1, "error not captured while credits were withheld")
+        mark = len(departures)
+        read = cocotb.start_soon(tb.mmio_read(k.REG_ID, ido=1))
+        await tb.cycles(1500)
+        link.held_classes = set()
+        check(await read == (k.ID_VALUE, 0), "IDO MMIO read")
+        await tb.drain()
+        after = departures[mark:]
+        kinds = [("msi" if t.ttype == MWR and t.addr == tb.msi_address else t.name) for _, t in after]
+        check("msi" in kinds, "no MSI was sent for the captured error")
+        check(kinds.index("msi") < kinds.index("CplD"), f"IDO completion passed the MSI: {kinds}")
+        check(tb.host.mem.load32(tb.msi_address) == 0x5A5A0001, "MSI data not written to its address")
+
+
+@pyuvm.test()
+class Dr6SignatureCollision(UkvBase):
+    """GETs of key A while a host writer hammers key B, which shares A's bucket and signature."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, 6, 64)
+        key_a = make_key(1)
+        key_b = colliding_key(key_a, 6, random.Random(5))
+        check(key_hash(key_b) != key_hash(key_a), "collision solver returned the same hash")
+        entry_b = image.insert(key_b, random_bytes(tb.rng, 64), version=100)
+        entry_a = image.insert(key_a, random_bytes(tb.rng, 64), version=200)
+        check(entry_b.slot < entry_a.slot and entry_a.bucket_addr == entry_b.bucket_addr, "layout of the pair")
+        await tb.configure(**locked_config(tb, lease=16384, budget=4))
+        stats = tb.new_writer_stats()
+        until = tb.now + 8000
+        tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: entry_b, tb.rng, (20, 200), (5, 30),
+                                        lambda e: random_bytes(tb.rng, 64), stats, until, lambda: tb.now), tb.now)
+        for index in range(80):
+            get(tb, key_a, expect=expect_current(tb, key_a), not_before=tb.now + index * 80)
+        await tb.drain()
+        cas_on_b = tb.checker.counts["CAS"]
+        check(cas_on_b == 0, f"{cas_on_b} CAS sent for GETs of A")
+        counted = await tb.read_stats(["STAT_KEY_MISMATCH", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH", "STAT_RESP_OK"])
+        check(counted["STAT_KEY_MISMATCH"] >= 80 and counted["STAT_ATTEMPT_FAIL"] == 0
+              and counted["STAT_LOCKED_PATH"] == 0 and counted["STAT_RESP_OK"] == 80, f"statistics {counted}")
+        self.logger.info("writer updated B %d times; A answered 80 times without a failed attempt", stats.updates)
+
+
+@pyuvm.test()
+class Dr10TagValues(UkvBase):
+    """Every transmitted read tag has bits 9:8 of 01 or 10 and every lock tag 11."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 256)
+        entries = populate(tb, image, 60, value_len=lambda i: [64, 300][i % 2])
+        await tb.configure(**locked_config(tb, lease=8000, budget=1))
+        stats = tb.new_writer_stats()
+        until = tb.now + 6000
+        tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: tb.rng.choice(entries[:4]), tb.rng, (20, 200), (5, 40),
+                                        lambda e: None, stats, until, lambda: tb.now), tb.now)
+        for index in range(300):
+            entry = entries[index % len(entries)]
+            if index % 10 == 5:
+                put(tb, entry.key, random_bytes(tb.rng, 20), allowed={k.ST_BUSY})
+            else:
+                get(tb, entry.key, allowed={k.ST_BUSY})
+        await tb.drain(40000)
+        reads = sum(n for tag, n in tb.checker.tags.items() if tag >> 8 != 3)
+        locks = sum(n for tag, n in tb.checker.tags.items() if tag >> 8 == 3)
+        self.logger.info("%d read tags and %d lock tags checked, %d distinct", reads, locks, len(tb.checker.tags))
+        check(reads > 600 and locks > 0, f"too few tags seen ({reads} read, {locks} lock)")
+
+
+# targets
+
+def half_load_latencies(tb, records):
+    """Engine latency of each GET beyond its three host round trips."""
+    sent = {}
+    for tlp in tb.fabric.sent:
+        if tlp.ttype == MRD:
+            sent.setdefault(tlp.addr, []).append(tlp)
+    results = []
+    for record in records:
+        response = record.response
+        if response is None or response.status != tb.k.ST_OK:
+            continue
+        entry = tb.tables[0].entries[record.request.key]
+        window = (record.accepted, record.first_response_beat)
+        trips = 0
+        count = 0
+        for addr in (entry.bucket_addr, entry.addr):
+            for tlp in sent.get(addr, []):
+                if window[0] <= tlp.time <= window[1] and getattr(tlp, "delivered", None):
+                    trips += tlp.delivered - tlp.time
+                    count += 1
+        if count == 3:
+            results.append(window[1] - window[0] - trips)
+    return results
+
+
+class TargetBase(UkvBase):
+    def config(self):
+        cfg = super().config()
+        cfg.mac_rx_gap = 0.0
+        cfg.mac_tx_ready = 1.0
+        cfg.pcie_tx_ready = 1.0
+        cfg.pcie_rx_gap = 0.0
+        cfg.fabric.read_jitter = 0
+        cfg.fabric.credit_withhold_probability = 0.0
+        cfg.fabric.credits = {"ph": 32, "pd": 512, "nph": 64, "npd": 64, "cplh": 16, "cpld": 64}
+        return cfg
+
+
+@pyuvm.test()
+class TargetThroughput(TargetBase):
+    """Target 1: one GET per 13 cycles, 16-byte keys, 64-byte values, uniform keys, 400-cycle host latency."""
+
+    count = 900
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, 12, 4096)
+        entries = populate(tb, image, 2048)
+        await tb.configure()
+        start = tb.now + 20
+        records = []
+        for index in range(self.count):
+            entry = tb.rng.choice(entries)
+            records.append(get(tb, entry.key, expect=expect_current(tb, entry.key), not_before=start + 13 * index))
+        await tb.drain(40000)
+        accepted = sorted(r.accepted for r in records)
+        answered = sorted(r.answered for r in records)
+        skip = 150
+        inject = (accepted[-1] - accepted[skip]) / (len(accepted) - 1 - skip)
+        respond = (answered[-1] - answered[skip]) / (len(answered) - 1 - skip)
+        achieved = max(inject, respond)
+        self.logger.info("TARGET throughput (TargetThroughput): %.2f cycles per GET accepted, %.2f answered, "
+                         "target 13.0, %d GETs", inject, respond, len(records))
+        check(achieved <= 13.0 * 1.01, f"throughput {achieved:.2f} cycles per GET misses the target of 13")
+
+
+@pyuvm.test()
+class TargetLatencyDr9(TargetBase):
+    """Target 2 and DR-9: latency beyond three round trips at half load, objects placed across the table."""
+
+    count = 400
+
+    async def scenario(self, tb):
+        image = tb.add_table(0, 12, 4096)
+        entries = populate(tb, image, 1024, value_len=64)
+        deliveries = {}
+        original = tb.fabric.delivered
+
+        def delivered(tlp, read, now):
+            if read is not None:
+                read.tlp.delivered = now
+            original(tlp, read, now)
+        tb.fabric.delivered = delivered
+        await tb.configure()
+        start = tb.now + 20
+        keys = tb.rng.sample(entries, self.count)
+        records = [get(tb, entry.key, expect=expect_current(tb, entry.key), not_before=start + 26 * index)
+                   for index, entry in enumerate(keys)]
+        await tb.drain(40000)
+        latencies = sorted(half_load_latencies(tb, records))
+        del deliveries
+        check(len(latencies) > self.count * 0.9, f"only {len(latencies)} GETs matched to their three reads")
+        median = statistics.median(latencies)
+        p99 = latencies[int(0.99 * (len(latencies) - 1))]
+        offsets = {entry.addr % 256 for entry in keys}
+        self.logger.info("TARGET latency (TargetLatencyDr9): median %.1f, 99th percentile %d cycles beyond three "
+                         "round trips, target 120, %d GETs, object offsets %s", median, p99, len(latencies),
+                         sorted(offsets))
+        check(offsets == {0, 64, 128}, f"objects not spread over every offset of their block: {offsets}")
+        check(p99 <= 120 and median <= 120, f"latency median {median} p99 {p99} misses the target of 120")
+
+
+@pyuvm.test()
+class TargetContentionDr8(TargetBase):
+    """Target 3 and DR-8: Zipf 0.99 over 64 hot keys, host writes at one ninth of the GET rate."""
+
+    count = 1200
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, 10, 256)
+        entries = populate(tb, image, 64)
+        await tb.configure()
+        zipf = Zipf(64, 0.99, random.Random(11))
+        order = list(range(64))
+        random.Random(12).shuffle(order)
+        pick = lambda: entries[order[zipf.sample()]]
+        stats = tb.new_writer_stats()
+        start = tb.now + 20
+        until = start + 13 * self.count
+        tb.writers.spawn(poisson_writers(tb.writers, tb.host.mem, pick, tb.rng, (20, 200), 13 * 9,
+                                         lambda e: random_bytes(tb.rng, 64), stats, until, lambda: tb.now), tb.now)
+        records = [get(tb, pick().key, not_before=start + 13 * index) for index in range(self.count)]
+        await tb.drain(60000)
+        counted = await tb.read_stats(["STAT_GET_REQUESTS", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH",
+                                       "STAT_RESP_BUSY"])
+        gets = counted["STAT_GET_REQUESTS"]
+        share = counted["STAT_LOCKED_PATH"] / max(gets, 1)
+        statuses = {r.response.status for r in records}
+        lifetimes = sorted(r.answered - r.accepted for r in records)
+        self.logger.info("GET lifetimes at contention: median %d, 99th percentile %d, longest %d cycles",
+                         lifetimes[len(lifetimes) // 2], lifetimes[int(0.99 * (len(lifetimes) - 1))], lifetimes[-1])
+        self.logger.info("TARGET contention (TargetContentionDr8): %.2f%% of %d GETs took the locked path "
+                         "(target at most 3%%), %d failed attempts, %d host writes, BUSY %d",
+                         100 * share, gets, counted["STAT_ATTEMPT_FAIL"], stats.updates, counted["STAT_RESP_BUSY"])
+        check(statuses == {k.ST_OK}, f"response statuses {statuses}, expected OK only")
+        check(counted["STAT_ATTEMPT_FAIL"] <= 4 * gets, "more than four failed attempts per GET")
+        check(share <= 0.03, f"{100 * share:.2f}% of GETs took the locked path, target at most 3%")
+
+
+# random traffic
+
+class RandomTraffic(UkvBase):
+    count = 500
+    with_reset = False
+
+    def config(self):
+        cfg = super().config()
+        cfg.mac_rx_gap = 0.2
+        cfg.mac_tx_ready = 0.6
+        cfg.pcie_tx_ready = 0.7
+        cfg.pcie_rx_gap = 0.1
+        cfg.fabric.credit_withhold_probability = 0.1
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        put_built, _, tables = build_options()
+        rng = tb.rng
+        image = tb.add_table(0, 7, 512, ido=True)
+        entries = populate(tb, image, 96, key_len=lambda i: 1 + i % 32, value_len=lambda i: rng.randint(0, 472))
+        if tables > 1:
+            other = tb.add_table(3, 5, 128, req_id=0x0300, base=HOST_BASE + 0x500000)
+            entries += populate(tb, other, 24, start=200)
+        await tb.configure(**locked_config(tb, lease=16384, budget=4), CPL_TIMEOUT=20000)
+        stats = tb.new_writer_stats()
+        until = tb.now + 13 * self.count * 4
+        hot = entries[:16]
+        for _ in range(2):
+            tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: rng.choice(hot), rng, (20, 200), (50, 400),
+                                            lambda e: random_bytes(rng, decode_object(
+                                                tb.host.mem.load(e.addr, 8))["value_len"]),
+                                            stats, until, lambda: tb.now), tb.now)
+        injected = []
+
+        def inject(tlp, now):
+            if tlp.ttype == MRD and rng.random() < 0.004:
+                injected.append(now)
+                return {"error_piece": 0, "status": CA}
+            return None
+        tb.fabric.add_read_hook(inject)
+        allowed = {k.ST_ERROR}
+        reset_at = self.count // 2 if self.with_reset else None
+        for index in range(self.count):
+            if index == reset_at:
+                await tb.cycles(400)
+                self.logger.info("reset under traffic at cycle %d", tb.now)
+                await tb.reset(cycles=rng.randint(3, 20))
+                tb.expect_no_response_for_lost()
+                await repair_odd_versions(tb)
+                await tb.configure(**locked_config(tb, lease=16384, budget=4), CPL_TIMEOUT=20000)
+            entry = rng.choice(entries)
+            table = entry.table
+            roll = rng.random()
+            delay = tb.now + rng.randint(0, 30)
+            if roll < 0.15 and put_built:
+                size = rng.randint(0, 64 * entry.lines - 40 + (8 if rng.random() < 0.2 else 0))
+                put(tb, entry.key, random_bytes(rng, size), table=table, allowed=allowed, not_before=delay)
+            elif roll < 0.2:
+                request = tb.request(OP_GET, entry.key, table)
+                tb.send(request, faults=rng.choice([{"bad_udp_csum": True}, {"dport": 9}, {"truncate": 70}]),
+                        not_before=delay)
+            elif roll < 0.25:
+                get(tb, make_key(5000 + index, rng.randint(1, 32)), table=table, not_before=delay)
+            else:
+                get(tb, entry.key, table=table, allowed=allowed, not_before=delay)
+            if index % 50 == 0:
+                await tb.read_stat(k.STAT_RESP_OK)
+            if index % 20 == 0:
+                await tb.cycles(rng.randint(0, 150))
+        await tb.drain(60000)
+        errors = sum(1 for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR)
+        check(errors <= len(injected), f"{errors} ERROR responses for {len(injected)} injected errors")
+        self.logger.info("%d requests, %d errors injected, %d writer updates", self.count, len(injected),
+                         stats.updates)
+
+
+@pyuvm.test()
+class RandomSeed1(RandomTraffic):
+    seed = 101
+
+
+@pyuvm.test()
+class RandomSeed2Reset(RandomTraffic):
+    seed = 202
+    with_reset = True
+
+
+@pyuvm.test()
+class MinimalBuild(UkvBase):
+    """Build without PUT, IDO and seven of the eight tables."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        put_built, ido_built, tables = build_options()
+        image = tb.add_table(0, self.geom, 64, put=True, ido=True)
+        entries = populate(tb, image, 8)
+        await tb.configure()
+        build = await tb.read_reg(k.REG_BUILD)
+        expected = (tables << k.BUILD_TABLES_LSB) | (ido_built << k.BUILD_IDO) | (put_built << k.BUILD_PUT)
+        check(build == expected, f"BUILD {build:#x}, expected {expected:#x}")
+        table1 = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE
+        await tb.write_reg(table1 + k.REG_TBL_CTRL, 7)
+        got = await tb.read_reg(table1 + k.REG_TBL_CTRL)
+        check(got == (7 if tables > 1 else 0), f"table 1 CTRL reads {got}")
+        put(tb, entries[0].key, b"x", expect={"status": k.ST_OK if put_built else k.ST_UNSUPPORTED})
+        get(tb, entries[1].key, table=1, expect={"status": k.ST_BAD_TABLE})
+        for entry in entries[2:]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        check(await tb.read_reg(k.REG_ID, ido=1) == k.ID_VALUE, "ID read with IDO")
+        await tb.drain()

@@ -1,0 +1,191 @@
+# Top-level test runner
+
+import os
+import sys
+import threading
+import time
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT))
+
+from cocotb_tools.runner import get_results, get_runner  # noqa: E402
+
+from dv.top.sources import lint_control_files, top_sources  # noqa: E402
+
+HARNESS = ROOT / "dv" / "top" / "ukv_top_tb.sv"
+FULL = {"PUT_EN": 1, "IDO_EN": 1, "TABLES": 8}
+MINIMAL = {"PUT_EN": 0, "IDO_EN": 0, "TABLES": 1}
+# Warnings are left to the lint target, so a style warning does not stop the simulation build
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal"]
+
+_built = {}
+_background = {}
+_selected = set()
+
+
+@pytest.fixture(autouse=True, scope="session")
+def _selected_tests(request):
+    _selected.update(item.name for item in request.session.items)
+
+
+def _compile(name, parameters):
+    build_dir = ROOT / "build" / "top" / name
+    runner = get_runner("verilator")
+    sources = [str(path) for path in lint_control_files() + top_sources() + [HARNESS]]
+    started = time.time()
+    print(f"building ukv_top {parameters} in {build_dir.relative_to(ROOT)}", flush=True)
+    runner.build(sources=sources, hdl_toplevel="ukv_top_tb", build_dir=str(build_dir), build_args=BUILD_ARGS,
+                 parameters=parameters, always=True, log_file=str(build_dir.parent / f"{name}_build.log"))
+    print(f"built {name} in {time.time() - started:.0f} s", flush=True)
+    return runner, build_dir, parameters
+
+
+def _compile_in_background(name, parameters):
+    """Start a build in a thread so it overlaps the tests of the first build."""
+    outcome = {}
+
+    def work():
+        try:
+            outcome["built"] = _compile(name, parameters)
+        except Exception as error:
+            outcome["error"] = error
+    thread = threading.Thread(target=work, daemon=True)
+    thread.start()
+    _background[name] = (thread, outcome)
+
+
+def _build(name, parameters):
+    if name in _built:
+        return _built[name]
+    if name in _background:
+        thread, outcome = _background.pop(name)
+        thread.join()
+        if "error" in outcome:
+            raise outcome["error"]
+        _built[name] = outcome["built"]
+    else:
+        _built[name] = _compile(name, parameters)
+    if name == "sim" and "test_minimal_build" in _selected and "sim_minimal" not in _built \
+            and "sim_minimal" not in _background:
+        _compile_in_background("sim_minimal", MINIMAL)
+    return _built[name]
+
+
+def run_cocotb(test_name, seed=1, build="sim", parameters=FULL):
+    runner, build_dir, parameters = _build(build, parameters)
+    build_env = ",".join(f"{key}={value}" for key, value in parameters.items())
+    results = build_dir / f"results_{test_name}.xml"
+    log = build_dir / f"{test_name}.log"
+    if results.exists():
+        results.unlink()
+    started = time.time()
+    try:
+        runner.test(hdl_toplevel="ukv_top_tb", test_module="dv.top.tb_top", testcase=test_name,
+                    build_dir=str(build_dir), test_dir=str(ROOT), seed=seed, results_xml=str(results),
+                    plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
+                    extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT)] + sys.path), "UKV_BUILD": build_env},
+                    log_file=str(log))
+    except RuntimeError as error:
+        pytest.fail(f"{test_name}: simulator stopped ({error}); see {log.relative_to(ROOT)}")
+    except SystemExit:
+        pass
+    assert results.exists(), f"{test_name} wrote no results; see {log.relative_to(ROOT)}"
+    total, failed = get_results(results)
+    print(f"{test_name}: {total} run, {failed} failed in {time.time() - started:.0f} s", flush=True)
+    assert total == 1, f"{test_name} did not run; see {log.relative_to(ROOT)}"
+    assert failed == 0, f"{test_name} failed; see {log.relative_to(ROOT)}"
+
+
+def test_mmio_registers():
+    run_cocotb("MmioRegisters", seed=11)
+
+
+def test_host_read_after_write_burst():
+    run_cocotb("HostReadAfterWriteBurst", seed=12)
+
+
+def test_get_basic():
+    run_cocotb("GetBasic", seed=13)
+
+
+def test_frame_checks():
+    run_cocotb("FrameChecks", seed=14)
+
+
+def test_put_then_get():
+    run_cocotb("PutThenGet", seed=15)
+
+
+def test_dr1_staged_image_and_version_reread():
+    run_cocotb("Dr1StagedImageAndVersionReread", seed=16)
+
+
+def test_busy_after_lease():
+    run_cocotb("BusyAfterLease", seed=17)
+
+
+def test_dr3_lease_expiry_with_cas_in_flight():
+    run_cocotb("Dr3LeaseExpiryWithCasInFlight", seed=18)
+
+
+def test_dr2_exits_with_waiters():
+    run_cocotb("Dr2ExitsWithWaiters", seed=19)
+
+
+def test_version_wrap():
+    run_cocotb("VersionWrap", seed=20)
+
+
+def test_all_tags_pending_timeout():
+    run_cocotb("AllTagsPendingTimeout", seed=21)
+
+
+def test_error_mid_object():
+    run_cocotb("ErrorMidObject", seed=22)
+
+
+def test_dr4_reset_mid_traffic():
+    run_cocotb("Dr4ResetMidTraffic", seed=23)
+
+
+def test_mac_reset_mid_frame():
+    run_cocotb("MacResetMidFrame", seed=24)
+
+
+def test_posted_starvation_and_ido():
+    run_cocotb("PostedStarvationAndIdo", seed=25)
+
+
+def test_dr6_signature_collision():
+    run_cocotb("Dr6SignatureCollision", seed=26)
+
+
+def test_dr10_tag_values():
+    run_cocotb("Dr10TagValues", seed=27)
+
+
+def test_target_throughput():
+    run_cocotb("TargetThroughput", seed=28)
+
+
+def test_target_latency_dr9():
+    run_cocotb("TargetLatencyDr9", seed=29)
+
+
+def test_target_contention_dr8():
+    run_cocotb("TargetContentionDr8", seed=30)
+
+
+def test_random_seed1():
+    run_cocotb("RandomSeed1", seed=101)
+
+
+def test_random_seed2_reset():
+    run_cocotb("RandomSeed2Reset", seed=202)
+
+
+def test_minimal_build():
+    run_cocotb("MinimalBuild", seed=31, build="sim_minimal", parameters=MINIMAL)

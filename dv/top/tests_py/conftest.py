@@ -1,0 +1,6 @@
+# Unit tests of the testbench's Python code
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))

@@ -1,0 +1,158 @@
+# Reference model and stream checker
+
+import struct
+
+import pytest
+
+from dv.common import pkg
+from dv.common.frames import Endpoint, Request, Response, build_frame
+from dv.common.hostmem import put_image
+from dv.common.tlp import CAS, MRD, MWR, StreamTlp
+from dv.model.kvs import classify
+from dv.model.ordering import StreamChecker
+from dv.top.tests_py.helpers import fake_tb, make_model
+
+CLIENT = Endpoint("02:00:00:00:01:05", "10.0.1.5", 40005)
+
+
+def engine(model):
+    return Endpoint(model.cfg.mac, model.cfg.ip, model.cfg.port)
+
+
+@pytest.mark.parametrize("faults,reason", [
+    ({"truncate": 80}, "RUNT"), ({"ethertype": 0x86DD}, "ETHERTYPE"), ({"ip_version_ihl": 0x46}, "IP_HEADER"),
+    ({"ip_flags": 1}, "FRAGMENT"), ({"frag": 3}, "FRAGMENT"), ({"dst_mac": "02:00:00:00:00:09"}, "DST_MAC"),
+    ({"dst_ip": "10.9.9.9"}, "DST_IP"), ({"proto": 6}, "PROTOCOL"), ({"dport": 1}, "UDP_PORT"),
+    ({"bad_ip_csum": True}, "IP_CSUM"), ({"bad_udp_csum": True}, "UDP_CSUM"), ({"udp_len_delta": -2}, "LENGTH"),
+    ({"magic": 0x1234}, "MAGIC"), ({"key_len": 0}, "KEY_LEN"), ({"key_len": 40}, "KEY_LEN")])
+def test_classify_drop_reasons(faults, reason):
+    model, image, mem, clock = make_model()
+    frame = build_frame(Request(1, 0, 1, b"abc"), engine(model), CLIENT, **faults)
+    assert classify(frame, False, model.cfg) == ("drop", getattr(pkg.load(), "STAT_DROP_" + reason))
+
+
+def test_classify_early_status_order():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    cfg = model.cfg
+    assert classify(build_frame(Request(1, 0, 1, b"a"), engine(model), CLIENT), True, cfg)[1] == k.STAT_DROP_MAC_ERROR
+    assert classify(build_frame(Request(1, 0, 1, b"a"), engine(model), CLIENT, udp_csum_zero=True), False,
+                    cfg) == ("serve", None)
+    assert classify(build_frame(Request(1, 0, 1, b"a"), engine(model), CLIENT, opcode=9), False,
+                    cfg) == ("answer", k.ST_UNSUPPORTED)
+    assert classify(build_frame(Request(2, 0, 1, b"a", b"v" * 473), engine(model), CLIENT), False,
+                    cfg) == ("answer", k.ST_TOO_LARGE)
+    assert classify(build_frame(Request(2, 3, 1, b"a", b"v"), engine(model), CLIENT), False,
+                    cfg) == ("answer", k.ST_UNSUPPORTED)
+    assert classify(build_frame(Request(1, 3, 1, b"a"), engine(model), CLIENT), False, cfg) == ("answer", k.ST_BAD_TABLE)
+    cfg.put_built = False
+    assert classify(build_frame(Request(2, 0, 1, b"a", b"v"), engine(model), CLIENT), False,
+                    cfg) == ("answer", k.ST_UNSUPPORTED)
+
+
+def _respond(model, record, clock, status, value=b"", version=0, at=None):
+    clock.now = at if at is not None else clock.now + 1
+    request = record.request
+    response = Response(request.opcode | 0x80, status, request.request_id, len(value), request.table, version, value,
+                        CLIENT.mac, CLIENT.ip, CLIENT.port)
+    return model.check_response(response, clock.now)
+
+
+def _submit(model, opcode, key, value=b"", at=0):
+    request = Request(opcode, 0, len(model.records) + 1, key, value, CLIENT)
+    record = model.submit(request, build_frame(request, engine(model), CLIENT))
+    record.accepted = at
+    return record
+
+
+def test_get_linearizable_against_history():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    entry = image.insert(b"alpha", b"one", version=4)
+    record = _submit(model, 1, b"alpha", at=0)
+    clock.now = 10
+    mem.store32(entry.addr, 5)
+    clock.now = 11
+    mem.store(entry.addr + 40, b"two")
+    clock.now = 12
+    mem.store32(entry.addr, 6)
+    _respond(model, record, clock, k.ST_OK, b"one", 4, at=20)
+    assert model.problems == []
+    record = _submit(model, 1, b"alpha", at=5)
+    _respond(model, record, clock, k.ST_OK, b"two", 4, at=30)
+    assert model.problems and "never held" in model.problems[0]
+
+
+def test_get_outside_lifetime_is_flagged():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    entry = image.insert(b"alpha", b"one", version=4)
+    clock.now = 10
+    mem.store(entry.addr, struct.pack("<I", 6))
+    record = _submit(model, 1, b"alpha", at=20)
+    _respond(model, record, clock, k.ST_OK, b"one", 4, at=30)
+    assert model.problems
+
+
+def test_unexpected_status_duplicate_and_missing_response():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    image.insert(b"alpha", b"one", version=4)
+    first = _submit(model, 1, b"alpha")
+    _submit(model, 1, b"beta")
+    _respond(model, first, clock, k.ST_BUSY)
+    _respond(model, first, clock, k.ST_OK, b"one", 4)
+    problems = model.final_checks(clock.now)
+    text = " ".join(model.problems)
+    assert "not expected" in text and "second response" in text and problems
+
+
+def test_put_deferred_image_check():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    entry = image.insert(b"alpha", b"one", version=4)
+    record = _submit(model, 2, b"alpha", b"fresh")
+    _respond(model, record, clock, k.ST_OK, version=6, at=10)
+    assert model.final_checks(11)
+    model.problems.clear()
+    clock.now = 12
+    mem.store(entry.addr, struct.pack("<I", 6) + put_image(b"alpha", b"fresh", 1))
+    model.deferred = [(record, entry)]
+    assert model.final_checks(13) == []
+
+
+def test_checker_flags_tag_and_lock_order():
+    tb, image, mem, clock = fake_tb()
+    entry = image.insert(b"alpha", b"one", version=4)
+    checker = StreamChecker(tb)
+    checker.on_engine_tlp(StreamTlp(MRD, addr=entry.bucket_addr, len_dw=16, first_be=0xF, last_be=0xF, tag=0x005,
+                                    req_id=0x200), 1)
+    assert any("00" in p for p in checker.problems)
+    checker.problems.clear()
+    image_write = StreamTlp(MWR, addr=entry.addr + 4, len_dw=15, first_be=0xF, last_be=0xF, ro=1, req_id=0x200,
+                            payload=put_image(b"alpha", b"new", 1)[:60])
+    checker.on_engine_tlp(image_write, 2)
+    assert any("does not hold" in p for p in checker.problems)
+    checker.problems.clear()
+    cas = StreamTlp(CAS, addr=entry.addr, len_dw=2, tag=0x312, req_id=0x200, payload=struct.pack("<II", 4, 5))
+    checker.on_engine_tlp(cas, 3)
+    mem.cas32(entry.addr, 4, 5)
+    checker.on_cas(cas, 4, 4)
+    release = StreamTlp(MWR, addr=entry.addr, len_dw=1, first_be=0xF, req_id=0x200, payload=struct.pack("<I", 8))
+    checker.on_engine_tlp(release, 5)
+    assert any("release writes" in p for p in checker.problems)
+
+
+def test_checker_release_landing_over_torn_image():
+    tb, image, mem, clock = fake_tb()
+    entry = image.insert(b"alpha", b"one" * 20, version=4)
+    checker = StreamChecker(tb)
+    cas = StreamTlp(CAS, addr=entry.addr, len_dw=2, tag=0x312, req_id=0x200, payload=struct.pack("<II", 4, 5))
+    checker.on_engine_tlp(cas, 1)
+    mem.cas32(entry.addr, 4, 5)
+    checker.on_cas(cas, 4, 2)
+    mem.store(entry.addr + 40, b"X")
+    release = StreamTlp(MWR, addr=entry.addr, len_dw=1, first_be=0xF, req_id=0x200, payload=struct.pack("<I", 6))
+    checker.on_engine_tlp(release, 3)
+    checker.on_landing(release, 4)
+    assert any("neither" in p for p in checker.problems)
