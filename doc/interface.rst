@@ -361,7 +361,9 @@ gives a 122-byte frame (two beats).
      - 0
    * - 12-15
      - version
-     - GET answered OK: an even version at which the object held the value. PUT answered
+     - GET answered OK: the even version whose value was returned. When the
+       engine's own read-only lock was held during the read, this is the
+       version before that lock. PUT answered
        OK: the version written by the release. Otherwise 0
 
 .. list-table:: Status codes
@@ -862,7 +864,7 @@ after every earlier write.
      - MSI_ADDR_LO
      - RW
      - 0
-     - MSI address bits 31:0
+     - MSI address bits 31:2 (bits 1:0 read as zero)
    * - 0x044
      - MSI_ADDR_HI
      - RW

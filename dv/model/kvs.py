@@ -222,9 +222,14 @@ class KvsModel:
                 return [f"{where}: OK for a key that is not in the table"]
             history = self.mem.history[entry.addr]
             states = history.between(record.accepted, record.answered)
+            # The reported version is even. Under the engine's own read-only lock the object shows
+            # the next, odd version with the same value, so that state also matches.
+            if response.version % 2:
+                return [f"{where}: GET answered with odd version {response.version}"]
             for state in states:
                 obj = decode_object(state)
-                if (obj["version"] == response.version and obj["version"] % 2 == 0 and obj["live"]
+                held = (obj["version"] - response.version) & 0xFFFFFFFF
+                if (held in (0, 1) and obj["live"]
                         and obj["key_len"] == len(request.key) and obj["key"][:len(request.key)] == request.key
                         and obj["value_len"] == response.value_len and obj["value"] == response.value):
                     return []

@@ -154,7 +154,7 @@ class MmioRegisters(UkvBase):
                   (k.REG_IP_ADDR, 0x0A000001, 0x0A000001), (k.REG_UDP_PORT, 0x12345, 0x2345),
                   (k.REG_CPL_TIMEOUT, 0x89ABCDEF, 0x89ABCDEF), (k.REG_LEASE, 0x1234, 0x1234),
                   (k.REG_BACKOFF_BASE, 0xFFFF0040, 0x0040), (k.REG_BACKOFF_MAX, 0xFF, 0xF),
-                  (k.REG_RETRY_BUDGET, 0xFF, 0x7), (k.REG_MSI_ADDR_LO, 0x11223347, 0x11223347),
+                  (k.REG_RETRY_BUDGET, 0xFF, 0x7), (k.REG_MSI_ADDR_LO, 0x11223347, 0x11223344),
                   (k.REG_MSI_ADDR_HI, 0x55667788, 0x55667788), (k.REG_MSI_DATA, 0xCAFEF00D, 0xCAFEF00D),
                   (k.REG_TABLE_BASE + k.REG_TBL_BASE_LO, 0x12345678, 0x12345640),
                   (k.REG_TABLE_BASE + k.REG_TBL_BASE_HI, 0x9ABCDEF0, 0x9ABCDEF0),

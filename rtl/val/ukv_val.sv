@@ -457,7 +457,8 @@ module ukv_val
         RD_VERSION: begin
           if ((p7_res.v2 == p7_res.v1 && !p7_res.v1[0]) || p7_rec_ok) begin
             p7_verdict.verdict = VD_HIT;
-            p7_verdict.version = even_version(p7_res.v1);
+            // Report the version before the engine's own read-only lock when a record excused v1
+            p7_verdict.version = {p7_res.v1[VERSION_W-1:1], 1'b0};
           end else begin
             p7_action = ACT_FAIL;
           end
