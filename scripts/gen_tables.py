@@ -37,6 +37,7 @@ SCALARS = (
     "RXQ_POSTED_ENTRIES",
     "RXQ_NONPOSTED_ENTRIES",
     "RXQ_POSTED_DATA_CREDITS",
+    "RESP_IP_TTL",
 )
 
 REGISTER_SECTION = "// Register map, byte offsets in BAR 0"
