@@ -1,5 +1,6 @@
 # Reference model of the engine
 
+import bisect
 import struct
 from dataclasses import dataclass, field
 
@@ -223,12 +224,21 @@ class KvsModel:
             history = self.mem.history[entry.addr]
             states = history.between(record.accepted, record.answered)
             # The reported version is even. Under the engine's own read-only lock the object shows
-            # the next, odd version with the same value, so that state also matches.
+            # the next, odd version over unchanged bytes, so such a state matches when the state
+            # before it held the reported version with the same bytes.
             if response.version % 2:
                 return [f"{where}: GET answered with odd version {response.version}"]
-            for state in states:
+            first = max(bisect.bisect_right(history.times, record.accepted) - 1, 0)
+            last = max(bisect.bisect_right(history.times, record.answered), first + 1)
+            for index in range(first, last):
+                state = history.states[index]
                 obj = decode_object(state)
                 held = (obj["version"] - response.version) & 0xFFFFFFFF
+                if held == 1:
+                    before = history.states[index - 1] if index else None
+                    if before is None or before[4:] != state[4:] or \
+                            decode_object(before)["version"] != response.version:
+                        continue
                 if (held in (0, 1) and obj["live"]
                         and obj["key_len"] == len(request.key) and obj["key"][:len(request.key)] == request.key
                         and obj["value_len"] == response.value_len and obj["value"] == response.value):

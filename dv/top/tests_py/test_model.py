@@ -83,6 +83,21 @@ def test_get_linearizable_against_history():
     assert model.problems and "never held" in model.problems[0]
 
 
+def test_get_under_engine_read_only_lock():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    entry = image.insert(b"alpha", b"one", version=4)
+    clock.now = 10
+    mem.store32(entry.addr, 5)
+    record = _submit(model, 1, b"alpha", at=12)
+    clock.now = 20
+    mem.store32(entry.addr, 6)
+    _respond(model, record, clock, k.ST_OK, b"one", 4, at=30)
+    assert model.problems == []
+    _respond(model, _submit(model, 1, b"alpha", at=12), clock, k.ST_OK, b"one", 5, at=31)
+    assert model.problems and "odd version" in model.problems[-1]
+
+
 def test_get_outside_lifetime_is_flagged():
     k = pkg.load()
     model, image, mem, clock = make_model()
