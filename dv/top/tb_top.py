@@ -715,6 +715,87 @@ class ErrorMidObject(UkvBase):
 
 # resets
 
+@pyuvm.test()
+class CasTimeout(UkvBase):
+    """A CAS whose completion never comes: ERROR, no release write, and the object logged for repair."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        timeout = 3000
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 4)
+        await tb.configure(CPL_TIMEOUT=timeout, **locked_config(tb, lease=16384))
+        entry = entries[0]
+        version = tb.host.mem.load32(entry.addr)
+        dropped = []
+
+        def drop_cas(tlp, now):
+            if tlp.ttype != CAS or tlp.addr != entry.addr or dropped:
+                return None
+            dropped.append(now)
+            return {"drop": True}
+        tb.fabric.add_read_hook(drop_cas)
+        sent_before = len(tb.fabric.sent)
+        record = put(tb, entry.key, random_bytes(tb.rng, 64), allowed={k.ST_ERROR})
+        await tb.wait_for(lambda: record.response is not None, 6 * timeout, "response to the PUT")
+        await tb.drain()
+        check(dropped and record.response.status == k.ST_ERROR, f"status {record.response.status}, expected ERROR")
+        writes = [t for t in tb.fabric.sent[sent_before:] if t.ttype == MWR and entry.addr <= t.addr < entry.addr + 64]
+        check(not writes, f"{len(writes)} writes to the object after a CAS timeout")
+        check(tb.host.mem.load32(entry.addr) == version, "object version changed without a CAS")
+        code = await tb.read_reg(k.REG_ERR_CODE)
+        addr = await tb.read_reg(k.REG_ERR_ADDR_LO) | await tb.read_reg(k.REG_ERR_ADDR_HI) << 32
+        info = await tb.read_reg(k.REG_ERR_INFO)
+        check(code == k.ERR_CAS_TIMEOUT and addr == entry.addr and info == (version + 1) & 0xFFFFFFFF,
+              f"error log {code}/{addr:#x}/{info:#x}, expected CAS_TIMEOUT/{entry.addr:#x}/{version + 1:#x}")
+        stats = await tb.read_stats(["STAT_CPL_TIMEOUT", "STAT_RESP_ERROR"])
+        check(stats == {"STAT_CPL_TIMEOUT": 1, "STAT_RESP_ERROR": 1}, f"statistics {stats}")
+        get(tb, entries[1].key, expect=expect_current(tb, entries[1].key))
+        await tb.drain()
+
+
+@pyuvm.test()
+class DeleteDuringLockedPath(UkvBase):
+    """The host deletes a key while a PUT waits for its lock: the check under the lock fails and the PUT
+    restarts, finds no slot and answers NOT_FOUND."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 4)
+        await tb.configure(**locked_config(tb, lease=16384))
+        entry = entries[0]
+        version = hold_lock(tb, entry)
+        cas_seen = []
+
+        def watch_cas(tlp, now):
+            if tlp.ttype == CAS and tlp.addr == entry.addr:
+                cas_seen.append(now)
+            return None
+        tb.fabric.add_read_hook(watch_cas)
+        record = put(tb, entry.key, random_bytes(tb.rng, 64), expect={"status": k.ST_NOT_FOUND})
+        await tb.wait_for(lambda: len(cas_seen) >= 1, 20000, "first CAS of the PUT")
+
+        # Unlink and mark not live under the host's lock, then release
+        mem = tb.host.mem
+        mem.store(entry.bucket_addr + 8 * entry.slot, bytes(8), source="writer")
+        flags = mem.load(entry.addr + 5, 1)[0] & 0xFE
+        mem.store(entry.addr + 5, bytes([flags]), source="writer")
+        release_lock(tb, entry, version)
+        await tb.wait_for(lambda: record.response is not None, 40000, "response to the PUT")
+        await tb.drain()
+        check(record.response.status == k.ST_NOT_FOUND, f"status {record.response.status}, expected NOT_FOUND")
+        # The PUT's CAS takes v+2 to v+3 and its restart releases with v+4
+        final = mem.load32(entry.addr)
+        check(final == (version + 4) & 0xFFFFFFFF, f"object version {final:#x}, expected {version + 4:#x}")
+        obj = decode_object(mem.load(entry.addr, 64))
+        check(not obj["live"], "the engine wrote into a deleted object")
+        stats = await tb.read_stats(["STAT_RESP_NOT_FOUND", "STAT_CAS_ISSUED"])
+        check(stats["STAT_RESP_NOT_FOUND"] == 1 and stats["STAT_CAS_ISSUED"] >= 1, f"statistics {stats}")
+        get(tb, entries[1].key, expect=expect_current(tb, entries[1].key))
+        await tb.drain()
+
+
 async def repair_odd_versions(tb):
     """Host repair after a reset: an object the engine left locked gets the next even version."""
     held = set()

@@ -147,6 +147,14 @@ def test_error_mid_object():
     run_cocotb("ErrorMidObject", seed=22)
 
 
+def test_cas_timeout():
+    run_cocotb("CasTimeout", seed=31)
+
+
+def test_delete_during_locked_path():
+    run_cocotb("DeleteDuringLockedPath", seed=32)
+
+
 def test_dr4_reset_mid_traffic():
     run_cocotb("Dr4ResetMidTraffic", seed=23)
 
