@@ -18,10 +18,10 @@ module ukv_ctx
     ukv_event_if.src   evt
 );
 
-  // Per-context storage
-  ctx_info_t                    info           [NUM_CTX];
+  // Per-context storage, kept as packed registers because two ports read it every cycle
+  ctx_info_t [     NUM_CTX-1:0] info;
   ctx_ctrl_t                    ctrl           [NUM_CTX];
-  ctx_data_t                    data           [NUM_CTX];
+  ctx_data_t [     NUM_CTX-1:0] data;
   logic      [       CTX_W-1:0] next_ctx       [NUM_CTX];
 
   // Admission

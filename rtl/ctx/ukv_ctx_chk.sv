@@ -67,7 +67,7 @@ module ukv_ctx_chk
 
     // Context and conflict state
     input ctx_ctrl_t                    ctrl         [NUM_CTX],
-    input ctx_info_t                    info         [NUM_CTX],
+    input ctx_info_t [     NUM_CTX-1:0] info,
     input logic      [NUM_CONFLICT-1:0] entry_owned,
     input logic      [NUM_CONFLICT-1:0] entry_handoff,
     input logic      [NUM_CONFLICT-1:0] entry_chain,
