@@ -62,5 +62,5 @@ def test_ctx(runner, name):
         build_dir=BUILD,
         test_dir=Path(__file__).parent,
         seed=1,
-        extra_env={"COCOTB_RESULTS_FILE": str(BUILD / f"results_{name}.xml")},
+        results_xml=str(BUILD / f"results_{name}.xml"),
     )
