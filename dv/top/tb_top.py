@@ -791,7 +791,9 @@ class DeleteDuringLockedPath(UkvBase):
         obj = decode_object(mem.load(entry.addr, 64))
         check(not obj["live"], "the engine wrote into a deleted object")
         stats = await tb.read_stats(["STAT_RESP_NOT_FOUND", "STAT_CAS_ISSUED"])
-        check(stats["STAT_RESP_NOT_FOUND"] == 1 and stats["STAT_CAS_ISSUED"] >= 1, f"statistics {stats}")
+        cas_sent = sum(1 for tlp in tb.fabric.sent if tlp.ttype == CAS)
+        check(stats["STAT_RESP_NOT_FOUND"] == 1 and stats["STAT_CAS_ISSUED"] == cas_sent == len(cas_seen),
+              f"statistics {stats}, {cas_sent} CAS sent")
         get(tb, entries[1].key, expect=expect_current(tb, entries[1].key))
         await tb.drain()
 
