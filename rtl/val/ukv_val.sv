@@ -50,33 +50,16 @@ module ukv_val
   endfunction
 
   // Per-context decision state
-  logic    [SLOTS_PER_BUCKET-1:0] remaining_q[NUM_CTX];
-  logic    [      SLOT_IDX_W-1:0] cur_idx_q  [NUM_CTX];
-  logic    [     OBJ_LINES_W-1:0] cur_lines_q[NUM_CTX];
-  logic    [       ATTEMPT_W-1:0] attempt_q  [NUM_CTX];
-  logic    [         NUM_CTX-1:0] seen_q;
-
-  // Input register
-  logic                           p1_valid;
-  rd_val_t                        p1_msg;
-  logic    [         STAMP_W-1:0] p1_stamp;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p1_valid <= 1'b0;
-    end else begin
-      p1_valid <= rdval.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    p1_msg   <= rdval.msg;
-    p1_stamp <= lockrec.stamp;
-  end
+  logic [SLOTS_PER_BUCKET-1:0] remaining_q[NUM_CTX];
+  logic [      SLOT_IDX_W-1:0] cur_idx_q  [NUM_CTX];
+  logic [     OBJ_LINES_W-1:0] cur_lines_q[NUM_CTX];
+  logic [       ATTEMPT_W-1:0] attempt_q  [NUM_CTX];
+  logic [         NUM_CTX-1:0] seen_q;
 
   // Read the request key for line 0 and bucket lines
-  assign key_rd.req_valid = rst_n && p1_valid && p1_msg.line_valid && (p1_msg.kind != RD_VERSION);
-  assign key_rd.req_ctx   = p1_msg.ctx;
+  assign key_rd.req_valid = rst_n && rdval.valid && rdval.msg.line_valid &&
+      (rdval.msg.kind != RD_VERSION);
+  assign key_rd.req_ctx = rdval.msg.ctx;
 
   // Keep the bucket line as the candidate list
   logic    [DATA_W-1:0] cand_rdata;
@@ -88,20 +71,15 @@ module ukv_val
       .WIDTH(DATA_W)
   ) u_cand_ram (
       .clk  (clk),
-      .we   (p1_valid && p1_msg.line_valid && (p1_msg.kind == RD_BUCKET)),
-      .waddr(p1_msg.ctx),
-      .wdata(p1_msg.data),
+      .we   (rst_n && rdval.valid && rdval.msg.line_valid && (rdval.msg.kind == RD_BUCKET)),
+      .waddr(rdval.msg.ctx),
+      .wdata(rdval.msg.data),
       .re   (p4_valid && p4_msg.done),
       .raddr(p4_msg.ctx),
       .rdata(cand_rdata)
   );
 
-  // Key read stage
-  logic                    p2_valid;
-  rd_val_t                 p2_msg;
-  logic    [  STAMP_W-1:0] p2_stamp;
-
-  // Hash and key compare stage
+  // Input register, key compare on the key record as it leaves the RAM
   logic                    p3_valid;
   rd_val_t                 p3_msg;
   logic    [  STAMP_W-1:0] p3_stamp;
@@ -109,21 +87,18 @@ module ukv_val
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p2_valid <= 1'b0;
       p3_valid <= 1'b0;
     end else begin
-      p2_valid <= p1_valid;
-      p3_valid <= p2_valid;
+      p3_valid <= rdval.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    p2_msg   <= p1_msg;
-    p2_stamp <= p1_stamp;
-    p3_msg   <= p2_msg;
-    p3_stamp <= p2_stamp;
-    p3_key   <= key_rd.rsp_data;
+    p3_msg   <= rdval.msg;
+    p3_stamp <= lockrec.stamp;
   end
+
+  assign p3_key = key_rd.rsp_data;
 
   // Split the object header
   logic [            7:0] p3_obj_key_len;

@@ -3,7 +3,7 @@
 module ukv_val_chk
   import ukv_pkg::*;
 #(
-    parameter int unsigned LATENCY = 8
+    parameter int unsigned LATENCY = 6
 ) (
     input logic                 clk,
     input logic                 rst_n,
