@@ -25,6 +25,11 @@ module ukv_rd_cmdq
   logic    [      1:0] out_count;
   rd_cmd_t             out_entry     [2];
   logic    [      1:0] out_after_pop;
+  logic                bypass;
+
+  // Skip the RAM when it is empty and the output buffer has room. Nothing can be
+  // older than the command then, so the order is kept.
+  assign bypass = push && (stored == '0) && !read_pending && (out_count != 2'd2);
 
   // Store commands
   ukv_ram_1r1w #(
@@ -32,7 +37,7 @@ module ukv_rd_cmdq
       .WIDTH(CMD_W)
   ) u_ram (
       .clk  (clk),
-      .we   (push && rst_n),
+      .we   (push && !bypass && rst_n),
       .waddr(write_ptr),
       .wdata(push_cmd),
       .re   (read_en),
@@ -51,13 +56,13 @@ module ukv_rd_cmdq
       stored       <= '0;
       read_pending <= 1'b0;
     end else begin
-      if (push) begin
+      if (push && !bypass) begin
         write_ptr <= write_ptr + 1'b1;
       end
       if (read_en) begin
         read_ptr <= read_ptr + 1'b1;
       end
-      stored       <= stored + (PTR_W + 1)'(push) - (PTR_W + 1)'(read_en);
+      stored       <= stored + (PTR_W + 1)'(push && !bypass) - (PTR_W + 1)'(read_en);
       read_pending <= read_en;
     end
   end
@@ -67,7 +72,7 @@ module ukv_rd_cmdq
     if (!rst_n) begin
       out_count <= '0;
     end else begin
-      out_count <= out_after_pop + 2'(read_pending);
+      out_count <= out_after_pop + 2'(read_pending) + 2'(bypass);
     end
   end
 
@@ -80,6 +85,13 @@ module ukv_rd_cmdq
         out_entry[0] <= rd_cmd_t'(read_data);
       end else begin
         out_entry[1] <= rd_cmd_t'(read_data);
+      end
+    end
+    if (bypass) begin
+      if (out_after_pop == 2'd0) begin
+        out_entry[0] <= push_cmd;
+      end else begin
+        out_entry[1] <= push_cmd;
       end
     end
   end

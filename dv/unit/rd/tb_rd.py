@@ -688,8 +688,10 @@ async def test_bank_contention(dut):
         for ctx in range(32):
             bench.send(object_cmd(ctx, base, 8, 0))
             base += 0x1000
+        # Stage two lines per bank in turn, so that the staging writes meet the completion
+        # writes on a bank whatever the phase between the two
         for ctx in range(48, 64):
-            for line in range(8):
+            for line in (0, 4, 1, 5, 2, 6, 3, 7):
                 bench.stage_line(ctx, line, rng.randbytes(LINE))
         for _ in range(128):
             bench.read_line(rng.randrange(40, 48), rng.randrange(8))
