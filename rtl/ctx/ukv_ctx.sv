@@ -33,6 +33,8 @@ module ukv_ctx
   logic                         pick_valid;
   logic      [       CTX_W-1:0] pick_ctx;
   source_e                      pick_source;
+  logic                         pick_direct;
+  logic      [  CONFLICT_W-1:0] pick_entry;
   logic                         pick_take;
   verdict_t                     verdict_data;
   lock_evt_t                    lock_data;
@@ -190,6 +192,7 @@ module ukv_ctx
       .pick_valid   (pick_valid),
       .pick_ctx     (pick_ctx),
       .pick_source  (pick_source),
+      .pick_direct  (pick_direct),
       .take         (pick_take),
       .read_valid   (s0_go),
       .read_ctx     (s0_ctx),
@@ -211,6 +214,11 @@ module ukv_ctx
   assign s0_go = s0_valid && !s0_hold;
   assign pick_take = pick_valid && (!s0_valid || s0_go);
 
+  // Take the entry of a direct admission from the port, because its info is
+  // written in this cycle
+  assign pick_entry = (pick_direct && pick_source == SRC_ADMIT) ?
+      admit.admit.hash[CONFLICT_W-1:0] : info[pick_ctx].hash[CONFLICT_W-1:0];
+
   // Stage S0, arbitration
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -224,7 +232,7 @@ module ukv_ctx
     if (!s0_valid || s0_go) begin
       s0_ctx    <= pick_ctx;
       s0_source <= pick_source;
-      s0_entry  <= info[pick_ctx].hash[CONFLICT_W-1:0];
+      s0_entry  <= pick_entry;
     end
   end
 

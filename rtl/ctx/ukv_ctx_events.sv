@@ -25,6 +25,7 @@ module ukv_ctx_events
     output logic                pick_valid,
     output logic    [CTX_W-1:0] pick_ctx,
     output source_e             pick_source,
+    output logic                pick_direct,
     input  logic                take,
 
     // Payload read as the event leaves S0, data one cycle later
@@ -44,14 +45,18 @@ module ukv_ctx_events
   localparam int unsigned VERDICT_W = $bits(verdict_t);
   localparam int unsigned LOCK_EVT_W = $bits(lock_evt_t);
 
-  logic [   NUM_CTX-1:0] pend_other;
-  logic                  wake_pick_valid;
-  logic [     CTX_W-1:0] wake_pick_ctx;
-  logic                  other_pick_valid;
-  logic [     CTX_W-1:0] other_pick_ctx;
-  logic [     CTX_W-1:0] last_grant;
-  logic [ VERDICT_W-1:0] verdict_rdata;
-  logic [LOCK_EVT_W-1:0] lock_rdata;
+  logic    [   NUM_CTX-1:0] pend_other;
+  logic                     wake_pick_valid;
+  logic    [     CTX_W-1:0] wake_pick_ctx;
+  logic                     other_pick_valid;
+  logic    [     CTX_W-1:0] other_pick_ctx;
+  logic    [     CTX_W-1:0] last_grant;
+  logic                     direct_valid;
+  logic    [     CTX_W-1:0] direct_ctx;
+  source_e                  direct_source;
+  logic                     direct_take;
+  logic    [ VERDICT_W-1:0] verdict_rdata;
+  logic    [LOCK_EVT_W-1:0] lock_rdata;
 
   // Hold the payloads until the event is picked
   ukv_ram_1r1w #(
@@ -106,13 +111,44 @@ module ukv_ctx_events
       .index  (other_pick_ctx)
   );
 
-  assign pick_valid = wake_pick_valid || other_pick_valid;
-  assign pick_ctx   = wake_pick_valid ? wake_pick_ctx : other_pick_ctx;
+  // Choose an arriving event, in the order of one context's events
+  always_comb begin
+    direct_valid  = 1'b1;
+    direct_ctx    = admit_ctx;
+    direct_source = SRC_ADMIT;
+    if (admit_valid) begin
+      direct_source = SRC_ADMIT;
+    end else if (verdict_valid) begin
+      direct_ctx    = verdict.ctx;
+      direct_source = SRC_VERDICT;
+    end else if (lock_valid) begin
+      direct_ctx    = lock_evt.ctx;
+      direct_source = SRC_LOCK;
+    end else if (done_valid) begin
+      direct_ctx    = done_ctx;
+      direct_source = SRC_DONE;
+    end else if (expire_valid) begin
+      direct_ctx    = expire_ctx;
+      direct_source = SRC_EXPIRY;
+    end else begin
+      direct_valid = 1'b0;
+    end
+  end
+
+  // Hand the arriving event to S0 when no pending bit is set. It skips its
+  // pending bit, and a verdict or lock payload is written in time for the S0 read.
+  assign pick_direct = !wake_pick_valid && !other_pick_valid && direct_valid;
+  assign direct_take = take && pick_direct;
+
+  assign pick_valid = wake_pick_valid || other_pick_valid || direct_valid;
+  assign pick_ctx    = wake_pick_valid ? wake_pick_ctx : other_pick_valid ? other_pick_ctx : direct_ctx;
 
   // Name the source of the picked context
   always_comb begin
     if (wake_pick_valid) begin
       pick_source = SRC_WAKE;
+    end else if (!other_pick_valid) begin
+      pick_source = direct_source;
     end else if (pend_admit[other_pick_ctx]) begin
       pick_source = SRC_ADMIT;
     end else if (pend_verdict[other_pick_ctx]) begin
@@ -137,7 +173,7 @@ module ukv_ctx_events
       pend_wake    <= '0;
       last_grant   <= '0;
     end else begin
-      if (take && pick_valid) begin
+      if (take && pick_valid && !pick_direct) begin
         case (pick_source)
           SRC_ADMIT:   pend_admit[pick_ctx] <= 1'b0;
           SRC_VERDICT: pend_verdict[pick_ctx] <= 1'b0;
@@ -150,19 +186,19 @@ module ukv_ctx_events
           last_grant <= pick_ctx;
         end
       end
-      if (admit_valid) begin
+      if (admit_valid && !(direct_take && direct_source == SRC_ADMIT)) begin
         pend_admit[admit_ctx] <= 1'b1;
       end
-      if (verdict_valid) begin
+      if (verdict_valid && !(direct_take && direct_source == SRC_VERDICT)) begin
         pend_verdict[verdict.ctx] <= 1'b1;
       end
-      if (lock_valid) begin
+      if (lock_valid && !(direct_take && direct_source == SRC_LOCK)) begin
         pend_lock[lock_evt.ctx] <= 1'b1;
       end
-      if (done_valid) begin
+      if (done_valid && !(direct_take && direct_source == SRC_DONE)) begin
         pend_done[done_ctx] <= 1'b1;
       end
-      if (expire_valid) begin
+      if (expire_valid && !(direct_take && direct_source == SRC_EXPIRY)) begin
         pend_expire[expire_ctx] <= 1'b1;
       end
       if (wake_valid) begin

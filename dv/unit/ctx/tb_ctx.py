@@ -17,7 +17,7 @@ from ctx_model import (
 )
 
 CHECKED_STATS = set(STAT_RESP.values()) | {STAT_LOCKED_PATH, STAT_CONFLICT_WAIT}
-EXPIRY_LATENCY = 6
+EXPIRY_LATENCY = 5
 EXPIRY_SLACK = 600
 RETRY_BUDGET = 4
 
@@ -190,11 +190,14 @@ class Bench:
         dut = self.dut
         self.idle_inputs()
         if self.reset_cycles > 0:
+            # Check the outputs once an edge has sampled the reset, not in the cycle that drives it
+            sampled = not int(dut.rst_n.value)
             dut.rst_n.value = 0
             self.reset_cycles -= 1
             self.model.reset()
             self.clear()
-            self.quiet_check("in reset")
+            if sampled:
+                self.quiet_check("in reset")
             return
         # This cycle ends with the first edge that samples the reset released
         self.quiet_check("in the first cycle after reset")
