@@ -62,7 +62,7 @@ module ukv_rd_place
     ukv_rdval_if.src rdval
 );
 
-  // Input register
+  // Beat as it arrives from the receive queue, header fields valid on the first beat
   logic                   in_valid;
   logic                   in_sop;
   logic                   in_eop;
@@ -118,28 +118,17 @@ module ukv_rd_place
   logic                   place_line0;
   logic                   message_valid;
 
-  // Register the beat
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid <= 1'b0;
-    end else begin
-      in_valid <= cpl.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    in_sop  <= cpl.sop;
-    in_eop  <= cpl.eop;
-    in_data <= cpl.data;
-    in_be   <= cpl.be;
-    if (cpl.sop) begin
-      in_tag        <= cpl.hdr.tag;
-      in_error      <= (cpl.hdr.cpl_status != CPL_SC);
-      in_has_data   <= (cpl.hdr.ttype == TLP_CPLD);
-      in_byte_count <= cpl.hdr.byte_count;
-      in_len_dw     <= cpl.hdr.len_dw;
-    end
-  end
+  // Take the beat straight from the receive queue's output register
+  assign in_valid = rst_n && cpl.valid;
+  assign in_sop = cpl.sop;
+  assign in_eop = cpl.eop;
+  assign in_data = cpl.data;
+  assign in_be = cpl.be;
+  assign in_tag = cpl.hdr.tag;
+  assign in_error = (cpl.hdr.cpl_status != CPL_SC);
+  assign in_has_data = (cpl.hdr.ttype == TLP_CPLD);
+  assign in_byte_count = cpl.hdr.byte_count;
+  assign in_len_dw = cpl.hdr.len_dw;
 
   // Look up the tag on the first beat. A tag that ends in the placement stage this cycle counts
   // as gone.
