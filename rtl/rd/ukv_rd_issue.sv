@@ -100,6 +100,7 @@ module ukv_rd_issue
   logic      [            1:0] out_count;
   tlp_hdr_t                    out_hdr          [2];
   logic                        out_pop;
+  logic                        out_keep;
   logic                        issue;
   request_t                    issue_req;
   tlp_hdr_t                    issue_hdr;
@@ -269,8 +270,10 @@ module ukv_rd_issue
   assign follow_issued     = follow_issue;
   assign follow_issued_ctx = follow_req.ctx;
 
-  // Hold requests for the transmit queue
+  // Hold requests for the transmit queue. A request issued while none is held is
+  // offered in its issue cycle and kept only if it is not taken.
   assign out_pop           = txreq.valid && txreq.ready;
+  assign out_keep          = issue && !((out_count == 2'd0) && out_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -284,7 +287,7 @@ module ukv_rd_issue
     if (out_pop) begin
       out_hdr[0] <= out_hdr[1];
     end
-    if (issue) begin
+    if (out_keep) begin
       if ((out_count - 2'(out_pop)) == 2'd0) begin
         out_hdr[0] <= issue_hdr;
       end else begin
@@ -293,10 +296,10 @@ module ukv_rd_issue
     end
   end
 
-  assign txreq.valid = rst_n && (out_count != 2'd0);
+  assign txreq.valid = rst_n && ((out_count != 2'd0) || issue);
   assign txreq.sop   = 1'b1;
   assign txreq.eop   = 1'b1;
-  assign txreq.hdr   = out_hdr[0];
+  assign txreq.hdr   = (out_count != 2'd0) ? out_hdr[0] : issue_hdr;
   assign txreq.data  = '0;
   assign txreq.be    = '0;
 
