@@ -435,7 +435,9 @@ command outstanding.
    * - pick
      - Takes a wake-up first (lowest context), otherwise rotates over the
        contexts with a pending admit, verdict, lock event, done or expiry. For
-       one context the order is admit, verdict, lock, done, expiry
+       one context the order is admit, verdict, lock, done, expiry. When no
+       pending bit is set, an event arriving in this cycle is taken directly
+       and its pending bit is not set
    * - S0
      - Holds the event while an older event on the same conflict entry (hash
        bits 7:0) is in S1, S2 or S3. Events of one context share its entry,
@@ -452,7 +454,9 @@ command outstanding.
        and response commands, a backoff, a wake-up and a free
 
 An event leaves the pipeline every cycle unless it is held, and a hold lasts at
-most three cycles. The interlock holds the younger event instead of forwarding
+most three cycles. An uncontended event therefore reaches S3 four cycles after
+it arrives. A directly taken verdict or lock event has its payload written in
+its arrival cycle, so the payload RAM read in S0 finds it. The interlock holds the younger event instead of forwarding
 the older one's result.
 
 .. list-table:: Context phases
@@ -624,15 +628,14 @@ verdict per done message.
 
    * - Stage
      - Work
-   * - P1
-     - Input register, samples the lock stamp. Requests the key record for
-       line messages other than ``RD_VERSION``. Writes a bucket line to the
-       candidate RAM
-   * - P2
-     - Key record read
+   * - in
+     - The message from ``ukv_rd``, not registered. Requests the key record
+       for line messages other than ``RD_VERSION`` and writes a bucket line to
+       the candidate RAM
    * - P3
-     - Splits the object header, compares the key field in eight 32-bit
-       chunks and the key length, checks value length at most 472, 40 plus
+     - Input register, samples the lock stamp. Splits the object header,
+       compares the key field in eight 32-bit chunks and the key length as
+       the key record leaves the RAM, checks value length at most 472, 40 plus
        value length within the slot size, and the new PUT object within the
        slot size
    * - P4
@@ -712,6 +715,9 @@ the line 0 stamp is older than the release stamp by the wrapping 32-bit
 compare. ``ukv_lock`` clears a released record when the top two stamp bits
 have advanced by two since its release, which is 2\ :sup:`30` to
 2\ :sup:`31` cycles later, so the wrapping compare never sees it again.
+
+The stages are named after the signal prefixes in the RTL. A verdict leaves six
+cycles after its done message arrives.
 
 ``ukv_val`` has no queue. It takes one message per cycle, and its per-context
 state is written before the next command of the context can arrive.
@@ -809,11 +815,14 @@ end of each command to ``ukv_val``.
    * - Block
      - Work
    * - ``ukv_rd_cmdq``
-     - 128-entry command queue in a RAM with a two-entry prefetch buffer
+     - 128-entry command queue in a RAM with a two-entry prefetch buffer. A
+       command that finds the RAM empty and the buffer not full is written
+       straight into the buffer
    * - ``ukv_rd_issue``
      - Sizes the first request of a command, keeps the command base for
        follow-ups, issues one request per cycle (follow-ups first) when a tag
-       is free, and holds up to two requests for ``ukv_txq``
+       is free, and holds up to two requests for ``ukv_txq``. A request
+       issued while none is held is offered in its issue cycle
    * - ``ukv_rd_tags``
      - 256 tag slots (free, pending, quarantine) with a generation bit,
        owner context, first-request flag, end line and destination
@@ -826,7 +835,7 @@ end of each command to ``ukv_val``.
      - Per context the outstanding requests, the first error, the follow-ups
        left and their next line, and the done request
    * - ``ukv_rd_place``
-     - Completion input register, tag lookup, placement and the validator
+     - Tag lookup on the beat from ``ukv_rxq``, placement and the validator
        channel
    * - ``ukv_rd_buf``
      - Four banks and their per-bank arbiter
