@@ -1,0 +1,28 @@
+# Layout settings for ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= ukv_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))ukv_top.sdc
+
+# Macros behind the RAM wrappers
+UKV_MACROS = fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 \
+  fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(UKV_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(UKV_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners, each with the macro timing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+export HOLD_SLACK_MARGIN ?= 0
+export SETUP_SLACK_MARGIN ?= 0
