@@ -31,8 +31,9 @@ engine, and medium for one that misses a stated target.
      - Read commands carry a destination. Bucket reads, version re-reads and
        PUT first-line reads go to the validator only and never write the
        request data buffer.
-     - Read engine unit test of a staged region surviving a first-line read.
-       Top-level PUT test that checks the stored object byte for byte
+     - Read engine unit test ``test_validator_only_reads``. Top-level
+       ``test_put_then_get`` (stored object byte for byte) and
+       ``test_dr1_staged_image_and_version_reread``
    * - DR-2
      - A conflict chain is woken only by a release. A PUT owner that answers
        NOT_FOUND or TOO_LARGE, or a locked GET that ends BUSY or ERROR, never
@@ -41,8 +42,8 @@ engine, and medium for one that misses a stated target.
      - Ownership ends on every final exit from the locked path, with or
        without a release, and passes to the next waiting writer. A release
        followed by a restart does not end it.
-     - Context unit tests of each owner exit with waiters chained, and of a
-       restart that must not wake them
+     - Context unit test ``test_owner_exits``, with a restart that must not
+       wake waiters. Top-level ``test_dr2_exits_with_waiters``
    * - DR-3
      - The lease expires while a CAS is in flight. The CAS succeeds at the
        host, but its completion is dropped as stale, so the object stays odd.
@@ -51,8 +52,8 @@ engine, and medium for one that misses a stated target.
      - At lease expiry no new CAS is sent, and the slot waits for the CAS in
        flight. A successful one is released before BUSY. Lock tags carry a
        generation. A CAS timeout never writes a release and is logged.
-     - Top-level test with a host writer holding the lock past the lease, and
-       the protocol model
+     - Top-level ``test_dr3_lease_expiry_with_cas_in_flight`` and
+       ``test_busy_after_lease``
    * - DR-4
      - A reset with reads outstanding clears the tag table, and a pre-reset
        completion ends the first new read with wrong data. Credits announced
@@ -61,8 +62,8 @@ engine, and medium for one that misses a stated target.
      - The reset is a transaction-layer reset. The link core drops
        completions of requests sent before it, and both sides announce their
        full initial credits after it.
-     - Top-level reset test with reads and MMIO outstanding and a request in
-       the first cycle after reset. Read engine unit reset test
+     - Top-level ``test_dr4_reset_mid_traffic``. Read engine unit test
+       ``test_reset_mid_traffic``
    * - DR-5
      - Completion-error recovery re-reads only the failed chunk of an 8-line
        object. The retried chunk records a newer first version than the older
@@ -70,8 +71,8 @@ engine, and medium for one that misses a stated target.
      - High
      - An error answers ERROR. Recovery, when it is added, restarts the whole
        attempt at the object read.
-     - Top-level test of an error-status completion in the middle of an object
-       read with a writer racing it
+     - Top-level ``test_error_mid_object``, which checks the ERROR answer.
+       Recovery is not built
    * - DR-6
      - Keys A and B share a bucket and a signature, and B is hot. GET(A)
        fails on B's object four times, locks B, fails the key check and loops
@@ -80,7 +81,7 @@ engine, and medium for one that misses a stated target.
      - A key mismatch in line 0 is final. The engine moves to the next
        candidate without counting a failure, and locks only a candidate whose
        key matched.
-     - Top-level signature-collision test with a hot colliding key
+     - Top-level ``test_dr6_signature_collision``
    * - DR-7
      - In the context pipeline a wake-up reads a conflict entry, and a new
        request reads the same stale entry a cycle later and appends itself
@@ -88,8 +89,8 @@ engine, and medium for one that misses a stated target.
      - High
      - Events on the same context or conflict entry are interlocked. The
        younger event is held until the older one has written back.
-     - Context unit test of back-to-back same-key admits racing wake-ups, and
-       the pipeline model
+     - Context unit test ``test_same_key_race``. The pipeline model runs of
+       ``make model``, with the planted run ``planted_wake_race``
    * - DR-8
      - A locked GET on the hottest key keeps the version odd for about 820
        cycles and fails every optimistic GET in flight on that key, so about
@@ -97,7 +98,7 @@ engine, and medium for one that misses a stated target.
      - Medium
      - A locked GET records the object and the version it took, and the
        validator treats versions v, v+1 and v+2 of that object as unchanged.
-     - Contention target measurement in the top-level tests
+     - Top-level ``test_target_contention_dr8``
    * - DR-9
      - A 104-byte object at offset 192 is split into two reads, and the
        second waits for the first's first completion. One GET in four takes
@@ -106,15 +107,16 @@ engine, and medium for one that misses a stated target.
      - Medium
      - Layout rule: an object of up to 256 bytes never crosses a 256-byte
        boundary, and a larger one starts on one.
-     - Latency target measurement with objects placed across the table
+     - Top-level ``test_target_latency_dr9``, with objects placed across the
+       table
    * - DR-10
      - Tag values with bits 9 and 8 both zero are reserved by PCIe when 10-bit
        tags are enabled, so half the planned read tags were illegal.
      - High
      - Bits 9:8 are 01 or 10 for the two read generations and 11 for lock
        tags.
-     - Assertion on every transmitted tag in the transmit queue checker, and
-       a top-level check on the PCIe transmit stream
+     - Tag assertion in the transmit queue checker, run by every test. Top-
+       level ``test_dr10_tag_values``
 
 .. list-table:: Cases of the second review
    :header-rows: 1
@@ -134,7 +136,9 @@ engine, and medium for one that misses a stated target.
      - A sixth host software rule. When an object is replaced or moved, its
        lock is held from before its value is copied until it has been
        unlinked and marked not live.
-     - Protocol model of a host move
+     - Protocol model runs ``protocol_move`` and ``planted_move_unlocked`` of
+       ``make model``. No simulation test, because the rule binds host
+       software
    * - SR-2
      - A PUT holds the lock and its writes wait for posted credits when the
        lease expires. Answering BUSY at once frees the context under a
@@ -143,8 +147,8 @@ engine, and medium for one that misses a stated target.
      - Once the lock is held within the lease, the operation runs to its
        release and answers its real result. The lease then only stops a
        further CAS or restart.
-     - Top-level test of a lease expiring while a PUT's writes wait for posted
-       credits
+     - Top-level ``test_lease_expiry_during_put_writes``. Protocol model run
+       ``planted_lease_release``
    * - SR-3
      - The record that excuses read-only locks had no end. After the object
        is reused, or the version wraps, an old record accepts a torn GET whose
@@ -152,8 +156,9 @@ engine, and medium for one that misses a stated target.
      - High
      - The record excuses only attempts whose line 0 arrived before the
        lock's release was sent, by a wrapping time stamp compare.
-     - Protocol model, and a top-level test of a GET that starts after a
-       locked GET's release and meets a host writer
+     - Protocol model runs ``planted_record_reuse`` and
+       ``planted_record_wrap``. Top-level ``test_version_wrap`` and
+       ``test_target_contention_dr8`` exercise the record
    * - SR-4
      - Reset in the middle of a frame. The MAC appends the first response
        after reset to a cut frame, and the receive side takes the middle of a
@@ -162,7 +167,7 @@ engine, and medium for one that misses a stated target.
      - The reset contract extends to the MAC. It drops a cut transmit frame
        and the rest of a cut receive frame, so both streams restart at a frame
        boundary.
-     - Top-level reset test in the middle of a receive and a transmit frame
+     - Top-level ``test_mac_reset_mid_frame``
    * - SR-5
      - An MMIO read completion with IDO set passes a release write of the
        engine's own function, because the table compared the completion's
@@ -170,12 +175,12 @@ engine, and medium for one that misses a stated target.
      - High
      - The ordering ID of a completion is its completer ID, in the single
        ordering table and every copy generated from it.
-     - Transmit queue unit test and proof. Top-level test of an IDO MMIO read
-       behind a posted write carrying the completer ID
+     - Transmit queue unit tests and bounded check. Top-level
+       ``test_posted_starvation_and_ido``
    * - SR-6
      - Host reads and completions pass earlier host writes in the receive
        queue, so a read after a burst of register writes returns an old value.
      - High
      - A host read, and a completion to the engine, is delivered only after
        every host write received before it has been applied.
-     - Top-level test of a read after a burst of register writes
+     - Top-level ``test_host_read_after_write_burst``

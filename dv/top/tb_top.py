@@ -463,8 +463,10 @@ class BusyAfterLease(UkvBase):
         record = get(tb, entry.key, expect={"status": k.ST_BUSY})
         await tb.wait_for(lambda: record.accepted is not None, 2000, "GET accepted")
         await tb.wait_for(lambda: tb.now >= record.accepted + 200, 400, "GET admitted")
-        inflight = await tb.read_reg(k.REG_TABLE_BASE + k.REG_TBL_INFLIGHT)
-        check(inflight == 1 or record.response is not None, f"INFLIGHT {inflight} with one GET waiting")
+        for _ in range(3):
+            inflight = await tb.read_reg(k.REG_TABLE_BASE + k.REG_TBL_INFLIGHT)
+            check(inflight == 1 or record.response is not None, f"INFLIGHT {inflight} with one GET waiting")
+            await tb.cycles(37)
         await tb.wait_for(lambda: record.response is not None, 20000, "BUSY response")
         self.logger.info("BUSY after %d cycles", tb.now - start)
         check(tb.host.mem.load32(entry.addr) == version + 1, "engine changed a version a host writer holds")
@@ -802,6 +804,95 @@ class DeleteDuringLockedPath(UkvBase):
               f"statistics {stats}, {cas_sent} CAS sent")
         get(tb, entries[1].key, expect=expect_current(tb, entries[1].key))
         await tb.drain()
+
+
+@pyuvm.test()
+class LeaseExpiryDuringPutWrites(UkvBase):
+    """Posted credits are withheld and the posted partition of the transmit queue fills, so PUTs that hold
+    their locks cannot queue their image writes while their leases end. Each PUT still writes its whole
+    image, releases and answers OK."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, ph=1, pd=16)
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        lease = 1500
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 10, value_len=300)
+        await tb.configure(**locked_config(tb, lease=lease))
+        link = tb.env.pcie
+        link.held_classes = {"ph", "pd"}
+        records = [put(tb, entry.key, random_bytes(tb.rng, 300), expect={"status": k.ST_OK})
+                   for entry in entries[:8]]
+        await tb.wait_for(lambda: len(tb.checker.grants) >= 6, 20000, "locks granted to the PUTs")
+        await tb.cycles(3 * lease)
+        held = [addr for addr, grant in tb.checker.grants.items() if not grant["released"]]
+        answered = [r for r in records if r.response is not None]
+        self.logger.info("%d locks held past the lease with writes waiting, %d PUTs answered", len(held),
+                         len(answered))
+        check(held and len(answered) < len(records), "no PUT held its lock past the lease with writes waiting")
+        link.held_classes = set()
+        await tb.wait_for(lambda: all(r.response is not None for r in records), 40000, "every PUT answered")
+        await tb.drain()
+        statuses = [r.response.status for r in records]
+        check(statuses == [k.ST_OK] * len(records), f"statuses {statuses}, expected OK for every PUT")
+        for entry in entries[:8]:
+            final = tb.host.mem.load32(entry.addr)
+            check(final % 2 == 0, f"object {entry.addr:#x} left at odd version {final:#x}")
+        stats = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_BUSY"])
+        check(stats == {"STAT_RESP_OK": 8, "STAT_RESP_BUSY": 0}, f"statistics {stats}")
+        for entry in entries[:8]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+
+
+@pyuvm.test()
+class CasBackoffSpacing(UkvBase):
+    """CAS retries on an odd version wait the backoff of the interface specification: after the n-th
+    odd result, between B and 2B cycles with B = BACKOFF_BASE << min(n - 1, BACKOFF_MAX)."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.progress_window = 20000
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        base, most = 1024, 3
+        slack = 300
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 4)
+        await tb.configure(LEASE=40000, BACKOFF_BASE=base, BACKOFF_MAX=most)
+        entry = entries[0]
+        version = hold_lock(tb, entry)
+        sends, serves = [], []
+
+        def on_send(tlp, now):
+            if tlp.ttype == CAS and tlp.addr == entry.addr:
+                sends.append(now)
+            return None
+
+        def on_serve(tlp, old, now):
+            if tlp.addr == entry.addr:
+                serves.append((now, old))
+        tb.fabric.add_read_hook(on_send)
+        tb.host.cas_hooks.append(on_serve)
+        record = put(tb, entry.key, random_bytes(tb.rng, 64), expect={"status": k.ST_OK})
+        await tb.wait_for(lambda: len(sends) >= 5, 40000, "five CAS attempts")
+        release_lock(tb, entry, version)
+        await tb.wait_for(lambda: record.response is not None, 40000, "response to the PUT")
+        await tb.drain()
+        for attempt in range(1, 4):
+            check(serves[attempt - 1][1] % 2 == 1, f"CAS {attempt} did not meet an odd version")
+            gap = sends[attempt] - serves[attempt - 1][0]
+            low = base << min(attempt - 1, most)
+            self.logger.info("retry %d after an odd version: %d cycles, window [%d, %d)", attempt, gap, low,
+                             2 * low + slack)
+            check(low <= gap < 2 * low + slack, f"retry {attempt} came {gap} cycles after the odd result, "
+                                                 f"expected [{low}, {2 * low + slack})")
 
 
 async def repair_odd_versions(tb):

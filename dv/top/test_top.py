@@ -155,6 +155,14 @@ def test_delete_during_locked_path():
     run_cocotb("DeleteDuringLockedPath", seed=32)
 
 
+def test_lease_expiry_during_put_writes():
+    run_cocotb("LeaseExpiryDuringPutWrites", seed=33)
+
+
+def test_cas_backoff_spacing():
+    run_cocotb("CasBackoffSpacing", seed=34)
+
+
 def test_dr4_reset_mid_traffic():
     run_cocotb("Dr4ResetMidTraffic", seed=23)
 
