@@ -198,7 +198,7 @@ unless ``--keep`` is given to the script.
      - Default
      - Use
    * - ``MUTANT_UNITS``
-     - ``txq rd ctx``
+     - all ten units
      - Units whose rows are run
    * - ``MUTANT_JOBS``
      - ``4``
@@ -216,79 +216,185 @@ still in its file, without running anything.
 Rows in CI
 ----------
 
-A unit's rows join the run list once the unit's own tests pass. The context
-table (ctx), the read engine (rd) and the transmit queue (txq) have
-testbenches of their own that pass, so their nine rows are run. Their rows
-name the whole unit test module, which stops at the first failing test.
-
-The other seven units have no testbench of their own. Their rows name the
-top-level test in ``dv/top/test_top.py`` that exercises the unit most. These
-rows are listed by the target as not run until the unit is added to
-``MUTANT_UNITS``.
+``make ci`` runs every row of the table. The rows of the context table (ctx),
+the read engine (rd) and the transmit queue (txq) name their unit test module.
+The rows of the other seven units name the top-level test of
+``dv/top/test_top.py`` that catches them.
 
 Results
 -------
 
-The nine rows of ctx, rd and txq were run with ``make -f mk/verify.mk
-mutants`` before the table was committed. The other 21 rows were listed as
-not run. Row M19 was applied at line 68 of ``ukv_txq_dep.sv``, to which its
-old text had moved.
+The table below gives the outcome of the last run of each row with
+``make mutants``. The rows were run in three passes: all 30 rows of the first
+draw, then the rows that survived or did not build, after new tests were
+added, and then the rows that still survived. Rows M12 and M13 did not build
+in the first pass because the copy of the tree was taken while another file
+was being edited. They built and ran in the second pass.
 
 .. list-table:: Mutant results
    :header-rows: 1
-   :widths: 7 7 10 46 30
+   :widths: 8 8 10 40 34
 
    * - Row
      - Unit
      - Kind
      - Fault
      - Result
+   * - M01
+     - rx
+     - control
+     - ``sum_valid <= 1'b0;`` to ``sum_valid <= 1'b1;`` (``ukv_rx_udp.sv``)
+     - killed (``test_frame_checks``)
+   * - M02
+     - rx
+     - control
+     - ``assign accept = mac_rx_tvalid && mac_rx_tready;`` to ``assign accept = mac_rx_tvalid || mac_rx_tready;`` (``ukv_rx.sv``)
+     - killed (``test_frame_checks``)
+   * - M03
+     - rx
+     - data
+     - ``assign evt.inflight_inc = 1'b0;`` to ``assign evt.inflight_inc = 1'b1;`` (``ukv_rx_check.sv``)
+     - killed (``test_busy_after_lease``, second pass)
    * - M04
      - ctx
      - control
-     - ``ctrl.phase == PH_LINE0`` becomes ``!=``
+     - ``if (ctrl.phase == PH_LINE0) begin`` to ``if (ctrl.phase != PH_LINE0) begin`` (``ukv_ctx_decide.sv``)
      - killed (``test_owner_exits``)
    * - M05
      - ctx
      - data
-     - ``ctrl_next.held`` set on a lock error
+     - ``ctrl_next.held = 1'b0;`` to ``ctrl_next.held = 1'b1;`` (``ukv_ctx_decide.sv``)
      - survived, waived
    * - M06
      - ctx
      - data
-     - ``exit_now`` set by default
+     - ``exit_now = 1'b0;`` to ``exit_now = 1'b1;`` (``ukv_ctx_decide.sv``)
      - killed (``test_admit_full_rate``)
+   * - M08
+     - val
+     - control
+     - ``p6_valid <= 1'b0;`` to ``p6_valid <= 1'b1;`` (``ukv_val.sv``)
+     - killed (``test_version_wrap``)
+   * - M09
+     - val
+     - data
+     - ``seen_q[p5_msg.ctx] <= 1'b1;`` to ``seen_q[p5_msg.ctx] <= 1'b0;`` (``ukv_val.sv``)
+     - killed (``test_version_wrap``)
+   * - M10
+     - lock
+     - control
+     - ``evt.stat_inc[STAT_CAS_ISSUED] = rst_n && stat_issued_q;`` to ``evt.stat_inc[STAT_CAS_ISSUED] = rst_n || stat_issued_q;`` (``ukv_lock.sv``)
+     - killed (``test_delete_during_locked_path``, second pass)
+   * - M11
+     - lock
+     - data
+     - ``stat_issued_q <= 1'b0;`` to ``stat_issued_q <= 1'b1;`` (``ukv_lock.sv``)
+     - killed (``test_delete_during_locked_path``, second pass)
+   * - M12
+     - lock
+     - data
+     - ``backoff1_attempt - 1'b1 : cfg.cfg.backoff_max;`` to ``backoff1_attempt + 1'b1 : cfg.cfg.backoff_max;`` (``ukv_lock.sv``)
+     - killed (``test_cas_backoff_spacing``, third pass)
+   * - M13
+     - wr
+     - control
+     - ``if (load) begin`` to ``if (!(load)) begin`` (``ukv_wr.sv``)
+     - killed (``test_put_then_get``, second pass)
+   * - M14
+     - wr
+     - control
+     - ``next_sop = chunk_left == '0;`` to ``next_sop = chunk_left != '0;`` (``ukv_wr.sv``)
+     - killed (``test_put_then_get``)
+   * - M15
+     - wr
+     - data
+     - ``next_hdr.ro = 1'b1;`` to ``next_hdr.ro = 1'b0;`` (``ukv_wr.sv``)
+     - killed (``test_put_then_get``)
    * - M16
      - rd
      - control
-     - ``state_valid`` from ``||``
+     - ``assign state_valid = place_valid && place_ok;`` to ``assign state_valid = place_valid || place_ok;`` (``ukv_rd_place.sv``)
      - killed (``test_reads``)
    * - M17
      - rd
      - data
-     - ``running`` set during reset
-     - survived the first run, killed (``test_reset_mid_traffic``) after the
-       test was extended
+     - ``running <= 1'b0;`` to ``running <= 1'b1;`` (``ukv_rd_buf.sv``)
+     - killed (``test_reset_mid_traffic``)
    * - M18
      - rd
      - data
-     - ``follow_req.to_buffer`` cleared
+     - ``follow_req.to_buffer <= 1'b1;`` to ``follow_req.to_buffer <= 1'b0;`` (``ukv_rd_issue.sv``)
      - killed (``test_reads``)
    * - M19
      - txq
      - control
-     - commit index ``==`` becomes ``!=``
-     - killed (ordering assertion)
+     - ``if (commit_valid && commit_idx == IDX_W'(entry)) begin`` to ``if (commit_valid && commit_idx != IDX_W'(entry)) begin`` (``ukv_txq_dep.sv``)
+     - killed (ordering assertion of the checker)
    * - M20
      - txq
      - control
-     - ``ready_vec`` from ``||``
-     - killed (pick assertion)
+     - ``assign ready_vec[entry] = waiting_q[entry] && !leave[entry] && row_clear[entry];`` to ``assign ready_vec[entry] = waiting_q[entry] || !leave[entry] && row_clear[entry];`` (``ukv_txq_sched.sv``)
+     - killed (ordering assertion of the checker)
    * - M21
      - txq
      - data
-     - ``lane_mask`` from ``+ 1``
+     - ``assign lane_mask = ~((BE_W'(1) << {read_lane_q, 2'b00}) - BE_W'(1));`` to ``assign lane_mask = ~((BE_W'(1) << {read_lane_q, 2'b00}) + BE_W'(1));`` (``ukv_txq_seq.sv``)
      - killed (``random_mix``)
+   * - M22
+     - rxq
+     - control
+     - ``started_q   <= 1'b1;`` to ``started_q   <= 1'b0;`` (``ukv_rxq.sv``)
+     - killed (``test_host_read_after_write_burst``)
+   * - M23
+     - rxq
+     - data
+     - ``unsupported_q <= 1'b0;`` to ``unsupported_q <= 1'b1;`` (``ukv_rxq.sv``)
+     - killed (``test_mmio_registers``, second pass)
+   * - M24
+     - rxq
+     - data
+     - ``assign evt.inflight_dec = 1'b0;`` to ``assign evt.inflight_dec = 1'b1;`` (``ukv_rxq.sv``)
+     - killed (``test_busy_after_lease``, third pass)
+   * - M25
+     - tx
+     - control
+     - ``tag_rptr <= tag_rptr + 1'b1;`` to ``tag_rptr <= tag_rptr - 1'b1;`` (``ukv_tx_fetch.sv``)
+     - killed (``test_get_basic``)
+   * - M26
+     - tx
+     - control
+     - ``done_valid <= out_pop && out_head.last;`` to ``done_valid <= out_pop || out_head.last;`` (``ukv_tx_frame.sv``)
+     - killed (``test_get_basic``)
+   * - M27
+     - tx
+     - data
+     - ``assign evt.inflight_inc = 1'b0;`` to ``assign evt.inflight_inc = 1'b1;`` (``ukv_tx.sv``)
+     - killed (``test_get_basic``)
+   * - M28
+     - csr
+     - control
+     - ``assign write_en = req_valid_q && req_write_q && mapped && !read_only;`` to ``assign write_en = req_valid_q || req_write_q && mapped && !read_only;`` (``ukv_csr.sv``)
+     - killed (``test_mmio_registers``)
+   * - M29
+     - csr
+     - data
+     - ``global_read_only = 1'b1;`` to ``global_read_only = 1'b0;`` (``ukv_csr.sv``)
+     - killed (``test_mmio_registers``, second pass)
+   * - M30
+     - csr
+     - data
+     - ``put_q       <= 1'b0;`` to ``put_q       <= 1'b1;`` (``ukv_csr_table.sv``)
+     - killed (``test_mmio_registers``)
+   * - M31
+     - val
+     - control
+     - ``p3_chunk_eq[chunk] = p3_msg.data[8*OBJ_KEY_OFFSET+32*chunk+:32] == p3_key[32*chunk+:32];`` to ``p3_chunk_eq[chunk] = p3_msg.data[8*OBJ_KEY_OFFSET+32*chunk+:32] != p3_key[32*chunk+:32];`` (``ukv_val.sv``)
+     - killed (``test_version_wrap``)
+   * - M07
+     - val
+     - control
+     - ``p1_valid <= 1'b0`` to ``1'b1`` in ``ukv_val.sv``
+     - killed (``test_version_wrap``), then retired when its line was removed
 
 Survivors and waivers
 ---------------------

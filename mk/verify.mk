@@ -3,7 +3,7 @@
 PYTHON ?= python3
 
 # Units whose mutant rows are run; a unit joins once its own tests pass
-MUTANT_UNITS ?= txq rd ctx
+MUTANT_UNITS ?= rx ctx val lock wr rd txq rxq tx csr
 MUTANT_JOBS ?= 4
 MUTANT_TIMEOUT ?= 1200
 MUTANT_ONLY ?=
