@@ -11,7 +11,7 @@ export PYTHONPATH := $(CURDIR)/dv:$(PYTHONPATH)
 .PHONY: ci lint lint-verilator lint-slang test test-unit test-top tables elab model formal synth pnr clean
 
 # Run what CI runs
-ci: lint elab test
+ci: lint elab test coverage formal mutants
 
 # Lint every shipped build
 lint: lint-verilator lint-slang

@@ -758,7 +758,11 @@ class CasTimeout(UkvBase):
               f"error log {code}/{addr:#x}/{info:#x}, expected CAS_TIMEOUT/{entry.addr:#x}/{version + 1:#x}")
         stats = await tb.read_stats(["STAT_CPL_TIMEOUT", "STAT_RESP_ERROR"])
         check(stats == {"STAT_CPL_TIMEOUT": 1, "STAT_RESP_ERROR": 1}, f"statistics {stats}")
-        get(tb, entries[1].key, expect=expect_current(tb, entries[1].key))
+
+        # Let the timed-out lock slot leave its quarantine, then lock every other object
+        await tb.cycles(3 * timeout)
+        for entry in entries[1:]:
+            put(tb, entry.key, random_bytes(tb.rng, 64), expect={"status": k.ST_OK})
         await tb.drain()
 
 
