@@ -384,7 +384,8 @@ gives a 122-byte frame (two beats).
      - The lock could not be taken within the lease
    * - 3
      - ERROR
-     - A completion for the request had an error status or timed out
+     - A read failed with no error restart left, or its CAS failed or timed
+       out
    * - 4
      - TOO_LARGE
      - The PUT value does not fit the object's slot size
@@ -592,6 +593,45 @@ operations.
    never land before its data. The response is sent after the release has
    entered the engine's transmit queue.
 
+Completion-error recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read of an attempt fails when a completion for it has a status other than
+SC, is malformed, or does not arrive within the completion timeout. Each
+failed read is logged, counted and reported by MSI as the error log section
+says. The engine then waits until every other read of the request has
+returned or timed out, and recovers as below while the request has error
+restarts left. ``ERROR_BUDGET`` sets the error restarts of one request
+(default 2). With 0 the first failed read answers ERROR.
+
+.. list-table:: Recovery from a failed read
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Failed read
+     - Next step
+   * - Bucket read
+     - After the backoff, the attempt starts again at the bucket read
+   * - Object read (either request of a two-request object), version
+       re-read, or first-line read of a PUT before the lock
+     - After the backoff, the attempt starts again at the object read (the
+       first-line read for a PUT) of the same candidate, so that both
+       versions are sampled again. One chunk is never read again alone
+   * - Read under the held lock
+     - The read is sent again under the lock when the lease has not expired.
+       When it has, the lock is released and the request answers ERROR
+   * - CAS
+     - No recovery: the request answers ERROR without a release, as on the
+       locked path
+
+The backoff is the one of the request's latest failed attempt, or of the
+first when none has failed. An error restart does not count against
+``RETRY_BUDGET`` and is not a failed attempt. When no error restart is left,
+the request answers ERROR, after releasing the lock when it holds one.
+``ERR_RECOVERED`` counts the requests that had at least one error restart and
+answered with any other status, and ``ERR_FAILED`` the requests that answered
+ERROR after a failed read.
+
 Requests on one key
 ~~~~~~~~~~~~~~~~~~~
 
@@ -673,10 +713,13 @@ PCIe reserves the 10-bit tag values whose bits 9 and 8 are both zero, so the
 engine never uses them. A read tag has bits 9:8 equal to 01 or 10 (its slot's
 generation) and its slot number (0 to 255) in bits 7:0. A lock tag has bits
 9:8 equal to 11, a generation count in bits 7:4 and the lock slot in bits 3:0.
-When a tag times out, its slot changes generation and stays out of use for one
-more timeout period, so a late completion for it is recognized as stale,
-dropped and counted. A completion whose tag is not pending, or whose
-generation differs, is stale.
+The completion timeout of a read counts from the cycle in which its request is
+taken on the PCIe transmit stream, so time spent waiting in the engine for
+credits does not count. When a tag times out, or a malformed completion ends
+its read, its slot changes generation and stays out of use for one more
+timeout period, so a late completion for it is recognized as stale, dropped
+and counted. A completion whose tag is not pending, or whose generation
+differs, is stale.
 
 Completions to the engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -686,6 +729,13 @@ The link core may deliver the completions of one read in one piece or split at
 Completions of different tags may interleave in any order. ``byte_count`` and
 ``lower_addr`` follow PCIe. A completion with a status other than SC ends its
 read.
+
+A successful completion is malformed when it disagrees with the part of its
+read that is still outstanding: ``lower_addr`` is not bits 6:0 of the next
+byte expected, ``byte_count`` is not the number of bytes still expected, it
+carries no data, or its length exceeds ``byte_count`` or ends short of it at
+other than a 64-byte address boundary. A malformed completion is not written
+anywhere and ends its read with an error.
 
 The engine takes completions without credit limits and never holds
 ``pcie_rx_ready`` low outside reset.
@@ -734,9 +784,11 @@ as completer ID, ``lower_addr`` equal to the address bits 6:0, and the
 request's RO bit. It copies the request's IDO bit in builds with IDO.
 
 A host read is answered only after every host write received before it has
-been applied, so a read returns the value of the last write before it.
-Completions to the engine's reads are likewise not delivered ahead of host
-writes received before them. Host writes always drain, so this cannot
+been applied, so a read returns the value of the last write before it. It
+waits for no write received after it: a read is passed to the registers
+within 16 cycles of the last earlier write being applied, however many writes
+follow it. Completions to the engine's reads are likewise not delivered ahead
+of host writes received before them. Host writes always drain, so this cannot
 deadlock.
 
 Ordering table
@@ -860,6 +912,11 @@ after every earlier write.
      - 4
      - Failed optimistic attempts before the locked path, bits 2:0, 1 to 7
        (a write of 0 stores 1)
+   * - 0x034
+     - ERROR_BUDGET
+     - RW
+     - 2
+     - Error restarts of one request after failed reads, bits 2:0, 0 to 7
    * - 0x040
      - MSI_ADDR_LO
      - RW
@@ -1024,6 +1081,15 @@ the counter increments. Counters wrap and are cleared only by reset.
    * - 35
      - CONFLICT_WAIT
      - Requests that waited behind a conflict owner
+   * - 36
+     - CPL_MALFORMED
+     - Malformed read completions
+   * - 37
+     - ERR_RECOVERED
+     - Requests that answered other than ERROR after an error restart
+   * - 38
+     - ERR_FAILED
+     - Requests that answered ERROR after a failed read
 
 Error log
 ~~~~~~~~~
@@ -1061,6 +1127,10 @@ captured and ``MSI_CTRL.ENABLE`` is set, the engine sends one MSI.
      - MMIO
      - Request address, or register offset for an unmapped register
      - Write flag (bit 16), BAR hit (bits 15:10) and length (bits 9:0)
+   * - 6
+     - CPL_MALFORMED
+     - Read address
+     - Tag
 
 Errors
 ------
@@ -1076,9 +1146,11 @@ Errors
      - Dropped and counted by reason, no response
    * - Request for a disabled or absent table, or an opcode not built
      - Error response with its status
-   * - Read completion with an error status, or read completion timeout
-     - The read waits for its other tags, then the request answers ERROR
-       (after releasing the lock when it holds one). The error log records it
+   * - Read completion with an error status, malformed read completion, or
+       read completion timeout
+     - The error log records it, and the request recovers as the
+       completion-error recovery section says. With no error restart left it
+       answers ERROR (after releasing the lock when it holds one)
    * - CAS completion with an error status, or CAS timeout
      - The request answers ERROR without a release. The error log records the
        object for host repair
@@ -1127,6 +1199,9 @@ Where requests meet
    * - Tag reused after a timeout
      - The slot stays out of use for one more timeout period and changes
        generation. A late completion for the old tag is dropped as stale
+   * - Late completion for a read that failed and was sent again
+     - The old tag's completion is dropped as stale and counted. The new read
+       has its own tag
    * - Completion and host write on the receive stream
      - The completion is delivered after the write has been applied
 

@@ -16,6 +16,7 @@
 #define UKV_REG_BACKOFF_BASE 0x0028u
 #define UKV_REG_BACKOFF_MAX  0x002Cu
 #define UKV_REG_RETRY_BUDGET 0x0030u
+#define UKV_REG_ERROR_BUDGET 0x0034u
 #define UKV_REG_MSI_ADDR_LO  0x0040u
 #define UKV_REG_MSI_ADDR_HI  0x0044u
 #define UKV_REG_MSI_DATA     0x0048u
@@ -57,6 +58,7 @@
 #define UKV_BACKOFF_BASE_RESET 32u
 #define UKV_BACKOFF_MAX_RESET  4u
 #define UKV_RETRY_BUDGET_RESET 4u
+#define UKV_ERROR_BUDGET_RESET 2u
 #define UKV_UDP_PORT_RESET     7000u
 
 /* Addresses of a table descriptor register and of a counter */
@@ -66,7 +68,7 @@
 
 /* Engine limits */
 #define UKV_NUM_TABLES 8
-#define UKV_NUM_STATS  36
+#define UKV_NUM_STATS  39
 #define UKV_STAT_W     48
 #define UKV_GEOM_MAX   24
 
@@ -116,6 +118,9 @@
 #define UKV_STAT_TX_FRAMES      33
 #define UKV_STAT_MMIO_UNSUPP    34
 #define UKV_STAT_CONFLICT_WAIT  35
+#define UKV_STAT_CPL_MALFORMED  36
+#define UKV_STAT_ERR_RECOVERED  37
+#define UKV_STAT_ERR_FAILED     38
 
 /* Statistics counter offsets, LO word */
 #define UKV_REG_STAT_RX_FRAMES_LO      0x0400u
@@ -154,13 +159,17 @@
 #define UKV_REG_STAT_TX_FRAMES_LO      0x0508u
 #define UKV_REG_STAT_MMIO_UNSUPP_LO    0x0510u
 #define UKV_REG_STAT_CONFLICT_WAIT_LO  0x0518u
+#define UKV_REG_STAT_CPL_MALFORMED_LO  0x0520u
+#define UKV_REG_STAT_ERR_RECOVERED_LO  0x0528u
+#define UKV_REG_STAT_ERR_FAILED_LO     0x0530u
 
 /* Error codes */
-#define UKV_ERR_NONE        0
-#define UKV_ERR_CPL_STATUS  1
-#define UKV_ERR_CPL_TIMEOUT 2
-#define UKV_ERR_CAS_TIMEOUT 3
-#define UKV_ERR_CAS_STATUS  4
-#define UKV_ERR_MMIO        5
+#define UKV_ERR_NONE          0
+#define UKV_ERR_CPL_STATUS    1
+#define UKV_ERR_CPL_TIMEOUT   2
+#define UKV_ERR_CAS_TIMEOUT   3
+#define UKV_ERR_CAS_STATUS    4
+#define UKV_ERR_MMIO          5
+#define UKV_ERR_CPL_MALFORMED 6
 
 #endif

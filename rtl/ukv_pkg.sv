@@ -58,6 +58,7 @@ package ukv_pkg;
   localparam int unsigned CONFLICT_W = 8;
   localparam int unsigned NUM_CONFLICT = 256;
   localparam int unsigned ATTEMPT_W = 3;
+  localparam int unsigned ERR_BUDGET_W = 3;
   localparam int unsigned STAMP_W = 32;
 
   // Bucket slot, one little-endian 64-bit word
@@ -231,7 +232,8 @@ package ukv_pkg;
   typedef enum logic [1:0] {
     RS_OK        = 2'd0,
     RS_CPL_ERROR = 2'd1,
-    RS_TIMEOUT   = 2'd2
+    RS_TIMEOUT   = 2'd2,
+    RS_MALFORMED = 2'd3
   } rd_status_e;
 
   typedef struct packed {
@@ -269,11 +271,13 @@ package ukv_pkg;
   } verdict_t;
 
   // Lock unit commands and events
-  typedef enum logic [1:0] {
-    LK_ACQUIRE = 2'd0,
-    LK_RELEASE = 2'd1,
-    LK_RESTART = 2'd2,
-    LK_FINISH  = 2'd3
+  // LK_RETRY asks to read again under the held lock while the lease runs
+  typedef enum logic [2:0] {
+    LK_ACQUIRE = 3'd0,
+    LK_RELEASE = 3'd1,
+    LK_RESTART = 3'd2,
+    LK_FINISH  = 3'd3,
+    LK_RETRY   = 3'd4
   } lock_op_e;
 
   typedef struct packed {
@@ -360,6 +364,7 @@ package ukv_pkg;
     logic [15:0]                 backoff_base;
     logic [3:0]                  backoff_max;
     logic [ATTEMPT_W-1:0]        retry_budget;
+    logic [ERR_BUDGET_W-1:0]     error_budget;
     logic [15:0]                 completer_id;
   } cfg_t;
 
@@ -400,20 +405,24 @@ package ukv_pkg;
     STAT_CPL_STALE      = 32,
     STAT_TX_FRAMES      = 33,
     STAT_MMIO_UNSUPP    = 34,
-    STAT_CONFLICT_WAIT  = 35
+    STAT_CONFLICT_WAIT  = 35,
+    STAT_CPL_MALFORMED  = 36,
+    STAT_ERR_RECOVERED  = 37,
+    STAT_ERR_FAILED     = 38
   } stat_e;
 
-  localparam int unsigned NUM_STATS = 36;
+  localparam int unsigned NUM_STATS = 39;
   localparam int unsigned STAT_W = 48;
 
   // Error log
   typedef enum logic [3:0] {
-    ERR_NONE        = 4'd0,
-    ERR_CPL_STATUS  = 4'd1,
-    ERR_CPL_TIMEOUT = 4'd2,
-    ERR_CAS_TIMEOUT = 4'd3,
-    ERR_CAS_STATUS  = 4'd4,
-    ERR_MMIO        = 4'd5
+    ERR_NONE          = 4'd0,
+    ERR_CPL_STATUS    = 4'd1,
+    ERR_CPL_TIMEOUT   = 4'd2,
+    ERR_CAS_TIMEOUT   = 4'd3,
+    ERR_CAS_STATUS    = 4'd4,
+    ERR_MMIO          = 4'd5,
+    ERR_CPL_MALFORMED = 4'd6
   } err_code_e;
 
   typedef struct packed {
@@ -436,6 +445,7 @@ package ukv_pkg;
   localparam logic [15:0] REG_BACKOFF_BASE = 16'h0028;
   localparam logic [15:0] REG_BACKOFF_MAX = 16'h002C;
   localparam logic [15:0] REG_RETRY_BUDGET = 16'h0030;
+  localparam logic [15:0] REG_ERROR_BUDGET = 16'h0034;
   localparam logic [15:0] REG_MSI_ADDR_LO = 16'h0040;
   localparam logic [15:0] REG_MSI_ADDR_HI = 16'h0044;
   localparam logic [15:0] REG_MSI_DATA = 16'h0048;
@@ -474,6 +484,7 @@ package ukv_pkg;
   localparam logic [15:0] BACKOFF_BASE_RESET = 16'd32;
   localparam logic [3:0] BACKOFF_MAX_RESET = 4'd4;
   localparam logic [ATTEMPT_W-1:0] RETRY_BUDGET_RESET = 3'd4;
+  localparam logic [ERR_BUDGET_W-1:0] ERROR_BUDGET_RESET = 3'd2;
   localparam logic [15:0] UDP_PORT_RESET = 16'd7000;
 
 endpackage

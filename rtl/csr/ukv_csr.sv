@@ -159,6 +159,7 @@ module ukv_csr
   logic [         15:0] backoff_base_q;
   logic [          3:0] backoff_max_q;
   logic [ATTEMPT_W-1:0] retry_budget_q;
+  logic [ERR_BUDGET_W-1:0] error_budget_q;
   logic [         63:2] msi_addr_q;
   logic [         31:0] msi_data_q;
   logic                 msi_enable_q;
@@ -197,6 +198,7 @@ module ukv_csr
       REG_BACKOFF_BASE: global_word = 32'(backoff_base_q);
       REG_BACKOFF_MAX:  global_word = 32'(backoff_max_q);
       REG_RETRY_BUDGET: global_word = 32'(retry_budget_q);
+      REG_ERROR_BUDGET: global_word = 32'(error_budget_q);
       REG_MSI_ADDR_LO:  global_word = {msi_addr_q[31:2], 2'b00};
       REG_MSI_ADDR_HI:  global_word = msi_addr_q[63:32];
       REG_MSI_DATA:     global_word = msi_data_q;
@@ -299,6 +301,7 @@ module ukv_csr
       backoff_base_q  <= BACKOFF_BASE_RESET;
       backoff_max_q   <= BACKOFF_MAX_RESET;
       retry_budget_q  <= RETRY_BUDGET_RESET;
+      error_budget_q  <= ERROR_BUDGET_RESET;
       msi_addr_q      <= '0;
       msi_data_q      <= '0;
       msi_enable_q    <= 1'b0;
@@ -313,6 +316,7 @@ module ukv_csr
         REG_LEASE:        lease_q <= merged;
         REG_BACKOFF_BASE: backoff_base_q <= merged[15:0];
         REG_BACKOFF_MAX:  backoff_max_q <= merged[3:0];
+        REG_ERROR_BUDGET: error_budget_q <= merged[ERR_BUDGET_W-1:0];
         REG_RETRY_BUDGET: begin
           retry_budget_q <= (merged[ATTEMPT_W-1:0] == '0) ? ATTEMPT_W'(1) : merged[ATTEMPT_W-1:0];
         end
@@ -473,6 +477,7 @@ module ukv_csr
           backoff_base: backoff_base_q,
           backoff_max: backoff_max_q,
           retry_budget: retry_budget_q,
+          error_budget: error_budget_q,
           completer_id: pcie_completer_id
       };
 
