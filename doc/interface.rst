@@ -785,9 +785,9 @@ request's RO bit. It copies the request's IDO bit in builds with IDO.
 
 A host read is answered only after every host write received before it has
 been applied, so a read returns the value of the last write before it. It
-waits for no write received after it: a read is passed to the registers
-within 16 cycles of the last earlier write being applied, however many writes
-follow it. Completions to the engine's reads are likewise not delivered ahead
+waits for no write received after it. With completion credits available and
+no engine write waiting to be sent, its completion is taken on the PCIe
+transmit stream within 32 cycles of the read, however many writes follow it. Completions to the engine's reads are likewise not delivered ahead
 of host writes received before them. Host writes always drain, so this cannot
 deadlock.
 
