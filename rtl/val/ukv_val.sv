@@ -2,7 +2,9 @@
 
 module ukv_val
   import ukv_pkg::*;
-(
+#(
+    parameter bit PUT_EN = 1'b1
+) (
     input logic              clk,
     input logic              rst_n,
           ukv_cfg_if.unit    cfg,
@@ -62,16 +64,22 @@ module ukv_val
   assign key_rd.req_ctx = rdval.msg.ctx;
 
   // Keep the bucket line as the candidate list
+  // Lines of a failed read are kept out of the candidate RAM and the line results, so that
+  // nothing of a failed read is ever decided on.
   logic    [DATA_W-1:0] cand_rdata;
+  logic                 cand_we;
   logic                 p4_valid;
   rd_val_t              p4_msg;
+
+  assign cand_we = rst_n && rdval.valid && rdval.msg.line_valid &&
+      (rdval.msg.status == RS_OK) && (rdval.msg.kind == RD_BUCKET);
 
   ukv_ram_1r1w #(
       .DEPTH(NUM_CTX),
       .WIDTH(DATA_W)
   ) u_cand_ram (
       .clk  (clk),
-      .we   (rst_n && rdval.valid && rdval.msg.line_valid && (rdval.msg.kind == RD_BUCKET)),
+      .we   (cand_we),
       .waddr(rdval.msg.ctx),
       .wdata(rdval.msg.data),
       .re   (p4_valid && p4_msg.done),
@@ -127,8 +135,14 @@ module ukv_val
   assign p3_vlen_ok = p3_obj_vlen <= OBJ_VLEN_W'(VALUE_MAX_BYTES);
   assign p3_size_ok = (SIZE_W'(p3_obj_vlen) + SIZE_W'(OBJ_VALUE_OFFSET)) <=
       SIZE_W'({p3_cur_lines, LINE_SHIFT'(0)});
-  assign p3_fits = p3_msg.meta.new_lines <= p3_cur_lines;
   assign p3_sig = p3_msg.meta.sig;
+
+  // Check the new PUT object against the slot size
+  if (PUT_EN) begin : g_put_size
+    assign p3_fits = p3_msg.meta.new_lines <= p3_cur_lines;
+  end else begin : g_no_put_size
+    assign p3_fits = 1'b1;
+  end
 
   // Slot match stage
   logic  [         STAMP_W-1:0] p4_stamp;
@@ -208,6 +222,8 @@ module ukv_val
   line_res_t                        p5_res_old;
   line_res_t                        p5_res;
   logic                             p5_seen;
+  logic                             p5_line_ok;
+  logic                             p5_bucket_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -252,7 +268,9 @@ module ukv_val
     end
   end
 
-  assign res_we = p5_valid && p5_msg.line_valid && (p5_msg.kind != RD_BUCKET);
+  assign p5_line_ok = p5_msg.line_valid && (p5_msg.status == RS_OK);
+  assign p5_bucket_ok = p5_line_ok && (p5_msg.kind == RD_BUCKET);
+  assign res_we = p5_valid && p5_line_ok && (p5_msg.kind != RD_BUCKET);
   assign res_waddr = p5_msg.ctx;
   assign res_wdata = p5_res;
   assign p5_seen = p5_msg.line_valid || seen_q[p5_msg.ctx];
@@ -275,6 +293,7 @@ module ukv_val
   msg_ctl_t                         p6_msg;
   line_res_t                        p6_res;
   logic                             p6_seen;
+  logic                             p6_read_ok;
   cand_t     [SLOTS_PER_BUCKET-1:0] p6_cands;
   slot_t     [SLOTS_PER_BUCKET-1:0] p5_cand_slots;
   logic      [SLOTS_PER_BUCKET-1:0] p6_remaining;
@@ -299,8 +318,7 @@ module ukv_val
     p6_msg <= '{ctx: p5_msg.ctx, kind: p5_msg.kind, meta: p5_msg.meta, status: p5_msg.status};
     p6_cur_idx <= cur_idx_q[p5_msg.ctx];
     // A bucket line writes the remaining mask in this same cycle
-    p6_remaining <= (p5_msg.line_valid && p5_msg.kind == RD_BUCKET) ? p5_mask :
-        remaining_q[p5_msg.ctx];
+    p6_remaining <= p5_bucket_ok ? p5_mask : remaining_q[p5_msg.ctx];
     p6_res <= p5_res;
     p6_seen <= p5_seen;
     for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
@@ -310,7 +328,8 @@ module ukv_val
   end
 
   assign p6_cur = p6_cands[p6_cur_idx];
-  assign p6_vb  = (p6_msg.kind == RD_VERSION) ? p6_res.v2 : p6_res.v1;
+  assign p6_vb = (p6_msg.kind == RD_VERSION) ? p6_res.v2 : p6_res.v1;
+  assign p6_read_ok = (p6_msg.status == RS_OK) && p6_seen;
 
   // Pick the lowest remaining candidate
   always_comb begin
@@ -341,12 +360,12 @@ module ukv_val
 
   // Decision stage
   logic                             p7_valid;
-  msg_ctl_t                         p7_msg;
-  // The line 0 stamp is used up by the record match
+  // The read status is used up at P6 and the line 0 stamp by the record match
   /* verilator lint_off UNUSEDSIGNAL */
+  msg_ctl_t                         p7_msg;
   line_res_t                        p7_res;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             p7_seen;
+  logic                             p7_read_ok;
   cand_t                            p7_cur;
   cand_t                            p7_next;
   logic      [      SLOT_IDX_W-1:0] p7_next_idx;
@@ -366,7 +385,7 @@ module ukv_val
   always_ff @(posedge clk) begin
     p7_msg       <= p6_msg;
     p7_res       <= p6_res;
-    p7_seen      <= p6_seen;
+    p7_read_ok   <= p6_read_ok;
     p7_cur       <= p6_cur;
     p7_next      <= p6_cands[p6_next_idx];
     p7_next_idx  <= p6_next_idx;
@@ -383,6 +402,8 @@ module ukv_val
     ACT_FAIL
   } action_e;
 
+  logic                     p7_put_locked;
+  logic                     p7_too_large;
   logic     [ATTEMPT_W-1:0] p7_attempt;
   logic     [ATTEMPT_W-1:0] p7_budget;
   logic     [  ATTEMPT_W:0] p7_attempt_next;
@@ -396,19 +417,30 @@ module ukv_val
   assign p7_attempt_next = (p7_attempt == '1) ? {1'b0, p7_attempt} : p7_attempt + 1'b1;
   assign p7_fallback = p7_attempt_next >= {1'b0, p7_budget};
 
+  // Decide the PUT cases of a first-line read
+  // Only a PUT reads its first line under the lock, because a locked GET reads the whole object.
+  if (PUT_EN) begin : g_put_line0
+    assign p7_put_locked = p7_msg.meta.locked;
+    assign p7_too_large  = p7_msg.meta.is_put && !p7_res.fits;
+  end else begin : g_no_put_line0
+    assign p7_put_locked = 1'b0;
+    assign p7_too_large  = 1'b0;
+  end
+
   // Choose the verdict
   always_comb begin
-    p7_action            = ACT_NONE;
-    p7_key_mismatch      = 1'b0;
-    p7_verdict           = '0;
-    p7_verdict.ctx       = p7_msg.ctx;
-    p7_verdict.line_addr = p7_cur.line_addr;
-    p7_verdict.lines     = p7_cur.lines;
-    p7_verdict.value_len = p7_res.value_len;
-    p7_verdict.attempt   = p7_attempt;
-    p7_verdict.verdict   = VD_ERROR;
+    p7_action          = ACT_NONE;
+    p7_key_mismatch    = 1'b0;
+    p7_verdict         = '0;
+    p7_verdict.ctx     = p7_msg.ctx;
+    p7_verdict.attempt = p7_attempt;
+    p7_verdict.verdict = VD_ERROR;
 
-    if (p7_msg.status == RS_OK && p7_seen) begin
+    // Take the candidate and line results only from a read that succeeded
+    if (p7_read_ok) begin
+      p7_verdict.line_addr = p7_cur.line_addr;
+      p7_verdict.lines     = p7_cur.lines;
+      p7_verdict.value_len = p7_res.value_len;
       case (p7_msg.kind)
         RD_BUCKET: begin
           p7_action = ACT_NEXT;
@@ -440,7 +472,7 @@ module ukv_val
         end
 
         default: begin
-          if (p7_msg.meta.locked) begin
+          if (p7_put_locked) begin
             p7_verdict.verdict = (p7_res.key_match && p7_res.live) ? VD_CHECK_OK : VD_CHECK_FAIL;
             p7_verdict.version = p7_res.v1;
           end else if (!p7_res.key_match) begin
@@ -448,7 +480,7 @@ module ukv_val
             p7_key_mismatch = 1'b1;
           end else if (!p7_res.live) begin
             p7_verdict.verdict = VD_NOT_FOUND;
-          end else if (p7_msg.meta.is_put && !p7_res.fits) begin
+          end else if (p7_too_large) begin
             p7_verdict.verdict = VD_TOO_LARGE;
           end else begin
             p7_verdict.verdict = VD_OBJECT_OK;
@@ -508,7 +540,7 @@ module ukv_val
         attempt_q[ctx]   <= '0;
       end
     end else begin
-      if (p5_valid && p5_msg.line_valid && p5_msg.kind == RD_BUCKET) begin
+      if (p5_valid && p5_bucket_ok) begin
         remaining_q[p5_msg.ctx] <= p5_mask;
       end
       if (p7_valid) begin

@@ -5,16 +5,17 @@ module ukv_val_chk
 #(
     parameter int unsigned LATENCY = 6
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 rdval_valid,
-    input logic     [CTX_W-1:0] rdval_ctx,
-    input logic                 rdval_line_valid,
-    input logic                 rdval_done,
-    input logic                 key_req_valid,
-    input logic                 key_rsp_valid,
-    input logic                 verdict_valid,
-    input verdict_t             verdict
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   rdval_valid,
+    input logic       [CTX_W-1:0] rdval_ctx,
+    input logic                   rdval_line_valid,
+    input logic                   rdval_done,
+    input rd_status_e             rdval_status,
+    input logic                   key_req_valid,
+    input logic                   key_rsp_valid,
+    input logic                   verdict_valid,
+    input verdict_t               verdict
 );
 
   // Track commands whose line has arrived
@@ -45,6 +46,13 @@ module ukv_val_chk
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> $past(
       rdval_valid && rdval_done, LATENCY
   ));
+
+  // A failed read ends in VD_ERROR and passes on nothing of its data
+  a_failed_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdval_valid && rdval_done && (rdval_status != RS_OK) |-> ##LATENCY
+      verdict.verdict == VD_ERROR && verdict.line_addr == '0 && verdict.lines == '0 &&
+      verdict.version == '0 && verdict.value_len == '0);
 
   a_verdict_known :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> !$isunknown(verdict));
@@ -86,6 +94,7 @@ bind ukv_val ukv_val_chk u_val_chk (
     .rdval_ctx       (rdval.msg.ctx),
     .rdval_line_valid(rdval.msg.line_valid),
     .rdval_done      (rdval.msg.done),
+    .rdval_status    (rdval.msg.status),
     .key_req_valid   (key_rd.req_valid),
     .key_rsp_valid   (key_rd.rsp_valid),
     .verdict_valid   (verdict.valid),
