@@ -2,7 +2,11 @@
 
 module ukv_lock
   import ukv_pkg::*;
-(
+#(
+    parameter bit          PUT_EN = 1'b1,
+    parameter bit          IDO_EN = 1'b1,
+    parameter int unsigned TABLES = NUM_TABLES
+) (
     input logic               clk,
     input logic               rst_n,
           ukv_cfg_if.unit     cfg,
@@ -38,13 +42,17 @@ module ukv_lock
   logic      [  SLOTS-1:0]                  slot_alloc;
   logic      [  SLOTS-1:0]                  slot_cmd_valid;
   logic      [  SLOTS-1:0]                  slot_cmd_ready;
+  logic      [  SLOTS-1:0]                  slot_held;
   logic      [  SLOTS-1:0]                  slot_free;
   logic      [  SLOTS-1:0]                  slot_owned;
   logic      [  SLOTS-1:0][      CTX_W-1:0] slot_owner;
   logic      [  SLOTS-1:0]                  slot_cas_req;
   logic      [  SLOTS-1:0][LINE_ADDR_W-1:0] slot_cas_line_addr;
   logic      [  SLOTS-1:0][  VERSION_W-1:0] slot_cas_version;
-  logic      [  SLOTS-1:0][    TABLE_W-1:0] slot_cas_table;
+  // The one-table build reads no table from the slots
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [  SLOTS-1:0][    TABLE_W-1:0] slot_table;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [  SLOTS-1:0][ LOCK_GEN_W-1:0] slot_gen;
   logic      [  SLOTS-1:0]                  slot_cas_load;
   logic      [  SLOTS-1:0]                  slot_cas_accept;
@@ -152,61 +160,99 @@ module ukv_lock
   assign queue_pop  = queue_valid && free_any;
   assign slot_alloc = queue_pop ? (SLOTS'(1) << free_pick) : '0;
 
-  // CAS request register
-  logic                    tx_valid_q;
-  tlp_hdr_t                tx_hdr_q;
-  logic       [DATA_W-1:0] tx_data_q;
-  logic       [SLOT_W-1:0] tx_slot_q;
-  logic       [SLOT_W-1:0] cas_last;
-  logic       [SLOT_W-1:0] cas_pick;
-  logic                    cas_load;
-  logic                    tx_accept;
-  tlp_hdr_t                cas_hdr;
-  // A CAS needs only the requester ID and the IDO enable of its table
-  /* verilator lint_off UNUSEDSIGNAL */
-  table_cfg_t              cas_table_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Pick the next CAS a cycle ahead of its build
+  // The picked slot keeps its fields in SLOT_CAS_OUT, so the build reads them a cycle later and
+  // the round-robin pick stays out of the data select.
+  logic              pick_valid_q;
+  logic [SLOT_W-1:0] pick_slot_q;
+  logic [SLOT_W-1:0] cas_last;
+  logic [SLOT_W-1:0] cas_pick;
+  logic              pick_load;
+  logic              tx_valid_q;
+  logic [SLOT_W-1:0] tx_slot_q;
+  logic              tx_load;
+  logic              tx_accept;
 
   assign cas_pick = rr_pick(slot_cas_req, cas_last);
   assign tx_accept = tx_valid_q && txreq.ready;
-  assign cas_load = (|slot_cas_req) && (!tx_valid_q || txreq.ready);
-  assign slot_cas_load = cas_load ? (SLOTS'(1) << cas_pick) : '0;
+  assign tx_load = pick_valid_q && (!tx_valid_q || txreq.ready);
+  assign pick_load = (|slot_cas_req) && (!pick_valid_q || tx_load);
+  assign slot_cas_load = pick_load ? (SLOTS'(1) << cas_pick) : '0;
   assign slot_cas_accept = tx_accept ? (SLOTS'(1) << tx_slot_q) : '0;
-  assign cas_table_cfg = cfg.cfg.tables[slot_cas_table[cas_pick]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      cas_last     <= '1;
+    end else if (pick_load) begin
+      pick_valid_q <= 1'b1;
+      cas_last     <= cas_pick;
+    end else if (tx_load) begin
+      pick_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_load) begin
+      pick_slot_q <= cas_pick;
+    end
+  end
+
+  // Table settings of the picked slot
+  // A CAS needs only the requester ID and the IDO enable of its table
+  /* verilator lint_off UNUSEDSIGNAL */
+  table_cfg_t cas_table_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       cas_ido;
+
+  if (TABLES > 1) begin : g_cas_table
+    assign cas_table_cfg = cfg.cfg.tables[slot_table[pick_slot_q]];
+  end else begin : g_cas_one_table
+    assign cas_table_cfg = cfg.cfg.tables[0];
+  end
+
+  if (IDO_EN) begin : g_cas_ido
+    assign cas_ido = cas_table_cfg.ido_enable;
+  end else begin : g_cas_no_ido
+    assign cas_ido = 1'b0;
+  end
 
   // Build the CAS, compare value in lanes 0..3 and swap value in lanes 4..7
+  tlp_hdr_t                 cas_hdr;
+  logic     [VERSION_W-1:0] cas_compare;
+  tlp_hdr_t                 tx_hdr_q;
+  logic     [   DATA_W-1:0] tx_data_q;
+
+  assign cas_compare = slot_cas_version[pick_slot_q];
+
   always_comb begin
     cas_hdr            = '0;
     cas_hdr.ttype      = TLP_CAS;
-    cas_hdr.addr       = ADDR_W'({slot_cas_line_addr[cas_pick], LINE_SHIFT'(0)});
+    cas_hdr.addr       = ADDR_W'({slot_cas_line_addr[pick_slot_q], LINE_SHIFT'(0)});
     cas_hdr.len_dw     = 10'(CAS_LEN_DW);
     cas_hdr.first_be   = 4'hF;
     cas_hdr.last_be    = 4'hF;
-    cas_hdr.tag        = {TAG_LOCK, slot_gen[cas_pick], cas_pick};
+    cas_hdr.tag        = {TAG_LOCK, slot_gen[pick_slot_q], pick_slot_q};
     cas_hdr.req_id     = cas_table_cfg.req_id;
-    cas_hdr.ido        = cas_table_cfg.ido_enable;
+    cas_hdr.ido        = cas_ido;
     cas_hdr.cpl_status = CPL_SC;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tx_valid_q <= 1'b0;
-      cas_last   <= '1;
-    end else if (cas_load) begin
+    end else if (tx_load) begin
       tx_valid_q <= 1'b1;
-      cas_last   <= cas_pick;
     end else if (tx_accept) begin
       tx_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cas_load) begin
-      tx_hdr_q <= cas_hdr;
-      tx_slot_q <= cas_pick;
-      tx_data_q <= {
-        (DATA_W - 2 * VERSION_W)'(0), slot_cas_version[cas_pick] + 1'b1, slot_cas_version[cas_pick]
-      };
+    if (tx_load) begin
+      tx_hdr_q  <= cas_hdr;
+      tx_slot_q <= pick_slot_q;
+      tx_data_q <= {(DATA_W - 2 * VERSION_W)'(0), cas_compare + 1'b1, cas_compare};
     end
   end
 
@@ -420,7 +466,10 @@ module ukv_lock
 
   // Slots
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    ukv_lock_slot u_slot (
+    ukv_lock_slot #(
+        .PUT_EN(PUT_EN),
+        .TABLES(TABLES)
+    ) u_slot (
         .clk            (clk),
         .rst_n          (rst_n),
         .cpl_timeout    (cfg.cfg.cpl_timeout),
@@ -431,13 +480,14 @@ module ukv_lock
         .cmd_valid      (slot_cmd_valid[slot]),
         .cmd            (cmd_q),
         .cmd_ready      (slot_cmd_ready[slot]),
+        .held           (slot_held[slot]),
         .free           (slot_free[slot]),
         .owned          (slot_owned[slot]),
         .owner          (slot_owner[slot]),
         .cas_req        (slot_cas_req[slot]),
         .cas_line_addr  (slot_cas_line_addr[slot]),
         .cas_version    (slot_cas_version[slot]),
-        .cas_table      (slot_cas_table[slot]),
+        .table_id       (slot_table[slot]),
         .gen            (slot_gen[slot]),
         .cas_load       (slot_cas_load[slot]),
         .cas_accept     (slot_cas_accept[slot]),

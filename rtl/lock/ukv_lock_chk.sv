@@ -10,6 +10,7 @@ module ukv_lock_chk
     input logic                                      owner_found,
     input logic      [NUM_LOCK_SLOTS-1:0]            slot_cmd_valid,
     input logic      [NUM_LOCK_SLOTS-1:0]            slot_cmd_ready,
+    input logic      [NUM_LOCK_SLOTS-1:0]            slot_held,
     input logic                                      queue_push,
     input logic      [ $clog2(NUM_CTX):0]            queue_count,
     input logic      [NUM_LOCK_SLOTS-1:0]            slot_owned,
@@ -53,6 +54,11 @@ module ukv_lock_chk
   a_slot_cmd_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_cmd_valid & ~slot_cmd_ready) == '0);
 
+  // A retry reaches only a slot that holds its lock
+  a_retry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_op == LK_RETRY |-> (slot_cmd_valid & slot_held) != '0);
+
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_count < ($clog2(
       NUM_CTX
@@ -93,6 +99,7 @@ bind ukv_lock ukv_lock_chk u_lock_chk (
     .owner_found   (owner_found),
     .slot_cmd_valid(slot_cmd_valid),
     .slot_cmd_ready(slot_cmd_ready),
+    .slot_held     (slot_held),
     .queue_push    (queue_push),
     .queue_count   (queue_count),
     .slot_owned    (slot_owned),

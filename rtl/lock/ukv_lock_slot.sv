@@ -2,7 +2,10 @@
 
 module ukv_lock_slot
   import ukv_pkg::*;
-(
+#(
+    parameter bit          PUT_EN = 1'b1,
+    parameter int unsigned TABLES = NUM_TABLES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -20,6 +23,7 @@ module ukv_lock_slot
     input  lock_cmd_t             cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                  cmd_ready,
+    output logic                  held,
     output logic                  free,
     output logic                  owned,
     output logic      [CTX_W-1:0] owner,
@@ -28,7 +32,7 @@ module ukv_lock_slot
     output logic                   cas_req,
     output logic [LINE_ADDR_W-1:0] cas_line_addr,
     output logic [  VERSION_W-1:0] cas_version,
-    output logic [    TABLE_W-1:0] cas_table,
+    output logic [    TABLE_W-1:0] table_id,
     output logic [ LOCK_GEN_W-1:0] gen,
     input  logic                   cas_load,
     input  logic                   cas_accept,
@@ -92,11 +96,11 @@ module ukv_lock_slot
   lock_evt_e                     evt_kind;
   logic        [      CTX_W-1:0] ctx;
   logic                          is_put;
-  logic        [    TABLE_W-1:0] table_id;
   logic        [LINE_ADDR_W-1:0] line_addr;
   logic        [  VERSION_W-1:0] version;
   logic                          with_image;
   logic        [OBJ_LINES_W-1:0] image_lines;
+  logic                          take_alloc;
   logic        [            3:0] odd_count;
   logic        [           31:0] timer;
   logic        [           31:0] lease_left;
@@ -109,15 +113,18 @@ module ukv_lock_slot
   assign expired = lease_run && (lease_left == '0);
   assign grant = cpl_value == version;
 
+  // Allocation of a free slot
+  assign take_alloc = (state == SLOT_FREE) && alloc;
+
   // Status toward the arbiters
   assign cmd_ready = (state == SLOT_HELD) || (state == SLOT_OWNED);
+  assign held = state == SLOT_HELD;
   assign free = state == SLOT_FREE;
   assign owned = (state != SLOT_FREE) && (state != SLOT_QUARANTINE);
   assign owner = ctx;
   assign cas_req = state == SLOT_CAS_REQ;
   assign cas_line_addr = line_addr;
   assign cas_version = version;
-  assign cas_table = table_id;
   assign cas_wait = state == SLOT_CAS_WAIT;
   assign wr_req = state == SLOT_WR_REQ;
   assign wr_wait = state == SLOT_WR_WAIT;
@@ -143,6 +150,56 @@ module ukv_lock_slot
   assign err.addr = ADDR_W'({line_addr, LINE_SHIFT'(0)});
   assign err.info = version + 1'b1;
 
+  // Table of the operation
+  if (TABLES > 1) begin : g_table
+    logic take_object;
+
+    assign take_object = (state == SLOT_OWNED) && cmd_valid && (cmd.op == LK_ACQUIRE) && !expired;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        table_id <= '0;
+      end else if (take_alloc) begin
+        table_id <= alloc_cmd.table_id;
+      end else if (take_object) begin
+        table_id <= cmd.table_id;
+      end
+    end
+  end else begin : g_one_table
+    assign table_id = '0;
+  end
+
+  // PUT image of the final release
+  // The image flag is set only by the final release and cleared while the slot is free, so a
+  // restart or an expired release never carries an image.
+  if (PUT_EN) begin : g_image
+    logic take_release;
+
+    assign take_release = (state == SLOT_HELD) && cmd_valid && (cmd.op == LK_RELEASE);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        is_put      <= 1'b0;
+        with_image  <= 1'b0;
+        image_lines <= '0;
+      end else begin
+        if (take_alloc) begin
+          is_put <= alloc_cmd.is_put;
+        end
+        if (state == SLOT_FREE) begin
+          with_image <= 1'b0;
+        end else if (take_release) begin
+          with_image  <= is_put && (cmd.lines != '0);
+          image_lines <= cmd.lines;
+        end
+      end
+    end
+  end else begin : g_no_image
+    assign is_put      = 1'b0;
+    assign with_image  = 1'b0;
+    assign image_lines = '0;
+  end
+
   // Lease runs from the first CAS of the operation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -161,23 +218,19 @@ module ukv_lock_slot
   // Slot state machine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state       <= SLOT_FREE;
-      after_evt   <= SLOT_FREE;
-      rel_kind    <= REL_FINAL;
-      evt_kind    <= LE_GRANTED;
-      gen         <= '0;
-      timer       <= '0;
-      odd_count   <= '0;
-      err_pend    <= 1'b0;
-      err_code    <= ERR_NONE;
-      rec         <= '0;
-      ctx         <= '0;
-      is_put      <= 1'b0;
-      table_id    <= '0;
-      line_addr   <= '0;
-      version     <= '0;
-      with_image  <= 1'b0;
-      image_lines <= '0;
+      state     <= SLOT_FREE;
+      after_evt <= SLOT_FREE;
+      rel_kind  <= REL_FINAL;
+      evt_kind  <= LE_GRANTED;
+      gen       <= '0;
+      timer     <= '0;
+      odd_count <= '0;
+      err_pend  <= 1'b0;
+      err_code  <= ERR_NONE;
+      rec       <= '0;
+      ctx       <= '0;
+      line_addr <= '0;
+      version   <= '0;
     end else begin
       if (timer != '0) begin
         timer <= timer - 1'b1;
@@ -197,8 +250,6 @@ module ukv_lock_slot
         SLOT_FREE: begin
           if (alloc) begin
             ctx       <= alloc_cmd.ctx;
-            is_put    <= alloc_cmd.is_put;
-            table_id  <= alloc_cmd.table_id;
             line_addr <= alloc_cmd.line_addr;
             version   <= alloc_cmd.version;
             odd_count <= '0;
@@ -239,9 +290,8 @@ module ukv_lock_slot
               rec.line_addr <= line_addr;
               rec.version   <= version;
               if (expired) begin
-                rel_kind   <= REL_EXPIRED;
-                with_image <= 1'b0;
-                state      <= SLOT_WR_REQ;
+                rel_kind <= REL_EXPIRED;
+                state    <= SLOT_WR_REQ;
               end else begin
                 evt_kind  <= LE_GRANTED;
                 after_evt <= SLOT_HELD;
@@ -295,18 +345,26 @@ module ukv_lock_slot
           if (cmd_valid) begin
             case (cmd.op)
               LK_RELEASE: begin
-                rel_kind    <= REL_FINAL;
-                with_image  <= is_put && (cmd.lines != '0);
-                image_lines <= cmd.lines;
-                state       <= SLOT_WR_REQ;
+                rel_kind <= REL_FINAL;
+                state    <= SLOT_WR_REQ;
               end
               LK_RESTART: begin
-                rel_kind   <= REL_RESTART;
-                with_image <= 1'b0;
-                state      <= SLOT_WR_REQ;
+                rel_kind <= REL_RESTART;
+                state    <= SLOT_WR_REQ;
               end
               LK_FINISH: begin
                 state <= SLOT_FREE;
+              end
+              // Read again under the lock, or give it up once the lease is over
+              LK_RETRY: begin
+                if (expired) begin
+                  rel_kind <= REL_FINAL;
+                  state    <= SLOT_WR_REQ;
+                end else begin
+                  evt_kind  <= LE_GRANTED;
+                  after_evt <= SLOT_HELD;
+                  state     <= SLOT_EVENT;
+                end
               end
               default: begin
                 evt_kind  <= LE_GRANTED;
@@ -327,7 +385,6 @@ module ukv_lock_slot
                   after_evt <= SLOT_FREE;
                   state     <= SLOT_EVENT;
                 end else begin
-                  table_id  <= cmd.table_id;
                   line_addr <= cmd.line_addr;
                   version   <= cmd.version;
                   state     <= SLOT_CAS_REQ;
