@@ -243,7 +243,9 @@ module ukv_top
   );
 
   // Seqlock validator
-  ukv_val u_val (
+  ukv_val #(
+      .PUT_EN(PUT_EN)
+  ) u_val (
       .clk    (clk),
       .rst_n  (rst_n),
       .cfg    (cfg_bus.unit),
@@ -255,7 +257,11 @@ module ukv_top
   );
 
   // Lock slots
-  ukv_lock u_lock (
+  ukv_lock #(
+      .PUT_EN(PUT_EN),
+      .IDO_EN(IDO_EN),
+      .TABLES(TABLES)
+  ) u_lock (
       .clk    (clk),
       .rst_n  (rst_n),
       .cfg    (cfg_bus.unit),
