@@ -127,34 +127,42 @@ module ukv_csr_errlog
   assign log_count = count_q;
 
   // Request one interrupt per capture
-  logic        msi_pending_q;
-  logic [63:0] msi_addr_q;
-  logic [31:0] msi_data_q;
-  logic        msi_raise;
-  logic        msi_taken;
+  // Captures are counted rather than flagged, because the host can clear the log and a new
+  // error can be captured while ukv_wr still holds the previous request.
+  localparam int unsigned OWED_W = 8;
 
-  assign msi_raise = capture && msi_enable;
-  assign msi_taken = msi_pending_q && msi_ready;
+  logic [OWED_W-1:0] msi_owed_q;
+  logic              msi_pending;
+  logic [      63:0] msi_addr_q;
+  logic [      31:0] msi_data_q;
+  logic              msi_raise;
+  logic              msi_taken;
+
+  assign msi_raise   = capture && msi_enable;
+  assign msi_taken   = msi_pending && msi_ready;
+  assign msi_pending = msi_owed_q != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      msi_pending_q <= 1'b0;
-    end else if (msi_raise) begin
-      msi_pending_q <= 1'b1;
-    end else if (msi_taken) begin
-      msi_pending_q <= 1'b0;
+      msi_owed_q <= '0;
+    end else if (msi_raise && !msi_taken) begin
+      if (msi_owed_q != '1) begin
+        msi_owed_q <= msi_owed_q + 1'b1;
+      end
+    end else if (!msi_raise && msi_taken) begin
+      msi_owed_q <= msi_owed_q - 1'b1;
     end
   end
 
   // Latch the target so it holds while the request waits
   always_ff @(posedge clk) begin
-    if (msi_raise && (!msi_pending_q || msi_taken)) begin
+    if ((msi_raise && !msi_pending) || msi_taken) begin
       msi_addr_q <= msi_addr;
       msi_data_q <= msi_data;
     end
   end
 
-  assign msi_valid = msi_pending_q;
+  assign msi_valid = msi_pending;
   assign msi_req_addr = msi_addr_q;
   assign msi_req_data = msi_data_q;
 
