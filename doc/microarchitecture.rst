@@ -630,8 +630,8 @@ verdict per done message.
      - Work
    * - in
      - The message from ``ukv_rd``, not registered. Requests the key record
-       for line messages other than ``RD_VERSION`` and writes a bucket line to
-       the candidate RAM
+       for line messages other than ``RD_VERSION`` and writes a bucket line
+       with status ``RS_OK`` to the candidate RAM
    * - P3
      - Input register, samples the lock stamp. Splits the object header,
        compares the key field in eight 32-bit chunks and the key length as
@@ -644,9 +644,11 @@ verdict per done message.
    * - P5
      - Merges the message into the line results with a one-cycle write
        bypass. Line 0 of an object or first line sets v1, stamp, value
-       length, key match, sane, live and fits. A version read sets v2
+       length, key match, sane, live and fits. A version read sets v2. Only
+       a line with status ``RS_OK`` is written back
    * - P6
-     - Picks the lowest remaining candidate and matches the 16 lock records
+     - Picks the lowest remaining candidate, matches the 16 lock records and
+       marks the read good when its status is ``RS_OK`` and a line arrived
    * - P7
      - Decides the verdict, updates the attempt count, remaining mask and
        current candidate
@@ -661,8 +663,9 @@ verdict per done message.
      - Outcome
      - Verdict
    * - any
-     - status not ``RS_OK``, or no line arrived
-     - ``VD_ERROR``
+     - status not ``RS_OK`` (``RS_CPL_ERROR``, ``RS_TIMEOUT`` or
+       ``RS_MALFORMED``), or no line arrived
+     - ``VD_ERROR`` with the context and attempt count only
    * - ``RD_BUCKET``
      - a candidate remains
      - ``VD_CANDIDATE`` with the lowest one
@@ -708,6 +711,18 @@ A failed attempt increments the attempt count. It gives ``VD_RETRY``, or
 is v2 when a version re-read returned an even v2, and v1 made even otherwise.
 Made even means v1 + 1 when v1 is odd. A fresh bucket read resets the count.
 
+A failed read decides nothing. Its ``VD_ERROR`` carries zero candidate,
+version and value length, no record is matched for it, and neither counter
+moves. Its lines do not reach the candidate RAM, the remaining mask or the
+line results, so the next read of the same command kind finds the state of the
+last good read. The attempt count is kept, because an error restart is not a
+failed attempt. Note that a bucket read marked fresh still resets the count,
+so ``ukv_ctx`` must not mark the bucket read of an error restart fresh.
+
+In a build without PUT, the new-object size check, ``VD_TOO_LARGE`` and the
+locked first-line check are left out. The unlocked first-line read stays,
+because a GET on the locked path uses it to find its candidate again.
+
 A lock record excuses a version when it is valid, its object is the current
 candidate, both v1 and the compared version lie in v to v+2 of the record
 (unsigned wrapping distance below 3), and either the record is not released or
@@ -732,10 +747,13 @@ stays with the context across restarts until the operation ends.
 Commands are registered and matched against the owners of all slots. A command
 for an owned slot goes to that slot. A first ``LK_ACQUIRE`` goes into a
 128-entry acquire queue, which is popped into the lowest free slot. A command
-that finds no owned slot and is not an acquire is dropped. One CAS register,
-one release register toward ``ukv_wr``, one event register toward ``ukv_ctx``
-and one error register toward ``ukv_csr`` are each filled by a round-robin
-pick over the slots that request them.
+that finds no owned slot and is not an acquire is dropped. One release
+register toward ``ukv_wr``, one event register toward ``ukv_ctx`` and one
+error register toward ``ukv_csr`` are each filled by a round-robin pick over
+the slots that request them. The CAS takes two registers: a pick register
+holds the slot chosen by the round-robin pick, and the CAS register is built
+from that slot one cycle later. The picked slot waits in ``SLOT_CAS_OUT``
+with its fields unchanged, so the pick stays out of the data select.
 
 The CAS is built from the slot: address {line address, 0}, ``len`` 2,
 ``first_be`` and ``last_be`` 0xF, tag {11, generation, slot}, the table's
@@ -770,7 +788,10 @@ compared with v. A completion that does not match is counted as
        Lease expiry sends ``LE_BUSY``
    * - ``SLOT_HELD``
      - Takes ``LK_RELEASE`` (with the image when the operation is a PUT and
-       lines are given), ``LK_RESTART`` or ``LK_FINISH``
+       lines are given), ``LK_RESTART``, ``LK_FINISH`` or ``LK_RETRY``.
+       ``LK_RETRY`` sends ``LE_GRANTED`` with the same version while the lease
+       runs. After expiry it writes the final release of v+2 without an
+       image, sends ``LE_RELEASED`` and frees the slot
    * - ``SLOT_WR_REQ``, ``SLOT_WR_WAIT``
      - Sends the write command with release version v+2, stamps the record
        as released, and waits for the done from ``ukv_wr``. A final release
@@ -792,6 +813,15 @@ only decides whether a restart may continue and whether a CAS still in flight
 at expiry is answered with a release and ``LE_BUSY``. The backoff after an odd CAS result uses the same formula
 as the optimistic path, with the number of odd results as the attempt and its
 own LFSR.
+
+``ukv_ctx`` sends ``LK_RETRY`` after a failed read under the held lock, and
+the checker asserts that it reaches only a slot in ``SLOT_HELD``. A CAS error
+or timeout is handled as before, with ``LE_ERROR`` and no release.
+
+The build parameters remove logic from the slots. Without PUT, the operation
+kind, the image flag and the image size are gone, and every release is the
+bare write of v+2. With one table, the slots keep no table number and the CAS
+and the release use table 0. Without IDO, the CAS is sent with IDO clear.
 
 ``ukv_lock`` counts ``CAS_ISSUED`` when ``ukv_txq`` takes a CAS,
 ``CAS_FAILED`` for a completion that did not take the lock,
@@ -1062,6 +1092,8 @@ ignored and logged, reads of unmapped offsets return zero and are logged, and
 the absent descriptors of the one-table build read zero and ignore writes
 without a log entry. ``RETRY_BUDGET`` 0 is stored as 1, and a ``GEOMETRY``
 write above 24 is stored as 24, so that ``cfg_t`` is plain registers.
+``ERROR_BUDGET`` is stored as written, 0 included. In the one-table build the
+descriptors of tables 1 to 7 are not built.
 
 Each counter is split into a 16-bit low part that adds the registered pulses
 of all units and a 32-bit high part that adds the low part's carry one cycle
@@ -1087,9 +1119,13 @@ counter's snapshot, which +4 returns.
    * - ``CAS_ISSUED``, ``CAS_FAILED``, ``LEASE_EXPIRED``
      - lock
      - CAS taken by ``ukv_txq``, CAS not granted, ``LE_BUSY``
-   * - ``CPL_TIMEOUT``, ``CPL_ERROR``
+   * - ``CPL_TIMEOUT``, ``CPL_ERROR``, ``CPL_MALFORMED``
      - rd
-     - Read tag timed out, read completion with an error status
+     - Read tag timed out, read completion with an error status, malformed
+       read completion
+   * - ``ERR_RECOVERED``, ``ERR_FAILED``
+     - ctx
+     - Response after an error restart, ``ERROR`` after a failed read
    * - ``CPL_STALE``
      - rd, lock, rxq
      - Stale read completion, stale lock completion, tag bits 00
@@ -1104,7 +1140,10 @@ The error log takes at most one report per source per cycle. Reports are
 registered, the lowest source wins (rx, ctx, val, lock, rd, rxq, tx, then
 ``ukv_csr`` itself), every report adds to ``ERR_COUNT``, and a second report
 in the capture cycle sets ``OVERFLOW``. A capture with ``MSI_CTRL.ENABLE``
-set raises one MSI request toward ``ukv_wr``. The in-flight count of each
+set raises one MSI request toward ``ukv_wr``. Captures whose MSI has not yet
+been taken are counted (up to 255), so a capture made while ``ukv_wr`` still
+holds the previous request gets its own MSI. The error code is passed through
+unchanged, so ``CPL_MALFORMED`` (6) needs no logic of its own. The in-flight count of each
 table adds the increments and decrements of all units.
 
 Request flows
