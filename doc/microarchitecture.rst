@@ -1143,8 +1143,8 @@ in the capture cycle sets ``OVERFLOW``. A capture with ``MSI_CTRL.ENABLE``
 set raises one MSI request toward ``ukv_wr``. Captures whose MSI has not yet
 been taken are counted (up to 255), so a capture made while ``ukv_wr`` still
 holds the previous request gets its own MSI. The error code is passed through
-unchanged, so ``CPL_MALFORMED`` (6) needs no logic of its own. The in-flight count of each
-table adds the increments and decrements of all units.
+unchanged, so ``CPL_MALFORMED`` (6) needs no logic of its own. The in-flight
+count of each table adds the increments and decrements of all units.
 
 Request flows
 -------------
