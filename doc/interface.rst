@@ -601,7 +601,8 @@ SC, is malformed, or does not arrive within the completion timeout. Each
 failed read is logged, counted and reported by MSI as the error log section
 says. The engine then waits until every other read of the request has
 returned or timed out, and recovers as below while the request has error
-restarts left. ``ERROR_BUDGET`` sets the error restarts of one request
+restarts left. An attempt in which several reads failed uses one error
+restart. ``ERROR_BUDGET`` sets the error restarts of one request
 (default 2). With 0 the first failed read answers ERROR.
 
 .. list-table:: Recovery from a failed read
@@ -630,7 +631,8 @@ first when none has failed. An error restart does not count against
 the request answers ERROR, after releasing the lock when it holds one.
 ``ERR_RECOVERED`` counts the requests that had at least one error restart and
 answered with any other status, and ``ERR_FAILED`` the requests that answered
-ERROR after a failed read.
+ERROR after a failed read. A CAS error or timeout is not a failed read and is
+counted in neither.
 
 Requests on one key
 ~~~~~~~~~~~~~~~~~~~
