@@ -11,6 +11,10 @@ from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR, SC, UR, StreamTlp
 LINE = 64
 HOST_ID = 0x0000
 CLASSES = ("p", "np", "cpl")
+READ_KINDS = ("bucket", "object", "line", "chunk0", "chunk1", "version", "locked")
+MALFORMED = ("lower_addr", "byte_count", "no_data", "beyond", "short")
+# A late piece this close to the engine's timeout could land on either side of it
+TIMEOUT_GUARD = 32
 
 
 @dataclass
@@ -31,6 +35,77 @@ class FabricConfig:
 
 
 @dataclass
+class ReadFault:
+    """A fault placed on engine reads of the given kinds.
+
+    fault is "status" (a completion with ``status`` in place of piece
+    ``piece``), "timeout" (the read is dropped, or served ``late`` cycles after
+    it was sent) or "malformed" (piece ``piece`` broken as ``variant`` says).
+    A transient fault hits the first matching read after ``skip`` others, a
+    persistent one every matching read. ``where`` limits it to reads that start
+    in an address range.
+    """
+
+    kinds: tuple
+    fault: str = "status"
+    status: int = CA
+    piece: int = 0
+    variant: str = None
+    late: int = None
+    persistent: bool = False
+    where: tuple = None
+    skip: int = 0
+    active: bool = True
+    hits: list = field(default_factory=list)
+    seen: int = 0
+
+    def __post_init__(self):
+        if isinstance(self.kinds, str):
+            self.kinds = (self.kinds,)
+        unknown = set(self.kinds) - set(READ_KINDS) - {"any"}
+        if unknown:
+            raise ValueError(f"unknown read kinds {unknown}")
+        if self.fault not in ("status", "timeout", "malformed"):
+            raise ValueError(f"unknown fault {self.fault}")
+        if self.fault == "malformed" and self.variant not in MALFORMED:
+            raise ValueError(f"unknown malformed completion {self.variant}")
+
+    def matches(self, tlp, kind):
+        if not self.active or ("any" not in self.kinds and kind not in self.kinds):
+            return False
+        if self.where is not None and not self.where[0] <= tlp.addr < self.where[1]:
+            return False
+        self.seen += 1
+        if self.seen <= self.skip:
+            return False
+        if self.hits and not self.persistent:
+            return False
+        return True
+
+    def action(self, now):
+        if self.fault == "status":
+            return {"error_piece": self.piece, "status": self.status}
+        if self.fault == "timeout":
+            if self.late is None:
+                return {"drop": True}
+            return {"late": True, "serve_at": now + self.late}
+        return {"malformed": self.variant, "bad_piece": self.piece}
+
+
+@dataclass
+class FailedRead:
+    """A read or CAS that failed, as the engine must see it."""
+
+    code: int
+    addr: int
+    info: int
+    kind: str
+    sent: int
+    detected: int
+    tlp: StreamTlp
+
+
+@dataclass
 class PendingRead:
     tlp: StreamTlp
     sent: int
@@ -38,6 +113,9 @@ class PendingRead:
     abandoned: bool = False
     completed: int = None
     deadline: int = None
+    kind: str = "other"
+    ended: int = None
+    stale: int = 0
 
 
 class Fabric:
@@ -49,6 +127,11 @@ class Fabric:
     line, each line sampled from memory when its completion is formed, and
     queued for the receive stream in formation order, so different tags
     interleave freely while the pieces of one tag stay in address order.
+
+    Every read or CAS that fails (error status, malformed completion, or no
+    completion within ``cpl_timeout``) is listed in ``failures`` with the cycle
+    at which the engine learns of it, and every completion that reaches the
+    engine after its read ended is counted in ``stale``.
     """
 
     def __init__(self, host, cfg, rng):
@@ -62,6 +145,11 @@ class Fabric:
         self.rx_queue = []
         self.pending = {}
         self.read_hooks = []
+        self.faults = []
+        self.failures = []
+        self.stale = 0
+        self.cpl_timeout = self.k.CPL_TIMEOUT_RESET
+        self.classify = lambda tlp: "other"
         self.problems = []
         self.landed = []
         self.sent = []
@@ -80,6 +168,7 @@ class Fabric:
         for read in self.pending.values():
             read.abandoned = True
         self.pending = {}
+        self.failures = [f for f in self.failures if f.detected <= now]
         self.tx_credit = dict(self.cfg.credits)
         self.announce = dict(self.cfg.credits)
         self.credit_returns = []
@@ -90,6 +179,10 @@ class Fabric:
     def add_read_hook(self, hook):
         """hook(tlp, now) returns None or an action dict for that read."""
         self.read_hooks.append(hook)
+
+    def add_fault(self, fault):
+        self.faults.append(fault)
+        return fault
 
     def schedule(self, time, kind, payload):
         heapq.heappush(self.events, (time, next(self.seq), kind, payload))
@@ -125,23 +218,52 @@ class Fabric:
         elif tlp.ttype in (MRD, CAS):
             if tlp.tag in self.pending:
                 self.problems.append(f"{now}: tag {tlp.tag:#05x} reused while pending ({tlp!r})")
+            kind = self.classify(tlp) if tlp.ttype == MRD else "cas"
+            tlp.kind = kind
             action = None
             for hook in self.read_hooks:
                 action = hook(tlp, now)
                 if action is not None:
                     break
+            if action is None and tlp.ttype == MRD:
+                for fault in self.faults:
+                    if fault.matches(tlp, kind):
+                        fault.hits.append((now, tlp))
+                        action = fault.action(now)
+                        break
             action = action or {}
             serve = now + self.cfg.read_latency + self.rng.randint(0, self.cfg.read_jitter)
             serve = max(serve, barrier + 1) + action.get("delay", 0)
-            read = PendingRead(tlp, now, 0)
+            if "serve_at" in action:
+                serve = max(action["serve_at"], barrier + 1)
+            read = PendingRead(tlp, now, 0, kind=kind)
             if not action.get("drop") and not action.get("late"):
                 read.deadline = serve + 16 * self.cfg.line_gap[1] + action.get("piece_delay", 0) + 4000
             if not action.get("drop"):
                 self.pending[tlp.tag] = read
+            self._check_timeout(tlp, read, action, serve, now)
             self.schedule(serve, "serve", (tlp, read, action, self.reset_epoch))
         else:
             deliver = max(now + self.rng.randint(*self.cfg.completion_delay), barrier + 1)
             self.schedule(deliver, "to_host", tlp)
+
+    def _check_timeout(self, tlp, read, action, serve, now):
+        """List a read or CAS whose completions come after the engine's timeout."""
+        expiry = now + self.cpl_timeout
+        last = serve + action.get("piece_delay", 0) + 16 * self.cfg.line_gap[1]
+        if not action.get("drop") and last < expiry - TIMEOUT_GUARD:
+            return
+        if not action.get("drop") and serve <= expiry + TIMEOUT_GUARD:
+            self.problems.append(f"{now}: {tlp!r} is answered between cycles {serve} and {last}, too close to "
+                                 f"its timeout at {expiry} to predict")
+            return
+        read.ended = expiry
+        k = self.k
+        if tlp.ttype == CAS:
+            swap = struct.unpack("<I", tlp.payload[4:8])[0]
+            self.failures.append(FailedRead(k.ERR_CAS_TIMEOUT, tlp.addr, swap, "cas", now, expiry, tlp))
+        else:
+            self.failures.append(FailedRead(k.ERR_CPL_TIMEOUT, tlp.addr, tlp.tag, read.kind, now, expiry, tlp))
 
     def _posted_barrier(self, tlp):
         """Latest landing among earlier posted writes that this TLP may not pass."""
@@ -216,21 +338,34 @@ class Fabric:
         first = tlp.addr & ~3
         total = 4 * tlp.len_dw
         end = first + total
-        if self.rng.random() < self.cfg.split_probability or action.get("error_piece") is not None:
+        forced = action.get("error_piece") is not None or action.get("malformed") is not None
+        if self.rng.random() < self.cfg.split_probability or forced:
             cuts = list(range((first // LINE + 1) * LINE, end, LINE))
         else:
             cuts = []
         bounds = [first] + cuts + [end]
-        pieces = list(zip(bounds[:-1], bounds[1:]))
+        pieces = [[start, stop, None] for start, stop in zip(bounds[:-1], bounds[1:])]
+        variant = action.get("malformed")
+        if variant is not None:
+            # A length beyond the byte count can only be shown on the last piece
+            index = len(pieces) - 1 if variant == "beyond" else min(action["bad_piece"], len(pieces) - 1)
+            start, stop, _ = pieces[index]
+            if variant == "short":
+                middle = start + min(32, (stop - start) // 2) if stop - start > 4 else start
+                if middle == start:
+                    raise ValueError(f"{tlp!r}: a 4-byte read cannot be cut short")
+                pieces[index:index + 1] = [[start, middle, variant], [middle, stop, None]]
+            else:
+                pieces[index][2] = variant
         read.pieces_left = len(pieces)
         time = now
-        for index, (start, stop) in enumerate(pieces):
-            self.schedule(time, "piece", (tlp, read, index, start, stop, first, total, action, epoch))
+        for index, (start, stop, fault) in enumerate(pieces):
+            self.schedule(time, "piece", (tlp, read, index, start, stop, first, total, action, epoch, fault))
             time += self.rng.randint(*self.cfg.line_gap)
             if index == 0:
                 time += action.get("piece_delay", 0)
 
-    def _form_piece(self, now, tlp, read, index, start, stop, first, total, action, epoch):
+    def _form_piece(self, now, tlp, read, index, start, stop, first, total, action, epoch, fault):
         if epoch != self.reset_epoch or read.abandoned and not action.get("late"):
             return
         if read.completed is not None:
@@ -242,14 +377,24 @@ class Fabric:
             read.completed = now
             self._queue_completion(now, read, cpl)
             return
+        length = stop - start + (LINE if fault == "beyond" else 0)
         try:
-            data = self.mem.load(start, stop - start)
+            data = self.mem.load(start, length)
         except IndexError:
             self.problems.append(f"{now}: {tlp!r} reads outside host memory, answered UR")
             read.completed = now
             self._queue_completion(now, read, self._cpl(tlp, UR, remaining, start, b""))
             return
         cpl = self._cpl(tlp, SC, remaining, start, data)
+        if fault is not None:
+            cpl.fault = fault
+            if fault == "lower_addr":
+                cpl.lower_addr ^= 0x40
+            elif fault == "byte_count":
+                cpl.byte_count = (remaining + LINE) & 0xFFF
+            elif fault == "no_data":
+                cpl = self._cpl(tlp, SC, remaining, start, b"")
+                cpl.fault = fault
         read.pieces_left -= 1
         if read.pieces_left == 0:
             read.completed = now
@@ -291,6 +436,27 @@ class Fabric:
         """Called when the last beat of a TLP has been accepted by the engine."""
         if read is None:
             return
+        k = self.k
+        request = read.tlp
+        if read.ended is not None:
+            if now < read.ended + TIMEOUT_GUARD and read.ended == read.sent + self.cpl_timeout:
+                self.problems.append(f"{now}: late completion {tlp!r} came within {TIMEOUT_GUARD} cycles of the "
+                                     f"timeout at {read.ended}")
+            self.stale += 1
+            read.stale += 1
+        elif getattr(tlp, "fault", None) is not None:
+            read.ended = now
+            self.failures.append(FailedRead(k.ERR_CPL_MALFORMED, request.addr, request.tag, read.kind, read.sent,
+                                            now, request))
+        elif tlp.cpl_status != SC:
+            read.ended = now
+            if request.ttype == CAS:
+                swap = struct.unpack("<I", request.payload[4:8])[0]
+                self.failures.append(FailedRead(k.ERR_CAS_STATUS, request.addr, swap, "cas", read.sent, now,
+                                                request))
+            else:
+                self.failures.append(FailedRead(k.ERR_CPL_STATUS, request.addr, request.tag, read.kind, read.sent,
+                                                now, request))
         if (read.completed is not None and read.pieces_left <= 0) or tlp.cpl_status != SC:
             if self.pending.get(tlp.tag) is read:
                 del self.pending[tlp.tag]

@@ -124,6 +124,7 @@ class Record:
     answered: int = None
     allowed: set = None
     expect: dict = None
+    verdict: str = None
 
 
 class KvsModel:
@@ -139,6 +140,7 @@ class KvsModel:
         self.deferred = []
         self.responses = 0
         self.lost = {}
+        self.verdict = None
 
     @staticmethod
     def ident(client_ip, client_port, request_id):
@@ -197,13 +199,21 @@ class KvsModel:
         if status != k.ST_OK and (response.value_len or response.version):
             problems.append(f"{where}: status {status} with value length {response.value_len} version {response.version}")
 
+        if record.fate == "serve" and self.verdict is not None:
+            record.verdict = self.verdict(record, now)
         if record.fate == "answer":
             if status != record.detail:
                 problems.append(f"{where}: status {status}, expected {record.detail}")
+        elif record.verdict == "error":
+            if status != k.ST_ERROR:
+                problems.append(f"{where}: status {status}, expected ERROR because its failed reads exceed the "
+                                f"error budget")
         elif request.opcode == OP_GET:
             problems += self._check_get(record, where)
         else:
             problems += self._check_put(record, where)
+        if record.verdict == "recover" and status == k.ST_ERROR:
+            problems.append(f"{where}: ERROR although its failed reads are within the error budget")
         self.problems += [f"{now}: {p}" for p in problems]
         return record
 

@@ -17,6 +17,7 @@ from dv.common.frames import Endpoint, Request, build_frame, frame_to_beats, ip_
 from dv.common.hostmem import HostMemory, TableImage, run_now
 from dv.common.tlp import MRD, MWR, StreamTlp, expected_beats, from_rc, pack_beats, to_rc, unpack_payload
 from dv.common.writers import SeqlockStats, WriterPool
+from dv.model.errors import ErrorModel
 from dv.model.kvs import EngineConfig, KvsModel, TableConfig
 from dv.model.ordering import StreamChecker
 
@@ -466,6 +467,9 @@ class Testbench:
         self.tables = {}
         self.model = KvsModel(cfg.engine, self.host.mem, self.tables)
         self.checker = StreamChecker(self)
+        self.errors = ErrorModel(self)
+        self.model.verdict = self.errors.verdict
+        self.fabric.classify = self.read_kind
         self.next_request_id = 1
         self.clients = [Endpoint(f"02:00:00:00:01:{i:02x}", f"10.0.1.{i + 10}", 40000 + i) for i in range(8)]
         self.rst_n = Signal(dut.rst_n, 0)
@@ -556,6 +560,8 @@ class Testbench:
                 if record.fate != "lost":
                     record.fate = "lost"
         env.pcie.on_reset(self.now)
+        self.fabric.cpl_timeout = self.k.CPL_TIMEOUT_RESET
+        self.errors.reset(self.now)
         self.checker.reset()
         env.mac_tx.tready.set(0)
         env.pcie.tx_ready.set(0)
@@ -570,6 +576,25 @@ class Testbench:
             if record.fate == "lost" and record.response is None:
                 self.model.lost[ident] = (record, self.now)
                 del self.model.records[ident]
+
+    def read_kind(self, tlp):
+        """Kind of an engine read: bucket, object, line, chunk0, chunk1, version or locked."""
+        for image in self.tables.values():
+            if image.base <= tlp.addr < image.base + (64 << image.geom):
+                return "bucket"
+        entry = self.checker._object_at(tlp.addr)
+        if entry is None:
+            return "other"
+        grant = self.checker.grants.get(entry.addr)
+        if grant is not None and not grant["released"]:
+            return "locked"
+        if tlp.len_dw == 1:
+            return "version"
+        if tlp.len_dw == 16 and entry.lines > 1:
+            return "line"
+        if entry.lines > 4:
+            return "chunk0" if tlp.addr == entry.addr else "chunk1"
+        return "object"
 
     # host memory and tables
     def add_table(self, table_id, geom, object_blocks, req_id=0x0200, put=True, ido=False, enable=True, base=None,
@@ -636,6 +661,10 @@ class Testbench:
         tlp.last_be = 0xF if len_dw > 1 else 0
         tlp.data = bytearray(data if data is not None else struct.pack("<I", value & 0xFFFFFFFF))
         tlp.bar_hit = 1 << bar
+        if bar == 0 and len_dw == 1 and first_be == 0xF:
+            self.errors.register_written(self.now, offset, value)
+            if offset == self.k.REG_CPL_TIMEOUT:
+                self.fabric.cpl_timeout = value
         await self.host.rc.perform_posted_operation(tlp)
 
     async def read_stat(self, index):
@@ -695,9 +724,48 @@ class Testbench:
         await self.wait_for(lambda: not self.fabric.posted_in_flight(), limit, "every engine write landed")
         await self.cycles(50)
 
+    async def check_errors(self, counters=True, log=True, msi=True):
+        """Compare the error counters, the error log and the MSI writes with the error model."""
+        k = self.k
+        problems = []
+        if counters:
+            expected = self.errors.expected_counters(self.now)
+            names = [name for name in expected if name != "STAT_CPL_STALE"] + ["STAT_CPL_STALE"]
+            seen = await self.read_stats(names)
+            for name in names:
+                if expected[name] is None:
+                    problems.append(f"{name}: the model cannot tell which request owns every failed read")
+                elif seen[name] != expected[name]:
+                    problems.append(f"{name} {seen[name]}, expected {expected[name]}")
+        expected_log, msis = self.errors.expected_log(self.now)
+        if log:
+            seen = {"ERR_STATUS": await self.read_reg(k.REG_ERR_STATUS),
+                    "ERR_COUNT": await self.read_reg(k.REG_ERR_COUNT)}
+            if "ERR_CODE" in expected_log:
+                seen["ERR_CODE"] = await self.read_reg(k.REG_ERR_CODE)
+                seen["ERR_ADDR"] = await self.read_reg(k.REG_ERR_ADDR_LO) | await self.read_reg(k.REG_ERR_ADDR_HI) << 32
+                seen["ERR_INFO"] = await self.read_reg(k.REG_ERR_INFO)
+            for name, value in expected_log.items():
+                if seen[name] != value:
+                    problems.append(f"{name} {seen[name]:#x}, expected {value:#x}")
+        if msi:
+            sent = [(time, struct.unpack("<I", tlp.payload[:4])[0]) for time, tlp in self.checker.msi]
+            if [data for _, data in sent] != [data for _, data in msis]:
+                problems.append(f"MSI writes {sent}, expected data {[data for _, data in msis]} "
+                                f"for the errors captured at {[time for time, _ in msis]}")
+            for (time, data), (captured, _) in zip(sent, msis):
+                if time < captured:
+                    problems.append(f"MSI at {time} before the error it reports was captured at {captured}")
+        for text in problems:
+            self.problem(self.now, text)
+        self.log.info("error state checked: log %s, %d MSI writes%s", expected_log, len(msis),
+                      f", {len(problems)} differences" if problems else "")
+        return problems
+
     def final_checks(self, credits=True):
         problems = list(self.problems)
         problems += self.fabric.problems
+        problems += self.errors.restart_problems()
         problems += self.checker.final()
         problems += self.model.final_checks(self.now)
         problems += [p for p in self.model.problems if p not in problems]

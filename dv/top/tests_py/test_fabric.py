@@ -3,7 +3,8 @@
 import random
 import struct
 
-from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR, StreamTlp
+from dv.common.fabric import ReadFault
+from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR, UR, StreamTlp
 from dv.common.writers import SeqlockStats, WriterPool, Zipf, seqlock_update
 from dv.top.tests_py.helpers import BASE, Clock, FakeHost, make_fabric, run_until
 
@@ -162,3 +163,83 @@ def test_zipf_prefers_low_ranks():
     zipf = Zipf(64, 0.99, random.Random(2))
     samples = [zipf.sample() for _ in range(5000)]
     assert samples.count(0) > samples.count(10) > 0 and max(samples) <= 63
+
+
+def _failures(fabric):
+    return [(f.code, f.kind) for f in fabric.failures]
+
+
+def test_transient_status_fault_hits_the_first_matching_read_only():
+    fabric, host, clock = make_fabric(read_jitter=0)
+    fabric.classify = lambda tlp: "bucket" if tlp.len_dw == 16 else "object"
+    fault = fabric.add_fault(ReadFault("object", status=CA, piece=1))
+    fabric.from_engine(mrd(BASE, 16, tag=0x101), 0)
+    fabric.from_engine(mrd(BASE + 0x100, 64, tag=0x102), 0)
+    fabric.from_engine(mrd(BASE + 0x200, 64, tag=0x103), 1)
+    out = run_until(fabric, clock, 700)
+    errors = [t for _, t in out if t.cpl_status == CA]
+    assert len(errors) == 1 and errors[0].tag == 0x102 and errors[0].byte_count == 192
+    assert len(fault.hits) == 1 and _failures(fabric) == [(1, "object")] and not fabric.pending
+
+
+def test_persistent_fault_with_skip_and_range():
+    fabric, host, clock = make_fabric(read_jitter=0)
+    fabric.classify = lambda tlp: "object"
+    fabric.add_fault(ReadFault("object", status=UR, persistent=True, skip=1, where=(BASE + 0x100, BASE + 0x140)))
+    for tag in range(4):
+        fabric.from_engine(mrd(BASE + 0x100, 16, tag=0x110 + tag), tag)
+    fabric.from_engine(mrd(BASE + 0x200, 16, tag=0x120), 5)
+    out = run_until(fabric, clock, 700)
+    assert sorted(t.tag for _, t in out if t.cpl_status == UR) == [0x111, 0x112, 0x113]
+
+
+def test_timeout_fault_late_pieces_are_stale():
+    fabric, host, clock = make_fabric(read_jitter=0, split_probability=1.0)
+    fabric.cpl_timeout = 1000
+    fabric.classify = lambda tlp: "object"
+    fabric.add_fault(ReadFault("object", fault="timeout", late=1200))
+    fabric.from_engine(mrd(BASE, 48, tag=0x130), 10)
+    out = run_until(fabric, clock, 1400)
+    assert [f.detected for f in fabric.failures] == [1010] and fabric.failures[0].code == 2
+    assert len(out) == 3 and out[0][0] >= 1210 and fabric.stale == 3 and not fabric.pending
+
+
+def test_dropped_read_is_a_timeout_without_pending():
+    fabric, host, clock = make_fabric(read_jitter=0)
+    fabric.cpl_timeout = 500
+    fabric.classify = lambda tlp: "version"
+    fabric.add_fault(ReadFault("version", fault="timeout"))
+    fabric.from_engine(mrd(BASE, 1, tag=0x140), 0)
+    assert run_until(fabric, clock, 900) == [] and not fabric.pending and fabric.failures[0].detected == 500
+
+
+def test_completion_too_close_to_the_timeout_is_flagged():
+    fabric, host, clock = make_fabric(read_jitter=0, read_latency=400)
+    fabric.cpl_timeout = 410
+    fabric.from_engine(mrd(BASE, 16, tag=0x150), 0)
+    assert any("too close" in p for p in fabric.problems)
+
+
+def test_malformed_variants():
+    host_data = bytes(range(256))
+    seen = {}
+    for variant in ("lower_addr", "byte_count", "no_data", "beyond", "short"):
+        fabric, host, clock = make_fabric(read_jitter=0, split_probability=0.0)
+        host.mem.store(BASE + 0x100, host_data)
+        fabric.classify = lambda tlp: "object"
+        fabric.add_fault(ReadFault("object", fault="malformed", variant=variant, piece=1))
+        fabric.from_engine(mrd(BASE + 0x100, 64, tag=0x160), 0)
+        out = [t for _, t in run_until(fabric, clock, 700)]
+        bad = [t for t in out if getattr(t, "fault", None)]
+        assert len(bad) == 1 and _failures(fabric) == [(6, "object")] and not fabric.pending
+        seen[variant] = (bad[0], out.index(bad[0]), len(out), fabric.stale)
+    bad, index, count, stale = seen["lower_addr"]
+    assert index == 1 and bad.lower_addr == 0x00 and bad.byte_count == 192 and count == 4 and stale == 2
+    bad, index, count, stale = seen["byte_count"]
+    assert bad.byte_count == 256 and bad.lower_addr == 0x40 and stale == 2
+    bad, index, count, stale = seen["no_data"]
+    assert bad.ttype == CPL and bad.cpl_status == 0 and bad.byte_count == 192 and stale == 2
+    bad, index, count, stale = seen["beyond"]
+    assert index == 3 and bad.byte_count == 64 and len(bad.payload) == 128 and stale == 0
+    bad, index, count, stale = seen["short"]
+    assert index == 1 and len(bad.payload) == 32 and bad.byte_count == 192 and count == 5 and stale == 3

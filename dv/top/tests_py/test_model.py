@@ -171,3 +171,67 @@ def test_checker_release_landing_over_torn_image():
     checker.on_engine_tlp(release, 3)
     checker.on_landing(release, 4)
     assert any("neither" in p for p in checker.problems)
+
+
+def _error_tb():
+    from types import SimpleNamespace
+    from dv.model.errors import ErrorModel
+    tb, image, mem, clock = fake_tb()
+    tb.fabric = SimpleNamespace(failures=[], stale=0, sent=[])
+    errors = ErrorModel(tb)
+    tb.model.verdict = errors.verdict
+    return tb, image, errors, clock
+
+
+def _failure(code, addr, kind, sent, detected, tag=0x101):
+    from dv.common.fabric import FailedRead
+    tlp = StreamTlp(MRD, addr=addr, len_dw=16, tag=tag)
+    tlp.time = sent
+    return FailedRead(code, addr, tag, kind, sent, detected, tlp)
+
+
+def test_error_verdict_follows_the_budget():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", b"one", version=4)
+    record = _submit(tb.model, 1, b"alpha", at=0)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "object", 10, 20))
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "object", 30, 40))
+    assert errors.verdict(record, 100) == "recover"
+    _respond(tb.model, record, clock, k.ST_ERROR, at=100)
+    assert any("within the error budget" in p for p in tb.model.problems)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_TIMEOUT, entry.addr, "version", 50, 90))
+    assert errors.verdict(record, 100) == "error"
+    errors.register_written(0, k.REG_ERROR_BUDGET, 7)
+    assert errors.verdict(record, 100) == "recover"
+
+
+def test_error_verdict_unsure_with_two_owners_or_overlap():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", b"one", version=4)
+    first = _submit(tb.model, 1, b"alpha", at=0)
+    errors.register_written(0, k.REG_ERROR_BUDGET, 0)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "object", 10, 20))
+    assert errors.verdict(first, 50) == "error"
+    second = _submit(tb.model, 1, b"alpha", at=5)
+    assert errors.verdict(first, 50) is None and errors.verdict(second, 50) is None
+    assert errors.expected_counters(50)["STAT_CPL_ERROR"] == 1
+
+
+def test_error_log_capture_overflow_clear_and_msi():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    errors.register_written(0, k.REG_MSI_DATA, 0x55)
+    errors.register_written(0, k.REG_MSI_CTRL, 1)
+    tb.fabric.failures += [_failure(k.ERR_CPL_STATUS, 0x1000, "bucket", 10, 20, tag=0x111),
+                           _failure(k.ERR_CPL_MALFORMED, 0x2000, "object", 30, 40, tag=0x122)]
+    log, msis = errors.expected_log(100)
+    assert log == {"ERR_STATUS": 3, "ERR_COUNT": 2, "ERR_CODE": 1, "ERR_ADDR": 0x1000, "ERR_INFO": 0x111}
+    assert msis == [(20, 0x55)]
+    errors.register_written(50, k.REG_ERR_STATUS, 3)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_TIMEOUT, 0x3000, "version", 60, 70, tag=0x233))
+    log, msis = errors.expected_log(100)
+    assert log["ERR_STATUS"] == 1 and log["ERR_CODE"] == 2 and log["ERR_INFO"] == 0x233 and len(msis) == 2
+    counted = errors.expected_counters(100)
+    assert (counted["STAT_CPL_ERROR"], counted["STAT_CPL_MALFORMED"], counted["STAT_CPL_TIMEOUT"]) == (1, 1, 1)

@@ -1,0 +1,293 @@
+# Completion errors, error restarts and the error log
+
+import bisect
+from dataclasses import dataclass
+
+from dv.common import pkg
+from dv.common.frames import OP_GET
+from dv.common.tlp import CAS, MRD, MWR
+
+LINE = 64
+BUCKET_READ_DW = 16
+# The engine may see a completion or a timeout a few cycles after the fabric does
+DETECT_SLACK = 4
+# A lease this close to its end may or may not have expired when a read fails
+LEASE_GUARD = 64
+
+
+@dataclass
+class RegisterWrite:
+    time: int
+    offset: int
+    value: int
+
+
+class RegisterMirror:
+    """Register values the testbench wrote, by time, back to reset values at a reset."""
+
+    def __init__(self):
+        self.k = pkg.load()
+        k = self.k
+        self.resets = {k.REG_ERROR_BUDGET: k.ERROR_BUDGET_RESET, k.REG_BACKOFF_BASE: k.BACKOFF_BASE_RESET,
+                       k.REG_BACKOFF_MAX: k.BACKOFF_MAX_RESET, k.REG_LEASE: k.LEASE_RESET,
+                       k.REG_CPL_TIMEOUT: k.CPL_TIMEOUT_RESET, k.REG_MSI_CTRL: 0, k.REG_MSI_DATA: 0,
+                       k.REG_MSI_ADDR_LO: 0, k.REG_MSI_ADDR_HI: 0}
+        self.masks = {k.REG_ERROR_BUDGET: 0x7, k.REG_BACKOFF_BASE: 0xFFFF, k.REG_BACKOFF_MAX: 0xF,
+                      k.REG_MSI_CTRL: 0x1, k.REG_MSI_ADDR_LO: 0xFFFFFFFC}
+        self.writes = {}
+        self.reset_times = [0]
+
+    def write(self, time, offset, value):
+        self.writes.setdefault(offset, []).append(RegisterWrite(time, offset, value & self.masks.get(offset,
+                                                                                                   0xFFFFFFFF)))
+
+    def reset(self, time):
+        self.reset_times.append(time)
+
+    def at(self, offset, time):
+        """Value of a register for a request admitted at time."""
+        since = self.reset_times[bisect.bisect_right(self.reset_times, time) - 1]
+        value = self.resets.get(offset, 0)
+        for write in self.writes.get(offset, []):
+            if since <= write.time <= time:
+                value = write.value
+        return value
+
+
+class ErrorModel:
+    """Predicts the outcome of requests whose reads fail, the error counters and the error log.
+
+    Every failed read or CAS comes from the fabric's list of failures. A
+    failure belongs to the open requests whose bucket or object it addresses.
+    When exactly one request can own it, the model gives that request's
+    status (ERROR once its failed reads exceed the error budget, never ERROR
+    while they do not), checks where it restarts, and counts it under
+    ERR_RECOVERED or ERR_FAILED.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.k = pkg.load()
+        self.regs = RegisterMirror()
+        self.clears = []
+        self.epoch_start = 0
+        self.stale_base = 0
+
+    # inputs
+    def register_written(self, time, offset, value):
+        if offset == self.k.REG_ERR_STATUS:
+            self.clears.append((time, value & 0x3))
+        self.regs.write(time, offset, value)
+
+    def reset(self, time):
+        self.regs.reset(time)
+        self.clears = []
+        self.epoch_start = time
+        self.stale_base = self.tb.fabric.stale
+
+    # failures and their owners
+    def failures(self, until=None):
+        found = [f for f in self.tb.fabric.failures if f.detected >= self.epoch_start]
+        if until is not None:
+            found = [f for f in found if f.detected <= until]
+        return sorted(found, key=lambda f: (f.detected, f.sent))
+
+    def _footprint(self, record):
+        """Bucket address and object range of a request's key."""
+        request = record.request
+        image = self.tb.tables.get(request.table)
+        if image is None:
+            return None, None
+        entry = image.entries.get(bytes(request.key))
+        return image.bucket_addr(request.key), entry
+
+    def _touches(self, record, failure):
+        bucket, entry = self._footprint(record)
+        if bucket is None:
+            return False
+        if failure.kind == "bucket":
+            return failure.addr == bucket
+        return entry is not None and entry.addr <= failure.addr < entry.addr + entry.lines * LINE
+
+    def _open(self, record, time):
+        return (record.fate == "serve" and record.accepted is not None and record.accepted <= time
+                and (record.answered is None or record.answered >= time))
+
+    def owners(self, failure):
+        return [r for r in self.tb.model.records.values()
+                if self._open(r, failure.sent) and self._open(r, failure.detected) and self._touches(r, failure)]
+
+    def failures_of(self, record, until=None):
+        """(failures owned by record alone, True when another failure might be its own)."""
+        own, unsure = [], False
+        for failure in self.failures(until):
+            owners = self.owners(failure)
+            if record in owners:
+                if len(owners) == 1:
+                    own.append(failure)
+                else:
+                    unsure = True
+        return own, unsure
+
+    # status of one request
+    def verdict(self, record, now):
+        """'error', 'recover' or None when either status may follow."""
+        own, unsure = self.failures_of(record, now)
+        if unsure or not own:
+            return None
+        if any(f.kind == "cas" for f in own):
+            return "error"
+        budget = self.regs.at(self.k.REG_ERROR_BUDGET, record.accepted)
+        if len(own) <= budget:
+            lease = self.regs.at(self.k.REG_LEASE, record.accepted)
+            for failure in own:
+                if failure.kind == "locked":
+                    start = self._lease_start(record, failure)
+                    if start is None or failure.detected >= start + lease - LEASE_GUARD:
+                        return None
+            return "recover"
+        # Failed reads that overlap may cost a single restart, so only separate ones decide an ERROR
+        for earlier, later in zip(own, own[1:]):
+            if later.sent < earlier.detected:
+                return None
+        return "error"
+
+    def _lease_start(self, record, failure):
+        for tlp in self.tb.fabric.sent:
+            if tlp.ttype == CAS and record.accepted <= tlp.time <= failure.detected:
+                _, entry = self._footprint(record)
+                if entry is not None and tlp.addr == entry.addr:
+                    return tlp.time
+        return None
+
+    # counters
+    def expected_counters(self, now):
+        """Counter values since the last reset; None where the model cannot tell."""
+        k = self.k
+        names = {"STAT_CPL_ERROR": 0, "STAT_CPL_TIMEOUT": 0, "STAT_CPL_MALFORMED": 0,
+                 "STAT_ERR_RECOVERED": 0, "STAT_ERR_FAILED": 0}
+        for failure in self.failures(now):
+            if failure.code in (k.ERR_CPL_STATUS, k.ERR_CAS_STATUS):
+                names["STAT_CPL_ERROR"] += 1
+            elif failure.code in (k.ERR_CPL_TIMEOUT, k.ERR_CAS_TIMEOUT):
+                names["STAT_CPL_TIMEOUT"] += 1
+            elif failure.code == k.ERR_CPL_MALFORMED:
+                names["STAT_CPL_MALFORMED"] += 1
+        names["STAT_CPL_STALE"] = self.tb.fabric.stale - self.stale_base
+        for record in self.tb.model.records.values():
+            if record.response is None or record.answered is None or record.answered < self.epoch_start:
+                continue
+            own, unsure = self.failures_of(record, record.answered)
+            reads = [f for f in own if f.kind != "cas"]
+            if unsure:
+                names["STAT_ERR_RECOVERED"] = names["STAT_ERR_FAILED"] = None
+                break
+            if reads:
+                name = "STAT_ERR_FAILED" if record.response.status == k.ST_ERROR else "STAT_ERR_RECOVERED"
+                names[name] += 1
+        return names
+
+    # error log and MSI
+    def expected_log(self, now):
+        """Error log registers and the MSI writes due, from failures and ERR_STATUS clears."""
+        events = [(f.detected, 1, f) for f in self.failures(now)]
+        events += [(time, 0, value) for time, value in self.clears if time <= now]
+        events.sort(key=lambda e: (e[0], e[1]))
+        valid = overflow = False
+        captured = None
+        count = 0
+        msis = []
+        for time, kind, item in events:
+            if kind == 0:
+                valid = valid and not item & 1
+                overflow = overflow and not item & 2
+                continue
+            count += 1
+            if valid:
+                overflow = True
+                continue
+            valid = True
+            captured = item
+            if self.regs.at(self.k.REG_MSI_CTRL, time) & 1:
+                msis.append((time, self.regs.at(self.k.REG_MSI_DATA, time)))
+        log = {"ERR_STATUS": int(valid) | int(overflow) << 1, "ERR_COUNT": count}
+        if captured is not None:
+            log.update(ERR_CODE=captured.code, ERR_ADDR=captured.addr, ERR_INFO=captured.info)
+        return log, msis
+
+    # restart points
+    def restart_problems(self):
+        problems = []
+        for record in self.tb.model.records.values():
+            if record.response is None or record.fate != "serve":
+                continue
+            own, unsure = self.failures_of(record, record.answered)
+            if unsure or not own or not self._alone(record):
+                continue
+            problems += self._check_restarts(record, own)
+        return problems
+
+    def _alone(self, record):
+        bucket, _ = self._footprint(record)
+        for other in self.tb.model.records.values():
+            if other is record or other.fate != "serve" or other.accepted is None:
+                continue
+            end = other.answered if other.answered is not None else float("inf")
+            if other.accepted <= record.answered and end >= record.accepted and self._footprint(other)[0] == bucket:
+                return False
+        return True
+
+    def _check_restarts(self, record, own):
+        k = self.k
+        request = record.request
+        bucket, entry = self._footprint(record)
+        where = f"request {request.request_id} ({'GET' if request.opcode == OP_GET else 'PUT'} key {request.key!r})"
+
+        def mine(tlp):
+            if not record.accepted <= tlp.time <= record.answered:
+                return False
+            if bucket <= tlp.addr < bucket + LINE:
+                return True
+            return entry is not None and entry.addr <= tlp.addr < entry.addr + entry.lines * LINE
+
+        traffic = [t for t in self.tb.fabric.sent if t.ttype in (MRD, CAS, MWR) and mine(t)]
+        reads = [t for t in traffic if t.ttype == MRD]
+        base = self.regs.at(k.REG_BACKOFF_BASE, record.accepted)
+        verdict = getattr(record, "verdict", None)
+        problems = []
+        for index, failure in enumerate(own):
+            if failure.kind == "cas":
+                continue
+            after = [t for t in reads if t.time > failure.detected]
+            what = f"{where}: after the failed {failure.kind} read {failure.tlp!r} at {failure.detected}"
+            if verdict == "error" and index == len(own) - 1:
+                if after:
+                    problems.append(f"{what} with no error restart left, read {after[0]!r} at {after[0].time}")
+                continue
+            if not after:
+                problems.append(f"{what}, no read followed")
+                continue
+            following = after[0]
+            if failure.kind == "bucket":
+                good = following.addr == bucket and following.len_dw == BUCKET_READ_DW
+                wanted = f"the bucket read at {bucket:#x}"
+            elif failure.kind == "locked":
+                between = [t for t in traffic if failure.detected < t.time < following.time
+                           and (t.ttype == CAS or (t.ttype == MWR and t.addr == entry.addr))]
+                good = following.addr == failure.tlp.addr and following.len_dw == failure.tlp.len_dw and not between
+                wanted = f"the same read again under the lock, without a CAS or release between ({between[:2]})"
+            else:
+                first = 16 if request.opcode != OP_GET else min(entry.lines, 4) * 16
+                good = following.addr == entry.addr and following.len_dw == first
+                wanted = f"the object read at {entry.addr:#x} of {first} DW"
+            if not good:
+                problems.append(f"{what}, the next read was {following!r} at {following.time}, expected {wanted}")
+            elif failure.kind != "locked" and following.time < failure.detected + base - DETECT_SLACK:
+                problems.append(f"{what}, the restart read left at {following.time}, before the backoff of at "
+                                f"least {base} cycles")
+        return problems
+
+
+def failure_name(code):
+    return pkg.load().ERR_CODE_NAMES.get(code, str(code))
+
