@@ -148,6 +148,7 @@ class Fabric:
         self.faults = []
         self.failures = []
         self.stale = 0
+        self.stale_times = []
         self.cpl_timeout = self.k.CPL_TIMEOUT_RESET
         self.classify = lambda tlp: "other"
         self.problems = []
@@ -443,6 +444,7 @@ class Fabric:
                 self.problems.append(f"{now}: late completion {tlp!r} came within {TIMEOUT_GUARD} cycles of the "
                                      f"timeout at {read.ended}")
             self.stale += 1
+            self.stale_times.append(now)
             read.stale += 1
         elif getattr(tlp, "fault", None) is not None:
             read.ended = now

@@ -8,14 +8,14 @@ import struct
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import Timer
+from cocotb.triggers import NullTrigger, Timer
 from pyuvm import ConfigDB, uvm_test
 
 from dv.common.crc32c import colliding_key, key_hash
-from dv.common.fabric import FabricConfig
+from dv.common.fabric import FabricConfig, ReadFault
 from dv.common.frames import OP_GET, OP_PUT, build_frame
 from dv.common.hostmem import decode_object, lines_for, put_image
-from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR
+from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR, UR
 from dv.common.writers import Zipf, poisson_writers, seqlock_writer
 from dv.model.kvs import EngineConfig
 from dv.top.env import CLOCK_NS, COMPLETER_ID, HOST_BASE, TbConfig, Testbench, TestbenchError, UkvEnv
@@ -135,7 +135,7 @@ class MmioRegisters(UkvBase):
                   k.REG_BUILD: (tables << k.BUILD_TABLES_LSB) | (ido_built << k.BUILD_IDO) | (put_built << k.BUILD_PUT),
                   k.REG_UDP_PORT: k.UDP_PORT_RESET, k.REG_CPL_TIMEOUT: k.CPL_TIMEOUT_RESET, k.REG_LEASE: k.LEASE_RESET,
                   k.REG_BACKOFF_BASE: k.BACKOFF_BASE_RESET, k.REG_BACKOFF_MAX: k.BACKOFF_MAX_RESET,
-                  k.REG_RETRY_BUDGET: k.RETRY_BUDGET_RESET, k.REG_MAC_LO: 0, k.REG_MAC_HI: 0, k.REG_IP_ADDR: 0,
+                  k.REG_RETRY_BUDGET: k.RETRY_BUDGET_RESET, k.REG_ERROR_BUDGET: k.ERROR_BUDGET_RESET, k.REG_MAC_LO: 0, k.REG_MAC_HI: 0, k.REG_IP_ADDR: 0,
                   k.REG_ERR_STATUS: 0, k.REG_ERR_COUNT: 0, k.REG_MSI_CTRL: 0}
         for table in range(8):
             base = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table
@@ -154,7 +154,8 @@ class MmioRegisters(UkvBase):
                   (k.REG_IP_ADDR, 0x0A000001, 0x0A000001), (k.REG_UDP_PORT, 0x12345, 0x2345),
                   (k.REG_CPL_TIMEOUT, 0x89ABCDEF, 0x89ABCDEF), (k.REG_LEASE, 0x1234, 0x1234),
                   (k.REG_BACKOFF_BASE, 0xFFFF0040, 0x0040), (k.REG_BACKOFF_MAX, 0xFF, 0xF),
-                  (k.REG_RETRY_BUDGET, 0xFF, 0x7), (k.REG_MSI_ADDR_LO, 0x11223347, 0x11223344),
+                  (k.REG_RETRY_BUDGET, 0xFF, 0x7), (k.REG_ERROR_BUDGET, 0xFF, 0x7), (k.REG_ERROR_BUDGET, 0, 0),
+                  (k.REG_MSI_ADDR_LO, 0x11223347, 0x11223344),
                   (k.REG_MSI_ADDR_HI, 0x55667788, 0x55667788), (k.REG_MSI_DATA, 0xCAFEF00D, 0xCAFEF00D),
                   (k.REG_TABLE_BASE + k.REG_TBL_BASE_LO, 0x12345678, 0x12345640),
                   (k.REG_TABLE_BASE + k.REG_TBL_BASE_HI, 0x9ABCDEF0, 0x9ABCDEF0),
@@ -577,7 +578,8 @@ class Dr2ExitsWithWaiters(UkvBase):
         errors = [r for r in [first] + waiters if r.response.status == k.ST_ERROR]
         check(len(errors) == 1, f"{len(errors)} ERROR responses for one CAS error")
 
-        self.logger.info("PUT ending ERROR on its first-line read")
+        self.logger.info("PUT ending ERROR on its first-line read, no error restart allowed")
+        await tb.write_reg(k.REG_ERROR_BUDGET, 0)
         entry = entries[3]
         hit = []
 
@@ -624,7 +626,8 @@ class VersionWrap(UkvBase):
 
 @pyuvm.test()
 class AllTagsPendingTimeout(UkvBase):
-    """All 256 read tags pending, one times out, then its late completion arrives and is dropped."""
+    """All 256 read tags pending, one times out and its GET recovers, then its late completion arrives and is
+    dropped."""
 
     def config(self):
         cfg = super().config()
@@ -657,19 +660,22 @@ class AllTagsPendingTimeout(UkvBase):
                 self.logger.info("cycle %d: %d read tags pending", now, len(tb.fabric.pending))
         tb.fabric.add_read_hook(shape)
         tb.cycle_hooks.append(watch)
-        for entry in entries[:128]:
-            get(tb, entry.key, allowed={k.ST_ERROR})
+        records = [get(tb, entry.key) for entry in entries[:128]]
         await tb.drain(40000)
         self.logger.info("peak of %d read tags pending, victim %s", peak[0], victim)
         check(peak[0] == 256, f"peak of {peak[0]} read tags pending, expected all 256")
         check(victim, "no victim read was chosen")
-        errors = [r for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR]
-        check(len(errors) == 1, f"{len(errors)} ERROR responses, expected one for the timed-out read")
-        stats = await tb.read_stats(["STAT_CPL_TIMEOUT", "STAT_CPL_STALE", "STAT_RESP_ERROR"])
+        owner = [r for r in records if r.verdict == "recover"]
+        check(len(owner) == 1, f"{len(owner)} requests own the timed-out read, expected one")
+        errors = [r for r in records if r.response and r.response.status == k.ST_ERROR]
+        check(not errors, f"{len(errors)} ERROR responses, expected the timed-out read to recover")
+        stats = await tb.read_stats(["STAT_CPL_TIMEOUT", "STAT_CPL_STALE", "STAT_RESP_ERROR", "STAT_ERR_RECOVERED"])
         pieces = 4 * victim["len_dw"] // 64
-        check(stats == {"STAT_CPL_TIMEOUT": 1, "STAT_CPL_STALE": pieces, "STAT_RESP_ERROR": 1},
-              f"statistics {stats}, expected one timeout, {pieces} stale completions (the late read's pieces) "
-              f"and one ERROR")
+        check(stats == {"STAT_CPL_TIMEOUT": 1, "STAT_CPL_STALE": pieces, "STAT_RESP_ERROR": 0,
+                        "STAT_ERR_RECOVERED": 1},
+              f"statistics {stats}, expected one timeout, {pieces} stale completions (the late read's pieces), "
+              f"no ERROR and one recovered request")
+        await tb.check_errors()
         code = await tb.read_reg(k.REG_ERR_CODE)
         addr = await tb.read_reg(k.REG_ERR_ADDR_LO) | await tb.read_reg(k.REG_ERR_ADDR_HI) << 32
         info = await tb.read_reg(k.REG_ERR_INFO)
@@ -680,44 +686,473 @@ class AllTagsPendingTimeout(UkvBase):
         await tb.drain(20000)
 
 
+# completion-error recovery
+
+MSI_ADDRESS = HOST_BASE + 0x8000
+
+
+def recovery_config(tb, timeout=1500, lease=8000, backoff=256, **registers):
+    """Short timeouts and leases for error tests, and MSI on for the error log."""
+    tb.msi_address = MSI_ADDRESS
+    return {"CPL_TIMEOUT": timeout, "LEASE": lease, "BACKOFF_BASE": backoff, "BACKOFF_MAX": 2,
+            "MSI_ADDR_LO": MSI_ADDRESS & 0xFFFFFFFF, "MSI_ADDR_HI": MSI_ADDRESS >> 32,
+            "MSI_DATA": 0x5A5A0000 | tb.cfg.seed, "MSI_CTRL": 1, **registers}
+
+
+def object_range(entry):
+    return (entry.addr, entry.addr + 64 * entry.lines)
+
+
+def bucket_range(entry):
+    return (entry.bucket_addr, entry.bucket_addr + 64)
+
+
+def distinct_buckets(entries, count):
+    """The first count entries that share no bucket with each other."""
+    chosen = []
+    for entry in entries:
+        if all(entry.bucket_addr != other.bucket_addr for other in chosen):
+            chosen.append(entry)
+        if len(chosen) == count:
+            return chosen
+    raise TestbenchError(f"fewer than {count} entries in distinct buckets")
+
+
+def report_model(tb):
+    """Stop on the first wrong responses, so a test fails for the reason the model saw."""
+    if tb.model.problems:
+        raise TestbenchError("responses differ from the model:\n" + "\n".join(tb.model.problems[:10]))
+
+
+def expect_model(tb, **wanted):
+    """The model must predict the counters the test was built to produce."""
+    report_model(tb)
+    predicted = tb.errors.expected_counters(tb.now)
+    for name, value in wanted.items():
+        check(predicted["STAT_" + name] == value, f"model predicts {name} {predicted['STAT_' + name]}, the test "
+                                                  f"was built for {value}; predictions {predicted}")
+
+
+class TransientReadError(UkvBase):
+    """One GET whose read of the given kind fails once recovers to the current value.
+
+    RETRY_BUDGET is 1, so an error restart counted as a failed attempt would send the GET to the locked path.
+    """
+
+    kind = "bucket"
+    value_len = 64
+    status = CA
+    piece = 0
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=self.value_len), 4)
+        await tb.configure(**recovery_config(tb, RETRY_BUDGET=1))
+        entry = entries[0]
+        where = bucket_range(entry) if self.kind == "bucket" else object_range(entry)
+        fault = tb.fabric.add_fault(ReadFault(self.kind, status=self.status, piece=self.piece, where=where))
+        self.logger.info("GET with a %s read failing once (status %d, piece %d)", self.kind, self.status, self.piece)
+        record = get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+        report_model(tb)
+        check(len(fault.hits) == 1, f"{len(fault.hits)} {self.kind} reads hit, expected one")
+        check(record.verdict == "recover", f"model verdict {record.verdict}, expected recover")
+        for other in entries[1:]:
+            get(tb, other.key, expect=expect_current(tb, other.key))
+        await tb.drain()
+        expect_model(tb, CPL_ERROR=1, CPL_TIMEOUT=0, CPL_MALFORMED=0, CPL_STALE=0, ERR_RECOVERED=1, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH",
+                                       "STAT_CAS_ISSUED"])
+        check(counted == {"STAT_RESP_OK": 4, "STAT_RESP_ERROR": 0, "STAT_ATTEMPT_FAIL": 0, "STAT_LOCKED_PATH": 0,
+                          "STAT_CAS_ISSUED": 0}, f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class TransientErrorBucket(TransientReadError):
+    kind = "bucket"
+
+
+@pyuvm.test()
+class TransientErrorFirstChunk(TransientReadError):
+    kind = "chunk0"
+    value_len = 472
+    status = UR
+    piece = 2
+
+
+@pyuvm.test()
+class TransientErrorSecondChunk(TransientReadError):
+    kind = "chunk1"
+    value_len = 472
+    piece = 1
+
+
+@pyuvm.test()
+class TransientErrorVersion(TransientReadError):
+    kind = "version"
+    value_len = 100
+    status = UR
+
+
+@pyuvm.test()
+class TransientErrorLocked(UkvBase):
+    """A read under the held lock fails once, for a PUT and for a locked GET: sent again under the lock."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=100), 3)
+        await tb.configure(**recovery_config(tb, RETRY_BUDGET=1))
+
+        self.logger.info("PUT whose first-line read under the lock fails once")
+        entry = entries[0]
+        old = tb.tables[0].read_object(entry.key)
+        fault = tb.fabric.add_fault(ReadFault("locked", status=CA, where=object_range(entry)))
+        value = random_bytes(tb.rng, 60)
+        version = (old["version"] + 2) & 0xFFFFFFFF
+        put(tb, entry.key, value, expect={"status": k.ST_OK, "version": version})
+        await tb.drain()
+        check(len(fault.hits) == 1, f"{len(fault.hits)} reads under the PUT's lock hit, expected one")
+        get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": version})
+        await tb.drain()
+
+        self.logger.info("locked GET whose read under the lock fails once")
+        entry = entries[1]
+        fault = tb.fabric.add_fault(ReadFault("locked", status=UR, where=object_range(entry)))
+        held = hold_lock(tb, entry)
+        current = expect_current(tb, entry.key)
+        record = get(tb, entry.key, expect=dict(current, version=(held + 2) & 0xFFFFFFFF))
+        await tb.wait_for(lambda: any(t.ttype == CAS and t.addr == entry.addr for t in tb.fabric.sent), 8000,
+                          "CAS of the locked GET")
+        await tb.cycles(300)
+        release_lock(tb, entry, held)
+        await tb.drain()
+        check(len(fault.hits) == 1, f"{len(fault.hits)} reads under the GET's lock hit, expected one")
+        check(record.verdict == "recover", f"model verdict {record.verdict}, expected recover")
+        get(tb, entries[2].key, expect=expect_current(tb, entries[2].key))
+        await tb.drain()
+        expect_model(tb, CPL_ERROR=2, CPL_TIMEOUT=0, CPL_MALFORMED=0, ERR_RECOVERED=2, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR", "STAT_LOCKED_PATH"])
+        check(counted == {"STAT_RESP_OK": 4, "STAT_RESP_ERROR": 0, "STAT_LOCKED_PATH": 1}, f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class PersistentErrorBudget(UkvBase):
+    """Reads that keep failing answer ERROR after ERROR_BUDGET restarts, or at once with a budget of 0."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 10, value_len=100), 4)
+        await tb.configure(**recovery_config(tb))
+
+        self.logger.info("GET whose object read always fails, default budget of %d", k.ERROR_BUDGET_RESET)
+        entry = entries[0]
+        fault = tb.fabric.add_fault(ReadFault("object", status=UR, persistent=True, where=object_range(entry)))
+        record = get(tb, entry.key, expect={"status": k.ST_ERROR})
+        await tb.drain()
+        fault.active = False
+        report_model(tb)
+        check(len(fault.hits) == k.ERROR_BUDGET_RESET + 1,
+              f"{len(fault.hits)} object reads sent, expected {k.ERROR_BUDGET_RESET + 1}")
+        check(record.verdict == "error", f"model verdict {record.verdict}, expected error")
+        first = fault.hits[0][1]
+        log, msis = tb.errors.expected_log(tb.now)
+        check(log == {"ERR_STATUS": 3, "ERR_COUNT": 3, "ERR_CODE": k.ERR_CPL_STATUS, "ERR_ADDR": first.addr,
+                      "ERR_INFO": first.tag} and len(msis) == 1, f"model predicts log {log} and MSI {msis}")
+        await tb.check_errors()
+
+        self.logger.info("PUT whose read under the lock always fails: release, then ERROR")
+        await tb.write_reg(k.REG_ERR_STATUS, 3)
+        entry = entries[1]
+        version = tb.host.mem.load32(entry.addr)
+        fault = tb.fabric.add_fault(ReadFault("locked", status=CA, persistent=True, where=object_range(entry)))
+        record = put(tb, entry.key, random_bytes(tb.rng, 50), expect={"status": k.ST_ERROR})
+        await tb.drain()
+        fault.active = False
+        check(len(fault.hits) == k.ERROR_BUDGET_RESET + 1,
+              f"{len(fault.hits)} reads under the lock, expected {k.ERROR_BUDGET_RESET + 1}")
+        final = tb.host.mem.load32(entry.addr)
+        check(final == (version + 2) & 0xFFFFFFFF, f"object version {final:#x}, expected the release {version + 2:#x}")
+        await tb.check_errors()
+
+        self.logger.info("ERROR_BUDGET 0: the first failed bucket read answers ERROR")
+        await tb.write_reg(k.REG_ERR_STATUS, 3)
+        await tb.write_reg(k.REG_ERROR_BUDGET, 0)
+        entry = entries[2]
+        fault = tb.fabric.add_fault(ReadFault("bucket", status=CA, persistent=True, where=bucket_range(entry)))
+        record = get(tb, entry.key, expect={"status": k.ST_ERROR})
+        await tb.drain()
+        fault.active = False
+        check(len(fault.hits) == 1, f"{len(fault.hits)} bucket reads with a budget of 0, expected one")
+        expect_model(tb, CPL_ERROR=7, CPL_TIMEOUT=0, ERR_RECOVERED=0, ERR_FAILED=3)
+        await tb.check_errors()
+
+        await tb.write_reg(k.REG_ERROR_BUDGET, k.ERROR_BUDGET_RESET)
+        for entry in entries:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+        counted = await tb.read_stats(["STAT_RESP_ERROR", "STAT_RESP_OK"])
+        check(counted == {"STAT_RESP_ERROR": 3, "STAT_RESP_OK": 4}, f"statistics {counted}")
+        check(len(tb.checker.msi) == 3, f"{len(tb.checker.msi)} MSI writes, expected one per captured error")
+        check(tb.host.mem.load32(MSI_ADDRESS) == 0x5A5A0000 | tb.cfg.seed, "MSI data not in host memory")
+
+
+@pyuvm.test()
+class TimeoutLateCompletion(UkvBase):
+    """A read times out and its late completion arrives while the GET recovers: dropped, counted as stale."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        timeout = 1500
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=150), 3)
+        await tb.configure(**recovery_config(tb, timeout=timeout))
+
+        entry = entries[0]
+        fault = tb.fabric.add_fault(ReadFault("object", fault="timeout", late=timeout + 150,
+                                              where=object_range(entry)))
+        record = get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+        report_model(tb)
+        check(len(fault.hits) == 1, f"{len(fault.hits)} object reads hit, expected one")
+        failure = tb.errors.failures()[0]
+        late = tb.fabric.stale_times
+        check(late and failure.detected < late[0] and late[-1] < record.answered,
+              f"late pieces at {late}, expected after the timeout at {failure.detected} and before the response "
+              f"at {record.answered}")
+        self.logger.info("timeout at %d, %d late pieces at %s, answered at %d", failure.detected, len(late), late,
+                         record.answered)
+
+        self.logger.info("bucket read dropped outright")
+        entry = entries[1]
+        fault = tb.fabric.add_fault(ReadFault("bucket", fault="timeout", where=bucket_range(entry)))
+        get(tb, entry.key, expect=expect_current(tb, entry.key))
+        get(tb, entries[2].key, expect=expect_current(tb, entries[2].key))
+        await tb.drain()
+        check(len(fault.hits) == 1, f"{len(fault.hits)} bucket reads hit, expected one")
+        expect_model(tb, CPL_ERROR=0, CPL_TIMEOUT=2, CPL_MALFORMED=0, CPL_STALE=len(late), ERR_RECOVERED=2,
+                     ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR"])
+        check(counted == {"STAT_RESP_OK": 3, "STAT_RESP_ERROR": 0}, f"statistics {counted}")
+        await tb.check_errors()
+
+
+class MalformedCompletion(UkvBase):
+    """A malformed completion in an object read is logged, counted and recovered. Later pieces of its read
+    are stale."""
+
+    variant = None
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=200), 3)
+        await tb.configure(**recovery_config(tb))
+        entry = entries[0]
+        fault = tb.fabric.add_fault(ReadFault("object", fault="malformed", variant=self.variant, piece=1,
+                                              where=object_range(entry)))
+        self.logger.info("GET whose object read has a malformed completion (%s)", self.variant)
+        record = get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+        report_model(tb)
+        check(len(fault.hits) == 1, f"{len(fault.hits)} object reads hit, expected one")
+        check(record.verdict == "recover", f"model verdict {record.verdict}, expected recover")
+        for other in entries[1:]:
+            get(tb, other.key, expect=expect_current(tb, other.key))
+        await tb.drain()
+        stale = {"beyond": 0, "short": 3}.get(self.variant, 2)
+        expect_model(tb, CPL_ERROR=0, CPL_TIMEOUT=0, CPL_MALFORMED=1, CPL_STALE=stale, ERR_RECOVERED=1, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR"])
+        check(counted == {"STAT_RESP_OK": 3, "STAT_RESP_ERROR": 0}, f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class MalformedLowerAddress(MalformedCompletion):
+    variant = "lower_addr"
+
+
+@pyuvm.test()
+class MalformedByteCount(MalformedCompletion):
+    variant = "byte_count"
+
+
+@pyuvm.test()
+class MalformedNoData(MalformedCompletion):
+    variant = "no_data"
+
+
+@pyuvm.test()
+class MalformedBeyondByteCount(MalformedCompletion):
+    variant = "beyond"
+
+
+@pyuvm.test()
+class MalformedShort(MalformedCompletion):
+    variant = "short"
+
+
+@pyuvm.test()
+class NonPostedCreditsWithheld(UkvBase):
+    """Non-posted credits withheld for three completion timeouts: reads wait unsent, so nothing times out."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, nph=2, npd=2)
+        cfg.progress_window = 20000
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        timeout = 1500
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 12, value_len=64)
+        await tb.configure(**recovery_config(tb, timeout=timeout))
+        link = tb.env.pcie
+        link.held_classes = {"nph", "npd"}
+        records = [get(tb, entry.key, expect=expect_current(tb, entry.key)) for entry in entries]
+        await tb.cycles(3 * timeout)
+        reads = sum(1 for t in tb.fabric.sent if t.ttype == MRD)
+        answered = sum(1 for r in records if r.response is not None)
+        inflight = await tb.read_reg(k.REG_TABLE_BASE + k.REG_TBL_INFLIGHT)
+        self.logger.info("after %d cycles without non-posted credits: %d reads sent, %d answered, INFLIGHT %d",
+                         3 * timeout, reads, answered, inflight)
+        report_model(tb)
+        statuses = [r.response.status for r in records if r.response is not None]
+        check(reads <= 2 and not statuses and inflight == len(records),
+              f"{reads} reads sent, responses {statuses} and INFLIGHT {inflight} while credits were withheld, "
+              f"expected at most 2 reads, no response and INFLIGHT {len(records)}")
+        link.held_classes = set()
+        await tb.drain()
+        expect_model(tb, CPL_ERROR=0, CPL_TIMEOUT=0, CPL_MALFORMED=0, CPL_STALE=0, ERR_RECOVERED=0, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR"])
+        check(counted == {"STAT_RESP_OK": len(entries), "STAT_RESP_ERROR": 0}, f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class HostReadAmongWrites(UkvBase):
+    """Host register writes offered on every cycle with a host read among them.
+
+    The read must return the value of the last write received before it, and its completion must leave
+    within the bound of the interface specification, whatever number of writes follow it.
+    """
+
+    bound = 32
+
+    def config(self):
+        cfg = super().config()
+        cfg.pcie_rx_gap = 0.0
+        cfg.pcie_tx_ready = 1.0
+        cfg.fabric.credit_withhold_probability = 0.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 4)
+        await tb.configure()
+        arrivals = []
+        departures = []
+        delivered = tb.fabric.delivered
+        on_engine_tlp = tb.checker.on_engine_tlp
+
+        def watch_delivery(tlp, read, now):
+            if read is None:
+                arrivals.append((now, tlp))
+            delivered(tlp, read, now)
+
+        def watch_departure(tlp, now):
+            if tlp.ttype in (CPL, CPLD):
+                departures.append((now, tlp))
+            on_engine_tlp(tlp, now)
+        tb.fabric.delivered = watch_delivery
+        tb.checker.on_engine_tlp = watch_departure
+
+        for round_, (offset, before, after) in enumerate([(k.REG_MSI_DATA, 40, 120), (k.REG_MSI_ADDR_HI, 5, 200),
+                                                          (k.REG_MSI_DATA, 90, 60), (k.REG_LEASE, 1, 150)]):
+            arrivals.clear()
+            departures.clear()
+            for _ in range(before):
+                await tb.write_reg(offset, tb.rng.getrandbits(20) + 0x100000)
+            read = cocotb.start_soon(tb.mmio_read(offset))
+            await NullTrigger()
+            for _ in range(after):
+                await tb.write_reg(offset, tb.rng.getrandbits(20) + 0x100000)
+            value, status = await read
+            await tb.wait_for(lambda: len(arrivals) == before + after + 1, 4000, "every host request delivered")
+            position = next(i for i, (_, t) in enumerate(arrivals) if t.ttype == MRD)
+            read_time = arrivals[position][0]
+            writes = [t for _, t in arrivals[:position]]
+            expected = struct.unpack("<I", writes[-1].payload[:4])[0] if writes else None
+            following = [time for time, t in arrivals[position + 1:] if t.ttype == MWR]
+            span = (arrivals[-1][0] - arrivals[0][0] + 1) / len(arrivals)
+            check(status == 0 and len(departures) == 1, f"round {round_}: status {status}, "
+                                                        f"{len(departures)} completions")
+            latency = departures[0][0] - read_time
+            self.logger.info("round %d: read after %d writes, %d writes followed it (%d before its completion), "
+                             "%.2f cycles per host request, completion %d cycles after the read", round_,
+                             len(writes), len(following), sum(1 for t in following if t <= departures[0][0]), span,
+                             latency)
+            check(value == expected, f"round {round_}: read {value:#x} of register {offset:#x}, expected "
+                                     f"{expected:#x} from the last of the {len(writes)} writes before it")
+            check(latency <= self.bound, f"round {round_}: completion {latency} cycles after the read, bound "
+                                         f"{self.bound}")
+            check(any(t <= departures[0][0] for t in following),
+                  f"round {round_}: no write reached the engine while the read waited")
+        for entry in entries:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+
+
 @pyuvm.test()
 class ErrorMidObject(UkvBase):
-    """An error-status completion in the middle of an object read, with a writer racing it."""
+    """Error-status completions in the middle of object reads recover while a writer races the object.
+
+    Each key has one GET open at a time, so every failed read has one owner and the model checks where it
+    restarts. A recovery that read the failed chunk again alone would show up as a restart read other than
+    the first chunk.
+    """
 
     async def scenario(self, tb):
         k = tb.k
         image = tb.add_table(0, self.geom, 128)
-        entries = populate(tb, image, 6, value_len=lambda i: [472, 100, 300][i % 3])
-        await tb.configure(**locked_config(tb, lease=16384))
+        entries = distinct_buckets(populate(tb, image, 12, value_len=lambda i: [472, 100, 300][i % 3]), 3)
+        await tb.configure(**recovery_config(tb, lease=16384))
         stats = tb.new_writer_stats()
-        until = tb.now + 8000
-        racer = entries[0]
+        until = tb.now + 12000
+        racer, small, mid = entries
         tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: racer, tb.rng, (20, 200), (100, 300),
                                         lambda e: random_bytes(tb.rng, 472), stats, until, lambda: tb.now), tb.now)
-        injected = []
+        faults = [tb.fabric.add_fault(ReadFault("chunk1", status=CA, piece=1, where=object_range(racer))),
+                  tb.fabric.add_fault(ReadFault("chunk0", status=UR, piece=2, skip=8, where=object_range(racer))),
+                  tb.fabric.add_fault(ReadFault("object", status=CA, piece=1, where=object_range(small))),
+                  tb.fabric.add_fault(ReadFault("chunk1", status=CA, piece=1, skip=3, where=object_range(mid)))]
 
-        def inject(tlp, now):
-            if tlp.ttype != MRD or tlp.len_dw < 32 or len(injected) >= 3:
-                return None
-            if tlp.addr in [i["addr"] for i in injected]:
-                return None
-            injected.append({"addr": tlp.addr, "tag": tlp.tag, "time": now})
-            return {"error_piece": 1, "status": CA}
-        tb.fabric.add_read_hook(inject)
-        for index in range(60):
-            entry = entries[index % 3]
-            get(tb, entry.key, allowed={k.ST_ERROR}, not_before=tb.now + index * 60)
+        async def reader(entry, count):
+            for _ in range(count):
+                record = get(tb, entry.key)
+                await tb.wait_for(lambda: record.response is not None, 40000, f"GET of {entry.key!r} answered")
+        tasks = [cocotb.start_soon(reader(entry, 20)) for entry in entries]
+        for task in tasks:
+            await task
         await tb.drain(40000)
-        errors = [r for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR]
-        check(len(injected) == 3, f"{len(injected)} errors injected")
-        check(len(errors) == len(injected), f"{len(errors)} ERROR responses for {len(injected)} error completions")
-        counted = await tb.read_stats(["STAT_CPL_ERROR", "STAT_RESP_ERROR"])
-        check(counted == {"STAT_CPL_ERROR": 3, "STAT_RESP_ERROR": 3}, f"statistics {counted}")
-        code = await tb.read_reg(k.REG_ERR_CODE)
-        addr = await tb.read_reg(k.REG_ERR_ADDR_LO) | await tb.read_reg(k.REG_ERR_ADDR_HI) << 32
-        info = await tb.read_reg(k.REG_ERR_INFO)
-        check(code == k.ERR_CPL_STATUS and (addr, info) in [(i["addr"], i["tag"]) for i in injected],
-              f"error log {code}/{addr:#x}/{info:#x}, expected one of {injected}")
+        report_model(tb)
+        hits = [len(fault.hits) for fault in faults]
+        check(hits == [1, 1, 1, 1], f"fault hits {hits}, expected one each")
+        owned = [r for r in tb.model.records.values() if r.verdict is not None]
+        check(len(owned) >= 3 and all(r.verdict == "recover" for r in owned),
+              f"verdicts {[r.verdict for r in owned]}, expected every hit request to recover")
+        predicted = tb.errors.expected_counters(tb.now)
+        check(predicted["STAT_CPL_ERROR"] == 4 and predicted["STAT_ERR_RECOVERED"] == len(owned),
+              f"model predicts {predicted}")
+        counted = await tb.read_stats(["STAT_RESP_ERROR", "STAT_RESP_OK"])
+        check(counted == {"STAT_RESP_ERROR": 0, "STAT_RESP_OK": 60}, f"statistics {counted}")
+        await tb.check_errors()
         self.logger.info("writer made %d updates during the test", stats.updates)
 
 

@@ -147,6 +147,62 @@ def test_error_mid_object():
     run_cocotb("ErrorMidObject", seed=22)
 
 
+def test_transient_error_bucket():
+    run_cocotb("TransientErrorBucket", seed=41)
+
+
+def test_transient_error_first_chunk():
+    run_cocotb("TransientErrorFirstChunk", seed=42)
+
+
+def test_transient_error_second_chunk():
+    run_cocotb("TransientErrorSecondChunk", seed=43)
+
+
+def test_transient_error_version():
+    run_cocotb("TransientErrorVersion", seed=44)
+
+
+def test_transient_error_locked():
+    run_cocotb("TransientErrorLocked", seed=45)
+
+
+def test_persistent_error_budget():
+    run_cocotb("PersistentErrorBudget", seed=46)
+
+
+def test_timeout_late_completion():
+    run_cocotb("TimeoutLateCompletion", seed=47)
+
+
+def test_malformed_lower_address():
+    run_cocotb("MalformedLowerAddress", seed=51)
+
+
+def test_malformed_byte_count():
+    run_cocotb("MalformedByteCount", seed=52)
+
+
+def test_malformed_no_data():
+    run_cocotb("MalformedNoData", seed=53)
+
+
+def test_malformed_beyond_byte_count():
+    run_cocotb("MalformedBeyondByteCount", seed=54)
+
+
+def test_malformed_short():
+    run_cocotb("MalformedShort", seed=55)
+
+
+def test_non_posted_credits_withheld():
+    run_cocotb("NonPostedCreditsWithheld", seed=49)
+
+
+def test_host_read_among_writes():
+    run_cocotb("HostReadAmongWrites", seed=50)
+
+
 def test_cas_timeout():
     run_cocotb("CasTimeout", seed=31)
 
