@@ -253,17 +253,16 @@ class ErrorModel:
         traffic = [t for t in self.tb.fabric.sent if t.ttype in (MRD, CAS, MWR) and mine(t)]
         reads = [t for t in traffic if t.ttype == MRD]
         base = self.regs.at(k.REG_BACKOFF_BASE, record.accepted)
+        budget = self.regs.at(k.REG_ERROR_BUDGET, record.accepted)
         verdict = getattr(record, "verdict", None)
         problems = []
-        for index, failure in enumerate(own):
-            if failure.kind == "cas":
-                continue
+        for index, failure in enumerate(f for f in own if f.kind != "cas"):
             after = [t for t in reads if t.time > failure.detected]
             what = f"{where}: after the failed {failure.kind} read {failure.tlp!r} at {failure.detected}"
-            if verdict == "error" and index == len(own) - 1:
+            if verdict == "error" and index >= budget:
                 if after:
                     problems.append(f"{what} with no error restart left, read {after[0]!r} at {after[0].time}")
-                continue
+                break
             if not after:
                 problems.append(f"{what}, no read followed")
                 continue

@@ -580,6 +580,7 @@ class Dr2ExitsWithWaiters(UkvBase):
 
         self.logger.info("PUT ending ERROR on its first-line read, no error restart allowed")
         await tb.write_reg(k.REG_ERROR_BUDGET, 0)
+        check(await tb.read_reg(k.REG_ERROR_BUDGET) == 0, "ERROR_BUDGET did not take 0")
         entry = entries[3]
         hit = []
 
@@ -882,6 +883,7 @@ class PersistentErrorBudget(UkvBase):
         self.logger.info("ERROR_BUDGET 0: the first failed bucket read answers ERROR")
         await tb.write_reg(k.REG_ERR_STATUS, 3)
         await tb.write_reg(k.REG_ERROR_BUDGET, 0)
+        check(await tb.read_reg(k.REG_ERROR_BUDGET) == 0, "ERROR_BUDGET did not take 0")
         entry = entries[2]
         fault = tb.fabric.add_fault(ReadFault("bucket", status=CA, persistent=True, where=bucket_range(entry)))
         record = get(tb, entry.key, expect={"status": k.ST_ERROR})

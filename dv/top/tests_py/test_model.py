@@ -235,3 +235,48 @@ def test_error_log_capture_overflow_clear_and_msi():
     assert log["ERR_STATUS"] == 1 and log["ERR_CODE"] == 2 and log["ERR_INFO"] == 0x233 and len(msis) == 2
     counted = errors.expected_counters(100)
     assert (counted["STAT_CPL_ERROR"], counted["STAT_CPL_MALFORMED"], counted["STAT_CPL_TIMEOUT"]) == (1, 1, 1)
+
+
+def _sent(tb, ttype, addr, len_dw, time, tag=0x120):
+    tlp = StreamTlp(ttype, addr=addr, len_dw=len_dw, tag=tag)
+    tlp.time = time
+    tb.fabric.sent.append(tlp)
+    return tlp
+
+
+def test_restart_points_of_object_and_bucket_failures():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", bytes(472), version=4)
+    assert entry.lines == 8
+    errors.register_written(0, k.REG_BACKOFF_BASE, 100)
+    record = _submit(tb.model, 1, b"alpha", at=0)
+    _sent(tb, MRD, entry.bucket_addr, 16, 10)
+    _sent(tb, MRD, entry.addr, 64, 420)
+    failed = _sent(tb, MRD, entry.addr + 256, 64, 430)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, failed.addr, "chunk1", 430, 850, tag=failed.tag))
+    failed.kind = "chunk1"
+    _sent(tb, MRD, entry.addr + 256, 64, 1000)
+    _sent(tb, MRD, entry.addr, 1, 1500)
+    _respond(tb.model, record, clock, k.ST_OK, bytes(472), 4, at=2000)
+    problems = errors.restart_problems()
+    assert len(problems) == 1 and "expected the object read" in problems[0]
+
+
+def test_restart_must_wait_the_backoff_and_stop_after_the_budget():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", b"one", version=4)
+    errors.register_written(0, k.REG_BACKOFF_BASE, 100)
+    errors.register_written(0, k.REG_ERROR_BUDGET, 1)
+    record = _submit(tb.model, 1, b"alpha", at=0)
+    for index, time in enumerate((10, 480)):
+        _sent(tb, MRD, entry.bucket_addr, 16, time, tag=0x100 + index)
+        tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.bucket_addr, "bucket", time, time + 450,
+                                           tag=0x100 + index))
+    _sent(tb, MRD, entry.bucket_addr, 16, 1100, tag=0x102)
+    _respond(tb.model, record, clock, k.ST_ERROR, at=1600)
+    assert record.verdict == "error" and not tb.model.problems
+    problems = errors.restart_problems()
+    assert len(problems) == 2
+    assert "before the backoff" in problems[0] and "no error restart left" in problems[1]
