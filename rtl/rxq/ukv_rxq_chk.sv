@@ -19,10 +19,24 @@ module ukv_rxq_chk
     input logic [CRED_H_W-1:0] pcie_rx_cred_nph,
 
     // Buffers
-    input logic posted_push,
-    input logic posted_full,
-    input logic np_push,
-    input logic np_full,
+    input logic       in_posted,
+    input logic [9:0] in_len,
+    input logic       posted_push,
+    input logic       posted_full,
+    input logic [4:0] posted_count,
+    input logic       np_push,
+    input logic       np_full,
+    input logic [4:0] np_count,
+    input logic [4:0] pend_count,
+    input logic       pend_full,
+
+    // Host request order
+    input logic               np_valid,
+    input logic               np_supported,
+    input logic [ORDER_W-1:0] np_stamp,
+    input logic               np_pop,
+    input logic [ORDER_W-1:0] write_issued,
+
     input logic hold_push,
     input logic hold_full,
     input logic hold_valid,
@@ -124,6 +138,69 @@ module ukv_rxq_chk
   a_hold_bounded :
   assert property (hold_valid |-> ##[0:HOLD_BOUND] hold_pop);
 
+  // Return every credit exactly once
+  // Each credit is with the host, in the input register, in a buffer or in the release
+  // register, and the four add up to what was announced once the announcement is out.
+  logic [15:0] in_dwords;
+  logic [15:0] ph_total;
+  logic [15:0] pd_total;
+  logic [15:0] nph_total;
+
+  assign ph_total = 16'(host_ph) + 16'(in_posted) + 16'(posted_count) + 16'(pcie_rx_cred_ph);
+  assign in_dwords = (in_len == '0) ? 16'd1024 : 16'(in_len);
+  assign pd_total = 16'(host_pd) + (in_posted ? ((in_dwords + 16'd3) >> 2) : 16'd0) +
+      16'(posted_count) + 16'(pcie_rx_cred_pd);
+  assign nph_total = 16'(host_nph) + 16'(np_push) + 16'(np_count) + 16'(pend_count) +
+      16'(pcie_rx_cred_nph);
+
+  a_posted_exactly_once :
+  assert property ($past(rst_n) && $past(rst_n, 2) |-> ph_total == 16'(PH_MAX));
+  a_posted_data_exactly_once :
+  assert property ($past(rst_n) && $past(rst_n, 2) |-> pd_total == 16'(PD_MAX));
+  a_nonposted_exactly_once :
+  assert property ($past(rst_n) && $past(rst_n, 2) |-> nph_total == 16'(NPH_MAX));
+
+  // Serve host requests in arrival order
+  // np_stamp counts the writes received before the head request, write_issued the writes
+  // taken, so their difference is the number of earlier writes still queued.
+  logic [ORDER_W-1:0] earlier_writes;
+  logic               np_ordered;
+  logic               read_offered;
+  logic               write_offered;
+
+  assign earlier_writes = np_stamp - write_issued;
+  assign np_ordered = np_valid && (earlier_writes == '0);
+  assign read_offered = mmio_req_valid && !mmio_req_write;
+  assign write_offered = mmio_req_valid && mmio_req_write;
+
+  a_earlier_writes_range :
+  assert property (np_valid |-> earlier_writes <= ORDER_W'(RXQ_POSTED_ENTRIES));
+  a_read_after_earlier_writes :
+  assert property (read_offered |-> np_ordered && np_supported);
+  a_read_before_later_writes :
+  assert property (np_ordered && np_supported |-> read_offered);
+  a_write_not_past_read :
+  assert property (write_offered |-> !(np_ordered && np_supported));
+  a_earlier_write_drains :
+  assert property (np_valid && !np_ordered && mmio_req_ready |-> write_offered);
+  a_pending_room :
+  assert property (np_valid |-> !pend_full);
+
+  // Bound the wait of the request at the head
+  localparam int unsigned HEAD_BOUND = RXQ_POSTED_ENTRIES;
+  logic [7:0] head_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || np_pop || !np_valid) begin
+      head_wait_q <= '0;
+    end else if (mmio_req_ready && head_wait_q != '1) begin
+      head_wait_q <= head_wait_q + 1'b1;
+    end
+  end
+
+  a_head_bounded :
+  assert property (head_wait_q <= 8'(HEAD_BOUND));
+
   // Deliver a completion only after the writes ahead of it
   logic [ORDER_W-1:0] out_wait;
 
@@ -184,10 +261,21 @@ bind ukv_rxq ukv_rxq_chk u_rxq_chk (
     .pcie_rx_cred_ph (pcie_rx_cred_ph),
     .pcie_rx_cred_pd (pcie_rx_cred_pd),
     .pcie_rx_cred_nph(pcie_rx_cred_nph),
+    .in_posted       (u_host.is_posted),
+    .in_len          (u_host.req_hdr.len_dw),
     .posted_push     (u_host.posted_ok),
     .posted_full     (u_host.posted_full),
+    .posted_count    (5'(u_host.u_posted.count_q)),
     .np_push         (u_host.is_nonposted),
     .np_full         (u_host.np_full),
+    .np_count        (5'(u_host.u_nonposted.count_q)),
+    .pend_count      (5'(u_host.u_pending.count_q)),
+    .pend_full       (u_host.pend_full),
+    .np_valid        (u_host.np_valid),
+    .np_supported    (u_host.np_head.supported),
+    .np_stamp        (u_host.np_head.stamp),
+    .np_pop          (u_host.np_pop),
+    .write_issued    (u_host.issued_q),
     .hold_push       (u_cpl.hold_push),
     .hold_full       (u_cpl.hold_full),
     .hold_valid      (u_cpl.hold_valid),

@@ -35,7 +35,9 @@ module ukv_rxq_host
     output logic [CRED_D_W-1:0] release_npd
 );
 
-  localparam int unsigned PEND_DEPTH = 4;
+  // A request holds its credit until its completion leaves, so the pending buffer always has
+  // room for the request at the head of the non-posted buffer.
+  localparam int unsigned PEND_DEPTH = RXQ_NONPOSTED_ENTRIES;
   localparam int unsigned LANE_W = LINE_SHIFT - 2;
 
   typedef struct packed {
@@ -59,13 +61,14 @@ module ukv_rxq_host
   } nonposted_t;
 
   typedef struct packed {
-    logic        supported;
-    logic [9:0]  tag;
-    logic [15:0] req_id;
-    logic        ro;
-    logic        ido;
-    logic [6:0]  lower_addr;
-    logic [11:0] byte_count;
+    logic                supported;
+    logic [9:0]          tag;
+    logic [15:0]         req_id;
+    logic                ro;
+    logic                ido;
+    logic [6:0]          lower_addr;
+    logic [11:0]         byte_count;
+    logic [CRED_D_W-1:0] data_credits;
   } pending_t;
 
   // Bytes a read asks for, as PCIe defines its byte count
@@ -225,12 +228,13 @@ module ukv_rxq_host
       .full     (np_full)
   );
 
-  // Issue a read once every earlier write was taken
-  // The register block works in order, so a read that follows its writes there sees them.
+  // Serve the register block in arrival order
+  // A read goes once every write received before it was taken, ahead of any write received
+  // after it. The posted head is then always a later write, since np_head.stamp counts the
+  // writes received before the read.
   logic               pend_full;
   logic               np_ordered;
   logic               read_candidate;
-  logic               read_hold_q;
   logic               use_read;
   logic               read_taken;
   logic               unsupported_go;
@@ -241,9 +245,8 @@ module ukv_rxq_host
   assign read_candidate = np_ordered && np_head.supported && !pend_full;
   assign unsupported_go = np_ordered && !np_head.supported && !pend_full;
 
-  // Writes go first, but a read already offered is kept until taken
-  assign use_read = read_hold_q || !posted_valid;
-  assign mmio.req_valid = use_read ? read_candidate : posted_valid;
+  assign use_read = read_candidate;
+  assign mmio.req_valid = read_candidate || posted_valid;
   assign mmio.req_write = !use_read;
   assign mmio.req_addr = use_read ? np_head.offset : posted_head.offset;
   assign mmio.req_wdata = posted_head.wdata;
@@ -252,14 +255,6 @@ module ukv_rxq_host
   assign write_taken = mmio.req_valid && mmio.req_ready && !use_read;
   assign read_taken = mmio.req_valid && mmio.req_ready && use_read;
   assign np_pop = read_taken || unsupported_go;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_hold_q <= 1'b0;
-    end else begin
-      read_hold_q <= mmio.req_valid && !mmio.req_ready && use_read;
-    end
-  end
 
   // Completions waiting for their data or for the transmit queue
   pending_t pend_in;
@@ -274,7 +269,8 @@ module ukv_rxq_host
           ro: np_head.ro,
           ido: np_head.ido,
           lower_addr: np_head.lower_addr,
-          byte_count: np_head.byte_count
+          byte_count: np_head.byte_count,
+          data_credits: np_head.data_credits
       };
 
   ukv_rxq_fifo #(
@@ -339,10 +335,10 @@ module ukv_rxq_host
   assign pend_pop = txreq.valid && txreq.ready;
   assign rdata_pop = pend_pop && pend_head.supported;
 
-  // Release credits as entries leave the buffers
+  // Release a write credit when the write is taken, a request credit when its completion is
   assign release_ph = CRED_H_W'(write_taken) + CRED_H_W'(posted_drop);
   assign release_pd = CRED_D_W'(write_taken) + (posted_drop ? data_credits(req_hdr.len_dw) : '0);
-  assign release_nph = CRED_H_W'(np_pop);
-  assign release_npd = np_pop ? np_head.data_credits : '0;
+  assign release_nph = CRED_H_W'(pend_pop);
+  assign release_npd = pend_pop ? pend_head.data_credits : '0;
 
 endmodule
