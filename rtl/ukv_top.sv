@@ -268,7 +268,11 @@ module ukv_top
   );
 
   // Value, release and interrupt writes
-  ukv_wr u_wr (
+  ukv_wr #(
+      .PUT_EN(PUT_EN),
+      .IDO_EN(IDO_EN),
+      .TABLES(TABLES)
+  ) u_wr (
       .clk     (clk),
       .rst_n   (rst_n),
       .cfg     (cfg_bus.unit),

@@ -2,7 +2,11 @@
 
 module ukv_wr
   import ukv_pkg::*;
-(
+#(
+    parameter bit          PUT_EN = 1'b1,
+    parameter bit          IDO_EN = 1'b1,
+    parameter int unsigned TABLES = NUM_TABLES
+) (
     input logic            clk,
     input logic            rst_n,
           ukv_cfg_if.unit  cfg,
@@ -14,13 +18,12 @@ module ukv_wr
 
   localparam int unsigned CMD_W = $bits(wr_cmd_t);
   localparam int unsigned CMD_DEPTH = NUM_LOCK_SLOTS;
-  localparam int unsigned BUF_DEPTH = REGION_LINES;
-  localparam int unsigned BUF_PTR_W = $clog2(BUF_DEPTH);
   localparam int unsigned LINE_CNT_W = $clog2(OBJ_MAX_LINES) + 1;
-  localparam int unsigned BLOCK_LINES = 4;
-  localparam int unsigned DW_PER_LINE = LINE_BYTES / 4;
-  localparam logic [BE_W-1:0] FIRST_LINE_BE = {{(BE_W - 4) {1'b1}}, 4'h0};
   localparam logic [BE_W-1:0] DW_BE = BE_W'(4'hF);
+
+  if (TABLES != 1 && TABLES != NUM_TABLES) begin : g_bad_tables
+    $error("ukv_wr: TABLES must be 1 or %0d", NUM_TABLES);
+  end
 
   typedef enum logic [1:0] {
     PH_IDLE,
@@ -48,65 +51,36 @@ module ukv_wr
       .count     (cmdq_count)
   );
 
-  // Image lines read ahead of the TLP builder
-  logic               linebuf_valid;
-  logic [ DATA_W-1:0] linebuf_data;
-  logic               linebuf_pop;
-  logic [BUF_PTR_W:0] linebuf_count;
-
-  ukv_fifo #(
-      .DEPTH(BUF_DEPTH),
-      .WIDTH(DATA_W)
-  ) u_linebuf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (image_rd.rsp_valid),
-      .push_data (image_rd.rsp_data),
-      .pop       (linebuf_pop),
-      .head_valid(linebuf_valid),
-      .head_data (linebuf_data),
-      .count     (linebuf_count)
-  );
-
   // Current command
-  phase_e                      phase;
-  // The image size is taken from the queue head into cur_lines
+  // Only the context, table, line address and release version of cur are read here.
+  phase_e                   phase;
   /* verilator lint_off UNUSEDSIGNAL */
-  wr_cmd_t                     cur;
+  wr_cmd_t                  cur;
+  wr_cmd_t                  cmdq_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
-  wr_cmd_t                     cmdq_cmd;
-  logic       [LINE_CNT_W-1:0] cur_lines;
-  logic       [LINE_CNT_W-1:0] cmdq_lines;
-  logic       [LINE_CNT_W-1:0] rd_line;
-  logic       [LINE_CNT_W-1:0] reserved;
-  logic       [LINE_CNT_W-1:0] tx_line;
-  logic       [LINE_CNT_W-1:0] chunk_left;
-  // Writes need only the requester ID and the IDO enable of the table
-  /* verilator lint_off UNUSEDSIGNAL */
-  table_cfg_t                  cur_table;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [LINE_CNT_W-1:0] cmdq_lines;
 
   assign cmdq_cmd = cmdq_data;
-  assign cmdq_lines = !cmdq_cmd.with_image ? '0 :
-      (cmdq_cmd.lines > OBJ_LINES_W'(OBJ_MAX_LINES)) ? LINE_CNT_W'(OBJ_MAX_LINES) :
-      LINE_CNT_W'(cmdq_cmd.lines);
-  assign cur_table = cfg.cfg.tables[cur.table_id];
 
-  // Read requests, limited to the room in the line buffer
-  logic rd_accept;
+  // Pick the requester ID and IDO of the command's table
+  logic [15:0] cur_req_id;
+  logic        cur_ido_table;
+  logic        cur_ido;
 
-  assign image_rd.req_valid = rst_n && (phase == PH_IMAGE) && (rd_line < cur_lines) &&
-      (reserved < LINE_CNT_W'(BUF_DEPTH));
-  assign image_rd.req_ctx = cur.ctx;
-  assign image_rd.req_line = rd_line[LINE_IDX_W-1:0];
-  assign rd_accept = image_rd.req_valid && image_rd.req_ready;
+  if (TABLES == 1) begin : g_one_table
+    assign cur_req_id    = cfg.cfg.tables[0].req_id;
+    assign cur_ido_table = cfg.cfg.tables[0].ido_enable;
+  end else begin : g_tables
+    assign cur_req_id    = cfg.cfg.tables[cur.table_id].req_id;
+    assign cur_ido_table = cfg.cfg.tables[cur.table_id].ido_enable;
+  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reserved <= '0;
-    end else begin
-      reserved <= reserved + LINE_CNT_W'(rd_accept) - LINE_CNT_W'(linebuf_pop);
-    end
+  if (IDO_EN) begin : g_ido
+    assign cur_ido = cur_ido_table;
+  end else begin : g_no_ido
+    logic unused_ido;
+    assign unused_ido = cur_ido_table;
+    assign cur_ido = 1'b0;
   end
 
   // TLP output register
@@ -124,35 +98,76 @@ module ukv_wr
   assign tx_free   = !tx_valid_q || txreq.ready;
   assign tx_accept = tx_valid_q && txreq.ready;
 
+  // Value beats of the image
+  logic              image_valid;
+  logic              image_take;
+  logic              image_sop;
+  logic              image_eop;
+  logic              image_last;
+  logic [ADDR_W-1:0] image_addr;
+  logic [       9:0] image_len_dw;
+  logic [DATA_W-1:0] image_data;
+  logic [  BE_W-1:0] image_be;
+  logic              cmd_take;
+
+  assign image_take = image_valid && tx_free;
+
+  if (PUT_EN) begin : g_image
+    assign cmdq_lines = !cmdq_cmd.with_image ? '0 :
+        (cmdq_cmd.lines > OBJ_LINES_W'(OBJ_MAX_LINES)) ? LINE_CNT_W'(OBJ_MAX_LINES) :
+        LINE_CNT_W'(cmdq_cmd.lines);
+
+    ukv_wr_image u_image (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .start          (cmd_take),
+        .start_line_addr(cmdq_cmd.line_addr),
+        .start_lines    (cmdq_lines),
+        .ctx            (cur.ctx),
+        .active         (phase == PH_IMAGE),
+        .take           (tx_free),
+        .beat_valid     (image_valid),
+        .beat_sop       (image_sop),
+        .beat_eop       (image_eop),
+        .beat_last      (image_last),
+        .beat_addr      (image_addr),
+        .beat_len_dw    (image_len_dw),
+        .beat_data      (image_data),
+        .beat_be        (image_be),
+        .image_rd       (image_rd)
+    );
+  end else begin : g_no_image
+    // Commands carry no image in this build, so every one is a release alone
+    assign cmdq_lines         = '0;
+    assign image_valid        = 1'b0;
+    assign image_sop          = 1'b0;
+    assign image_eop          = 1'b0;
+    assign image_last         = 1'b0;
+    assign image_addr         = '0;
+    assign image_len_dw       = '0;
+    assign image_data         = '0;
+    assign image_be           = '0;
+    assign image_rd.req_valid = 1'b0;
+    assign image_rd.req_ctx   = '0;
+    assign image_rd.req_line  = '0;
+  end
+
   // Next beat
-  logic                       load;
-  logic                       next_sop;
-  logic                       next_eop;
-  tlp_hdr_t                   next_hdr;
-  logic     [     DATA_W-1:0] next_data;
-  logic     [       BE_W-1:0] next_be;
-  logic                       next_release;
-  logic                       msi_take;
-  logic                       cmd_take;
-  logic     [LINE_ADDR_W-1:0] chunk_line_addr;
-  logic     [ LINE_CNT_W-1:0] chunk_lines;
-  logic     [ LINE_CNT_W-1:0] lines_left;
-  logic     [ LINE_CNT_W-1:0] block_left;
-  logic     [ LINE_CNT_W-1:0] chunk_left_next;
-  logic     [            3:0] msi_lane;
+  logic                  load;
+  logic                  next_sop;
+  logic                  next_eop;
+  tlp_hdr_t              next_hdr;
+  logic     [DATA_W-1:0] next_data;
+  logic     [  BE_W-1:0] next_be;
+  logic                  next_release;
+  logic                  msi_take;
+  logic     [       3:0] msi_lane;
 
-  assign msi_take = (phase == PH_IDLE) && msi.valid && tx_free;
-  assign cmd_take = (phase == PH_IDLE) && !msi.valid && cmdq_valid;
-  assign cmdq_pop = cmd_take;
+  assign msi_take  = (phase == PH_IDLE) && msi.valid && tx_free;
+  assign cmd_take  = (phase == PH_IDLE) && !msi.valid && cmdq_valid;
+  assign cmdq_pop  = cmd_take;
   assign msi.ready = rst_n && (phase == PH_IDLE) && tx_free;
-  assign msi_lane = msi.addr[5:2];
-
-  // Split the image at 256-byte boundaries
-  assign lines_left = cur_lines - tx_line;
-  assign block_left = LINE_CNT_W'(BLOCK_LINES) - LINE_CNT_W'(chunk_line_addr[1:0]);
-  assign chunk_lines = (lines_left < block_left) ? lines_left : block_left;
-  assign chunk_left_next = (chunk_left == '0) ? chunk_lines - 1'b1 : chunk_left - 1'b1;
-  assign linebuf_pop = (phase == PH_IMAGE) && tx_free && linebuf_valid;
+  assign msi_lane  = msi.addr[5:2];
 
   always_comb begin
     load                = 1'b0;
@@ -180,19 +195,18 @@ module ukv_wr
       end
 
       PH_IMAGE: begin
-        // Object bytes 4 onward, RO set so that only the release stays ordered
-        load = linebuf_pop;
-        next_sop = chunk_left == '0;
-        next_eop = chunk_left_next == '0;
-        next_hdr.addr = ADDR_W'({chunk_line_addr, LINE_SHIFT'(0)}) |
-            ((tx_line == '0) ? ADDR_W'(OBJ_KEY_LEN_OFFSET) : '0);
-        next_hdr.len_dw = 10'(chunk_lines * DW_PER_LINE) - ((tx_line == '0) ? 10'd1 : 10'd0);
+        // RO is set so that only the release stays ordered
+        load = image_take;
+        next_sop = image_sop;
+        next_eop = image_eop;
+        next_hdr.addr = image_addr;
+        next_hdr.len_dw = image_len_dw;
         next_hdr.last_be = 4'hF;
-        next_hdr.req_id = cur_table.req_id;
-        next_hdr.ido = cur_table.ido_enable;
+        next_hdr.req_id = cur_req_id;
+        next_hdr.ido = cur_ido;
         next_hdr.ro = 1'b1;
-        next_data = linebuf_data;
-        next_be = (tx_line == '0) ? FIRST_LINE_BE : '1;
+        next_data = image_data;
+        next_be = image_be;
       end
 
       default: begin
@@ -200,8 +214,8 @@ module ukv_wr
         load = tx_free;
         next_release = 1'b1;
         next_hdr.addr = ADDR_W'({cur.line_addr, LINE_SHIFT'(0)});
-        next_hdr.req_id = cur_table.req_id;
-        next_hdr.ido = cur_table.ido_enable;
+        next_hdr.req_id = cur_req_id;
+        next_hdr.ido = cur_ido;
         next_data = DATA_W'(cur.release_version);
       end
     endcase
@@ -210,37 +224,18 @@ module ukv_wr
   // Sequence the command
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      phase           <= PH_IDLE;
-      chunk_line_addr <= '0;
-      rd_line         <= '0;
-      tx_line         <= '0;
-      chunk_left      <= '0;
-      cur_lines       <= '0;
+      phase <= PH_IDLE;
     end else begin
-      if (rd_accept) begin
-        rd_line <= rd_line + 1'b1;
-      end
-
       case (phase)
         PH_IDLE: begin
           if (cmd_take) begin
-            chunk_line_addr <= cmdq_cmd.line_addr;
-            cur_lines       <= cmdq_lines;
-            rd_line         <= '0;
-            tx_line         <= '0;
-            chunk_left      <= '0;
-            phase           <= (cmdq_lines == '0) ? PH_RELEASE : PH_IMAGE;
+            phase <= (cmdq_lines == '0) ? PH_RELEASE : PH_IMAGE;
           end
         end
 
         PH_IMAGE: begin
-          if (linebuf_pop) begin
-            chunk_line_addr <= chunk_line_addr + 1'b1;
-            tx_line <= tx_line + 1'b1;
-            chunk_left <= chunk_left_next;
-            if (tx_line + 1'b1 == cur_lines) begin
-              phase <= PH_RELEASE;
-            end
+          if (image_take && image_last) begin
+            phase <= PH_RELEASE;
           end
         end
 

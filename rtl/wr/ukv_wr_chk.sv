@@ -2,17 +2,18 @@
 
 module ukv_wr_chk
   import ukv_pkg::*;
-(
+#(
+    parameter bit PUT_EN = 1'b1,
+    parameter bit IDO_EN = 1'b1
+) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                cmd_valid,
     input logic     [$clog2(NUM_LOCK_SLOTS):0] cmdq_count,
-    input logic                                linebuf_push,
-    input logic     [  $clog2(REGION_LINES):0] linebuf_count,
+    // Checked in builds without PUT only
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic                                rd_req_valid,
-    input logic                                rd_req_ready,
-    input logic     [               CTX_W-1:0] rd_req_ctx,
-    input logic     [          LINE_IDX_W-1:0] rd_req_line,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                msi_valid,
     input logic                                msi_ready,
     input logic     [                    63:0] msi_addr,
@@ -33,20 +34,21 @@ module ukv_wr_chk
       NUM_LOCK_SLOTS
   ) + 1)'(NUM_LOCK_SLOTS));
 
-  a_linebuf_room :
-  assert property (@(posedge clk) disable iff (!rst_n) linebuf_push |-> linebuf_count < ($clog2(
-      REGION_LINES
-  ) + 1)'(REGION_LINES));
+  // Read no image and send no value in builds without PUT
+  if (!PUT_EN) begin : g_no_put
+    a_no_image_read :
+    assert property (@(posedge clk) disable iff (!rst_n) !rd_req_valid);
+    a_no_value_write :
+    assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_release || !tx_hdr.ro);
+  end
+
+  // Set no IDO in builds without it
+  if (!IDO_EN) begin : g_no_ido
+    a_no_ido :
+    assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> !tx_hdr.ido);
+  end
 
   // Requests hold until taken
-  a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
-      rd_req_ctx
-  ) && $stable(
-      rd_req_line
-  ));
-
   a_msi_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       msi_valid && !msi_ready |=> msi_valid && $stable(
@@ -102,27 +104,25 @@ module ukv_wr_chk
 
 endmodule
 
-bind ukv_wr ukv_wr_chk u_wr_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .cmd_valid    (wrcmd.cmd_valid),
-    .cmdq_count   (cmdq_count),
-    .linebuf_push (image_rd.rsp_valid),
-    .linebuf_count(linebuf_count),
-    .rd_req_valid (image_rd.req_valid),
-    .rd_req_ready (image_rd.req_ready),
-    .rd_req_ctx   (image_rd.req_ctx),
-    .rd_req_line  (image_rd.req_line),
-    .msi_valid    (msi.valid),
-    .msi_ready    (msi.ready),
-    .msi_addr     (msi.addr),
-    .tx_valid     (txreq.valid),
-    .tx_ready     (txreq.ready),
-    .tx_sop       (txreq.sop),
-    .tx_eop       (txreq.eop),
-    .tx_hdr       (txreq.hdr),
-    .tx_data      (txreq.data),
-    .tx_be        (txreq.be),
-    .tx_release   (tx_release_q),
-    .done_valid   (wrcmd.done_valid)
+bind ukv_wr ukv_wr_chk #(
+    .PUT_EN(PUT_EN),
+    .IDO_EN(IDO_EN)
+) u_wr_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cmd_valid   (wrcmd.cmd_valid),
+    .cmdq_count  (cmdq_count),
+    .rd_req_valid(image_rd.req_valid),
+    .msi_valid   (msi.valid),
+    .msi_ready   (msi.ready),
+    .msi_addr    (msi.addr),
+    .tx_valid    (txreq.valid),
+    .tx_ready    (txreq.ready),
+    .tx_sop      (txreq.sop),
+    .tx_eop      (txreq.eop),
+    .tx_hdr      (txreq.hdr),
+    .tx_data     (txreq.data),
+    .tx_be       (txreq.be),
+    .tx_release  (tx_release_q),
+    .done_valid  (wrcmd.done_valid)
 );
