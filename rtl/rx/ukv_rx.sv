@@ -146,24 +146,33 @@ module ukv_rx
   );
 
   // Stage the PUT image
-  ukv_rx_stage #(
-      .PUT_EN(PUT_EN),
-      .BEAT_W(BEAT_W),
-      .SEQ_W (SEQ_W)
-  ) u_stage (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(in_valid),
-      .in_first(in_first),
-      .in_last (in_last),
-      .in_beat (in_beat),
-      .in_ctx  (in_ctx),
-      .in_data (in_data),
-      .room    (stage_room),
-      .gen_seq (gen_seq),
-      .done_seq(done_seq),
-      .stage   (stage)
-  );
+  if (PUT_EN) begin : g_stage
+    ukv_rx_stage #(
+        .BEAT_W(BEAT_W),
+        .SEQ_W (SEQ_W)
+    ) u_stage (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(in_valid),
+        .in_first(in_first),
+        .in_last (in_last),
+        .in_beat (in_beat),
+        .in_ctx  (in_ctx),
+        .in_data (in_data),
+        .room    (stage_room),
+        .gen_seq (gen_seq),
+        .done_seq(done_seq),
+        .stage   (stage)
+    );
+  end else begin : g_no_stage
+    assign stage_room  = 1'b1;
+    assign gen_seq     = '0;
+    assign done_seq    = '0;
+    assign stage.valid = 1'b0;
+    assign stage.ctx   = '0;
+    assign stage.line  = '0;
+    assign stage.data  = '0;
+  end
 
   // Check the frame and admit the request
   ukv_rx_check #(

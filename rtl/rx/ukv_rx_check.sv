@@ -138,7 +138,6 @@ module ukv_rx_check
   logic                                 head_valid;
   entry_t                               head;
   logic                                 head_ready;
-  logic    [           SEQ_W-1:0]       seq_gap;
   logic                                 pop;
   logic    [        CREDIT_W-1:0]       credits;
   logic    [       NUM_STATS-1:0]       stat_next;
@@ -201,15 +200,42 @@ module ukv_rx_check
   assign is_get = (opcode == OP_GET);
   assign is_put = (opcode == OP_PUT);
   assign table_present = (32'(table_byte) < TABLES);
-  assign table_enable = cfg.cfg.tables[table_byte[TABLE_W-1:0]].enable;
-  assign table_put_enable = cfg.cfg.tables[table_byte[TABLE_W-1:0]].put_enable;
+
+  if (TABLES == 1) begin : g_one_table
+    assign table_enable     = cfg.cfg.tables[0].enable;
+    assign table_put_enable = cfg.cfg.tables[0].put_enable;
+  end else begin : g_tables
+    assign table_enable     = cfg.cfg.tables[table_byte[TABLE_W-1:0]].enable;
+    assign table_put_enable = cfg.cfg.tables[table_byte[TABLE_W-1:0]].put_enable;
+  end
+
+  // Size the image of a PUT
+  logic                   put_ok;
+  logic                   put_too_large;
+  logic [VALUE_LEN_W-1:0] put_value_len;
+  logic [OBJ_LINES_W-1:0] put_new_lines;
+
+  if (PUT_EN) begin : g_put
+    assign put_ok = table_present && table_put_enable;
+    assign put_too_large = (value_len > 16'(VALUE_MAX_BYTES));
+    assign put_value_len = put_too_large ? '0 : value_len[VALUE_LEN_W-1:0];
+    assign put_new_lines = put_too_large ? '0 :
+        OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >> LINE_SHIFT);
+  end else begin : g_no_put
+    logic unused_put;
+    assign unused_put    = table_put_enable;
+    assign put_ok        = 1'b0;
+    assign put_too_large = 1'b0;
+    assign put_value_len = '0;
+    assign put_new_lines = '0;
+  end
 
   always_comb begin
     if (!is_get && !is_put) begin
       status = ST_UNSUPPORTED;
-    end else if (is_put && (!PUT_EN || !table_present || !table_put_enable)) begin
+    end else if (is_put && !put_ok) begin
       status = ST_UNSUPPORTED;
-    end else if (is_put && (value_len > 16'(VALUE_MAX_BYTES))) begin
+    end else if (is_put && put_too_large) begin
       status = ST_TOO_LARGE;
     end else if (!table_present || !table_enable) begin
       status = ST_BAD_TABLE;
@@ -254,14 +280,8 @@ module ukv_rx_check
     d4.is_put <= is_put;
     d4.table_id <= table_byte[TABLE_W-1:0];
     d4.key_len <= key_len[KEY_LEN_W-1:0];
-    if (is_put && value_len <= 16'(VALUE_MAX_BYTES)) begin
-      d4.value_len <= value_len[VALUE_LEN_W-1:0];
-      d4.new_lines <= OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >>
-                                   LINE_SHIFT);
-    end else begin
-      d4.value_len <= '0;
-      d4.new_lines <= '0;
-    end
+    d4.value_len <= is_put ? put_value_len : '0;
+    d4.new_lines <= is_put ? put_new_lines : '0;
     d4.status <= status;
     d4.seq <= d3_seq;
     d4.csum_zero <= (udp_csum == 16'h0000);
@@ -399,8 +419,17 @@ module ukv_rx_check
   );
 
   // Wait until every line counted at the last beat has been written
-  assign seq_gap = done_seq - head.seq;
-  assign head_ready = !seq_gap[SEQ_W-1];
+  if (PUT_EN) begin : g_wait_lines
+    logic [SEQ_W-1:0] seq_gap;
+
+    assign seq_gap    = done_seq - head.seq;
+    assign head_ready = !seq_gap[SEQ_W-1];
+  end else begin : g_no_lines
+    logic unused_seq;
+    assign unused_seq = ^{done_seq, head.seq};
+    assign head_ready = 1'b1;
+  end
+
   assign pop = head_valid && head_ready;
 
   always_ff @(posedge clk) begin

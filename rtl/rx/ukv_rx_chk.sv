@@ -2,7 +2,9 @@
 
 module ukv_rx_chk
   import ukv_pkg::*;
-(
+#(
+    parameter bit PUT_EN = 1'b1
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  mac_rx_tvalid,
@@ -19,10 +21,6 @@ module ukv_rx_chk
     input logic [    DATA_W-1:0] stage_data,
     input logic                  udp_valid,
     input logic                  check_valid,
-    input logic                  make_extra,
-    input logic                  extra_valid,
-    input logic                  line_valid,
-    input logic [           4:0] stage_count,
     input logic [           3:0] admit_count
 );
 
@@ -81,17 +79,21 @@ module ukv_rx_chk
   a_sum_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) udp_valid == check_valid);
 
-  // Never overwrite a pending extra line, never overfill the queues
-  a_extra_free :
-  assert property (@(posedge clk) disable iff (!rst_n) make_extra |-> !extra_valid || !line_valid);
-  a_stage_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_count <= 5'd9);
+  // Stage nothing in builds without PUT
+  if (!PUT_EN) begin : g_no_put
+    a_no_stage :
+    assert property (@(posedge clk) disable iff (!rst_n) !stage_valid);
+  end
+
+  // Never overfill the admission queue
   a_admit_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) admit_count <= 4'd9);
 
 endmodule
 
-bind ukv_rx ukv_rx_chk u_ukv_rx_chk (
+bind ukv_rx ukv_rx_chk #(
+    .PUT_EN(PUT_EN)
+) u_ukv_rx_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .mac_rx_tvalid(mac_rx_tvalid),
@@ -108,9 +110,5 @@ bind ukv_rx ukv_rx_chk u_ukv_rx_chk (
     .stage_data   (stage.data),
     .udp_valid    (udp_valid),
     .check_valid  (u_check.d8_valid),
-    .make_extra   (u_stage.make_extra),
-    .extra_valid  (u_stage.extra_valid),
-    .line_valid   (u_stage.line_valid),
-    .stage_count  (5'(u_stage.fifo_count)),
     .admit_count  (4'(u_check.queue_count))
 );

@@ -3,9 +3,8 @@
 module ukv_rx_stage
   import ukv_pkg::*;
 #(
-    parameter bit PUT_EN = 1'b1,
     parameter int unsigned BEAT_W = 11,
-    parameter int unsigned SEQ_W = 8
+    parameter int unsigned SEQ_W  = 8
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -129,8 +128,7 @@ module ukv_rx_stage
       done_seq    <= '0;
     end else begin
       if (in_valid && in_first) begin
-        enable <= PUT_EN && (in_data[8*OPCODE_BYTE+:8] == OP_PUT) &&
-            (in_value_len <= 16'(VALUE_MAX_BYTES));
+        enable <= (in_data[8*OPCODE_BYTE+:8] == OP_PUT) && (in_value_len <= 16'(VALUE_MAX_BYTES));
       end
       line_valid <= make_line;
       if (make_extra) begin
