@@ -22,9 +22,8 @@ module ukv_txq_dep
     output logic [ENTRIES-1:0] row_clear
 );
 
-  logic [ENTRIES-1:0] row_q   [ENTRIES];
-  logic [       15:0] ord_id_q[ENTRIES];
-  logic [ENTRIES-1:0] new_row [      3];
+  logic [ENTRIES-1:0] row_q  [ENTRIES];
+  logic [ENTRIES-1:0] new_row[      3];
 
   function automatic tlp_class_e class_of(input int unsigned idx);
     if (idx < NUM_P) begin
@@ -36,19 +35,45 @@ module ukv_txq_dep
   endfunction
 
   // Compare the new entry against every older waiting entry
-  always_comb begin
-    for (int cls = 0; cls < 3; cls++) begin
-      for (int older = 0; older < ENTRIES; older++) begin
-        new_row[cls][older] = waiting[older] && !leave[older] && ord_must_wait(
-          tlp_class_e'(cls),
-          commit_ro,
-          commit_ido && IDO_EN,
-          commit_ord_id,
-          class_of(
-            older
-          ),
-          ord_id_q[older]
-        );
+  if (IDO_EN) begin : g_ido
+    logic [15:0] ord_id_q[ENTRIES];
+
+    always_comb begin
+      for (int cls = 0; cls < 3; cls++) begin
+        for (int older = 0; older < ENTRIES; older++) begin
+          new_row[cls][older] = waiting[older] && !leave[older] && ord_must_wait(
+            tlp_class_e'(cls),
+            commit_ro,
+            commit_ido,
+            commit_ord_id,
+            class_of(
+              older
+            ),
+            ord_id_q[older]
+          );
+        end
+      end
+    end
+
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_id
+      always_ff @(posedge clk) begin
+        if (commit_valid && commit_idx == IDX_W'(entry)) begin
+          ord_id_q[entry] <= commit_ord_id;
+        end
+      end
+    end
+  end else begin : g_no_ido
+    // Ordering IDs are not compared without IDO
+    logic unused_ido;
+
+    assign unused_ido = ^{commit_ido, commit_ord_id};
+
+    always_comb begin
+      for (int cls = 0; cls < 3; cls++) begin
+        for (int older = 0; older < ENTRIES; older++) begin
+          new_row[cls][older] = waiting[older] && !leave[older] &&
+              ord_must_wait(tlp_class_e'(cls), commit_ro, 1'b0, '0, class_of(older), '0);
+        end
       end
     end
   end
@@ -61,12 +86,6 @@ module ukv_txq_dep
         row_q[entry] <= new_row[class_of(entry)];
       end else begin
         row_q[entry] <= row_q[entry] & ~leave;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (commit_valid && commit_idx == IDX_W'(entry)) begin
-        ord_id_q[entry] <= commit_ord_id;
       end
     end
 
