@@ -232,16 +232,15 @@ module ukv_rxq_host
   // A read goes once every write received before it was taken, ahead of any write received
   // after it. The posted head is then always a later write, since np_head.stamp counts the
   // writes received before the read.
-  logic               pend_full;
-  logic               np_ordered;
-  logic               read_candidate;
-  logic               use_read;
-  logic               read_taken;
-  logic               unsupported_go;
-  logic [ORDER_W-1:0] np_wait;
+  logic pend_full;
+  logic np_ordered;
+  logic read_candidate;
+  logic use_read;
+  logic read_taken;
+  logic unsupported_go;
 
-  assign np_wait = np_head.stamp - issued_q;
-  assign np_ordered = np_valid && (np_wait == '0 || np_wait[ORDER_W-1]);
+  // The head never runs ahead of the writes taken, so equality is enough
+  assign np_ordered = np_valid && (np_head.stamp == issued_q);
   assign read_candidate = np_ordered && np_head.supported && !pend_full;
   assign unsupported_go = np_ordered && !np_head.supported && !pend_full;
 
