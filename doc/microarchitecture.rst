@@ -398,7 +398,8 @@ length, key bytes past the key length are zeroed, and bytes past the image are
 zeroed. One line leaves per beat after the first, plus one more after the last
 beat when the image runs past it. The request is held in the admission FIFO
 until the write counter has passed the count taken at its last beat, so
-``ukv_ctx`` never reads or writes a region that is still being staged.
+``ukv_ctx`` never reads or writes a region that is still being staged. A build
+without PUT leaves out ``ukv_rx_stage``, the image sizing at D4 and this wait.
 
 The staging FIFO keeps room for the two lines a beat can add and throttles
 ``mac_rx_tready``. The admission FIFO cannot overflow because a context is
@@ -907,6 +908,11 @@ One cycle after ``ukv_txq`` takes the release beat, ``ukv_wr`` reports done
 for the context. ``ukv_lock`` turns it into ``LE_RELEASED`` or ``LE_BUSY``, so
 a response never leaves before its release has entered the transmit queue.
 
+The image reads, line buffer and TLP split are in ``ukv_wr_image``, which a
+build without PUT leaves out. Such a build sends only releases and MSI
+writes. With one table the requester ID and IDO come from descriptor 0, and
+without IDO the IDO bit of every write is clear.
+
 ukv_txq
 -------
 
@@ -984,29 +990,41 @@ type is unsupported.
      - Every MRd and CAS, with completion fields, data credits and the count
        of host writes received before it
    * - pending
-     - 4
-     - Completions whose read has gone to ``ukv_csr``
+     - 8
+     - Completions whose request has left the non-posted buffer
    * - read data
-     - 4
+     - 8
      - Register values returned by ``ukv_csr``
 
-An MWr of more than one DW or outside BAR 0 is dropped at once and its credits
-released. A non-posted request leaves its buffer only after every earlier
-host write has been taken by ``ukv_csr``. A supported MRd then goes to
-``ukv_csr``, and its completion is sent when the data has returned. An
-unsupported one (another BAR, more than one DW, or a CAS) goes straight to
-the pending buffer and is answered with a UR completion. Writes have priority
-at ``mmio_bus``, but a read already offered is kept until taken. Credits are
-released as entries leave the posted and non-posted buffers, and the initial
-8 of each kind are announced in the third cycle after reset ends. The two
-buffers cannot overflow because the link core sends a host request only with
-credits. The pending and read data buffers hold a read back while the pending
-buffer is full.
+``mmio_bus`` serves host requests in the order they arrived. The request at
+the head of the non-posted buffer leaves once every host write received
+before it has been taken by ``ukv_csr``, and a supported MRd then goes ahead
+of every write received after it. Its completion is sent when the data has
+returned. An unsupported request (another BAR, more than one DW, or a CAS)
+goes straight to the pending buffer without using ``mmio_bus`` and is
+answered with a UR completion. An MWr of more than one DW or outside BAR 0 is
+dropped at once and its credits released.
+
+A posted credit is released when its write is taken by ``ukv_csr``. A
+non-posted credit is held until the completion has been taken by
+``ukv_txq``, so the non-posted and pending buffers together never hold more
+than 8 requests, and the head of the non-posted buffer always finds room in
+the pending buffer. A read therefore never waits for the transmit side, and
+``ukv_csr`` takes one request per cycle. Every request is offered in the cycle
+after it arrives, and a read waits behind at most the 8 writes of the posted
+buffer. The initial 8 credits of each kind are announced in the third cycle
+after reset ends. The buffers cannot overflow because the link core sends a
+host request only with credits.
 
 Completions to the engine pass a 4-entry hold FIFO. A beat waits there until
 ``ukv_csr`` has applied every host write received before it, and once a beat
-waits, later beats queue behind it. ``ukv_csr`` takes a request in every cycle,
-so a beat waits for at most two cycles.
+waits, later beats queue behind it. A host request uses one cycle of
+``mmio_bus`` and takes at least one beat of the receive stream, so host writes
+drain as fast as they arrive and a beat waits for at most two cycles.
+
+The checker of ``ukv_rxq`` asserts the arrival order at ``mmio_bus``, the room
+in the pending buffer, the wait of the head request and the count of every
+credit against what was announced.
 
 ``ukv_rxq`` counts ``CPL_STALE`` (tag bits 00) and ``MMIO_UNSUPP``, and logs
 ``MMIO`` for unsupported requests with the request address and
@@ -1213,9 +1231,12 @@ and ``ukv_ctx`` never waits on an output.
      - the bank is taken by a completion or staging write
      - One cycle per conflict
    * - MMIO reads
-     - the pending buffer is full, or an earlier host write has not been
-       taken
+     - an earlier host write has not been taken
      - The host's non-posted requests wait in the receive buffer
+   * - MMIO completions
+     - ``ukv_txq`` has not taken the completion
+     - The non-posted credit is held, and the host sends no further
+       non-posted request once its credits are spent
    * - MAC transmit stream
      - ``mac_tx_tready`` low
      - Frames wait in ``ukv_tx``
@@ -1224,7 +1245,7 @@ The return path is ``ukv_rxq``, ``ukv_rd`` placement, ``ukv_val`` and the
 ``ukv_ctx`` pending bitmaps. It has no ready anywhere. ``pcie_rx_ready`` is
 high out of reset, completion writes win every bank, the validator takes a
 message every cycle, and verdicts and lock events only set pending bits. The
-only wait on it is the hold behind host writes in ``ukv_rxq``, and host writes
+only wait on it is the hold behind host writes in ``ukv_rxq``, and host requests
 drain into ``ukv_csr`` at one per cycle whatever the transmit side does. A
 stall on the transmit side therefore cannot stop a completion, and tags, lock
 slots and contexts are always returned.
@@ -1268,21 +1289,24 @@ Build options
      - Reaches
      - Effect
    * - ``PUT_EN``
-     - ``ukv_rx``, ``ukv_csr``
-     - 0 makes every PUT answer UNSUPPORTED at admission, turns off staging,
-       forces the PUT enable bits of the descriptors to zero and clears
-       ``BUILD`` bit 0. The PUT logic of ``ukv_ctx``, ``ukv_val``,
-       ``ukv_lock`` and ``ukv_wr`` stays in the RTL and is unreachable
+     - ``ukv_rx``, ``ukv_wr``, ``ukv_csr``
+     - 0 makes every PUT answer UNSUPPORTED at admission, removes the staging
+       block and the image sizing of ``ukv_rx`` and the image reads and value
+       writes of ``ukv_wr``, forces the PUT enable bits of the descriptors to
+       zero and clears ``BUILD`` bit 0. The PUT logic of ``ukv_ctx``,
+       ``ukv_val`` and ``ukv_lock`` stays in the RTL and is unreachable
    * - ``IDO_EN``
-     - ``ukv_txq``, ``ukv_rxq``, ``ukv_csr``
+     - ``ukv_txq``, ``ukv_rxq``, ``ukv_wr``, ``ukv_csr``
      - 0 forces the IDO enable bits of the descriptors to zero, clears the IDO
-       bit of host completions and of every committed entry, removes the
-       ordering ID compare from the dependency rows and clears ``BUILD`` bit 1
+       bit of host completions, engine writes and every committed entry,
+       removes the ordering IDs and their compare from the dependency rows and
+       clears ``BUILD`` bit 1
    * - ``TABLES``
-     - ``ukv_rx``, ``ukv_csr``
+     - ``ukv_rx``, ``ukv_wr``, ``ukv_csr``
      - 1 answers requests for tables 1 to 7 with BAD_TABLE (UNSUPPORTED for a
-       PUT), ties their descriptors in ``cfg_t`` to zero and sets ``BUILD``
-       bits 7:4 to 1. Other values than 1 and 8 are rejected at elaboration
+       PUT), ties their descriptors in ``cfg_t`` to zero, reduces the table
+       selects of ``ukv_rx`` and ``ukv_wr`` to descriptor 0 and sets
+       ``BUILD`` bits 7:4 to 1. Other values than 1 and 8 are rejected at elaboration
 
 The four shipped builds are listed in ``rtl/build_full.f``,
 ``rtl/build_noput.f``, ``rtl/build_noido.f`` and ``rtl/build_onetable.f``.
