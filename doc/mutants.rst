@@ -300,11 +300,6 @@ was being edited. They built and ran in the second pass.
      - control
      - ``if (load) begin`` to ``if (!(load)) begin`` (``ukv_wr.sv``)
      - killed (``test_put_then_get``, second pass)
-   * - M14
-     - wr
-     - control
-     - ``next_sop = chunk_left == '0;`` to ``next_sop = chunk_left != '0;`` (``ukv_wr.sv``)
-     - killed (``test_put_then_get``)
    * - M15
      - wr
      - data
@@ -390,11 +385,22 @@ was being edited. They built and ran in the second pass.
      - control
      - ``p3_chunk_eq[chunk] = p3_msg.data[8*OBJ_KEY_OFFSET+32*chunk+:32] == p3_key[32*chunk+:32];`` to ``p3_chunk_eq[chunk] = p3_msg.data[8*OBJ_KEY_OFFSET+32*chunk+:32] != p3_key[32*chunk+:32];`` (``ukv_val.sv``)
      - killed (``test_version_wrap``)
+   * - M32
+     - wr
+     - control
+     - ``assign beat_sop = (chunk_left == '0);`` to ``assign beat_sop = (chunk_left != '0);`` (``ukv_wr_image.sv``)
+     - killed (``test_put_then_get``)
    * - M07
      - val
      - control
      - ``p1_valid <= 1'b0`` to ``1'b1`` in ``ukv_val.sv``
      - killed (``test_version_wrap``), then retired when its line was removed
+   * - M14
+     - wr
+     - control
+     - ``next_sop = chunk_left == '0;`` to ``next_sop = chunk_left != '0;`` in ``ukv_wr.sv``
+     - killed (``test_put_then_get``), then retired when the TLP split moved to
+       ``ukv_wr_image.sv``, where M32 takes its place
 
 Survivors and waivers
 ---------------------
