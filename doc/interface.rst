@@ -384,8 +384,9 @@ gives a 122-byte frame (two beats).
      - The lock could not be taken within the lease
    * - 3
      - ERROR
-     - A read failed with no error restart left, or its CAS failed or timed
-       out
+     - A read failed with no error restart left, or the lease expired
+       before a failed read could be sent again under the lock, or the CAS
+       completed with an error status, was malformed or timed out
    * - 4
      - TOO_LARGE
      - The PUT value does not fit the object's slot size
@@ -489,17 +490,22 @@ The engine returns correct values only if host software keeps these rules.
 5. The memory of an unlinked object is not reused for another key until the
    engine's maximum request lifetime has passed and every write of the
    requests alive at the unlink has reached memory. A release written at lease
-   expiry for a CAS that was in flight is such a write. The lifetime is bounded
-   by the lease plus the retry budget times the sum of three completion
-   timeouts and the largest backoff.
+   expiry for a CAS that was in flight is such a write. With T the completion
+   timeout, B the largest backoff, R the retry budget and E the error budget,
+   the lifetime is bounded by LEASE + 2T + (R + E)(4T + B), plus the time the
+   link core withholds transmit credits and the time a request waits behind a
+   conflict owner.
 6. When an object is replaced or moved to another address, its lock is held
    from before its value is copied until it has been unlinked and marked not
    live. Without this rule a PUT that takes the old object's lock between the
    copy and the unlink is lost.
 
-The platform must also keep two assumptions: every aligned 64-byte line of a
-read is sampled atomically, and the lines of one read request are sampled in
-increasing address order.
+The platform must also keep these assumptions: every aligned 64-byte line of a
+read is sampled atomically, the lines of one read request are sampled in
+increasing address order, and the link core delivers completions as PCIe
+does. No completion follows one with a status other than SC for the same
+request, none is delivered twice, and none arrives later than twice the
+completion timeout after its request was taken on the transmit stream.
 
 Request processing
 ------------------
@@ -567,10 +573,10 @@ Once the lock is held within the lease, the operation runs to its release and
 answers its real result. After that point the lease only prevents a further
 CAS or a restart.
 
-A CAS that times out or returns an error status never leads to a release,
-because the lock may belong to a host writer. The request answers ERROR, and
-the error log records the object address and the version the CAS tried to
-set, so that host software can repair the object.
+A CAS that times out, returns an error status or gets a malformed completion
+never leads to a release, because the lock may belong to a host writer. The
+request answers ERROR, and the error log records the object address and the
+version the CAS tried to set, so that host software can repair the object.
 
 PUT
 ~~~
@@ -613,14 +619,20 @@ restart. ``ERROR_BUDGET`` sets the error restarts of one request
      - Next step
    * - Bucket read
      - After the backoff, the attempt starts again at the bucket read
-   * - Object read (either request of a two-request object), version
-       re-read, or first-line read of a PUT before the lock
+   * - Object read (either request of a two-request object) or version
+       re-read of a GET, or first-line read on the locked path before the
+       lock is held
      - After the backoff, the attempt starts again at the object read (the
-       first-line read for a PUT) of the same candidate, so that both
-       versions are sampled again. One chunk is never read again alone
+       first-line read on the locked path) of the same candidate, so that
+       both versions are sampled again. One chunk is never read again alone
+   * - First-line read of a PUT before the lock
+     - After the backoff, the PUT starts again at the bucket read, because
+       the object may have been moved in the meantime
    * - Read under the held lock
-     - The read is sent again under the lock when the lease has not expired.
-       When it has, the lock is released and the request answers ERROR
+     - The whole locked read (the object for a GET, the first line for a PUT)
+       is sent again under the lock, without a backoff, when the lease has not
+       expired at the time it would be sent. When it has, the lock is
+       released and the request answers ERROR
    * - CAS
      - No recovery: the request answers ERROR without a release, as on the
        locked path
@@ -629,10 +641,14 @@ The backoff is the one of the request's latest failed attempt, or of the
 first when none has failed. An error restart does not count against
 ``RETRY_BUDGET`` and is not a failed attempt. When no error restart is left,
 the request answers ERROR, after releasing the lock when it holds one.
-``ERR_RECOVERED`` counts the requests that had at least one error restart and
-answered with any other status, and ``ERR_FAILED`` the requests that answered
-ERROR after a failed read. A CAS error or timeout is not a failed read and is
-counted in neither.
+A restart on the locked path that falls due after the lease has expired
+answers BUSY at its CAS, as on the locked path. ``ERR_RECOVERED`` counts the
+requests that had at least one error restart and answered with any other
+status. ``ERR_FAILED`` counts the requests whose ERROR was caused by a failed
+read, because no error restart was left or the lease had expired under the
+lock. A request that answers ERROR because of its CAS is counted in neither.
+``CPL_ERROR`` and ``CPL_TIMEOUT`` count CAS completions as well as read
+completions.
 
 Requests on one key
 ~~~~~~~~~~~~~~~~~~~
@@ -663,7 +679,9 @@ A CAS has 32-bit operands at an 8-byte aligned address a, with ``len`` 2. The
 compare value is in lanes (a mod 64) to (a mod 64)+3 and the swap value in the
 four lanes after them, both little-endian. Its completion is a CplD with
 ``len`` 1, ``byte_count`` 4 and ``lower_addr`` equal to a[6:0], carrying the
-value found in memory in lanes (a mod 64) to (a mod 64)+3.
+value found in memory in lanes (a mod 64) to (a mod 64)+3. Any other completion to a
+CAS (a Cpl, another length, byte count or lower address) is malformed, is
+counted in ``CPL_MALFORMED`` and is treated as a CAS error status.
 
 Requests sent by the engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -715,9 +733,10 @@ PCIe reserves the 10-bit tag values whose bits 9 and 8 are both zero, so the
 engine never uses them. A read tag has bits 9:8 equal to 01 or 10 (its slot's
 generation) and its slot number (0 to 255) in bits 7:0. A lock tag has bits
 9:8 equal to 11, a generation count in bits 7:4 and the lock slot in bits 3:0.
-The completion timeout of a read counts from the cycle in which its request is
-taken on the PCIe transmit stream, so time spent waiting in the engine for
-credits does not count. When a tag times out, or a malformed completion ends
+The completion timeout of a read or a CAS counts from the cycle in which its
+request is taken on the PCIe transmit stream, so time spent waiting in the
+engine for credits does not count. A timeout is acted on within 260 cycles
+after it expires. When a tag times out, or a malformed completion ends
 its read, its slot changes generation and stays out of use for one more
 timeout period, so a late completion for it is recognized as stale, dropped
 and counted. A completion whose tag is not pending, or whose generation
@@ -787,9 +806,12 @@ request's RO bit. It copies the request's IDO bit in builds with IDO.
 
 A host read is answered only after every host write received before it has
 been applied, so a read returns the value of the last write before it. It
-waits for no write received after it. With completion credits available and
-no engine write waiting to be sent, its completion is taken on the PCIe
-transmit stream within 32 cycles of the read, however many writes follow it. Completions to the engine's reads are likewise not delivered ahead
+waits for no write received after it. When completion credits are available
+and no engine write older than the completion waits in the transmit queue,
+its completion is taken on the PCIe transmit stream within 32 cycles, not
+counting cycles with ``pcie_tx_ready`` low, of the cycle the read was taken
+on the receive stream. This holds for each of up to eight reads received
+back to back, however many writes follow them. Completions to the engine's reads are likewise not delivered ahead
 of host writes received before them. Host writes always drain, so this cannot
 deadlock.
 
@@ -1153,7 +1175,8 @@ Errors
      - The error log records it, and the request recovers as the
        completion-error recovery section says. With no error restart left it
        answers ERROR (after releasing the lock when it holds one)
-   * - CAS completion with an error status, or CAS timeout
+   * - CAS completion with an error status, malformed CAS completion, or CAS
+       timeout
      - The request answers ERROR without a release. The error log records the
        object for host repair
    * - Stale completion
@@ -1180,7 +1203,8 @@ Where requests meet
        own lifetime
    * - GET and PUT on one key, engine requests
      - Ordered by arrival at the conflict entry when the GET waits behind the
-       PUT (same full hash) and the GET then returns the PUT's value. A GET
+       PUT (same full hash) and the GET then returns the PUT's value when the
+       PUT answered OK, otherwise the value it finds. A GET
        admitted before the PUT may return the old or the new value
    * - Two PUTs on one key
      - Applied in arrival order. The second sees the first's value
@@ -1201,9 +1225,9 @@ Where requests meet
    * - Tag reused after a timeout
      - The slot stays out of use for one more timeout period and changes
        generation. A late completion for the old tag is dropped as stale
-   * - Late completion for a read that failed and was sent again
-     - The old tag's completion is dropped as stale and counted. The new read
-       has its own tag
+   * - Late completion for a read that timed out or was malformed, and was
+       sent again
+     - The old tag's completion is dropped as stale and counted
    * - Completion and host write on the receive stream
      - The completion is delivered after the write has been applied
 
