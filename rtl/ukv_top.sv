@@ -151,6 +151,10 @@ module ukv_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  ukv_sent_if sent_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   ukv_txreq_if lock_txreq_bus (
       .clk  (clk),
       .rst_n(rst_n)
@@ -279,12 +283,16 @@ module ukv_top
   );
 
   // Read engine and request data buffer
-  ukv_rd u_rd (
+  ukv_rd #(
+      .PUT_EN(PUT_EN),
+      .TABLES(TABLES)
+  ) u_rd (
       .clk     (clk),
       .rst_n   (rst_n),
       .cfg     (cfg_bus.unit),
       .rdcmd   (rdcmd_bus.dst),
       .txreq   (rd_txreq_bus.src),
+      .sent    (sent_bus.dst),
       .cpl     (rd_cpl_bus.dst),
       .rdval   (rdval_bus.src),
       .stage   (stage_bus.dst),
@@ -292,6 +300,11 @@ module ukv_top
       .image_rd(image_rd_bus.dst),
       .evt     (rd_evt_bus.src)
   );
+
+  // Report each memory read as the link core takes it
+  assign sent_bus.valid = pcie_tx_valid && pcie_tx_ready && pcie_tx_sop &&
+      (pcie_tx_type == 3'(TLP_MRD));
+  assign sent_bus.tag = pcie_tx_tag;
 
   // Transmit queue and ordering
   ukv_txq #(

@@ -2,12 +2,16 @@
 
 module ukv_rd
   import ukv_pkg::*;
-(
+#(
+    parameter bit PUT_EN = 1'b1,
+    parameter int unsigned TABLES = NUM_TABLES
+) (
     input logic            clk,
     input logic            rst_n,
           ukv_cfg_if.unit  cfg,
           ukv_rdcmd_if.dst rdcmd,
           ukv_txreq_if.src txreq,
+          ukv_sent_if.dst  sent,
           ukv_cpl_if.dst   cpl,
           ukv_rdval_if.src rdval,
           ukv_bufwr_if.dst stage,
@@ -17,8 +21,12 @@ module ukv_rd
 );
 
   logic       [    STAMP_W-1:0]       now;
-  logic       [ NUM_TABLES-1:0][15:0] table_req_id;
-  logic       [ NUM_TABLES-1:0]       table_ido;
+  logic       [     TABLES-1:0][15:0] table_req_id;
+  logic       [     TABLES-1:0]       table_ido;
+  logic                               sent_valid;
+  logic       [READ_SLOT_W-1:0]       sent_slot;
+  logic       [            1:0]       sent_gen_bits;
+  logic                               sent_accept;
 
   // Command queue
   logic                               head_valid;
@@ -34,7 +42,9 @@ module ukv_rd
   logic       [      CTX_W-1:0]       alloc_ctx;
   logic                               alloc_first;
   logic       [ LINE_IDX_W-1:0]       alloc_end_line;
+  logic       [ LINE_IDX_W-1:0]       alloc_start_line;
   logic                               alloc_to_buffer;
+  logic                               alloc_dword;
   logic       [     ADDR_W-1:0]       alloc_addr;
   logic       [READ_SLOT_W-1:0]       cpl_lookup_slot;
   logic                               cpl_lookup_pending;
@@ -42,15 +52,24 @@ module ukv_rd
   logic       [      CTX_W-1:0]       cpl_lookup_ctx;
   logic                               cpl_lookup_first;
   logic       [ LINE_IDX_W-1:0]       cpl_lookup_end_line;
+  logic       [ LINE_IDX_W-1:0]       cpl_lookup_next_line;
   logic                               cpl_lookup_to_buffer;
+  logic                               cpl_lookup_dword;
+  logic       [            6:0]       cpl_lookup_low_addr;
+  logic                               advance_valid;
+  logic       [READ_SLOT_W-1:0]       advance_slot;
+  logic       [ LINE_IDX_W-1:0]       advance_next_line;
+  logic       [            6:0]       advance_low_addr;
   logic       [READ_SLOT_W-1:0]       sweep_lookup_slot;
   logic                               sweep_lookup_pending;
+  logic                               sweep_lookup_sent;
   logic                               sweep_lookup_quarantined;
   logic       [            1:0]       sweep_lookup_gen_bits;
   logic       [      CTX_W-1:0]       sweep_lookup_ctx;
   logic                               sweep_lookup_first;
   logic                               end_valid;
   logic       [READ_SLOT_W-1:0]       end_slot;
+  logic                               end_malformed;
   logic                               timeout_valid;
   logic       [READ_SLOT_W-1:0]       timeout_slot;
   logic                               release_valid;
@@ -78,6 +97,7 @@ module ukv_rd
   logic                               state_end;
   logic                               state_first;
   logic                               state_error;
+  logic                               state_malformed;
   logic                               state_last;
   rd_status_e                         state_status;
   rd_kind_e                           state_kind;
@@ -91,12 +111,14 @@ module ukv_rd
 
   // Buffer writes
   logic                               write_valid;
+  logic       [            3:0]       write_banks;
   logic       [      CTX_W-1:0]       write_ctx;
   logic       [ LINE_IDX_W-1:0]       write_line;
   logic       [     DATA_W-1:0]       write_data;
 
   // Error reports
   logic                               cpl_error_valid;
+  logic                               cpl_error_malformed;
   logic       [READ_SLOT_W-1:0]       cpl_error_slot;
   logic       [      TAG_W-1:0]       cpl_error_tag;
   logic                               stale_valid;
@@ -118,10 +140,23 @@ module ukv_rd
 
   // Pick the requester ID and IDO enable of each table
   always_comb begin
-    for (int index = 0; index < NUM_TABLES; index++) begin
+    for (int index = 0; index < TABLES; index++) begin
       table_req_id[index] = cfg.cfg.tables[index].req_id;
       table_ido[index]    = cfg.cfg.tables[index].ido_enable;
     end
+  end
+
+  // Register send notices from the PCIe transmit stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_valid <= 1'b0;
+    end else begin
+      sent_valid <= sent.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    {sent_gen_bits, sent_slot} <= sent.tag;
   end
 
   ukv_rd_cmdq u_cmdq (
@@ -134,7 +169,9 @@ module ukv_rd
       .pop       (head_pop)
   );
 
-  ukv_rd_issue u_issue (
+  ukv_rd_issue #(
+      .TABLES(TABLES)
+  ) u_issue (
       .clk              (clk),
       .rst_n            (rst_n),
       .table_req_id     (table_req_id),
@@ -150,7 +187,9 @@ module ukv_rd
       .alloc_ctx        (alloc_ctx),
       .alloc_first      (alloc_first),
       .alloc_end_line   (alloc_end_line),
+      .alloc_start_line (alloc_start_line),
       .alloc_to_buffer  (alloc_to_buffer),
+      .alloc_dword      (alloc_dword),
       .alloc_addr       (alloc_addr),
       .accept_valid     (accept_valid),
       .accept_ctx       (accept_ctx),
@@ -179,22 +218,38 @@ module ukv_rd
       .alloc_ctx        (alloc_ctx),
       .alloc_first      (alloc_first),
       .alloc_end_line   (alloc_end_line),
+      .alloc_start_line (alloc_start_line),
       .alloc_to_buffer  (alloc_to_buffer),
+      .alloc_dword      (alloc_dword),
+      .alloc_low_addr   (alloc_addr[6:0]),
+      .sent_valid       (sent_valid),
+      .sent_slot        (sent_slot),
+      .sent_gen_bits    (sent_gen_bits),
+      .sent_accept      (sent_accept),
       .cpl_slot         (cpl_lookup_slot),
       .cpl_pending      (cpl_lookup_pending),
       .cpl_gen_bits     (cpl_lookup_gen_bits),
       .cpl_ctx          (cpl_lookup_ctx),
       .cpl_first        (cpl_lookup_first),
       .cpl_end_line     (cpl_lookup_end_line),
+      .cpl_next_line    (cpl_lookup_next_line),
       .cpl_to_buffer    (cpl_lookup_to_buffer),
+      .cpl_dword        (cpl_lookup_dword),
+      .cpl_low_addr     (cpl_lookup_low_addr),
+      .advance_valid    (advance_valid),
+      .advance_slot     (advance_slot),
+      .advance_next_line(advance_next_line),
+      .advance_low_addr (advance_low_addr),
       .sweep_slot       (sweep_lookup_slot),
       .sweep_pending    (sweep_lookup_pending),
+      .sweep_sent       (sweep_lookup_sent),
       .sweep_quarantined(sweep_lookup_quarantined),
       .sweep_gen_bits   (sweep_lookup_gen_bits),
       .sweep_ctx        (sweep_lookup_ctx),
       .sweep_first      (sweep_lookup_first),
       .end_valid        (end_valid),
       .end_slot         (end_slot),
+      .end_malformed    (end_malformed),
       .timeout_valid    (timeout_valid),
       .timeout_slot     (timeout_slot),
       .release_valid    (release_valid),
@@ -208,8 +263,11 @@ module ukv_rd
       .now               (now),
       .alloc_valid       (alloc_valid),
       .alloc_slot        (alloc_slot),
+      .sent_valid        (sent_accept),
+      .sent_slot         (sent_slot),
       .lookup_slot       (sweep_lookup_slot),
       .lookup_pending    (sweep_lookup_pending),
+      .lookup_sent       (sweep_lookup_sent),
       .lookup_quarantined(sweep_lookup_quarantined),
       .busy_valid        (busy_valid),
       .busy_slot         (busy_slot),
@@ -235,6 +293,7 @@ module ukv_rd
       .cpl_end          (state_end),
       .cpl_first        (state_first),
       .cpl_error        (state_error),
+      .cpl_malformed    (state_malformed),
       .cpl_last         (state_last),
       .cpl_status       (state_status),
       .cpl_kind         (state_kind),
@@ -267,17 +326,26 @@ module ukv_rd
       .lookup_ctx      (cpl_lookup_ctx),
       .lookup_first    (cpl_lookup_first),
       .lookup_end_line (cpl_lookup_end_line),
+      .lookup_next_line(cpl_lookup_next_line),
       .lookup_to_buffer(cpl_lookup_to_buffer),
+      .lookup_dword    (cpl_lookup_dword),
+      .lookup_low_addr (cpl_lookup_low_addr),
+      .advance_valid   (advance_valid),
+      .advance_slot    (advance_slot),
+      .advance_next_line(advance_next_line),
+      .advance_low_addr(advance_low_addr),
       .busy_valid      (busy_valid),
       .busy_slot       (busy_slot),
       .end_valid       (end_valid),
       .end_slot        (end_slot),
+      .end_malformed   (end_malformed),
       .state_valid     (state_valid),
       .state_ctx       (state_ctx),
       .state_line0     (state_line0),
       .state_end       (state_end),
       .state_first     (state_first),
       .state_error     (state_error),
+      .state_malformed (state_malformed),
       .state_last      (state_last),
       .state_status    (state_status),
       .state_kind      (state_kind),
@@ -289,20 +357,25 @@ module ukv_rd
       .done_meta       (done_meta),
       .done_status     (done_status),
       .write_valid     (write_valid),
+      .write_banks     (write_banks),
       .write_ctx       (write_ctx),
       .write_line      (write_line),
       .write_data      (write_data),
       .error_valid     (cpl_error_valid),
+      .error_malformed (cpl_error_malformed),
       .error_slot      (cpl_error_slot),
       .error_tag       (cpl_error_tag),
       .stale_valid     (stale_valid),
       .rdval           (rdval)
   );
 
-  ukv_rd_buf u_buf (
+  ukv_rd_buf #(
+      .PUT_EN(PUT_EN)
+  ) u_buf (
       .clk      (clk),
       .rst_n    (rst_n),
       .cpl_valid(write_valid),
+      .cpl_banks(write_banks),
       .cpl_ctx  (write_ctx),
       .cpl_line (write_line),
       .cpl_data (write_data),
@@ -318,7 +391,8 @@ module ukv_rd
 
   always_comb begin
     log_entry      = '0;
-    log_entry.code = cpl_error_valid ? ERR_CPL_STATUS : ERR_CPL_TIMEOUT;
+    log_entry.code = !cpl_error_valid ? ERR_CPL_TIMEOUT :
+        cpl_error_malformed ? ERR_CPL_MALFORMED : ERR_CPL_STATUS;
     log_entry.info = 32'(cpl_error_valid ? cpl_error_tag : {sweep_lookup_gen_bits, timeout_slot});
   end
 
@@ -363,7 +437,8 @@ module ukv_rd
     end else begin
       evt.stat_inc                   <= '0;
       evt.stat_inc[STAT_CPL_TIMEOUT] <= timeout_valid;
-      evt.stat_inc[STAT_CPL_ERROR]   <= cpl_error_valid;
+      evt.stat_inc[STAT_CPL_ERROR]   <= cpl_error_valid && !cpl_error_malformed;
+      evt.stat_inc[STAT_CPL_MALFORMED] <= cpl_error_valid && cpl_error_malformed;
       evt.stat_inc[STAT_CPL_STALE]   <= stale_valid;
     end
   end

@@ -2,12 +2,15 @@
 
 module ukv_rd_buf
   import ukv_pkg::*;
-(
+#(
+    parameter bit PUT_EN = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
-    // Completion writes, never held
+    // Completion writes, never held, with their bank decoded a cycle ahead
     input logic                  cpl_valid,
+    input logic [           3:0] cpl_banks,
     input logic [     CTX_W-1:0] cpl_ctx,
     input logic [LINE_IDX_W-1:0] cpl_line,
     input logic [    DATA_W-1:0] cpl_data,
@@ -69,7 +72,7 @@ module ukv_rd_buf
 
     bank_en     = '0;
     bank_we     = '0;
-    bank_busy   = '0;
+    bank_busy   = cpl_banks;
     stage_grant = 1'b0;
     read_grant  = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -78,7 +81,6 @@ module ukv_rd_buf
     end
 
     if (cpl_valid) begin
-      bank_busy[cpl_line[BANK_W-1:0]] = 1'b1;
       bank_en[cpl_line[BANK_W-1:0]]   = 1'b1;
       bank_we[cpl_line[BANK_W-1:0]]   = 1'b1;
       bank_addr[cpl_line[BANK_W-1:0]] = {cpl_ctx, cpl_line[LINE_IDX_W-1]};
@@ -122,49 +124,44 @@ module ukv_rd_buf
   end
 
   // Hold one staging write
-  assign stage.ready = rst_n && running && (!stage_held || stage_grant);
+  if (PUT_EN) begin : g_stage
+    assign stage.ready = rst_n && running && (!stage_held || stage_grant);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_held <= 1'b0;
-    end else if (stage.valid && stage.ready) begin
-      stage_held <= 1'b1;
-    end else if (stage_grant) begin
-      stage_held <= 1'b0;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stage_held <= 1'b0;
+      end else if (stage.valid && stage.ready) begin
+        stage_held <= 1'b1;
+      end else if (stage_grant) begin
+        stage_held <= 1'b0;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (stage.valid && stage.ready) begin
-      stage_ctx  <= stage.ctx;
-      stage_line <= stage.line;
-      stage_data <= stage.data;
+    always_ff @(posedge clk) begin
+      if (stage.valid && stage.ready) begin
+        stage_ctx  <= stage.ctx;
+        stage_line <= stage.line;
+        stage_data <= stage.data;
+      end
     end
+  end else begin : g_no_stage
+    assign stage.ready = 1'b0;
+    assign stage_held  = 1'b0;
+    assign stage_ctx   = '0;
+    assign stage_line  = '0;
+    assign stage_data  = '0;
   end
 
   // Hold one read per port
   assign value_rd.req_ready = rst_n && running && (!read_held[0] || read_grant[0]);
-  assign image_rd.req_ready = rst_n && running && (!read_held[1] || read_grant[1]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_held     <= '0;
-      read_priority <= 1'b0;
-    end else begin
-      if (value_rd.req_valid && value_rd.req_ready) begin
-        read_held[0] <= 1'b1;
-      end else if (read_grant[0]) begin
-        read_held[0] <= 1'b0;
-      end
-      if (image_rd.req_valid && image_rd.req_ready) begin
-        read_held[1] <= 1'b1;
-      end else if (read_grant[1]) begin
-        read_held[1] <= 1'b0;
-      end
-      if (read_held[0] && read_held[1] &&
-          (read_line[0][BANK_W-1:0] == read_line[1][BANK_W-1:0]) && (read_grant != '0)) begin
-        read_priority <= !read_priority;
-      end
+      read_held[0] <= 1'b0;
+    end else if (value_rd.req_valid && value_rd.req_ready) begin
+      read_held[0] <= 1'b1;
+    end else if (read_grant[0]) begin
+      read_held[0] <= 1'b0;
     end
   end
 
@@ -173,9 +170,41 @@ module ukv_rd_buf
       read_ctx[0]  <= value_rd.req_ctx;
       read_line[0] <= value_rd.req_line;
     end
-    if (image_rd.req_valid && image_rd.req_ready) begin
-      read_ctx[1]  <= image_rd.req_ctx;
-      read_line[1] <= image_rd.req_line;
+  end
+
+  if (PUT_EN) begin : g_image
+    assign image_rd.req_ready = rst_n && running && (!read_held[1] || read_grant[1]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_held[1] <= 1'b0;
+      end else if (image_rd.req_valid && image_rd.req_ready) begin
+        read_held[1] <= 1'b1;
+      end else if (read_grant[1]) begin
+        read_held[1] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (image_rd.req_valid && image_rd.req_ready) begin
+        read_ctx[1]  <= image_rd.req_ctx;
+        read_line[1] <= image_rd.req_line;
+      end
+    end
+  end else begin : g_no_image
+    assign image_rd.req_ready = 1'b0;
+    assign read_held[1]       = 1'b0;
+    assign read_ctx[1]        = '0;
+    assign read_line[1]       = '0;
+  end
+
+  // Alternate the readers when both want one bank
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_priority <= 1'b0;
+    end else if (read_held[0] && read_held[1] &&
+                 (read_line[0][BANK_W-1:0] == read_line[1][BANK_W-1:0]) && (read_grant != '0)) begin
+      read_priority <= !read_priority;
     end
   end
 
@@ -203,7 +232,19 @@ module ukv_rd_buf
 
   assign value_rd.rsp_valid = rsp_valid[0];
   assign value_rd.rsp_data  = rsp_data[0];
-  assign image_rd.rsp_valid = rsp_valid[1];
-  assign image_rd.rsp_data  = rsp_data[1];
+
+  if (PUT_EN) begin : g_image_rsp
+    assign image_rd.rsp_valid = rsp_valid[1];
+    assign image_rd.rsp_data  = rsp_data[1];
+  end else begin : g_no_image_rsp
+    // The image reader's grant and return are constant in this build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_image;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_image = ^{stage_grant, rsp_valid[1], rsp_data[1]};
+
+    assign image_rd.rsp_valid = 1'b0;
+    assign image_rd.rsp_data  = '0;
+  end
 
 endmodule

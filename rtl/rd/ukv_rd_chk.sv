@@ -31,6 +31,12 @@ module ukv_rd_chk
     input logic [READ_SLOT_W-1:0] alloc_slot,
     input logic                   end_valid,
     input logic [READ_SLOT_W-1:0] end_slot,
+    input logic                   end_malformed,
+    input logic                   sent_valid,
+    input logic                   sent_accept,
+    input logic [READ_SLOT_W-1:0] sent_slot,
+    input logic                   advance_valid,
+    input logic [READ_SLOT_W-1:0] advance_slot,
     input logic                   timeout_valid,
     input logic [READ_SLOT_W-1:0] timeout_slot,
     input logic                   release_valid,
@@ -38,6 +44,7 @@ module ukv_rd_chk
 
     // Buffer
     input logic                  write_valid,
+    input logic [           3:0] write_banks,
     input logic [     CTX_W-1:0] write_ctx,
     input logic [LINE_IDX_W-1:0] write_line,
     input logic [    DATA_W-1:0] write_data,
@@ -49,6 +56,7 @@ module ukv_rd_chk
 
   logic     [NUM_READ_SLOTS-1:0] pending;
   logic     [NUM_READ_SLOTS-1:0] quarantined;
+  logic     [NUM_READ_SLOTS-1:0] sent;
   logic     [     READ_SLOT_W:0] pending_count;
   logic     [       NUM_CTX-1:0] open;
   logic     [       NUM_CTX-1:0] line_sent;
@@ -60,13 +68,21 @@ module ukv_rd_chk
     if (!rst_n) begin
       pending       <= '0;
       quarantined   <= '0;
+      sent          <= '0;
       pending_count <= '0;
     end else begin
       if (alloc_valid) begin
         pending[alloc_slot] <= 1'b1;
+        sent[alloc_slot]    <= 1'b0;
+      end
+      if (sent_accept) begin
+        sent[sent_slot] <= 1'b1;
       end
       if (end_valid) begin
         pending[end_slot] <= 1'b0;
+      end
+      if (end_valid && end_malformed) begin
+        quarantined[end_slot] <= 1'b1;
       end
       if (timeout_valid) begin
         pending[timeout_slot]     <= 1'b0;
@@ -118,6 +134,16 @@ module ukv_rd_chk
   a_end_timeout_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_valid && timeout_valid |-> end_slot != timeout_slot);
+  a_advance_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance_valid |-> pending[advance_slot] && !(end_valid && (end_slot == advance_slot)));
+
+  // Every send notice names a pending request not yet sent, and only a sent request times out
+  a_sent_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> sent_accept && !sent[sent_slot]);
+  a_timeout_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_valid |-> sent[timeout_slot]);
   a_release_quarantined :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> quarantined[release_slot]);
   a_pending_bound :
@@ -162,6 +188,12 @@ module ukv_rd_chk
       write_valid |-> bank_en[write_bank] && bank_we[write_bank] &&
       (bank_addr[write_bank] == {write_ctx, write_line[2]}) &&
       (bank_wdata[write_bank] == write_data));
+  a_write_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_banks == (write_valid ? 4'(1 << write_bank) : 4'd0));
+  a_malformed_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && end_malformed |-> !write_valid);
   a_write_object_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid |-> open[write_ctx] && (open_kind[write_ctx] == RD_OBJECT));
@@ -198,11 +230,18 @@ bind ukv_rd ukv_rd_chk u_chk (
     .alloc_slot      (alloc_slot),
     .end_valid       (end_valid),
     .end_slot        (end_slot),
+    .end_malformed   (end_malformed),
+    .sent_valid      (sent_valid),
+    .sent_accept     (sent_accept),
+    .sent_slot       (sent_slot),
+    .advance_valid   (advance_valid),
+    .advance_slot    (advance_slot),
     .timeout_valid   (timeout_valid),
     .timeout_slot    (timeout_slot),
     .release_valid   (release_valid),
     .release_slot    (release_slot),
     .write_valid     (write_valid),
+    .write_banks     (write_banks),
     .write_ctx       (write_ctx),
     .write_line      (write_line),
     .write_data      (write_data),

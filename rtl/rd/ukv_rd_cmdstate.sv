@@ -21,6 +21,7 @@ module ukv_rd_cmdstate
     input  logic                   cpl_end,
     input  logic                   cpl_first,
     input  logic                   cpl_error,
+    input  logic                   cpl_malformed,
     output logic                   cpl_last,
     output rd_status_e             cpl_status,
     output rd_kind_e               cpl_kind,
@@ -89,7 +90,7 @@ module ukv_rd_cmdstate
     cpl_status = status[cpl_ctx];
     if (cpl_status == RS_OK) begin
       if (cpl_touch && cpl_error) begin
-        cpl_status = RS_CPL_ERROR;
+        cpl_status = cpl_malformed ? RS_MALFORMED : RS_CPL_ERROR;
       end else if (same_ctx) begin
         cpl_status = RS_TIMEOUT;
       end

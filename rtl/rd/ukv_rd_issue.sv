@@ -2,11 +2,13 @@
 
 module ukv_rd_issue
   import ukv_pkg::*;
-(
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [NUM_TABLES-1:0][15:0] table_req_id,
-    input logic [NUM_TABLES-1:0]       table_ido,
+#(
+    parameter int unsigned TABLES = NUM_TABLES
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [TABLES-1:0][15:0] table_req_id,
+    input logic [TABLES-1:0]       table_ido,
 
     // Command queue head
     input  logic    head_valid,
@@ -24,7 +26,9 @@ module ukv_rd_issue
     output logic [      CTX_W-1:0] alloc_ctx,
     output logic                   alloc_first,
     output logic [ LINE_IDX_W-1:0] alloc_end_line,
+    output logic [ LINE_IDX_W-1:0] alloc_start_line,
     output logic                   alloc_to_buffer,
+    output logic                   alloc_dword,
     output logic [     ADDR_W-1:0] alloc_addr,
 
     // Command state
@@ -50,6 +54,8 @@ module ukv_rd_issue
 
   localparam int unsigned LINE_NUM_W = ADDR_W - LINE_SHIFT;
   localparam int unsigned BASE_W = LINE_NUM_W + OBJ_LINES_W + TABLE_W;
+  localparam int unsigned HIGH_W = LINE_NUM_W - LINE_IDX_W;
+  localparam int unsigned LEVELS = $clog2(HIGH_W);
   localparam logic [9:0] LINE_DW = 10'd16;
 
   typedef struct packed {
@@ -58,6 +64,7 @@ module ukv_rd_issue
     logic [ADDR_W-1:0]     addr;
     logic [9:0]            len_dw;
     logic                  first;
+    logic [LINE_IDX_W-1:0] start_line;
     logic [LINE_IDX_W-1:0] end_line;
     logic                  to_buffer;
   } request_t;
@@ -92,6 +99,10 @@ module ukv_rd_issue
   base_t                       stage1_base;
   logic      [OBJ_LINES_W-1:0] stage1_left;
   logic      [OBJ_LINES_W-1:0] stage1_lines;
+  logic      [ LINE_IDX_W:0]   follow_low;
+  logic      [     HIGH_W-1:0] follow_high;
+  logic      [     HIGH_W-1:0] high_ones        [LEVELS+1];
+  logic      [     HIGH_W-1:0] high_carry;
   logic                        follow_valid;
   request_t                    follow_req;
   logic                        follow_issue;
@@ -104,6 +115,8 @@ module ukv_rd_issue
   logic                        issue;
   request_t                    issue_req;
   tlp_hdr_t                    issue_hdr;
+  logic      [           15:0] issue_req_id;
+  logic                        issue_ido;
 
   // Size the first request of a command
   always_comb begin
@@ -136,6 +149,7 @@ module ukv_rd_issue
       new_req.table_id <= head_cmd.table_id;
       new_req.addr <= head_cmd.addr;
       new_req.first <= 1'b1;
+      new_req.start_line <= '0;
       new_kind <= head_cmd.kind;
       new_meta <= head_cmd.meta;
       new_base <= '{
@@ -211,6 +225,25 @@ module ukv_rd_issue
   assign stage1_left = stage1_base.lines - OBJ_LINES_W'(follow_next_line);
   assign stage1_lines = (stage1_left > OBJ_LINES_W'(4)) ? OBJ_LINES_W'(4) : stage1_left;
 
+  // Add the next line to the base, carrying into the upper bits through a prefix of ones
+  assign follow_low = {1'b0, stage1_base.line_num[LINE_IDX_W-1:0]} + {1'b0, follow_next_line};
+
+  always_comb begin
+    high_ones[0] = stage1_base.line_num[LINE_NUM_W-1:LINE_IDX_W];
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int index = 0; index < HIGH_W; index++) begin
+        if (index >= (1 << level)) begin
+          high_ones[level+1][index] = high_ones[level][index] &&
+              high_ones[level][index-(1<<level)];
+        end else begin
+          high_ones[level+1][index] = high_ones[level][index];
+        end
+      end
+    end
+    high_carry = {high_ones[LEVELS][HIGH_W-2:0], 1'b1} & {HIGH_W{follow_low[LINE_IDX_W]}};
+    follow_high = stage1_base.line_num[LINE_NUM_W-1:LINE_IDX_W] ^ high_carry;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       follow_valid <= 1'b0;
@@ -225,9 +258,10 @@ module ukv_rd_issue
     if (stage1_advance) begin
       follow_req.ctx <= stage1_ctx;
       follow_req.table_id <= stage1_base.table_id;
-      follow_req.addr <= {stage1_base.line_num + LINE_NUM_W'(follow_next_line), LINE_SHIFT'(0)};
+      follow_req.addr <= {follow_high, follow_low[LINE_IDX_W-1:0], LINE_SHIFT'(0)};
       follow_req.len_dw <= 10'(stage1_lines) * LINE_DW;
       follow_req.first <= 1'b0;
+      follow_req.start_line <= follow_next_line;
       follow_req.end_line <= follow_next_line + LINE_IDX_W'(stage1_lines);
       follow_req.to_buffer <= 1'b1;
     end
@@ -239,6 +273,21 @@ module ukv_rd_issue
   assign new_issue    = issue && !follow_valid;
   assign issue_req    = follow_valid ? follow_req : new_req;
 
+  // Pick the requester ID and IDO of the request's table
+  if (TABLES > 1) begin : g_tables
+    assign issue_req_id = table_req_id[issue_req.table_id];
+    assign issue_ido    = table_ido[issue_req.table_id];
+  end else begin : g_one_table
+    // The table number is always 0 in this build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_table;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_table = ^issue_req.table_id;
+
+    assign issue_req_id = table_req_id[0];
+    assign issue_ido    = table_ido[0];
+  end
+
   always_comb begin
     issue_hdr            = '0;
     issue_hdr.ttype      = TLP_MRD;
@@ -247,8 +296,8 @@ module ukv_rd_issue
     issue_hdr.first_be   = 4'hF;
     issue_hdr.last_be    = (issue_req.len_dw == 10'd1) ? 4'h0 : 4'hF;
     issue_hdr.tag        = {pick_gen_bits, pick_slot};
-    issue_hdr.req_id     = table_req_id[issue_req.table_id];
-    issue_hdr.ido        = table_ido[issue_req.table_id];
+    issue_hdr.req_id     = issue_req_id;
+    issue_hdr.ido        = issue_ido;
     issue_hdr.cpl_status = CPL_SC;
   end
 
@@ -257,7 +306,9 @@ module ukv_rd_issue
   assign alloc_ctx         = issue_req.ctx;
   assign alloc_first       = issue_req.first;
   assign alloc_end_line    = issue_req.end_line;
+  assign alloc_start_line  = issue_req.start_line;
   assign alloc_to_buffer   = issue_req.to_buffer;
+  assign alloc_dword       = (issue_req.len_dw == 10'd1);
   assign alloc_addr        = issue_req.addr;
 
   assign accept_valid      = new_issue;

@@ -16,7 +16,16 @@ module ukv_rd_place
     input  logic [      CTX_W-1:0] lookup_ctx,
     input  logic                   lookup_first,
     input  logic [ LINE_IDX_W-1:0] lookup_end_line,
+    input  logic [ LINE_IDX_W-1:0] lookup_next_line,
     input  logic                   lookup_to_buffer,
+    input  logic                   lookup_dword,
+    input  logic [            6:0] lookup_low_addr,
+
+    // Piece taken with more to come
+    output logic                   advance_valid,
+    output logic [READ_SLOT_W-1:0] advance_slot,
+    output logic [ LINE_IDX_W-1:0] advance_next_line,
+    output logic [            6:0] advance_low_addr,
 
     // Slots held for the sweep
     output logic                   busy_valid[3],
@@ -25,6 +34,7 @@ module ukv_rd_place
     // Tag end
     output logic                   end_valid,
     output logic [READ_SLOT_W-1:0] end_slot,
+    output logic                   end_malformed,
 
     // Command state
     output logic                   state_valid,
@@ -33,6 +43,7 @@ module ukv_rd_place
     output logic                   state_end,
     output logic                   state_first,
     output logic                   state_error,
+    output logic                   state_malformed,
     input  logic                   state_last,
     input  rd_status_e             state_status,
     input  rd_kind_e               state_kind,
@@ -48,12 +59,14 @@ module ukv_rd_place
 
     // Buffer writes
     output logic                  write_valid,
+    output logic [           3:0] write_banks,
     output logic [     CTX_W-1:0] write_ctx,
     output logic [LINE_IDX_W-1:0] write_line,
     output logic [    DATA_W-1:0] write_data,
 
     // Error reports
     output logic                   error_valid,
+    output logic                   error_malformed,
     output logic [READ_SLOT_W-1:0] error_slot,
     output logic [      TAG_W-1:0] error_tag,
     output logic                   stale_valid,
@@ -62,7 +75,9 @@ module ukv_rd_place
     ukv_rdval_if.src rdval
 );
 
-  // Beat as it arrives from the receive queue, header fields valid on the first beat
+  localparam int unsigned LEN_BYTES_W = 13;
+
+  // Beat registered on entry
   logic                   in_valid;
   logic                   in_sop;
   logic                   in_eop;
@@ -70,9 +85,23 @@ module ukv_rd_place
   logic                   in_error;
   logic                   in_has_data;
   logic [           11:0] in_byte_count;
+  logic [            6:0] in_lower_addr;
   logic [            9:0] in_len_dw;
   logic [     DATA_W-1:0] in_data;
   logic [       BE_W-1:0] in_be;
+
+  // Shape of the completion against the rest of its read
+  logic [LEN_BYTES_W-1:0] len_bytes;
+  logic [LEN_BYTES_W-1:0] count_bytes;
+  logic [ LINE_IDX_W-1:0] lines_left;
+  logic [           11:0] expect_count;
+  logic                   bad_addr;
+  logic                   bad_count;
+  logic                   too_long;
+  logic                   short_piece;
+  logic                   bad_end;
+  logic                   malformed;
+  logic                   complete;
 
   // Packet context held from the first beat
   logic                   packet_open;
@@ -88,9 +117,8 @@ module ukv_rd_place
 
   // Beat resolved against its tag
   logic                   first_ok;
-  logic [ LINE_IDX_W-1:0] cover_lines;
-  logic [ LINE_IDX_W-1:0] start_line;
   logic                   beat_ok;
+  logic                   beat_malformed;
   logic [READ_SLOT_W-1:0] beat_slot;
   logic [      CTX_W-1:0] beat_ctx;
   logic [ LINE_IDX_W-1:0] beat_line;
@@ -99,12 +127,14 @@ module ukv_rd_place
   logic                   beat_ends;
   logic                   beat_error;
   logic                   beat_has_data;
+  logic                   beat_writes;
 
   // Placement stage
   logic                   place_valid;
   logic                   place_sop;
   logic                   place_eop;
   logic                   place_ok;
+  logic                   place_malformed;
   logic [READ_SLOT_W-1:0] place_slot;
   logic [      TAG_W-1:0] place_tag;
   logic [      CTX_W-1:0] place_ctx;
@@ -115,20 +145,31 @@ module ukv_rd_place
   logic                   place_error;
   logic                   place_has_data;
   logic [     DATA_W-1:0] place_data;
+  logic [            3:0] place_banks;
   logic                   place_line0;
   logic                   message_valid;
 
-  // Take the beat straight from the receive queue's output register
-  assign in_valid = rst_n && cpl.valid;
-  assign in_sop = cpl.sop;
-  assign in_eop = cpl.eop;
-  assign in_data = cpl.data;
-  assign in_be = cpl.be;
-  assign in_tag = cpl.hdr.tag;
-  assign in_error = (cpl.hdr.cpl_status != CPL_SC);
-  assign in_has_data = (cpl.hdr.ttype == TLP_CPLD);
-  assign in_byte_count = cpl.hdr.byte_count;
-  assign in_len_dw = cpl.hdr.len_dw;
+  // Register the beat from the receive queue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= cpl.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_sop        <= cpl.sop;
+    in_eop        <= cpl.eop;
+    in_tag        <= cpl.hdr.tag;
+    in_error      <= (cpl.hdr.cpl_status != CPL_SC);
+    in_has_data   <= (cpl.hdr.ttype == TLP_CPLD);
+    in_byte_count <= cpl.hdr.byte_count;
+    in_lower_addr <= cpl.hdr.lower_addr;
+    in_len_dw     <= cpl.hdr.len_dw;
+    in_data       <= cpl.data;
+    in_be         <= cpl.be;
+  end
 
   // Look up the tag on the first beat. A tag that ends in the placement stage this cycle counts
   // as gone.
@@ -138,24 +179,35 @@ module ukv_rd_place
       lookup_pending && (lookup_gen_bits == in_tag[TAG_W-1:READ_SLOT_W]) &&
       !(end_valid && (end_slot == lookup_slot));
 
-  // Find the line of the first beat from the bytes still to come, modulo the region size
-  assign cover_lines = in_byte_count[LINE_SHIFT+:LINE_IDX_W] +
-      LINE_IDX_W'(in_byte_count[LINE_SHIFT-1:0] != '0);
-  assign start_line = lookup_end_line - cover_lines;
+  // Check the piece against the bytes still expected. A length of 0 is 1024 DW.
+  assign len_bytes = {in_len_dw == '0, in_len_dw, 2'b00};
+  assign count_bytes = LEN_BYTES_W'(in_byte_count);
+  assign lines_left = lookup_end_line - lookup_next_line;
+  assign expect_count = lookup_dword ? 12'd4 : 12'({lines_left, LINE_SHIFT'(0)});
+
+  assign bad_addr = (in_lower_addr != lookup_low_addr);
+  assign bad_count = (in_byte_count != expect_count);
+  assign too_long = (len_bytes > count_bytes);
+  assign short_piece = (len_bytes < count_bytes);
+  assign bad_end = short_piece && ((in_lower_addr[LINE_SHIFT-1:0] + len_bytes[LINE_SHIFT-1:0]) != '0);
+  assign malformed = !in_error && (bad_addr || bad_count || !in_has_data || too_long || bad_end);
+  assign complete = (len_bytes == count_bytes);
 
   always_comb begin
     if (in_sop) begin
       beat_ok        = first_ok;
+      beat_malformed = first_ok && malformed;
       beat_slot      = lookup_slot;
       beat_ctx       = lookup_ctx;
-      beat_line      = start_line;
+      beat_line      = lookup_next_line;
       beat_to_buffer = lookup_to_buffer;
       beat_first     = lookup_first;
-      beat_ends      = in_error || (in_byte_count == {in_len_dw, 2'b00});
+      beat_ends      = in_error || malformed || complete;
       beat_error     = in_error;
-      beat_has_data  = in_has_data && !in_error;
+      beat_has_data  = in_has_data && !in_error && !malformed;
     end else begin
       beat_ok        = packet_ok;
+      beat_malformed = 1'b0;
       beat_slot      = packet_slot;
       beat_ctx       = packet_ctx;
       beat_line      = packet_line + 1'b1;
@@ -167,6 +219,13 @@ module ukv_rd_place
     end
   end
 
+  // Move the expected byte past a good piece that leaves more to come
+  assign advance_valid = in_valid && in_sop && first_ok && !in_error && !malformed && !complete;
+  assign advance_slot = lookup_slot;
+  assign advance_next_line = lookup_next_line + LINE_IDX_W'(in_len_dw[9:4]);
+  assign advance_low_addr = in_lower_addr + len_bytes[6:0];
+
+  // Hold the packet, dropping what follows a malformed first beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       packet_open <= 1'b0;
@@ -177,7 +236,7 @@ module ukv_rd_place
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      packet_ok        <= beat_ok;
+      packet_ok        <= beat_ok && !beat_malformed;
       packet_slot      <= beat_slot;
       packet_ctx       <= beat_ctx;
       packet_line      <= beat_line;
@@ -190,11 +249,15 @@ module ukv_rd_place
   end
 
   // Advance to placement
+  assign beat_writes = in_valid && beat_ok && beat_has_data && beat_to_buffer;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       place_valid <= 1'b0;
+      place_banks <= '0;
     end else begin
       place_valid <= in_valid;
+      place_banks <= beat_writes ? 4'(1 << beat_line[1:0]) : '0;
     end
   end
 
@@ -202,6 +265,7 @@ module ukv_rd_place
     place_sop       <= in_sop;
     place_eop       <= in_eop;
     place_ok        <= beat_ok;
+    place_malformed <= beat_malformed;
     place_slot      <= beat_slot;
     place_tag       <= in_tag;
     place_ctx       <= beat_ctx;
@@ -228,23 +292,27 @@ module ukv_rd_place
   assign place_line0 = place_valid && place_ok && place_has_data && (place_line == '0);
 
   assign write_valid = place_valid && place_ok && place_has_data && place_to_buffer;
-  assign write_ctx   = place_ctx;
-  assign write_line  = place_line;
-  assign write_data  = place_data;
+  assign write_banks = place_banks;
+  assign write_ctx = place_ctx;
+  assign write_line = place_line;
+  assign write_data = place_data;
 
-  assign end_valid   = place_valid && place_ok && place_eop && place_ends;
-  assign end_slot    = place_slot;
+  assign end_valid = place_valid && place_ok && ((place_eop && place_ends) || place_malformed);
+  assign end_slot = place_slot;
+  assign end_malformed = place_malformed;
 
   assign state_valid = place_valid && place_ok;
-  assign state_ctx   = place_ctx;
+  assign state_ctx = place_ctx;
   assign state_line0 = place_line0;
-  assign state_end   = place_eop && place_ends;
+  assign state_end = (place_eop && place_ends) || place_malformed;
   assign state_first = place_first;
-  assign state_error = place_error;
+  assign state_error = place_error || place_malformed;
+  assign state_malformed = place_malformed;
 
-  assign error_valid = place_valid && place_ok && place_sop && place_error;
-  assign error_slot  = place_slot;
-  assign error_tag   = place_tag;
+  assign error_valid = place_valid && place_ok && place_sop && (place_error || place_malformed);
+  assign error_malformed = place_malformed;
+  assign error_slot = place_slot;
+  assign error_tag = place_tag;
   assign stale_valid = place_valid && place_sop && !place_ok;
 
   // Send line messages first, done messages in free cycles

@@ -8,13 +8,18 @@ module ukv_rd_sweep
     input logic [       31:0] timeout,
     input logic [STAMP_W-1:0] now,
 
-    // Issue stamps
+    // Allocations, which make a visit in flight stale
     input logic                   alloc_valid,
     input logic [READ_SLOT_W-1:0] alloc_slot,
+
+    // Send stamps
+    input logic                   sent_valid,
+    input logic [READ_SLOT_W-1:0] sent_slot,
 
     // Slot lookup
     output logic [READ_SLOT_W-1:0] lookup_slot,
     input  logic                   lookup_pending,
+    input  logic                   lookup_sent,
     input  logic                   lookup_quarantined,
 
     // Slots the completion path holds this cycle
@@ -30,34 +35,45 @@ module ukv_rd_sweep
 );
 
   localparam int unsigned STAGES = 3;
+  localparam int unsigned HALF_W = STAMP_W / 2;
 
   logic [READ_SLOT_W-1:0] cursor;
   logic [    STAMP_W-1:0] stamp;
-  logic                   stage_valid[STAGES];
-  logic [READ_SLOT_W-1:0] stage_slot [STAGES];
-  logic                   stage_dirty[STAGES];
-  logic [    STAMP_W-1:0] age;
+  logic                   stage_valid [STAGES];
+  logic [READ_SLOT_W-1:0] stage_slot  [STAGES];
+  logic                   stage_dirty [STAGES];
+  logic [    STAMP_W-1:0] limit;
+  logic [    STAMP_W:0]   limit_twice;
+  logic [     HALF_W-1:0] age_low;
+  logic [     HALF_W-1:0] age_high;
+  logic [     HALF_W-1:0] age_high_borrow;
+  logic                   borrow;
+  logic [     HALF_W-1:0] age_high_sel;
   logic                   over_once;
   logic                   over_twice;
   logic                   busy;
 
-  // Read the stamp of one slot per cycle. Each slot is visited every 256 cycles, so a timeout is
-  // reported 1 to 259 cycles past cpl_timeout (later if a visit is skipped), and quarantine ends
-  // at the first visit past twice cpl_timeout from the issue.
+  // Read the send stamp of one slot per cycle. Each slot is visited every 256 cycles.
   ukv_ram_1r1w #(
       .DEPTH(NUM_READ_SLOTS),
       .WIDTH(STAMP_W)
   ) u_stamp (
       .clk  (clk),
-      .we   (alloc_valid),
-      .waddr(alloc_slot),
+      .we   (sent_valid),
+      .waddr(sent_slot),
       .wdata(now),
       .re   (1'b1),
       .raddr(cursor),
       .rdata(stamp)
   );
 
-  // Mark a visit stale when its slot is allocated before the action
+  // Register the limits, which change only under host control
+  always_ff @(posedge clk) begin
+    limit       <= timeout;
+    limit_twice <= {timeout, 1'b0};
+  end
+
+  // Advance the visit pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cursor <= '0;
@@ -73,24 +89,35 @@ module ukv_rd_sweep
     end
   end
 
+  // Mark a visit stale when its slot is allocated or stamped after the read
   always_ff @(posedge clk) begin
     stage_slot[0]  <= cursor;
-    stage_dirty[0] <= alloc_valid && (alloc_slot == cursor);
+    stage_dirty[0] <= (alloc_valid && (alloc_slot == cursor)) ||
+        (sent_valid && (sent_slot == cursor));
     for (int stage = 1; stage < STAGES; stage++) begin
       stage_slot[stage] <= stage_slot[stage-1];
       stage_dirty[stage] <= stage_dirty[stage-1] ||
-          (alloc_valid && (alloc_slot == stage_slot[stage-1]));
+          (alloc_valid && (alloc_slot == stage_slot[stage-1])) ||
+          (sent_valid && (sent_slot == stage_slot[stage-1]));
     end
   end
 
-  // Age the slot, then compare against one and two timeout periods
+  // Subtract in halves, with both outcomes of the upper half ready for the borrow
   always_ff @(posedge clk) begin
-    age <= now - stamp;
+    {borrow, age_low} <= {1'b0, now[HALF_W-1:0]} - {1'b0, stamp[HALF_W-1:0]};
+    age_high          <= now[STAMP_W-1:HALF_W] - stamp[STAMP_W-1:HALF_W];
+    age_high_borrow   <= now[STAMP_W-1:HALF_W] + ~stamp[STAMP_W-1:HALF_W];
   end
 
+  // Compare against one and two timeout periods, half by half
+  assign age_high_sel = borrow ? age_high_borrow : age_high;
+
   always_ff @(posedge clk) begin
-    over_once  <= (age > timeout);
-    over_twice <= ({1'b0, age} > {timeout, 1'b0});
+    over_once <= (age_high_sel > limit[STAMP_W-1:HALF_W]) ||
+        ((age_high_sel == limit[STAMP_W-1:HALF_W]) && (age_low > limit[HALF_W-1:0]));
+    over_twice <= ({1'b0, age_high_sel} > limit_twice[STAMP_W:HALF_W]) ||
+        (({1'b0, age_high_sel} == limit_twice[STAMP_W:HALF_W]) &&
+         (age_low > limit_twice[HALF_W-1:0]));
   end
 
   // Skip a slot that the completion path holds. The next round visits it again.
@@ -105,7 +132,7 @@ module ukv_rd_sweep
 
   assign lookup_slot = stage_slot[STAGES-1];
   assign timeout_valid = stage_valid[STAGES-1] && !stage_dirty[STAGES-1] && over_once &&
-      lookup_pending && !busy;
+      lookup_pending && lookup_sent && !busy;
   assign timeout_slot = stage_slot[STAGES-1];
   assign release_valid = stage_valid[STAGES-1] && !stage_dirty[STAGES-1] && over_twice &&
       lookup_quarantined;

@@ -93,6 +93,8 @@ class Request:
         self.delivered = 0
         self.hold_after = None
         self.ready_cycle = cycle
+        self.latency = 0
+        self.sent_cycle = None
         self.first_cpl_cycle = None
 
     def build(self, mem, split, error_at=None, error_status=CPL_CA):
@@ -157,7 +159,7 @@ class Request:
             return False
         if self.hold_after is not None and self.delivered >= self.hold_after:
             return False
-        return cycle >= self.ready_cycle
+        return self.ready_cycle is not None and cycle >= self.ready_cycle
 
 
 def beat(**fields):

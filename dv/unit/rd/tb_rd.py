@@ -59,6 +59,8 @@ class Bench:
         self.latency = (20, 120)
         self.split_prob = 0.5
         self.hold_new = None
+        self.sent_delay = None
+        self.sent_queue = []
         self.error_plan = {}
         self.max_pending = 0
         # buffer ports
@@ -70,7 +72,7 @@ class Bench:
         self.read_results = []
         self.read_contended = 0
         # events
-        self.stats = {"timeout": 0, "error": 0, "stale": 0}
+        self.stats = {"timeout": 0, "error": 0, "stale": 0, "malformed": 0}
         self.errors = []
         self.reset_faults = []
         self.messages = []
@@ -92,7 +94,8 @@ class Bench:
 
     def idle_inputs(self):
         d = self.dut
-        for name in ("rdcmd_valid", "cpl_valid", "stage_valid", "value_req_valid", "image_req_valid"):
+        for name in ("rdcmd_valid", "cpl_valid", "stage_valid", "value_req_valid", "image_req_valid",
+                     "sent_valid", "sent_tag"):
             getattr(d, name).value = 0
         d.txreq_ready.value = 0
         for name in ("rdcmd_ctx", "rdcmd_kind", "rdcmd_table", "rdcmd_addr", "rdcmd_lines", "rdcmd_meta",
@@ -178,6 +181,7 @@ class Bench:
         self.dut.rst_n.value = 0
         self.idle_inputs()
         self.requests.clear()
+        self.sent_queue = []
         self.current = []
         self.inject_queue = []
         self.open.clear()
@@ -209,6 +213,8 @@ class Bench:
             self.stats["error"] += 1
         if int(d.stat_stale.value):
             self.stats["stale"] += 1
+        if int(d.stat_malformed.value):
+            self.stats["malformed"] += 1
         assert int(d.stat_other.value) == 0, "read engine touched another unit's counter"
         if int(d.err_valid.value):
             self.errors.append((self.cycle, int(d.err_code.value), int(d.err_addr.value),
@@ -253,7 +259,8 @@ class Bench:
                 f"{cmd.describe()}: request {index} issued before the first completion of request 0")
         request = Request(cmd, index, tag, addr, len_dw, first_line, self.cycle)
         low, high = self.latency
-        request.ready_cycle = self.cycle + self.rng.randint(low, high)
+        request.latency = self.rng.randint(low, high)
+        request.ready_cycle = None
         plan = self.error_plan.get((cmd.ctx, index))
         request.build(self.mem, self.rng.random() < self.split_prob if plan is None else plan[0],
                       error_at=None if plan is None else plan[1],
@@ -265,6 +272,9 @@ class Bench:
         self.all_requests.append(request)
         self.request_log.append((self.cycle, tag, addr, cmd.ctx, index))
         self.max_pending = max(self.max_pending, len(self.requests))
+        delay = 0 if self.sent_delay is None else self.sent_delay(request)
+        self.sent_queue.append((self.cycle + delay, request))
+        self.sent_queue.sort(key=lambda item: item[0])
 
     def check_message(self):
         d = self.dut
@@ -302,10 +312,23 @@ class Bench:
     # Driving inputs
 
     def drive(self):
+        self.drive_sent()
         self.drive_command()
         self.drive_completion()
         self.drive_stage()
         self.drive_reads()
+
+    def drive_sent(self):
+        """Report one request per cycle as taken on the transmit stream, in the cycle it falls due."""
+        d = self.dut
+        d.sent_valid.value = 0
+        if not self.sent_queue or self.sent_queue[0][0] > self.cycle:
+            return
+        _, request = self.sent_queue.pop(0)
+        d.sent_valid.value = 1
+        d.sent_tag.value = request.tag
+        request.sent_cycle = self.cycle
+        request.ready_cycle = self.cycle + request.latency
 
     def drive_command(self):
         d = self.dut
@@ -471,7 +494,7 @@ async def test_reads(dut):
     assert all(kinds.values()) and multi > 20
     ctxs = sorted(last_object)
     await bench.check_regions(ctxs)
-    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0} and not bench.errors
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0, "malformed": 0} and not bench.errors
     dut._log.info("buffer regions of %d contexts match", len(ctxs))
 
 
@@ -577,7 +600,7 @@ async def test_all_tags_timeout(dut):
     assert bench.stats["stale"] == 2 and 5 in bench.open
     bench.release(held.requests[0])
     await bench.wait_for(bench.idle, 500, "held request done")
-    assert bench.stats == {"timeout": 1, "error": 0, "stale": 2} and len(bench.errors) == 1
+    assert bench.stats == {"timeout": 1, "error": 0, "stale": 2, "malformed": 0} and len(bench.errors) == 1
 
 
 @cocotb.test()
@@ -618,7 +641,7 @@ async def test_error_mid_object(dut):
                      (ERR_CPL_STATUS, b.requests[0].addr, b.requests[0].tag),
                      (ERR_CPL_STATUS, c.requests[0].addr, c.requests[0].tag)], key=lambda e: e[2])
     assert [(e[1], e[2], e[3]) for e in reports] == expect
-    assert bench.stats == {"timeout": 0, "error": 3, "stale": 0}
+    assert bench.stats == {"timeout": 0, "error": 3, "stale": 0, "malformed": 0}
     dones = [m for m in bench.messages if m[3]]
     assert sorted(m[1] for m in dones) == [10, 11, 12, 13]
     await bench.check_regions([13], range(5))
@@ -662,7 +685,7 @@ async def test_stale_tags(dut):
     bench.release(pending.requests[0])
     await bench.wait_for(bench.idle, 500, "bucket done")
     await bench.check_regions([20])
-    assert bench.stats == {"timeout": 0, "error": 0, "stale": len(stale_tags)} and not bench.errors
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": len(stale_tags), "malformed": 0} and not bench.errors
     dut._log.info("%d stale completions dropped", len(stale_tags))
 
 
@@ -751,7 +774,7 @@ async def test_reset_mid_traffic(dut):
         base += 0x1000
     await bench.wait_for(bench.idle, 5000, "traffic after reset")
     await bench.check_regions(range(64))
-    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0} and not bench.errors
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0, "malformed": 0} and not bench.errors
     assert not bench.reset_faults, f"ports open in reset or the cycle after it: {bench.reset_faults[:4]}"
     dut._log.info("first request after reset left %d cycles after reset",
                   bench.request_log[before][0] - bench.reset_start - 3)

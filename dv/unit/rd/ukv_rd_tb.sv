@@ -32,6 +32,10 @@ module ukv_rd_tb
     output logic            txreq_ido,
     output logic [BE_W-1:0] txreq_be,
 
+    // Requests taken by the link core
+    input logic       sent_valid,
+    input logic [9:0] sent_tag,
+
     // Completions
     input logic              cpl_valid,
     input logic              cpl_sop,
@@ -80,6 +84,7 @@ module ukv_rd_tb
     output logic        stat_timeout,
     output logic        stat_error,
     output logic        stat_stale,
+    output logic        stat_malformed,
     output logic        stat_other,
     output logic        err_valid,
     output logic [ 3:0] err_code,
@@ -96,6 +101,10 @@ module ukv_rd_tb
       .rst_n(rst_n)
   );
   ukv_txreq_if txreq_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_sent_if sent_bus (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -161,6 +170,9 @@ module ukv_rd_tb
   assign txreq_ido       = txreq_bus.hdr.ido;
   assign txreq_be        = txreq_bus.be;
 
+  assign sent_bus.valid = sent_valid;
+  assign sent_bus.tag   = sent_tag;
+
   always_comb begin
     cpl_bus.valid          = cpl_valid;
     cpl_bus.sop            = cpl_sop;
@@ -204,13 +216,14 @@ module ukv_rd_tb
   assign image_rsp_valid     = image_bus.rsp_valid;
   assign image_rsp_data      = image_bus.rsp_data;
 
-  // Flag any counter outside the read engine's three
+  // Flag any counter outside the read engine's four
   always_comb begin
     logic [NUM_STATS-1:0] others;
     others = evt_bus.stat_inc;
     others[STAT_CPL_TIMEOUT] = 1'b0;
     others[STAT_CPL_ERROR] = 1'b0;
     others[STAT_CPL_STALE] = 1'b0;
+    others[STAT_CPL_MALFORMED] = 1'b0;
     stat_other = |others || evt_bus.inflight_inc || evt_bus.inflight_dec ||
         (evt_bus.inflight_inc_table != '0) || (evt_bus.inflight_dec_table != '0);
   end
@@ -218,6 +231,7 @@ module ukv_rd_tb
   assign stat_timeout = evt_bus.stat_inc[STAT_CPL_TIMEOUT];
   assign stat_error   = evt_bus.stat_inc[STAT_CPL_ERROR];
   assign stat_stale   = evt_bus.stat_inc[STAT_CPL_STALE];
+  assign stat_malformed = evt_bus.stat_inc[STAT_CPL_MALFORMED];
   assign err_valid    = evt_bus.err_valid;
   assign err_code     = evt_bus.err.code;
   assign err_addr     = evt_bus.err.addr;
@@ -229,6 +243,7 @@ module ukv_rd_tb
       .cfg     (cfg_bus.unit),
       .rdcmd   (rdcmd_bus.dst),
       .txreq   (txreq_bus.src),
+      .sent    (sent_bus.dst),
       .cpl     (cpl_bus.dst),
       .rdval   (rdval_bus.src),
       .stage   (stage_bus.dst),
