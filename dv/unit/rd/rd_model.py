@@ -5,10 +5,11 @@ from dataclasses import dataclass, field
 
 LINE = 64
 RD_BUCKET, RD_OBJECT, RD_VERSION, RD_LINE0 = 0, 1, 2, 3
-RS_OK, RS_CPL_ERROR, RS_TIMEOUT = 0, 1, 2
+RS_OK, RS_CPL_ERROR, RS_TIMEOUT, RS_MALFORMED = 0, 1, 2, 3
 TLP_MRD, TLP_CPL, TLP_CPLD = 0, 3, 4
 CPL_SC, CPL_UR, CPL_CA = 0, 1, 4
-ERR_CPL_STATUS, ERR_CPL_TIMEOUT = 1, 2
+ERR_CPL_STATUS, ERR_CPL_TIMEOUT, ERR_CPL_MALFORMED = 1, 2, 6
+MALFORMED_KINDS = ("lower_addr", "byte_count", "no_data", "too_long", "short_unaligned")
 KIND_NAMES = {RD_BUCKET: "bucket", RD_OBJECT: "object", RD_VERSION: "version", RD_LINE0: "line0"}
 
 
@@ -154,6 +155,34 @@ class Request:
                 )
             self.completions.append(beats)
 
+    def expected_next(self, number):
+        """Next byte address and bytes still expected once pieces before `number` have arrived."""
+        taken = sum(4 * (piece[0]["length"] or 1024) for piece in self.completions[:number])
+        return self.addr + taken, self.len_dw * 4 - taken
+
+    def malformed_piece(self, number, kind, rng):
+        """Piece `number` of the completions with one defect of the given kind."""
+        good = self.completions[number]
+        head = good[0]
+        if kind == "lower_addr":
+            return [dict(b, lower_addr=(b["lower_addr"] + 0x40) & 0x7F if self.len_dw > 1
+                         else (b["lower_addr"] + 4) & 0x7F) for b in good]
+        if kind == "byte_count":
+            return [dict(b, byte_count=b["byte_count"] + LINE) for b in good]
+        if kind == "no_data":
+            return [beat(sop=1, eop=1, ttype=TLP_CPL, tag=self.tag, status=CPL_SC,
+                         byte_count=head["byte_count"], lower_addr=head["lower_addr"], length=0, data=0, be=0)]
+        if kind == "too_long":
+            length = head["byte_count"] // 4 + 16
+            beats = [dict(b, length=length, eop=0) for b in good]
+            beats.append(dict(good[-1], sop=0, eop=1, length=length,
+                              data=int.from_bytes(rng.randbytes(LINE), "little")))
+            return beats
+        if kind == "short_unaligned":
+            lane = head["lower_addr"] % LINE
+            return [dict(head, sop=1, eop=1, length=8, be=((1 << 32) - 1) << lane)]
+        raise ValueError(kind)
+
     def schedulable(self, cycle):
         if self.delivered >= len(self.completions):
             return False
@@ -164,6 +193,18 @@ class Request:
 
 def beat(**fields):
     return dict(fields)
+
+
+def cpl_malformed(head, next_addr, left):
+    """A successful completion that disagrees with the rest of its read, by the interface specification."""
+    if head["status"] != CPL_SC:
+        return False
+    length = 4 * (head["length"] or 1024)
+    return (head["lower_addr"] != next_addr & 0x7F
+            or head["byte_count"] != left
+            or head["ttype"] != TLP_CPLD
+            or length > head["byte_count"]
+            or (length < head["byte_count"] and (head["lower_addr"] + length) % LINE != 0))
 
 
 class BufferModel:

@@ -7,14 +7,17 @@ from cocotb.triggers import FallingEdge, Timer
 from rd_model import (
     CPL_CA,
     CPL_UR,
+    ERR_CPL_MALFORMED,
     ERR_CPL_STATUS,
     ERR_CPL_TIMEOUT,
     LINE,
+    MALFORMED_KINDS,
     RD_BUCKET,
     RD_LINE0,
     RD_OBJECT,
     RD_VERSION,
     RS_CPL_ERROR,
+    RS_MALFORMED,
     RS_OK,
     RS_TIMEOUT,
     TLP_CPLD,
@@ -24,6 +27,7 @@ from rd_model import (
     HostMemory,
     Request,
     beat,
+    cpl_malformed,
     new_rng,
     random_object,
 )
@@ -778,3 +782,148 @@ async def test_reset_mid_traffic(dut):
     assert not bench.reset_faults, f"ports open in reset or the cycle after it: {bench.reset_faults[:4]}"
     dut._log.info("first request after reset left %d cycles after reset",
                   bench.request_log[before][0] - bench.reset_start - 3)
+
+
+@cocotb.test()
+async def test_sent_late(dut):
+    """Reads that leave long after their tags were allocated do not time out."""
+    bench = Bench(dut, 19)
+    timeout = 1500
+    bench.set_timeout(timeout)
+    await bench.start()
+    bench.latency = (10, 40)
+
+    # Hold the transmit ready, so the tag waits in the engine
+    bench.txreq_ready_prob = 0.0
+    held = bench.send(Command(ctx=1, kind=RD_BUCKET, table=2, addr=0x9000_0000, meta=0x12_3456))
+    await bench.cycles(3 * timeout)
+    assert not held.requests and 1 in bench.open
+    dut._log.info("cycle %d: bucket read held in the engine for %d cycles", bench.cycle, 3 * timeout)
+    bench.txreq_ready_prob = 1.0
+    await bench.wait_for(lambda: held.done_cycle is not None, 500, "held bucket read")
+
+    # Take the requests at once but report them sent much later, as a full transmit queue would
+    late = object_cmd(2, 0x9001_0000, 8, 0, table=3)
+    bench.sent_delay = lambda request: 3 * timeout if request.cmd is late else 0
+    bench.send(late)
+    await bench.wait_for(lambda: late.done_cycle is not None, 8 * timeout, "late object read")
+    first = late.requests[0]
+    dut._log.info("object request taken at %d, sent at %d, first completion at %d",
+                  first.issue_cycle, first.sent_cycle, first.first_cpl_cycle)
+    assert len(late.requests) == 2
+    assert all(r.sent_cycle - r.issue_cycle == 3 * timeout for r in late.requests)
+    assert late.done_cycle - first.issue_cycle > 3 * timeout
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0, "malformed": 0} and not bench.errors
+    await bench.check_regions([2])
+
+
+@cocotb.test()
+async def test_sent_then_timeout(dut):
+    """A read held before it is sent times out one timeout period after the send, not the allocation."""
+    bench = Bench(dut, 20)
+    timeout = 1500
+    delay = 2 * timeout
+    bench.set_timeout(timeout)
+    await bench.start()
+    bench.sent_delay = lambda request: delay
+    bench.hold_new = lambda request: 0
+    victim = bench.send(Command(ctx=7, kind=RD_LINE0, table=1, addr=0x9100_0000, meta=0x7_0707))
+    victim.expect_status = RS_TIMEOUT
+    victim.expect_line = False
+    await bench.wait_for(lambda: victim.requests, 200, "line-0 request")
+    request = victim.requests[0]
+    await bench.wait_for(lambda: request.sent_cycle is not None, delay + 10, "send notice")
+    assert not bench.errors, "timed out before the request was sent"
+    dut._log.info("request taken at %d, sent at %d", request.issue_cycle, request.sent_cycle)
+
+    # Wait for the timeout, counted from the send
+    await bench.wait_for(lambda: bench.errors, timeout + 400, "timeout report")
+    cycle, code, addr, info = bench.errors[0]
+    age = cycle - request.sent_cycle
+    dut._log.info("timeout reported %d cycles after the send (limit %d)", age, timeout)
+    assert code == ERR_CPL_TIMEOUT and addr == request.addr and info == request.tag
+    assert timeout < age <= timeout + 256 + 16
+    await bench.wait_for(lambda: victim.done_cycle is not None, 50, "timed-out command done")
+
+    # The completion that arrives after the timeout is stale
+    del bench.requests[request.tag]
+    bench.inject_queue.append(request.completions[0])
+    await bench.cycles(30)
+    assert bench.stats == {"timeout": 1, "error": 0, "stale": 1, "malformed": 0} and len(bench.errors) == 1
+
+
+@cocotb.test()
+async def test_malformed(dut):
+    """One malformed completion of each kind ends its read, is logged and counted, and its read's late pieces are stale."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    bench.split_prob = 1.0
+    bench.latency = (5, 20)
+    rng = bench.rng
+    version = Command(ctx=46, kind=RD_VERSION, table=6, addr=0x9600_0048, meta=0x46)
+    # (command, request index, good pieces before the bad one, defect)
+    cases = [
+        (object_cmd(40, 0x9000_0000, 4, 0, table=1, meta=0x40), 0, 1, "lower_addr"),
+        (object_cmd(41, 0x9100_0000, 8, 0, table=2, meta=0x41), 1, 0, "byte_count"),
+        (Command(ctx=42, kind=RD_BUCKET, table=3, addr=0x9200_0000, meta=0x42), 0, 0, "no_data"),
+        (object_cmd(43, 0x9300_0000, 2, 0, table=4, meta=0x43), 0, 1, "too_long"),
+        (object_cmd(44, 0x9400_0000, 8, 0, table=5, meta=0x44), 0, 0, "short_unaligned"),
+        (version, 0, 0, "lower_addr"),
+    ]
+    assert sorted({kind for *_, kind in cases}) == sorted(MALFORMED_KINDS)
+
+    # A good version read at the same offset first
+    bench.send(Command(ctx=45, kind=RD_VERSION, table=6, addr=0x9500_0048, meta=0x45))
+    await bench.wait_for(bench.idle, 500, "good version read")
+
+    for number, (cmd, index, good, kind) in enumerate(cases):
+        staged = [rng.randbytes(LINE) for _ in range(8)]
+        for line, data in enumerate(staged):
+            bench.stage_line(cmd.ctx, line, data)
+        await bench.wait_for(lambda: not bench.stage_queue, 100, "staging")
+        bench.hold_new = lambda request, c=cmd, i=index, g=good: g if (request.cmd is c and request.index == i) else None
+        cmd.expect_status = RS_MALFORMED
+        cmd.expect_line = index > 0 or good > 0
+        bench.send(cmd)
+        await bench.wait_for(lambda: len(cmd.requests) > index, 500, "request")
+        request = cmd.requests[index]
+        await bench.wait_for(lambda: request.delivered == good, 500, "good pieces")
+        await bench.cycles(10)
+
+        # Build the bad piece and check it against the model
+        next_addr, left = request.expected_next(good)
+        bad = request.malformed_piece(good, kind, rng)
+        assert not cpl_malformed(request.completions[good][0], next_addr, left)
+        assert cpl_malformed(bad[0], next_addr, left), f"model does not see a {kind} defect"
+        before = dict(bench.stats)
+        bench.inject_queue.append(bad)
+        await bench.wait_for(lambda: cmd.done_cycle is not None, 500, f"{kind} read done")
+        assert bench.errors[-1][1:] == (ERR_CPL_MALFORMED, request.addr, request.tag)
+        assert bench.stats["malformed"] == before["malformed"] + 1
+
+        # A late good piece of the same read is stale
+        del bench.requests[request.tag]
+        bench.inject_queue.append(request.completions[good])
+        await bench.cycles(30)
+        assert bench.stats["stale"] == before["stale"] + 1
+        assert bench.stats["error"] == 0 and bench.stats["timeout"] == 0
+
+        # Only the pieces before the bad one reach the buffer
+        if cmd.kind == RD_OBJECT:
+            expect = list(staged)
+            if index == 0 and good == 0:
+                assert len(cmd.requests) == 1, "follow-up issued after a malformed first piece"
+            for earlier in cmd.requests[:index + 1]:
+                pieces = good if earlier is request else len(earlier.completions)
+                for line in range(earlier.first_line, earlier.first_line + pieces):
+                    expect[line] = bench.mem.line(cmd.addr // LINE + line)
+        else:
+            expect = staged
+        results = await bench.check_regions([cmd.ctx])
+        wrong = sorted(line for _, line, data in results if data != expect[line])
+        assert not wrong, f"{kind}: buffer lines {wrong} differ from the model"
+        dut._log.info("%s defect: ctx %d answered RS_MALFORMED, %d lines written, late piece stale",
+                      kind, cmd.ctx, sum(1 for new, old in zip(expect, staged) if new != old))
+        bench.hold_new = None
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": len(cases), "malformed": len(cases)}
+    assert len(bench.errors) == len(cases)

@@ -17,6 +17,9 @@ TESTS = [
     "test_bank_contention",
     "test_validator_only_reads",
     "test_reset_mid_traffic",
+    "test_sent_late",
+    "test_sent_then_timeout",
+    "test_malformed",
 ]
 
 
