@@ -187,6 +187,12 @@ in request order, and the response is always taken.
      - txq
      - valid/ready
      - One Cpl or CplD answering a host read
+   * - ``sent_bus`` (``ukv_sent_if``)
+     - top
+     - rd
+     - valid only
+     - Tag of one MRd whose header the link core takes on the PCIe transmit
+       stream
    * - ``rd_cpl_bus`` (``ukv_cpl_if``)
      - rxq
      - rd
@@ -824,19 +830,22 @@ end of each command to ``ukv_val``.
        is free, and holds up to two requests for ``ukv_txq``. A request
        issued while none is held is offered in its issue cycle
    * - ``ukv_rd_tags``
-     - 256 tag slots (free, pending, quarantine) with a generation bit,
-       owner context, first-request flag, end line and destination
+     - 256 tag slots (free, pending, quarantine) with a generation bit, a
+       sent flag, owner context, first-request flag, end line, destination,
+       a 1-DW flag, and the region line and address bits 6:0 of the next byte
+       expected
    * - ``ukv_rd_pick``
      - Free-slot picker in two pipelined levels of 16, so a slot taken in one
        cycle is hidden from the next pick
    * - ``ukv_rd_sweep``
-     - Visits one slot per cycle, reads its issue stamp and times it out
+     - Visits one slot per cycle, reads its send stamp and times it out
    * - ``ukv_rd_cmdstate``
      - Per context the outstanding requests, the first error, the follow-ups
        left and their next line, and the done request
    * - ``ukv_rd_place``
-     - Tag lookup on the beat from ``ukv_rxq``, placement and the validator
-       channel
+     - Entry register for the beat from ``ukv_rxq``, tag lookup, the check
+       of each piece against the bytes still expected, placement and the
+       validator channel
    * - ``ukv_rd_buf``
      - Four banks and their per-bank arbiter
 
@@ -848,25 +857,50 @@ that are armed only when line 0 of the first request has arrived. With the
 layout rule an object needs at most two requests. A misplaced object can need
 three, which still works. The tag is {generation, slot}, generation 01 or 10.
 
-A completion is looked up on its first beat. It is valid when bits 9:8 are a
-read generation, the slot is pending with that generation and the slot is not
-ending in the placement stage. The first beat's region line is the request's
-end line minus the lines still to come by ``byte_count``, and later beats
-follow. ``lower_addr`` is not used, because every read is line aligned. A beat
-is written to the buffer when the slot's destination is the buffer, and line 0
-is sent to ``ukv_val`` whatever the destination. A completion ends its tag when
-it carries all remaining bytes or has an error status. An error status also
-cancels the follow-ups not yet issued when line 0 has not arrived, and the
-command's status becomes ``RS_CPL_ERROR``.
+Each completion beat is registered on entry, and the tag is looked up on the
+first beat in the next cycle. A completion is valid when bits 9:8 are a read
+generation, the slot is pending with that generation and the slot is not
+ending in the placement stage. Each slot keeps the region line and address
+bits 6:0 of the next byte expected, set from the request at allocation and
+moved past every good piece that leaves bytes to come. The first beat is
+placed at that line and later beats follow. A beat is written to the buffer
+when the slot's destination is the buffer, and line 0 is sent to ``ukv_val``
+whatever the destination. A completion ends its tag when it carries all
+remaining bytes or has an error status. An error status also cancels the
+follow-ups not yet issued when line 0 has not arrived, and the command's
+status becomes ``RS_CPL_ERROR``.
 
-The sweep compares the age of every pending slot with ``CPL_TIMEOUT``. A
-timed-out slot flips its generation, enters quarantine and is reported to the
-command state as a lost request with status ``RS_TIMEOUT``. It is freed at the
-first visit past twice ``CPL_TIMEOUT`` from its issue. Each slot is visited
-every 256 cycles, so a timeout is reported 1 to 259 cycles past the limit. A
-slot that the completion path holds in that cycle, or any slot in a cycle
-when a completion error is being logged, is skipped and found on the next
-round.
+A successful completion is malformed when any of these holds:
+
+* ``lower_addr`` differs from the expected address bits 6:0.
+* ``byte_count`` differs from the bytes still expected (4 for a 1-DW read,
+  otherwise 64 per line from the next line to the end line).
+* It is a Cpl without data.
+* Its length exceeds ``byte_count``, or is shorter and does not end on a
+  64-byte boundary. A length of 0 counts as 1024 DW.
+
+A malformed completion writes neither the buffer nor a line message, and the
+rest of its beats are dropped. In the placement stage its slot flips
+generation and enters quarantine as after a timeout, so later pieces of the
+read are stale. The command state counts the request as ended, cancels
+follow-ups as for an error status, and keeps ``RS_MALFORMED`` as the status
+when it is the command's first error.
+
+The completion timeout counts from the send notice on ``sent``, which
+``ukv_top`` raises when the link core takes an MRd header. The notice is
+registered on entry. A notice that names a pending slot of its generation
+sets the slot's sent flag and writes ``now`` into the stamp RAM, and
+allocation clears the flag. The sweep compares the age of every pending and
+sent slot with ``CPL_TIMEOUT``, so a read still waiting in the engine or in
+``ukv_txq`` never times out. The age and both compares are computed in 16-bit
+halves over two stages to fit the clock. A timed-out slot flips its
+generation, enters quarantine and is reported to the command state as a lost
+request with status ``RS_TIMEOUT``. A quarantined slot, after a timeout or a
+malformed completion, is freed at the first visit past twice ``CPL_TIMEOUT``
+from its send. Each slot is visited every 256 cycles, so a timeout is
+reported at most 260 cycles past the limit. A slot that the completion path
+holds in that cycle, or any slot in a cycle when a completion error is being
+logged, is skipped and found on the next round.
 
 The done message of a command is sent when its last request ends. When that
 last request ends with line 0, the line message carries the done flag.
@@ -874,13 +908,19 @@ Otherwise a done picker sends it in a cycle without a line message.
 
 The buffer arbiter gives each bank, in order, to the completion write, the
 staging write from ``ukv_rx`` and the two readers (``ukv_tx`` and ``ukv_wr``)
-in alternating priority. Completion writes are never held. Staging and each
-reader hold one request, and read data returns two cycles after the grant.
+in alternating priority. Completion writes are never held, and their bank is
+decoded a cycle ahead so that the other grants do not wait for it. Staging
+and each reader hold one request, and read data returns two cycles after the
+grant.
 
-``ukv_rd`` counts ``CPL_ERROR`` and ``CPL_STALE`` at the placement stage and
-``CPL_TIMEOUT`` at the sweep. It logs ``CPL_STATUS`` with the tag and
-``CPL_TIMEOUT`` with the tag, both with the request address from the address
-RAM, one per cycle with completion errors first.
+``ukv_rd`` counts ``CPL_ERROR``, ``CPL_MALFORMED`` and ``CPL_STALE`` at the
+placement stage and ``CPL_TIMEOUT`` at the sweep. It logs ``CPL_STATUS``,
+``CPL_MALFORMED`` and ``CPL_TIMEOUT``, each with the tag and the request
+address from the address RAM, one per cycle with completion errors first.
+
+With ``PUT_EN`` 0 the staging write and the image reader are left out, and
+their ready and response outputs are tied low. With ``TABLES`` 1 the
+requester ID and IDO enable of table 0 are used without a table select.
 
 The command queue holds one command per context and cannot fill. Issue stalls
 when no tag is free or ``ukv_txq`` has not taken the two held requests. The
