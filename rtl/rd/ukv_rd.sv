@@ -317,56 +317,56 @@ module ukv_rd
   );
 
   ukv_rd_place u_place (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cpl             (cpl),
-      .lookup_slot     (cpl_lookup_slot),
-      .lookup_pending  (cpl_lookup_pending),
-      .lookup_gen_bits (cpl_lookup_gen_bits),
-      .lookup_ctx      (cpl_lookup_ctx),
-      .lookup_first    (cpl_lookup_first),
-      .lookup_end_line (cpl_lookup_end_line),
-      .lookup_next_line(cpl_lookup_next_line),
-      .lookup_to_buffer(cpl_lookup_to_buffer),
-      .lookup_dword    (cpl_lookup_dword),
-      .lookup_low_addr (cpl_lookup_low_addr),
-      .advance_valid   (advance_valid),
-      .advance_slot    (advance_slot),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cpl              (cpl),
+      .lookup_slot      (cpl_lookup_slot),
+      .lookup_pending   (cpl_lookup_pending),
+      .lookup_gen_bits  (cpl_lookup_gen_bits),
+      .lookup_ctx       (cpl_lookup_ctx),
+      .lookup_first     (cpl_lookup_first),
+      .lookup_end_line  (cpl_lookup_end_line),
+      .lookup_next_line (cpl_lookup_next_line),
+      .lookup_to_buffer (cpl_lookup_to_buffer),
+      .lookup_dword     (cpl_lookup_dword),
+      .lookup_low_addr  (cpl_lookup_low_addr),
+      .advance_valid    (advance_valid),
+      .advance_slot     (advance_slot),
       .advance_next_line(advance_next_line),
-      .advance_low_addr(advance_low_addr),
-      .busy_valid      (busy_valid),
-      .busy_slot       (busy_slot),
-      .end_valid       (end_valid),
-      .end_slot        (end_slot),
-      .end_malformed   (end_malformed),
-      .state_valid     (state_valid),
-      .state_ctx       (state_ctx),
-      .state_line0     (state_line0),
-      .state_end       (state_end),
-      .state_first     (state_first),
-      .state_error     (state_error),
-      .state_malformed (state_malformed),
-      .state_last      (state_last),
-      .state_status    (state_status),
-      .state_kind      (state_kind),
-      .state_meta      (state_meta),
-      .done_pick_valid (done_pick_valid),
-      .done_pick_ctx   (done_pick_ctx),
-      .done_take       (done_take),
-      .done_kind       (done_kind),
-      .done_meta       (done_meta),
-      .done_status     (done_status),
-      .write_valid     (write_valid),
-      .write_banks     (write_banks),
-      .write_ctx       (write_ctx),
-      .write_line      (write_line),
-      .write_data      (write_data),
-      .error_valid     (cpl_error_valid),
-      .error_malformed (cpl_error_malformed),
-      .error_slot      (cpl_error_slot),
-      .error_tag       (cpl_error_tag),
-      .stale_valid     (stale_valid),
-      .rdval           (rdval)
+      .advance_low_addr (advance_low_addr),
+      .busy_valid       (busy_valid),
+      .busy_slot        (busy_slot),
+      .end_valid        (end_valid),
+      .end_slot         (end_slot),
+      .end_malformed    (end_malformed),
+      .state_valid      (state_valid),
+      .state_ctx        (state_ctx),
+      .state_line0      (state_line0),
+      .state_end        (state_end),
+      .state_first      (state_first),
+      .state_error      (state_error),
+      .state_malformed  (state_malformed),
+      .state_last       (state_last),
+      .state_status     (state_status),
+      .state_kind       (state_kind),
+      .state_meta       (state_meta),
+      .done_pick_valid  (done_pick_valid),
+      .done_pick_ctx    (done_pick_ctx),
+      .done_take        (done_take),
+      .done_kind        (done_kind),
+      .done_meta        (done_meta),
+      .done_status      (done_status),
+      .write_valid      (write_valid),
+      .write_banks      (write_banks),
+      .write_ctx        (write_ctx),
+      .write_line       (write_line),
+      .write_data       (write_data),
+      .error_valid      (cpl_error_valid),
+      .error_malformed  (cpl_error_malformed),
+      .error_slot       (cpl_error_slot),
+      .error_tag        (cpl_error_tag),
+      .stale_valid      (stale_valid),
+      .rdval            (rdval)
   );
 
   ukv_rd_buf #(
@@ -390,7 +390,7 @@ module ukv_rd
   assign log_slot  = cpl_error_valid ? cpl_error_slot : timeout_slot;
 
   always_comb begin
-    log_entry      = '0;
+    log_entry = '0;
     log_entry.code = !cpl_error_valid ? ERR_CPL_TIMEOUT :
         cpl_error_malformed ? ERR_CPL_MALFORMED : ERR_CPL_STATUS;
     log_entry.info = 32'(cpl_error_valid ? cpl_error_tag : {sweep_lookup_gen_bits, timeout_slot});
@@ -435,11 +435,11 @@ module ukv_rd
     if (!rst_n) begin
       evt.stat_inc <= '0;
     end else begin
-      evt.stat_inc                   <= '0;
-      evt.stat_inc[STAT_CPL_TIMEOUT] <= timeout_valid;
-      evt.stat_inc[STAT_CPL_ERROR]   <= cpl_error_valid && !cpl_error_malformed;
+      evt.stat_inc                     <= '0;
+      evt.stat_inc[STAT_CPL_TIMEOUT]   <= timeout_valid;
+      evt.stat_inc[STAT_CPL_ERROR]     <= cpl_error_valid && !cpl_error_malformed;
       evt.stat_inc[STAT_CPL_MALFORMED] <= cpl_error_valid && cpl_error_malformed;
-      evt.stat_inc[STAT_CPL_STALE]   <= stale_valid;
+      evt.stat_inc[STAT_CPL_STALE]     <= stale_valid;
     end
   end
 

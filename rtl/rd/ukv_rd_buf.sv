@@ -244,7 +244,7 @@ module ukv_rd_buf
     assign unused_image = ^{stage_grant, rsp_valid[1], rsp_data[1]};
 
     assign image_rd.rsp_valid = 1'b0;
-    assign image_rd.rsp_data  = '0;
+    assign image_rd.rsp_data = '0;
   end
 
 endmodule

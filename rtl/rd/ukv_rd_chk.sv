@@ -192,8 +192,7 @@ module ukv_rd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       write_banks == (write_valid ? 4'(1 << write_bank) : 4'd0));
   a_malformed_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid && end_malformed |-> !write_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid && end_malformed |-> !write_valid);
   a_write_object_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid |-> open[write_ctx] && (open_kind[write_ctx] == RD_OBJECT));

@@ -99,7 +99,7 @@ module ukv_rd_issue
   base_t                       stage1_base;
   logic      [OBJ_LINES_W-1:0] stage1_left;
   logic      [OBJ_LINES_W-1:0] stage1_lines;
-  logic      [ LINE_IDX_W:0]   follow_low;
+  logic      [   LINE_IDX_W:0] follow_low;
   logic      [     HIGH_W-1:0] follow_high;
   logic      [     HIGH_W-1:0] high_ones        [LEVELS+1];
   logic      [     HIGH_W-1:0] high_carry;
@@ -109,7 +109,7 @@ module ukv_rd_issue
 
   // Output queue
   logic      [            1:0] out_count;
-  tlp_hdr_t                    out_hdr          [2];
+  tlp_hdr_t                    out_hdr          [       2];
   logic                        out_pop;
   logic                        out_keep;
   logic                        issue;
@@ -233,14 +233,13 @@ module ukv_rd_issue
     for (int level = 0; level < LEVELS; level++) begin
       for (int index = 0; index < HIGH_W; index++) begin
         if (index >= (1 << level)) begin
-          high_ones[level+1][index] = high_ones[level][index] &&
-              high_ones[level][index-(1<<level)];
+          high_ones[level+1][index] = high_ones[level][index] && high_ones[level][index-(1<<level)];
         end else begin
           high_ones[level+1][index] = high_ones[level][index];
         end
       end
     end
-    high_carry = {high_ones[LEVELS][HIGH_W-2:0], 1'b1} & {HIGH_W{follow_low[LINE_IDX_W]}};
+    high_carry  = {high_ones[LEVELS][HIGH_W-2:0], 1'b1} & {HIGH_W{follow_low[LINE_IDX_W]}};
     follow_high = stage1_base.line_num[LINE_NUM_W-1:LINE_IDX_W] ^ high_carry;
   end
 

@@ -282,11 +282,11 @@ module ukv_rd_place
 
   // Tell the sweep which slots are in use here
   assign busy_valid[0] = in_valid && in_sop;
-  assign busy_slot[0]  = lookup_slot;
+  assign busy_slot[0] = lookup_slot;
   assign busy_valid[1] = packet_open && packet_ok;
-  assign busy_slot[1]  = packet_slot;
+  assign busy_slot[1] = packet_slot;
   assign busy_valid[2] = place_valid && place_ok;
-  assign busy_slot[2]  = place_slot;
+  assign busy_slot[2] = place_slot;
 
   // Write the beat and end its tag
   assign place_line0 = place_valid && place_ok && place_has_data && (place_line == '0);

@@ -39,11 +39,11 @@ module ukv_rd_sweep
 
   logic [READ_SLOT_W-1:0] cursor;
   logic [    STAMP_W-1:0] stamp;
-  logic                   stage_valid [STAGES];
-  logic [READ_SLOT_W-1:0] stage_slot  [STAGES];
-  logic                   stage_dirty [STAGES];
+  logic                   stage_valid     [STAGES];
+  logic [READ_SLOT_W-1:0] stage_slot      [STAGES];
+  logic                   stage_dirty     [STAGES];
   logic [    STAMP_W-1:0] limit;
-  logic [    STAMP_W:0]   limit_twice;
+  logic [      STAMP_W:0] limit_twice;
   logic [     HALF_W-1:0] age_low;
   logic [     HALF_W-1:0] age_high;
   logic [     HALF_W-1:0] age_high_borrow;
@@ -91,7 +91,7 @@ module ukv_rd_sweep
 
   // Mark a visit stale when its slot is allocated or stamped after the read
   always_ff @(posedge clk) begin
-    stage_slot[0]  <= cursor;
+    stage_slot[0] <= cursor;
     stage_dirty[0] <= (alloc_valid && (alloc_slot == cursor)) ||
         (sent_valid && (sent_slot == cursor));
     for (int stage = 1; stage < STAGES; stage++) begin

@@ -115,8 +115,9 @@ module ukv_rd_tags
 
   // Start the timeout clock only once the request has left. A notice that matches no pending
   // request of its slot is ignored.
-  assign sent_accept = sent_valid && (state[sent_slot] == SLOT_PENDING) &&
-      (gen_bits(generation[sent_slot]) == sent_gen_bits);
+  assign sent_accept = sent_valid && (state[sent_slot] == SLOT_PENDING) && (gen_bits(
+      generation[sent_slot]
+  ) == sent_gen_bits);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

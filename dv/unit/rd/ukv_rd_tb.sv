@@ -170,8 +170,8 @@ module ukv_rd_tb
   assign txreq_ido       = txreq_bus.hdr.ido;
   assign txreq_be        = txreq_bus.be;
 
-  assign sent_bus.valid = sent_valid;
-  assign sent_bus.tag   = sent_tag;
+  assign sent_bus.valid  = sent_valid;
+  assign sent_bus.tag    = sent_tag;
 
   always_comb begin
     cpl_bus.valid          = cpl_valid;
@@ -228,14 +228,14 @@ module ukv_rd_tb
         (evt_bus.inflight_inc_table != '0) || (evt_bus.inflight_dec_table != '0);
   end
 
-  assign stat_timeout = evt_bus.stat_inc[STAT_CPL_TIMEOUT];
-  assign stat_error   = evt_bus.stat_inc[STAT_CPL_ERROR];
-  assign stat_stale   = evt_bus.stat_inc[STAT_CPL_STALE];
+  assign stat_timeout   = evt_bus.stat_inc[STAT_CPL_TIMEOUT];
+  assign stat_error     = evt_bus.stat_inc[STAT_CPL_ERROR];
+  assign stat_stale     = evt_bus.stat_inc[STAT_CPL_STALE];
   assign stat_malformed = evt_bus.stat_inc[STAT_CPL_MALFORMED];
-  assign err_valid    = evt_bus.err_valid;
-  assign err_code     = evt_bus.err.code;
-  assign err_addr     = evt_bus.err.addr;
-  assign err_info     = evt_bus.err.info;
+  assign err_valid      = evt_bus.err_valid;
+  assign err_code       = evt_bus.err.code;
+  assign err_addr       = evt_bus.err.addr;
+  assign err_info       = evt_bus.err.info;
 
   ukv_rd u_dut (
       .clk     (clk),
