@@ -225,7 +225,8 @@ module ukv_rd_issue
   assign stage1_left = stage1_base.lines - OBJ_LINES_W'(follow_next_line);
   assign stage1_lines = (stage1_left > OBJ_LINES_W'(4)) ? OBJ_LINES_W'(4) : stage1_left;
 
-  // Add the next line to the base, carrying into the upper bits through a prefix of ones
+  // Add the next line to the base. The carry into the upper bits goes through a prefix of ones,
+  // because a plain adder ripples through all 58 bits.
   assign follow_low = {1'b0, stage1_base.line_num[LINE_IDX_W-1:0]} + {1'b0, follow_next_line};
 
   always_comb begin

@@ -102,7 +102,8 @@ module ukv_rd_sweep
     end
   end
 
-  // Subtract in halves, with both outcomes of the upper half ready for the borrow
+  // Subtract in halves, with both outcomes of the upper half ready for the borrow, so that no
+  // carry runs through all 32 bits in one cycle
   always_ff @(posedge clk) begin
     {borrow, age_low} <= {1'b0, now[HALF_W-1:0]} - {1'b0, stamp[HALF_W-1:0]};
     age_high          <= now[STAMP_W-1:HALF_W] - stamp[STAMP_W-1:HALF_W];
