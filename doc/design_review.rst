@@ -184,3 +184,88 @@ engine, and medium for one that misses a stated target.
      - A host read, and a completion to the engine, is delivered only after
        every host write received before it has been applied.
      - Top-level ``test_host_read_after_write_burst``
+
+Completion-error recovery, the timeout from the send, malformed completions
+and the order of host reads changed the architecture, so the changed rules
+were reviewed again in the same way. Each case below was worked through the
+specification as it then stood.
+
+.. list-table:: Cases of the recovery review
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR-1
+     - A CAS waits in the transmit queue for non-posted credits longer than
+       the completion timeout. It times out inside the engine, the request
+       answers ERROR and the log shows an even version, and then the CAS
+       leaves and locks the object with no owner.
+     - High
+     - The timeout of a CAS, like that of a read, counts from the cycle it is
+       taken on the transmit stream.
+     - Lock unit tests of a held-back send and of a timeout from the send
+   * - RR-2
+     - Error restarts reread the same candidate, so a request can send its
+       CAS long after the object was unlinked, past the lifetime that host
+       rule 5 makes software wait.
+     - High
+     - The lifetime bound in host rule 5 now counts error restarts and names
+       the waits that no timeout bounds. An age limit on requests is not
+       built (see the README's known issues).
+     - Not covered
+   * - RR-3
+     - A PUT's first-line read fails, and the object is moved during the
+       backoff. The restart rereads the old object, finds it not live and
+       answers NOT_FOUND although the key was live throughout.
+     - High
+     - A PUT's error restart goes back to the bucket read. A not-live match
+       found by a PUT before its lock, without an error, still answers
+       NOT_FOUND (see the README's known issues).
+     - Top-level ``test_transient_error_put_line0``
+   * - RR-4
+     - A completion that arrives more than two timeouts after its read was
+       sent can match a later read of the same slot and generation.
+     - High
+     - The link core contract states that no completion arrives later than
+       twice the completion timeout after its request was sent.
+     - A platform assumption. The fabric model keeps it
+   * - RR-5
+     - A CAS completion without data is read as version 0, so the engine may
+       take a lock it does not hold.
+     - Medium
+     - A malformed CAS completion is a CAS error. The request answers ERROR
+       without a release.
+     - Lock unit test of each malformed CAS completion
+   * - RR-6
+     - A read fails between a restart release and the next CAS of the locked
+       path, and the outcome was not stated.
+     - Medium
+     - Such a read restarts at the same candidate's first line, and a restart
+       that falls due after the lease answers BUSY at its CAS.
+     - Not covered by a directed test
+   * - RR-7
+     - A PUT recovers from a failed read and then its CAS times out. The
+       counters could count it as a failed recovery or not at all.
+     - Medium
+     - ``ERR_FAILED`` counts only requests whose ERROR was caused by a failed
+       read. ``CPL_ERROR`` and ``CPL_TIMEOUT`` include CAS completions.
+     - Top-level ``test_persistent_error_budget``
+   * - RR-8
+     - With a large error budget and every completion of one table
+       malformed, quarantined slots fill the 256 read tags and stall every
+       table.
+     - Medium
+     - None yet (see the README's known issues).
+     - Not covered
+   * - RR-9
+     - The answer-time bound of a host read among writes did not say which
+       cycles count, so a correct design could fail it while the link core
+       held ``pcie_tx_ready`` low.
+     - Medium
+     - The bound counts from the read's arrival, leaves out cycles with
+       ``pcie_tx_ready`` low and holds for each of eight reads back to back.
+     - Top-level ``test_host_read_among_writes``
