@@ -257,6 +257,17 @@ writer must bound the occupancy.
      - 1R1W
      - 3 x ``fakeregfile_128x64``
    * - ctx
+     - Admission fields (PUT flag, table, hash, new lines, early status),
+       38 bits without PUT
+     - 128 x 43
+     - 1R1W
+     - 1 x ``fakeregfile_128x64``
+   * - ctx
+     - Candidate and result (line address, lines, version, value length)
+     - 128 x 89
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - ctx
      - Pending verdict payloads
      - 128 x 103
      - 1R1W
@@ -338,7 +349,7 @@ models in ``rtl/ram/models/`` are shapes the wrappers can select and are not
 used by the current sizes.
 
 The large flop arrays are the per-context control state of ``ukv_ctx``
-(admission fields, phase and flags, candidate and version, chain link, six
+(phase, flags and error restart count, chain link, conflict index, six
 pending bitmaps), the conflict flags (3 x 256), the backoff wheel (two 256 x 7
 slot lists and per-context link, rounds and home slot), the per-context
 decision state of ``ukv_val``, the 16 lock slots, the 256-slot tag table and
@@ -434,21 +445,23 @@ command outstanding.
      - Work
    * - pick
      - Takes a wake-up first (lowest context), otherwise rotates over the
-       contexts with a pending admit, verdict, lock event, done or expiry. For
-       one context the order is admit, verdict, lock, done, expiry. When no
-       pending bit is set, an event arriving in this cycle is taken directly
-       and its pending bit is not set
+       contexts with a pending admit, verdict, lock event, done or expiry. A
+       context has one pending event at most. When no pending bit is set, an
+       event arriving in this cycle is taken directly and its pending bit is
+       not set. The conflict index of the pick comes from per-context flops
    * - S0
      - Holds the event while an older event on the same conflict entry (hash
        bits 7:0) is in S1, S2 or S3. Events of one context share its entry,
-       so this also serializes the context. Reads the conflict entry and the
-       payload RAMs as the event leaves
+       so this also serializes the context. Reads the conflict entry, the
+       payload RAMs, the admission fields and the candidate as the event
+       leaves
    * - S1
-     - Reads the admission fields and forms the bucket address, table base
-       plus (hash AND (2^geometry - 1)) times 64
+     - Takes the admission fields and the candidate from their RAMs and
+       selects the table's base and index mask
    * - S2
-     - Reads phase, flags, candidate and chain link, and computes the update
-       in ``ukv_ctx_decide``
+     - Reads phase, flags and chain link, forms the bucket address, table
+       base plus (hash AND (2^geometry - 1)) times 64, and computes the
+       update in ``ukv_ctx_decide``
    * - S3
      - Writes the context and the conflict entry, and emits the read, lock
        and response commands, a backoff, a wake-up and a free
@@ -456,8 +469,25 @@ command outstanding.
 An event leaves the pipeline every cycle unless it is held, and a hold lasts at
 most three cycles. An uncontended event therefore reaches S3 four cycles after
 it arrives. A directly taken verdict or lock event has its payload written in
-its arrival cycle, so the payload RAM read in S0 finds it. The interlock holds the younger event instead of forwarding
-the older one's result.
+its arrival cycle, so the payload RAM read in S0 finds it, and so does the
+admission field read of a directly taken admission. The interlock holds the
+younger event instead of forwarding the older one's result, so the candidate
+RAM, written in S3, is read in S0 only after every older event of the context
+has written it.
+
+The pick works on 16 groups of 8 contexts. Flops keep, for each group,
+whether it has a pending wake-up and whether it has another pending event;
+they are written from the next state of the pending bits. Within every group a
+context is picked at once (the lowest wake-up, or the next other event after
+the group's last grant), and a group is picked among the pending groups (the
+lowest for a wake-up, otherwise the next after the last group granted). Each
+group also selects the conflict index and source of its pick, so that no
+priority chain or select spans all 128 contexts. The grant clears the
+pending bit of the context in every source.
+
+The settings the pipeline uses (table bases and index masks, backoff,
+``ERROR_BUDGET``) are registered at the unit's edge, so a change reaches
+requests in flight one cycle later.
 
 .. list-table:: Context phases
    :header-rows: 1
@@ -478,7 +508,11 @@ the older one's result.
    * - ``PH_VERSION``
      - The verdict on the version re-read
    * - ``PH_BACKOFF``
-     - Expiry on the backoff wheel
+     - Expiry on the backoff wheel, then the bucket read
+   * - ``PH_ERR_WAIT``
+     - Expiry on the backoff wheel after a failed read of the object, the
+       version or line 0, then the object read (line 0 for a PUT or on the
+       locked path) of the same candidate
    * - ``PH_ACQUIRE``
      - A lock event after ``LK_ACQUIRE``
    * - ``PH_CHECK``
@@ -487,13 +521,17 @@ the older one's result.
      - ``LE_RELEASED`` after the final release
    * - ``PH_RESTART``
      - ``LE_RELEASED`` after a restart release
+   * - ``PH_RETRY``
+     - A lock event after ``LK_RETRY``
    * - ``PH_RESPOND``
      - The done of its response frame
 
 Besides the phase, a context keeps ``writer`` (a PUT or a GET that reached the
 locked path), ``owner`` (it owns its conflict entry), ``lock_path``, ``held``
-(a lock is held), ``fresh`` (no bucket read yet) and the final status to
-answer after a release.
+(a lock is held), ``fresh`` (no bucket read yet), the final status to
+answer after a release, ``err_count`` (error restarts so far) and
+``err_seen`` (a read of the request failed). The phase and flags are flops
+that reset clears. The admission fields and the candidate are in RAMs.
 
 .. list-table:: Decisions of ``ukv_ctx_decide``
    :header-rows: 1
@@ -516,12 +554,23 @@ answer after a release.
      -
      - Record the candidate. ``RD_LINE0`` for a PUT or on the locked path,
        ``RD_OBJECT`` otherwise
+   * - ``VD_ERROR``
+     - restart left, lock held
+     - Count the restart, ``LK_RETRY``, final status ERROR
+   * - ``VD_ERROR``
+     - restart left, phase ``PH_BUCKET``
+     - Count the restart, backoff of the verdict's attempt count,
+       ``RD_BUCKET`` at expiry
+   * - ``VD_ERROR``
+     - restart left, otherwise
+     - Count the restart, backoff of the verdict's attempt count, the object
+       read of the candidate at expiry
    * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_ERROR``
-     - lock held
+     - lock held (``VD_ERROR``: no restart left)
      - ``LK_RELEASE`` without image, then answer NOT_FOUND, TOO_LARGE or
        ERROR
    * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_ERROR``
-     - no lock held
+     - no lock held (``VD_ERROR``: no restart left)
      - Respond. On the locked path send ``LK_FINISH`` as well
    * - ``VD_OBJECT_OK``
      - phase ``PH_LINE0``
@@ -550,14 +599,16 @@ answer after a release.
      - ``LK_RESTART``
    * - ``LE_GRANTED``
      -
-     - Held. ``RD_LINE0`` for a PUT or ``RD_OBJECT`` for a GET, marked locked
+     - Held. ``RD_LINE0`` for a PUT or ``RD_OBJECT`` for a GET, marked
+       locked, after ``LK_ACQUIRE`` and ``LK_RETRY`` alike
    * - ``LE_RELEASED``
      - phase ``PH_RESTART``
      - ``RD_BUCKET``
    * - ``LE_RELEASED``
      - otherwise
-     - Respond with the final status. OK carries v+2 for a PUT, and v and the
-       value length for a GET
+     - Respond with the final status (ERROR after ``LK_RETRY``, whose lease
+       expired). OK carries v+2 for a PUT, and v and the value length for a
+       GET
    * - ``LE_BUSY``, ``LE_ERROR``
      -
      - Respond BUSY or ERROR
@@ -565,7 +616,11 @@ answer after a release.
      -
      - Free the context, decrement the table's in-flight count
    * - expiry
-     -
+     - phase ``PH_ERR_WAIT``
+     - ``RD_LINE0`` for a PUT or on the locked path, ``RD_OBJECT``
+       otherwise, on the recorded candidate
+   * - expiry
+     - otherwise
      - ``RD_BUCKET``
    * - wake
      - PUT
@@ -577,6 +632,12 @@ answer after a release.
    * - wake
      - plain GET
      - ``RD_BUCKET``, and wake the next context of the chain
+
+A request has restarts left while ``err_count`` is below ``ERROR_BUDGET``. The
+validator's ``VD_ERROR`` carries the request's failed attempts, so the
+backoff is that of the latest failed attempt, or of the first when none
+failed. An error restart is not a failed attempt: the bucket read after it is
+not fresh, so the validator keeps the attempt count.
 
 A context that owns its entry gives it up with every response from the
 locked path (final ``LE_RELEASED``, ``LE_BUSY``, ``LE_ERROR``, or an answer
@@ -597,7 +658,10 @@ min(attempt - 1, ``BACKOFF_MAX``) and the jitter is a 32-bit Galois LFSR ANDed
 with span - 1. The LFSR steps once per backoff.
 
 ``ukv_ctx`` counts ``RESP_*`` when it issues a response, ``LOCKED_PATH`` at
-``VD_FALLBACK`` and ``CONFLICT_WAIT`` at each append. It raises the in-flight
+``VD_FALLBACK`` and ``CONFLICT_WAIT`` at each append. With the response it
+counts ``ERR_RECOVERED`` when the request made an error restart and answers
+another status than ERROR, and ``ERR_FAILED`` when a read of the request
+failed and it answers ERROR, whatever failed last. It raises the in-flight
 increment one cycle after an admission and the decrement when the context is
 freed.
 
@@ -613,6 +677,16 @@ Note these points when you test it:
   event for a context before the first is picked would overwrite it. The
   checker asserts that a context has one command out and one pending event at
   a time.
+- The checker counts per request the failed optimistic attempts (``VD_RETRY``
+  and ``VD_FALLBACK``), which may not exceed the largest ``RETRY_BUDGET``
+  seen since admission, the entries to the locked path (a GET's fallback or a
+  PUT's first acquire; acquires after a restart belong to the same entry), of
+  which there is one at most, and the error restarts, which may not exceed
+  ``ERROR_BUDGET`` and must match ``err_count``.
+- ``PUT_EN`` = 0 leaves the PUT flag and new lines out of the admission RAM
+  and ties them to zero in ``ukv_ctx_decide``, so the PUT branches fold
+  away. ``TABLES`` = 1 keeps one table descriptor and names table 0 in every
+  command; the table of a request is still kept for the in-flight count.
 
 ukv_val
 -------
@@ -1268,21 +1342,23 @@ Build options
      - Reaches
      - Effect
    * - ``PUT_EN``
-     - ``ukv_rx``, ``ukv_csr``
+     - ``ukv_rx``, ``ukv_ctx``, ``ukv_csr``
      - 0 makes every PUT answer UNSUPPORTED at admission, turns off staging,
        forces the PUT enable bits of the descriptors to zero and clears
-       ``BUILD`` bit 0. The PUT logic of ``ukv_ctx``, ``ukv_val``,
-       ``ukv_lock`` and ``ukv_wr`` stays in the RTL and is unreachable
+       ``BUILD`` bit 0. ``ukv_ctx`` drops its PUT fields and branches. The
+       PUT logic of ``ukv_val``, ``ukv_lock`` and ``ukv_wr`` stays in the RTL
+       and is unreachable
    * - ``IDO_EN``
      - ``ukv_txq``, ``ukv_rxq``, ``ukv_csr``
      - 0 forces the IDO enable bits of the descriptors to zero, clears the IDO
        bit of host completions and of every committed entry, removes the
        ordering ID compare from the dependency rows and clears ``BUILD`` bit 1
    * - ``TABLES``
-     - ``ukv_rx``, ``ukv_csr``
+     - ``ukv_rx``, ``ukv_ctx``, ``ukv_csr``
      - 1 answers requests for tables 1 to 7 with BAD_TABLE (UNSUPPORTED for a
        PUT), ties their descriptors in ``cfg_t`` to zero and sets ``BUILD``
-       bits 7:4 to 1. Other values than 1 and 8 are rejected at elaboration
+       bits 7:4 to 1. ``ukv_ctx`` keeps one table descriptor. Other values
+       than 1 and 8 are rejected at elaboration
 
 The four shipped builds are listed in ``rtl/build_full.f``,
 ``rtl/build_noput.f``, ``rtl/build_noido.f`` and ``rtl/build_onetable.f``.

@@ -228,7 +228,10 @@ module ukv_top
   );
 
   // Context table and sequencer
-  ukv_ctx u_ctx (
+  ukv_ctx #(
+      .PUT_EN(PUT_EN),
+      .TABLES(TABLES)
+  ) u_ctx (
       .clk    (clk),
       .rst_n  (rst_n),
       .cfg    (cfg_bus.unit),

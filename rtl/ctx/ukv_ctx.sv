@@ -3,7 +3,10 @@
 module ukv_ctx
   import ukv_pkg::*;
   import ukv_ctx_pkg::*;
-(
+#(
+    parameter bit PUT_EN = 1'b1,
+    parameter int unsigned TABLES = NUM_TABLES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -18,11 +21,17 @@ module ukv_ctx
     ukv_event_if.src   evt
 );
 
-  // Per-context storage, kept as packed registers because two ports read it every cycle
-  ctx_info_t [     NUM_CTX-1:0] info;
+  if (TABLES != 1 && TABLES != NUM_TABLES) begin : g_bad_tables
+    $error("ukv_ctx: TABLES must be 1 or %0d", NUM_TABLES);
+  end
+
+  // Per-context storage. The admission fields and the candidate are in RAMs
+  // read in S0; the control state, which reset clears, the chain links and
+  // the conflict index of each context, which the event pick needs every
+  // cycle, are flops.
   ctx_ctrl_t                    ctrl           [NUM_CTX];
-  ctx_data_t [     NUM_CTX-1:0] data;
   logic      [       CTX_W-1:0] next_ctx       [NUM_CTX];
+  logic      [  CONFLICT_W-1:0] ctx_entry      [NUM_CTX];
 
   // Admission
   logic                         admit_take;
@@ -33,7 +42,6 @@ module ukv_ctx
   logic                         pick_valid;
   logic      [       CTX_W-1:0] pick_ctx;
   source_e                      pick_source;
-  logic                         pick_direct;
   logic      [  CONFLICT_W-1:0] pick_entry;
   logic                         pick_take;
   verdict_t                     verdict_data;
@@ -60,7 +68,7 @@ module ukv_ctx
   source_e                      s1_source;
   logic      [  CONFLICT_W-1:0] s1_entry;
   ctx_info_t                    s1_info;
-  logic      [      ADDR_W-1:0] s1_bucket_addr;
+  ctx_data_t                    s1_data;
   entry_t                       s1_entry_data;
 
   logic                         s2_valid;
@@ -68,6 +76,7 @@ module ukv_ctx
   source_e                      s2_source;
   logic      [  CONFLICT_W-1:0] s2_entry;
   ctx_info_t                    s2_info;
+  ctx_info_t                    s2_info_cmd;
   ctx_ctrl_t                    s2_ctrl;
   ctx_data_t                    s2_data;
   logic      [       CTX_W-1:0] s2_next;
@@ -75,6 +84,8 @@ module ukv_ctx
   verdict_t                     s2_verdict;
   lock_evt_t                    s2_lock;
   logic      [      ADDR_W-1:0] s2_bucket_addr;
+  logic      [ADDR_W-LINE_SHIFT-1:0] s2_table_base;
+  logic      [        GEOM_MAX-1:0] s2_index_mask;
   update_t                      s2_update;
 
   logic                         s3_valid;
@@ -88,6 +99,13 @@ module ukv_ctx
   logic      [NUM_CONFLICT-1:0] entry_handoff;
   logic      [NUM_CONFLICT-1:0] entry_chain;
 
+  // Configuration, registered at the unit's edge
+  logic      [ADDR_W-LINE_SHIFT-1:0] tbl_base_q   [TABLES];
+  logic      [        GEOM_MAX-1:0] tbl_mask_q   [TABLES];
+  logic      [                15:0] backoff_base_q;
+  logic      [                 3:0] backoff_max_q;
+  logic      [    ERR_BUDGET_W-1:0] error_budget_q;
+
   localparam ctx_ctrl_t CTRL_RESET = '{
       phase: PH_IDLE,
       writer: 1'b0,
@@ -95,7 +113,9 @@ module ukv_ctx
       lock_path: 1'b0,
       held: 1'b0,
       fresh: 1'b0,
-      final_status: ST_OK
+      final_status: ST_OK,
+      err_count: '0,
+      err_seen: 1'b0
   };
 
   // Only the admission fields below are kept, the rest travel in the key and
@@ -109,15 +129,69 @@ module ukv_ctx
   assign admit_take   = admit.admit_valid && !admit.admit.drop;
   assign admit_drop   = admit.admit_valid && admit.admit.drop;
 
+  // Register the settings that the pipeline uses. A change reaches requests
+  // in flight one cycle later, which the register contract allows.
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TABLES; t++) begin
+      tbl_base_q[t] <= cfg.cfg.tables[t].base[ADDR_W-1:LINE_SHIFT];
+      tbl_mask_q[t] <= ~({GEOM_MAX{1'b1}} << cfg.cfg.tables[t].geom);
+    end
+    backoff_base_q <= cfg.cfg.backoff_base;
+    backoff_max_q  <= cfg.cfg.backoff_max;
+    error_budget_q <= cfg.cfg.error_budget;
+  end
+
+  // Keep the admission fields, without the PUT fields in a build without PUT
+  localparam int unsigned INFO_W = PUT_EN ? $bits(ctx_info_t) :
+      TABLE_W + HASH_W + $bits(status_e);
+
+  logic [INFO_W-1:0] info_wdata;
+  logic [INFO_W-1:0] info_rdata;
+
+  if (PUT_EN) begin : g_info_put
+    ctx_info_t admit_info;
+    assign admit_info = '{
+        is_put: admit.admit.is_put,
+        table_id: admit.admit.table_id,
+        hash: admit.admit.hash,
+        new_lines: admit.admit.new_lines,
+        status: admit.admit.status
+    };
+    assign info_wdata = admit_info;
+    assign s1_info = ctx_info_t'(info_rdata);
+  end else begin : g_info_get
+    // A PUT is answered at admission, from its early status
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_put;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_put = ^{admit.admit.is_put, admit.admit.new_lines};
+    assign info_wdata = {admit.admit.table_id, admit.admit.hash, admit.admit.status};
+    assign s1_info = '{
+        is_put: 1'b0,
+        table_id: info_rdata[INFO_W-1-:TABLE_W],
+        hash: info_rdata[HASH_W+$bits(status_e)-1-:HASH_W],
+        new_lines: '0,
+        status: status_e'(info_rdata[$bits(status_e)-1:0])
+    };
+  end
+
+  ukv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(INFO_W)
+  ) u_info_ram (
+      .clk  (clk),
+      .we   (admit_take),
+      .waddr(admit.admit.ctx),
+      .wdata(info_wdata),
+      .re   (s0_go),
+      .raddr(s0_ctx),
+      .rdata(info_rdata)
+  );
+
+  // Keep the conflict index of each context for the event pick
   always_ff @(posedge clk) begin
     if (admit_take) begin
-      info[admit.admit.ctx] <= '{
-          is_put: admit.admit.is_put,
-          table_id: admit.admit.table_id,
-          hash: admit.admit.hash,
-          new_lines: admit.admit.new_lines,
-          status: admit.admit.status
-      };
+      ctx_entry[admit.admit.ctx] <= admit.admit.hash[CONFLICT_W-1:0];
     end
   end
 
@@ -190,9 +264,11 @@ module ukv_ctx
       .wake_valid   (s3_valid && s3_update.wake),
       .wake_ctx     (s3_update.wake_ctx),
       .pick_valid   (pick_valid),
+      .ctx_entry    (ctx_entry),
+      .admit_entry  (admit.admit.hash[CONFLICT_W-1:0]),
       .pick_ctx     (pick_ctx),
+      .pick_entry   (pick_entry),
       .pick_source  (pick_source),
-      .pick_direct  (pick_direct),
       .take         (pick_take),
       .read_valid   (s0_go),
       .read_ctx     (s0_ctx),
@@ -213,11 +289,6 @@ module ukv_ctx
                                 (s3_valid && (s3_entry == s0_entry)));
   assign s0_go = s0_valid && !s0_hold;
   assign pick_take = pick_valid && (!s0_valid || s0_go);
-
-  // Take the entry of a direct admission from the port, because its info is
-  // written in this cycle
-  assign pick_entry = (pick_direct && pick_source == SRC_ADMIT) ?
-      admit.admit.hash[CONFLICT_W-1:0] : info[pick_ctx].hash[CONFLICT_W-1:0];
 
   // Stage S0, arbitration
   always_ff @(posedge clk) begin
@@ -251,7 +322,22 @@ module ukv_ctx
       .chain      (entry_chain)
   );
 
-  // Stage S1, read the context state
+  // Read the candidate as the event leaves S0. The interlock has let every
+  // older event of the context write it in S3 by then.
+  ukv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH($bits(ctx_data_t))
+  ) u_data_ram (
+      .clk  (clk),
+      .we   (s3_valid),
+      .waddr(s3_ctx),
+      .wdata(s3_update.data),
+      .re   (s0_go),
+      .raddr(s0_ctx),
+      .rdata(s1_data)
+  );
+
+  // Stage S1, admission fields and candidate from the RAMs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -266,18 +352,18 @@ module ukv_ctx
     s1_entry  <= s0_entry;
   end
 
-  assign s1_info = info[s1_ctx];
+  // Select the table descriptor in S1 and add the bucket index in S2
+  logic [ADDR_W-LINE_SHIFT-1:0] s1_table_base;
+  logic [        GEOM_MAX-1:0] s1_index_mask;
 
-  // Form the bucket address from the table descriptor
-  always_comb begin
-    logic [GEOM_MAX-1:0] index_mask;
-    logic [GEOM_MAX-1:0] bucket_index;
-    logic [ADDR_W-1:LINE_SHIFT] table_base;
-    table_base = cfg.cfg.tables[s1_info.table_id].base[ADDR_W-1:LINE_SHIFT];
-    index_mask = ~({GEOM_MAX{1'b1}} << cfg.cfg.tables[s1_info.table_id].geom);
-    bucket_index = s1_info.hash[GEOM_MAX-1:0] & index_mask;
-    s1_bucket_addr = {table_base + (ADDR_W - LINE_SHIFT)'(bucket_index), LINE_SHIFT'(0)};
+  if (TABLES == 1) begin : g_one_table
+    assign s1_table_base = tbl_base_q[0];
+    assign s1_index_mask = tbl_mask_q[0];
+  end else begin : g_tables
+    assign s1_table_base = tbl_base_q[s1_info.table_id];
+    assign s1_index_mask = tbl_mask_q[s1_info.table_id];
   end
+
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -293,19 +379,37 @@ module ukv_ctx
     s2_entry       <= s1_entry;
     s2_info        <= s1_info;
     s2_ctrl        <= ctrl[s1_ctx];
-    s2_data        <= data[s1_ctx];
+    s2_data        <= s1_data;
     s2_next        <= next_ctx[s1_ctx];
     s2_entry_data  <= s1_entry_data;
     s2_verdict     <= verdict_data;
     s2_lock        <= lock_data;
-    s2_bucket_addr <= s1_bucket_addr;
+    s2_table_base  <= s1_table_base;
+    s2_index_mask  <= s1_index_mask;
+  end
+
+  // Bucket address, table base plus (hash AND (2^geometry - 1)) lines
+  assign s2_bucket_addr = {
+    s2_table_base + (ADDR_W - LINE_SHIFT)'(s2_info.hash[GEOM_MAX-1:0] & s2_index_mask),
+    LINE_SHIFT'(0)
+  };
+
+  // Commands name table 0 alone in a one-table build, where no other table
+  // gets past admission
+  always_comb begin
+    s2_info_cmd = s2_info;
+    if (TABLES == 1) begin
+      s2_info_cmd.table_id = '0;
+    end
   end
 
   // Stage S2, decide
-  ukv_ctx_decide u_decide (
+  ukv_ctx_decide #(
+      .PUT_EN(PUT_EN)
+  ) u_decide (
       .source      (s2_source),
       .ctx         (s2_ctx),
-      .info        (s2_info),
+      .info        (s2_info_cmd),
       .ctrl        (s2_ctrl),
       .data        (s2_data),
       .next        (s2_next),
@@ -313,8 +417,9 @@ module ukv_ctx
       .verdict     (s2_verdict),
       .lock_evt    (s2_lock),
       .bucket_addr (s2_bucket_addr),
-      .backoff_base(cfg.cfg.backoff_base),
-      .backoff_max (cfg.cfg.backoff_max),
+      .backoff_base(backoff_base_q),
+      .backoff_max (backoff_max_q),
+      .error_budget(error_budget_q),
       .lfsr        (lfsr),
       .update      (s2_update)
   );
@@ -344,9 +449,6 @@ module ukv_ctx
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid) begin
-      data[s3_ctx] <= s3_update.data;
-    end
     if (s3_valid && s3_update.link_we) begin
       next_ctx[s3_update.link_ctx] <= s3_update.link_next;
     end
@@ -397,6 +499,13 @@ module ukv_ctx
     end
     evt.stat_inc[STAT_LOCKED_PATH]   = s3_valid && s3_update.locked_path;
     evt.stat_inc[STAT_CONFLICT_WAIT] = s3_valid && s3_update.append;
+
+    // A request with an error restart that answers anything but ERROR has
+    // recovered; one with a failed read that answers ERROR has not
+    evt.stat_inc[STAT_ERR_RECOVERED] = s3_valid && s3_update.resp_valid &&
+        (s3_update.resp.status != ST_ERROR) && (s3_update.ctrl.err_count != '0);
+    evt.stat_inc[STAT_ERR_FAILED] = s3_valid && s3_update.resp_valid &&
+        (s3_update.resp.status == ST_ERROR) && s3_update.ctrl.err_seen;
   end
 
   assign evt.err_valid = 1'b0;

@@ -56,6 +56,10 @@ module ukv_ctx_chk
     input source_e                  s2_source,
     input entry_t                   s2_entry_data,
     /* verilator lint_off UNUSEDSIGNAL */
+    input ctx_ctrl_t                s2_ctrl,
+    input verdict_t                 s2_verdict,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
     input update_t                  s2_update,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                     s3_valid,
@@ -67,7 +71,7 @@ module ukv_ctx_chk
 
     // Context and conflict state
     input ctx_ctrl_t                    ctrl         [NUM_CTX],
-    input ctx_info_t [     NUM_CTX-1:0] info,
+    input logic      [  CONFLICT_W-1:0] ctx_entry    [NUM_CTX],
     input logic      [NUM_CONFLICT-1:0] entry_owned,
     input logic      [NUM_CONFLICT-1:0] entry_handoff,
     input logic      [NUM_CONFLICT-1:0] entry_chain,
@@ -76,7 +80,11 @@ module ukv_ctx_chk
     input logic             wheel_insert,
     input logic [CTX_W-1:0] wheel_ctx,
     input logic             expire_valid,
-    input logic [CTX_W-1:0] expire_ctx
+    input logic [CTX_W-1:0] expire_ctx,
+
+    // Budgets as the decision uses them
+    input logic [   ATTEMPT_W-1:0] retry_budget,
+    input logic [ERR_BUDGET_W-1:0] error_budget
 );
 
   // Shadow state
@@ -97,6 +105,75 @@ module ukv_ctx_chk
   logic [7:0] wait_count[NUM_CONFLICT];
   logic [NUM_CONFLICT-1:0] chain_bad;
   logic [NUM_CONFLICT-1:0] flags_bad;
+
+  // Attempts of each request: failed optimistic attempts, the largest retry
+  // budget in force since admission, locked-path entries and error restarts
+  logic [ATTEMPT_W:0] fail_count[NUM_CTX];
+  logic [ATTEMPT_W-1:0] budget_seen[NUM_CTX];
+  logic [NUM_CTX-1:0] lock_entered;
+  logic [NUM_CTX-1:0] acquire_due;
+  logic [ERR_BUDGET_W:0] restart_count[NUM_CTX];
+
+  logic [ATTEMPT_W-1:0] budget_now;
+  logic [ATTEMPT_W-1:0] budget_max;
+  logic s2_decides;
+  logic s2_failed_attempt;
+  logic s2_fallback;
+  logic s2_first_acquire;
+  logic s2_new_entry;
+  logic s2_err_restart;
+  logic [ATTEMPT_W:0] fail_next;
+  logic [ERR_BUDGET_W:0] restart_next;
+
+  // Classify the decision in S2. A failed optimistic attempt is a retry or
+  // the fallback verdict. A request enters the locked path at its fallback
+  // (a GET) or at its first acquire (a PUT); the acquire that follows a GET's
+  // fallback, at once or at its wake-up, belongs to that entry, and so do the
+  // acquires after a restart, which keep the locked path.
+  assign budget_now = (retry_budget == '0) ? ATTEMPT_W'(1) : retry_budget;
+  assign budget_max = (budget_seen[s2_ctx] > budget_now) ? budget_seen[s2_ctx] : budget_now;
+  assign s2_decides = s2_valid && s2_source == SRC_VERDICT;
+  assign s2_failed_attempt = s2_decides &&
+      (s2_verdict.verdict == VD_RETRY || s2_verdict.verdict == VD_FALLBACK);
+  assign s2_fallback = s2_valid && s2_update.locked_path;
+  assign s2_first_acquire = s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_ACQUIRE &&
+      !s2_ctrl.lock_path && !s2_fallback;
+  assign s2_new_entry = s2_fallback || (s2_first_acquire && !acquire_due[s2_ctx]);
+  assign s2_err_restart = s2_decides && s2_verdict.verdict == VD_ERROR &&
+      (s2_update.backoff || (s2_update.lock_valid && s2_update.lock.op == LK_RETRY));
+  assign fail_next = fail_count[s2_ctx] + 1'b1;
+  assign restart_next = restart_count[s2_ctx] + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_entered <= '0;
+      acquire_due  <= '0;
+    end else begin
+      if (admit_valid && !admit_drop) begin
+        fail_count[admit_ctx]    <= '0;
+        budget_seen[admit_ctx]   <= budget_now;
+        lock_entered[admit_ctx]  <= 1'b0;
+        acquire_due[admit_ctx]   <= 1'b0;
+        restart_count[admit_ctx] <= '0;
+      end
+      if (s2_failed_attempt) begin
+        fail_count[s2_ctx]  <= (fail_count[s2_ctx] == '1) ? fail_count[s2_ctx] : fail_next;
+        budget_seen[s2_ctx] <= budget_max;
+      end
+      if (s2_new_entry) begin
+        lock_entered[s2_ctx] <= 1'b1;
+      end
+      if (s2_fallback) begin
+        acquire_due[s2_ctx] <= !(s2_update.lock_valid && s2_update.lock.op == LK_ACQUIRE);
+      end else if (s2_first_acquire) begin
+        acquire_due[s2_ctx] <= 1'b0;
+      end
+      if (s2_err_restart) begin
+        restart_count[s2_ctx] <= (restart_count[s2_ctx] == '1) ? restart_count[s2_ctx] :
+            restart_next;
+      end
+    end
+  end
 
   // Follow contexts through their lifetime
   always_ff @(posedge clk) begin
@@ -166,7 +243,7 @@ module ukv_ctx_chk
     end
     for (int index = 0; index < NUM_CTX; index++) begin
       logic [CONFLICT_W-1:0] entry;
-      entry = info[index].hash[CONFLICT_W-1:0];
+      entry = ctx_entry[index];
       overdue[index] = age[index] >= LIVE_BOUND;
       pend_many[index] = !$onehot0(
           {
@@ -299,8 +376,39 @@ module ukv_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_valid && s2_update.append && s2_entry_data.flags.chain |->
           ctrl[s2_entry_data.fields.tail].phase == PH_WAIT &&
-          info[s2_entry_data.fields.tail].hash[CONFLICT_W-1:0] == s2_entry)
+          ctx_entry[s2_entry_data.fields.tail] == s2_entry)
   else $error("append behind a tail that is not waiting on entry %0d", s2_entry);
+
+  // Attempts and error restarts
+  a_retry_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_failed_attempt |-> fail_next <= {1'b0, budget_max})
+  else $error("context %0d fails optimistic attempt %0d beyond the retry budget %0d", s2_ctx,
+              fail_next, budget_max);
+
+  a_locked_path_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_new_entry |-> !lock_entered[s2_ctx])
+  else $error("context %0d enters the locked path a second time", s2_ctx);
+
+  a_error_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_err_restart |-> restart_next <= {1'b0, error_budget})
+  else $error("context %0d makes error restart %0d beyond the error budget %0d", s2_ctx,
+              restart_next, error_budget);
+
+  a_error_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_source != SRC_ADMIT |->
+          {1'b0, s2_update.ctrl.err_count} == restart_count[s2_ctx] + (ERR_BUDGET_W + 1)'(s2_err_restart))
+  else $error("context %0d counts %0d error restarts, the checker %0d", s2_ctx,
+              s2_update.ctrl.err_count, restart_count[s2_ctx]);
+
+  a_retry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_RETRY |->
+          s2_ctrl.held && s2_source == SRC_VERDICT && s2_verdict.verdict == VD_ERROR)
+  else $error("LK_RETRY of context %0d without a held lock and a failed read", s2_ctx);
 
   // Backoff wheel
   a_wheel_single :
@@ -326,6 +434,11 @@ module ukv_ctx_chk
   c_expire_run :
   cover property (@(posedge clk) disable iff (!rst_n)
       expire_valid ##1 expire_valid ##1 expire_valid);
+  c_err_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_err_restart);
+  c_lock_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_RETRY);
 
 endmodule
 
@@ -367,18 +480,22 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .s2_ctx        (s2_ctx),
     .s2_source     (s2_source),
     .s2_entry_data (s2_entry_data),
+    .s2_ctrl       (s2_ctrl),
+    .s2_verdict    (s2_verdict),
     .s2_update     (s2_update),
     .s3_valid      (s3_valid),
     .s3_entry      (s3_entry),
     .s3_ctx        (s3_ctx),
     .s3_update     (s3_update),
     .ctrl          (ctrl),
-    .info          (info),
+    .ctx_entry     (ctx_entry),
     .entry_owned   (entry_owned),
     .entry_handoff (entry_handoff),
     .entry_chain   (entry_chain),
     .wheel_insert  (s3_valid && s3_update.backoff),
     .wheel_ctx     (s3_ctx),
     .expire_valid  (expire_valid),
-    .expire_ctx    (expire_ctx)
+    .expire_ctx    (expire_ctx),
+    .retry_budget  (cfg.cfg.retry_budget),
+    .error_budget  (error_budget_q)
 );

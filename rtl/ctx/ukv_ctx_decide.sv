@@ -3,7 +3,9 @@
 module ukv_ctx_decide
   import ukv_pkg::*;
   import ukv_ctx_pkg::*;
-(
+#(
+    parameter bit PUT_EN = 1'b1
+) (
     input source_e                source,
     input logic      [ CTX_W-1:0] ctx,
     input ctx_info_t              info,
@@ -16,13 +18,17 @@ module ukv_ctx_decide
     input logic      [ADDR_W-1:0] bucket_addr,
     input logic      [      15:0] backoff_base,
     input logic      [       3:0] backoff_max,
+    input logic [ERR_BUDGET_W-1:0] error_budget,
     input logic      [LFSR_W-1:0] lfsr,
 
     output update_t update
 );
 
-  logic                 busy;
-  logic                 same_key;
+  logic                   busy;
+  logic                   same_key;
+  logic                   is_put;
+  logic [OBJ_LINES_W-1:0] new_lines;
+  logic                   restart_left;
   logic [ATTEMPT_W-1:0] attempt;
   logic [ATTEMPT_W-1:0] shift;
   logic [   SPAN_W-1:0] span;
@@ -47,6 +53,24 @@ module ukv_ctx_decide
     jitter = (span == '0) ? '0 : (lfsr[SPAN_W-1:0] & (span - 1'b1));
     delay  = DELAY_W'(span) + DELAY_W'(jitter);
   end
+
+  // A build without PUT has no PUT request past admission, so every PUT branch
+  // below folds away
+  if (PUT_EN) begin : g_put
+    assign is_put    = info.is_put;
+    assign new_lines = info.new_lines;
+  end else begin : g_no_put
+    // Admission answers a PUT UNSUPPORTED before any of its fields is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_put;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_put = ^{info.is_put, info.new_lines};
+    assign is_put     = 1'b0;
+    assign new_lines  = '0;
+  end
+
+  // A failed read restarts while the request has error restarts left
+  assign restart_left = ctrl.err_count < error_budget;
 
   // A plain GET waits only behind its own key
   assign busy = entry.flags.owned || entry.flags.handoff;
@@ -100,20 +124,22 @@ module ukv_ctx_decide
       SRC_ADMIT: begin
         ctrl_next = '{
             phase: PH_IDLE,
-            writer: info.is_put,
+            writer: is_put,
             owner: 1'b0,
             lock_path: 1'b0,
             held: 1'b0,
             fresh: 1'b1,
-            final_status: ST_OK
+            final_status: ST_OK,
+            err_count: '0,
+            err_seen: 1'b0
         };
         if (info.status != ST_OK) begin
           respond = 1'b1;
           resp_status = info.status;
-        end else if (info.is_put ? busy : same_key) begin
+        end else if (is_put ? busy : same_key) begin
           append = 1'b1;
         end else begin
-          take_owner = info.is_put;
+          take_owner = is_put;
           issue_rd = 1'b1;
           rd_kind = RD_BUCKET;
         end
@@ -125,7 +151,7 @@ module ukv_ctx_decide
             data_next.line_addr = verdict.line_addr;
             data_next.lines = verdict.lines;
             issue_rd = 1'b1;
-            rd_kind = (info.is_put || ctrl.lock_path) ? RD_LINE0 : RD_OBJECT;
+            rd_kind = (is_put || ctrl.lock_path) ? RD_LINE0 : RD_OBJECT;
           end
           VD_NOT_FOUND: begin
             exit_now = 1'b1;
@@ -168,7 +194,7 @@ module ukv_ctx_decide
             data_next.value_len = verdict.value_len;
             issue_lock = 1'b1;
             lock_op = LK_RELEASE;
-            lock_lines = info.is_put ? info.new_lines : '0;
+            lock_lines = is_put ? new_lines : '0;
             ctrl_next.final_status = ST_OK;
             ctrl_next.phase = PH_RELEASE;
           end
@@ -180,6 +206,26 @@ module ukv_ctx_decide
           VD_TOO_LARGE: begin
             exit_now = 1'b1;
             exit_status = ST_TOO_LARGE;
+          end
+          VD_ERROR: begin
+            // A failed read: read again under the held lock, or back off and
+            // restart the attempt at its bucket or object read
+            ctrl_next.err_seen = 1'b1;
+            if (restart_left) begin
+              ctrl_next.err_count = ctrl.err_count + 1'b1;
+              if (ctrl.held) begin
+                issue_lock = 1'b1;
+                lock_op = LK_RETRY;
+                ctrl_next.final_status = ST_ERROR;
+                ctrl_next.phase = PH_RETRY;
+              end else begin
+                update.backoff  = 1'b1;
+                ctrl_next.phase = (ctrl.phase == PH_BUCKET) ? PH_BACKOFF : PH_ERR_WAIT;
+              end
+            end else begin
+              exit_now = 1'b1;
+              exit_status = ST_ERROR;
+            end
           end
           default: begin
             exit_now = 1'b1;
@@ -194,7 +240,7 @@ module ukv_ctx_decide
             ctrl_next.held = 1'b1;
             data_next.version = lock_evt.version;
             issue_rd = 1'b1;
-            rd_kind = info.is_put ? RD_LINE0 : RD_OBJECT;
+            rd_kind = is_put ? RD_LINE0 : RD_OBJECT;
             rd_locked = 1'b1;
           end
           LE_RELEASED: begin
@@ -206,8 +252,8 @@ module ukv_ctx_decide
               respond = 1'b1;
               resp_status = ctrl.final_status;
               if (ctrl.final_status == ST_OK) begin
-                resp_value_len = info.is_put ? '0 : data.value_len;
-                resp_version   = info.is_put ? data.version + 32'd2 : data.version;
+                resp_value_len = is_put ? '0 : data.value_len;
+                resp_version   = is_put ? data.version + 32'd2 : data.version;
               end
               end_owner = ctrl.owner;
             end
@@ -236,8 +282,14 @@ module ukv_ctx_decide
       end
 
       SRC_EXPIRY: begin
+        // An error restart reads the same candidate again, the others start
+        // at the bucket
         issue_rd = 1'b1;
-        rd_kind  = RD_BUCKET;
+        if (ctrl.phase == PH_ERR_WAIT) begin
+          rd_kind = (is_put || ctrl.lock_path) ? RD_LINE0 : RD_OBJECT;
+        end else begin
+          rd_kind = RD_BUCKET;
+        end
       end
 
       default: begin
@@ -250,7 +302,7 @@ module ukv_ctx_decide
         if (ctrl.writer) begin
           entry_next.flags.handoff = 1'b0;
           take_owner = 1'b1;
-          if (info.is_put) begin
+          if (is_put) begin
             issue_rd = 1'b1;
             rd_kind  = RD_BUCKET;
           end else begin
@@ -366,8 +418,8 @@ module ukv_ctx_decide
         meta: '{
             fresh: rd_fresh,
             locked: rd_locked,
-            is_put: info.is_put,
-            new_lines: info.new_lines,
+            is_put: is_put,
+            new_lines: new_lines,
             sig: info.hash[HASH_W-1-:SIG_W]
         }
     };
@@ -377,7 +429,7 @@ module ukv_ctx_decide
     update.lock = '{
         ctx: ctx,
         op: lock_op,
-        is_put: info.is_put,
+        is_put: is_put,
         table_id: info.table_id,
         line_addr: data_next.line_addr,
         lines: lock_lines,

@@ -21,12 +21,16 @@ module ukv_ctx_events
     input logic                  wake_valid,
     input logic      [CTX_W-1:0] wake_ctx,
 
+    // Conflict index of each context, and of an admission as it arrives
+    input logic [CONFLICT_W-1:0] ctx_entry  [NUM_CTX],
+    input logic [CONFLICT_W-1:0] admit_entry,
+
     // Next event for stage S0
-    output logic                pick_valid,
-    output logic    [CTX_W-1:0] pick_ctx,
-    output source_e             pick_source,
-    output logic                pick_direct,
-    input  logic                take,
+    output logic                  pick_valid,
+    output logic [     CTX_W-1:0] pick_ctx,
+    output logic [CONFLICT_W-1:0] pick_entry,
+    output source_e               pick_source,
+    input  logic                  take,
 
     // Payload read as the event leaves S0, data one cycle later
     input  logic                  read_valid,
@@ -45,13 +49,53 @@ module ukv_ctx_events
   localparam int unsigned VERDICT_W = $bits(verdict_t);
   localparam int unsigned LOCK_EVT_W = $bits(lock_evt_t);
 
+  // The pick works on groups of contexts: a group is picked among the groups
+  // with a pending bit, which are kept in flops, and a context within every
+  // group at the same time, so that no priority chain spans all contexts
+  localparam int unsigned GROUP_SIZE = 8;
+  localparam int unsigned GROUPS = NUM_CTX / GROUP_SIZE;
+  localparam int unsigned LOCAL_W = $clog2(GROUP_SIZE);
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+
   logic    [   NUM_CTX-1:0] pend_other;
+  logic    [    GROUPS-1:0] group_other_q;
+  logic    [    GROUPS-1:0] group_wake_q;
+  logic    [    GROUPS-1:0] group_above_q;
+  logic    [GROUP_SIZE-1:0] local_above_q [GROUPS];
+
+  // Picks within each group
+  logic    [GROUP_SIZE-1:0] local_other   [GROUPS];
+  logic    [GROUP_SIZE-1:0] local_below   [GROUPS];
+  logic    [GROUP_SIZE-1:0] local_wake    [GROUPS];
+  logic    [GROUP_SIZE-1:0] local_grant   [GROUPS];
+  logic    [   LOCAL_W-1:0] local_index   [GROUPS];
+  logic    [CONFLICT_W-1:0] local_entry   [GROUPS];
+  source_e                  local_source  [GROUPS];
+
+  // Pick of a group
+  logic    [    GROUPS-1:0] group_other_above;
+  logic    [    GROUPS-1:0] group_other_grant;
+  logic    [    GROUPS-1:0] group_other_below;
+  logic    [    GROUPS-1:0] group_wake_grant;
+  logic    [    GROUPS-1:0] group_grant;
+  logic    [   GROUP_W-1:0] group_index;
   logic                     wake_pick_valid;
-  logic    [     CTX_W-1:0] wake_pick_ctx;
   logic                     other_pick_valid;
-  logic    [     CTX_W-1:0] other_pick_ctx;
-  logic    [     CTX_W-1:0] last_grant;
+  logic                     queued_ctx_valid;
+  logic    [     CTX_W-1:0] queued_ctx;
+  logic    [CONFLICT_W-1:0] queued_entry;
+  source_e                  queued_source;
+  logic    [   NUM_CTX-1:0] clear;
+  logic    [   NUM_CTX-1:0] pend_admit_next;
+  logic    [   NUM_CTX-1:0] pend_verdict_next;
+  logic    [   NUM_CTX-1:0] pend_lock_next;
+  logic    [   NUM_CTX-1:0] pend_done_next;
+  logic    [   NUM_CTX-1:0] pend_expire_next;
+  logic    [   NUM_CTX-1:0] pend_wake_next;
+  logic    [   NUM_CTX-1:0] pend_other_next;
+
   logic                     direct_valid;
+  logic                     pick_direct;
   logic    [     CTX_W-1:0] direct_ctx;
   source_e                  direct_source;
   logic                     direct_take;
@@ -88,28 +132,111 @@ module ukv_ctx_events
   assign verdict_data = verdict_t'(verdict_rdata);
   assign lock_data = lock_evt_t'(lock_rdata);
 
-  // Pick a wake-up first, then rotate over the other sources
+  // Lowest set bit of a vector as a one-hot vector
+  function automatic logic [GROUPS-1:0] lowest_group(input logic [GROUPS-1:0] bits);
+    logic [GROUPS-1:0] below;
+    below = '0;
+    for (int index = 1; index < GROUPS; index++) begin
+      below[index] = below[index-1] | bits[index-1];
+    end
+    return bits & ~below;
+  endfunction
+
+  // For each bit of a vector, whether a lower bit is set
+  function automatic logic [GROUPS-1:0] below_group(input logic [GROUPS-1:0] bits);
+    logic [GROUPS-1:0] below;
+    below = '0;
+    for (int index = 1; index < GROUPS; index++) begin
+      below[index] = below[index-1] | bits[index-1];
+    end
+    return below;
+  endfunction
+
+  function automatic logic [GROUP_SIZE-1:0] below_local(input logic [GROUP_SIZE-1:0] bits);
+    logic [GROUP_SIZE-1:0] below;
+    below = '0;
+    for (int index = 1; index < GROUP_SIZE; index++) begin
+      below[index] = below[index-1] | bits[index-1];
+    end
+    return below;
+  endfunction
+
   assign pend_other = pend_admit | pend_verdict | pend_lock | pend_done | pend_expire;
 
-  ukv_ctx_pick #(
-      .WIDTH (NUM_CTX),
-      .ROTATE(1'b0)
-  ) u_wake_pick (
-      .request(pend_wake),
-      .last   ('0),
-      .valid  (wake_pick_valid),
-      .index  (wake_pick_ctx)
-  );
+  // Pick within every group: the lowest wake-up, and the other sources in
+  // turn from the place after the group's last grant. A context has at most
+  // one pending event, so its grant names its source.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    logic [GROUP_SIZE-1:0] other;
+    logic [GROUP_SIZE-1:0] wake;
+    logic [GROUP_SIZE-1:0] above;
+    logic [GROUP_SIZE-1:0] from;
+    logic [GROUP_SIZE-1:0] grant;
 
-  ukv_ctx_pick #(
-      .WIDTH (NUM_CTX),
-      .ROTATE(1'b1)
-  ) u_other_pick (
-      .request(pend_other),
-      .last   (last_grant),
-      .valid  (other_pick_valid),
-      .index  (other_pick_ctx)
-  );
+    assign other = pend_other[group*GROUP_SIZE+:GROUP_SIZE];
+    assign wake  = pend_wake[group*GROUP_SIZE+:GROUP_SIZE];
+    assign above = other & local_above_q[group];
+    assign from  = (above != '0) ? above : other;
+
+    assign local_below[group] = below_local(from);
+    assign local_other[group] = from & ~local_below[group];
+    assign local_wake[group]  = wake & ~below_local(wake);
+    assign grant              = (group_wake_q != '0) ? local_wake[group] : local_other[group];
+    assign local_grant[group] = grant;
+
+    always_comb begin
+      local_index[group]  = '0;
+      local_entry[group]  = '0;
+      local_source[group] = SRC_EXPIRY;
+      for (int index = 0; index < GROUP_SIZE; index++) begin
+        if (grant[index]) begin
+          local_index[group] = local_index[group] | LOCAL_W'(index);
+          local_entry[group] = local_entry[group] | ctx_entry[group*GROUP_SIZE+index];
+        end
+      end
+      if ((local_other[group] & pend_admit[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
+        local_source[group] = SRC_ADMIT;
+      end else if ((local_other[group] & pend_verdict[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
+        local_source[group] = SRC_VERDICT;
+      end else if ((local_other[group] & pend_lock[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
+        local_source[group] = SRC_LOCK;
+      end else if ((local_other[group] & pend_done[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
+        local_source[group] = SRC_DONE;
+      end
+    end
+  end
+
+  // Pick a group: a wake-up first (lowest group), then the other sources in
+  // turn from the group after the last one granted
+  assign wake_pick_valid   = group_wake_q != '0;
+  assign other_pick_valid  = group_other_q != '0;
+  assign group_other_above = group_other_q & group_above_q;
+  assign group_other_below = below_group((group_other_above != '0) ? group_other_above :
+                                                                     group_other_q);
+  assign group_other_grant = ((group_other_above != '0) ? group_other_above : group_other_q) &
+      ~group_other_below;
+  assign group_wake_grant  = lowest_group(group_wake_q);
+  assign group_grant       = wake_pick_valid ? group_wake_grant : group_other_grant;
+
+  always_comb begin
+    logic [$bits(source_e)-1:0] source_bits;
+    group_index  = '0;
+    queued_entry = '0;
+    queued_ctx   = '0;
+    source_bits  = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group_grant[group]) begin
+        group_index  = group_index | GROUP_W'(group);
+        queued_entry = queued_entry | local_entry[group];
+        queued_ctx   = queued_ctx | CTX_W'(local_index[group]);
+        source_bits  = source_bits | local_source[group];
+      end
+    end
+    queued_ctx    = queued_ctx | CTX_W'({group_index, LOCAL_W'(0)});
+    queued_source = wake_pick_valid ? SRC_WAKE : source_e'(source_bits);
+  end
+
+  assign queued_ctx_valid = wake_pick_valid || other_pick_valid;
 
   // Choose an arriving event, in the order of one context's events
   always_comb begin
@@ -137,72 +264,89 @@ module ukv_ctx_events
 
   // Hand the arriving event to S0 when no pending bit is set. It skips its
   // pending bit, and a verdict or lock payload is written in time for the S0 read.
-  assign pick_direct = !wake_pick_valid && !other_pick_valid && direct_valid;
+  assign pick_direct = !queued_ctx_valid && direct_valid;
   assign direct_take = take && pick_direct;
 
-  assign pick_valid = wake_pick_valid || other_pick_valid || direct_valid;
-  assign pick_ctx    = wake_pick_valid ? wake_pick_ctx : other_pick_valid ? other_pick_ctx : direct_ctx;
+  assign pick_valid  = queued_ctx_valid || direct_valid;
+  assign pick_ctx    = queued_ctx_valid ? queued_ctx : direct_ctx;
+  assign pick_source = queued_ctx_valid ? queued_source : direct_source;
 
-  // Name the source of the picked context
-  always_comb begin
-    if (wake_pick_valid) begin
-      pick_source = SRC_WAKE;
-    end else if (!other_pick_valid) begin
-      pick_source = direct_source;
-    end else if (pend_admit[other_pick_ctx]) begin
-      pick_source = SRC_ADMIT;
-    end else if (pend_verdict[other_pick_ctx]) begin
-      pick_source = SRC_VERDICT;
-    end else if (pend_lock[other_pick_ctx]) begin
-      pick_source = SRC_LOCK;
-    end else if (pend_done[other_pick_ctx]) begin
-      pick_source = SRC_DONE;
-    end else begin
-      pick_source = SRC_EXPIRY;
-    end
+  // Take the entry of a direct admission from the port, because its conflict
+  // index is written in this cycle
+  assign pick_entry = queued_ctx_valid ? queued_entry :
+      (direct_source == SRC_ADMIT) ? admit_entry : ctx_entry[direct_ctx];
+
+  // Clear the pending bit of a taken pick, in every source because a context
+  // has one pending event
+  for (genvar group = 0; group < GROUPS; group++) begin : g_clear
+    assign clear[group*GROUP_SIZE+:GROUP_SIZE] =
+        (take && group_grant[group]) ? local_grant[group] : '0;
   end
 
-  // Set and clear the pending bits
+  // Set the pending bit of an arriving event that is not taken directly
+  always_comb begin
+    pend_admit_next   = pend_admit & ~clear;
+    pend_verdict_next = pend_verdict & ~clear;
+    pend_lock_next    = pend_lock & ~clear;
+    pend_done_next    = pend_done & ~clear;
+    pend_expire_next  = pend_expire & ~clear;
+    pend_wake_next    = pend_wake & ~clear;
+    if (admit_valid && !(direct_take && direct_source == SRC_ADMIT)) begin
+      pend_admit_next[admit_ctx] = 1'b1;
+    end
+    if (verdict_valid && !(direct_take && direct_source == SRC_VERDICT)) begin
+      pend_verdict_next[verdict.ctx] = 1'b1;
+    end
+    if (lock_valid && !(direct_take && direct_source == SRC_LOCK)) begin
+      pend_lock_next[lock_evt.ctx] = 1'b1;
+    end
+    if (done_valid && !(direct_take && direct_source == SRC_DONE)) begin
+      pend_done_next[done_ctx] = 1'b1;
+    end
+    if (expire_valid && !(direct_take && direct_source == SRC_EXPIRY)) begin
+      pend_expire_next[expire_ctx] = 1'b1;
+    end
+    if (wake_valid) begin
+      pend_wake_next[wake_ctx] = 1'b1;
+    end
+    pend_other_next = pend_admit_next | pend_verdict_next | pend_lock_next | pend_done_next |
+        pend_expire_next;
+  end
+
+  // Keep the pending bits, the pending groups and the places after the last
+  // grants, which are the lower set bits of the picked vectors
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend_admit   <= '0;
-      pend_verdict <= '0;
-      pend_lock    <= '0;
-      pend_done    <= '0;
-      pend_expire  <= '0;
-      pend_wake    <= '0;
-      last_grant   <= '0;
+      pend_admit    <= '0;
+      pend_verdict  <= '0;
+      pend_lock     <= '0;
+      pend_done     <= '0;
+      pend_expire   <= '0;
+      pend_wake     <= '0;
+      group_other_q <= '0;
+      group_wake_q  <= '0;
+      group_above_q <= '1;
+      for (int group = 0; group < GROUPS; group++) begin
+        local_above_q[group] <= '1;
+      end
     end else begin
-      if (take && pick_valid && !pick_direct) begin
-        case (pick_source)
-          SRC_ADMIT:   pend_admit[pick_ctx] <= 1'b0;
-          SRC_VERDICT: pend_verdict[pick_ctx] <= 1'b0;
-          SRC_LOCK:    pend_lock[pick_ctx] <= 1'b0;
-          SRC_DONE:    pend_done[pick_ctx] <= 1'b0;
-          SRC_EXPIRY:  pend_expire[pick_ctx] <= 1'b0;
-          default:     pend_wake[pick_ctx] <= 1'b0;
-        endcase
-        if (!wake_pick_valid) begin
-          last_grant <= pick_ctx;
+      pend_admit   <= pend_admit_next;
+      pend_verdict <= pend_verdict_next;
+      pend_lock    <= pend_lock_next;
+      pend_done    <= pend_done_next;
+      pend_expire  <= pend_expire_next;
+      pend_wake    <= pend_wake_next;
+      for (int group = 0; group < GROUPS; group++) begin
+        group_other_q[group] <= pend_other_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
+        group_wake_q[group]  <= pend_wake_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
+      end
+      if (take && !wake_pick_valid && other_pick_valid) begin
+        group_above_q <= group_other_below;
+        for (int group = 0; group < GROUPS; group++) begin
+          if (group_other_grant[group]) begin
+            local_above_q[group] <= local_below[group];
+          end
         end
-      end
-      if (admit_valid && !(direct_take && direct_source == SRC_ADMIT)) begin
-        pend_admit[admit_ctx] <= 1'b1;
-      end
-      if (verdict_valid && !(direct_take && direct_source == SRC_VERDICT)) begin
-        pend_verdict[verdict.ctx] <= 1'b1;
-      end
-      if (lock_valid && !(direct_take && direct_source == SRC_LOCK)) begin
-        pend_lock[lock_evt.ctx] <= 1'b1;
-      end
-      if (done_valid && !(direct_take && direct_source == SRC_DONE)) begin
-        pend_done[done_ctx] <= 1'b1;
-      end
-      if (expire_valid && !(direct_take && direct_source == SRC_EXPIRY)) begin
-        pend_expire[expire_ctx] <= 1'b1;
-      end
-      if (wake_valid) begin
-        pend_wake[wake_ctx] <= 1'b1;
       end
     end
   end

@@ -16,7 +16,9 @@ package ukv_ctx_pkg;
     PH_CHECK   = 4'd8,
     PH_RELEASE = 4'd9,
     PH_RESTART = 4'd10,
-    PH_RESPOND = 4'd11
+    PH_RESPOND = 4'd11,
+    PH_ERR_WAIT = 4'd12,
+    PH_RETRY   = 4'd13
   } phase_e;
 
   // Event sources into the pipeline
@@ -42,7 +44,7 @@ package ukv_ctx_pkg;
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 32'h8020_0003;
   localparam logic [LFSR_W-1:0] LFSR_SEED = 32'h1D87_2B41;
 
-  // Fields written once at admission
+  // Fields written once at admission, kept in a RAM read in S0
   typedef struct packed {
     logic                   is_put;
     logic [TABLE_W-1:0]     table_id;
@@ -51,18 +53,21 @@ package ukv_ctx_pkg;
     status_e                status;
   } ctx_info_t;
 
-  // Control state, reset
+  // Control state, reset. err_count counts the error restarts of the request
+  // and err_seen records that one of its reads failed
   typedef struct packed {
-    phase_e  phase;
-    logic    writer;
-    logic    owner;
-    logic    lock_path;
-    logic    held;
-    logic    fresh;
-    status_e final_status;
+    phase_e                  phase;
+    logic                    writer;
+    logic                    owner;
+    logic                    lock_path;
+    logic                    held;
+    logic                    fresh;
+    status_e                 final_status;
+    logic [ERR_BUDGET_W-1:0] err_count;
+    logic                    err_seen;
   } ctx_ctrl_t;
 
-  // Candidate and result fields
+  // Candidate and result fields, kept in a RAM read in S0
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [OBJ_LINES_W-1:0] lines;

@@ -96,6 +96,7 @@ class Bench:
         dut.table_geom.value = geom
         dut.backoff_base.value = self.backoff_base
         dut.backoff_max.value = self.backoff_max
+        dut.error_budget.value = getattr(self, "error_budget", 0)
 
     def idle_inputs(self):
         dut = self.dut
@@ -940,15 +941,27 @@ async def test_backoff_whole_lap(dut):
     bench.admit(ctx, get_req(0x6543_2100))
     await bench.wait_until(lambda: ctx in bench.held_reads, 40, "bucket read")
 
-    # Step the jitter source with one-cycle backoffs until its low byte is zero
+    # Step the jitter source with one-cycle backoffs until its low byte is zero.
+    # A request fails at most RETRY_BUDGET attempts, which the checker asserts,
+    # so a new request takes over before that.
     steps = 0
+    retries = 0
     while True:
         bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x77, lines=1)
         await bench.wait_until(lambda: ctx in bench.held_reads, 40, "object read")
         if bench.model.lfsr.value & 0xFF == 0:
             break
+        if retries == RETRY_BUDGET - 1:
+            bench.send_verdict(ctx, verdict=VD_NOT_FOUND)
+            await bench.drain()
+            (ctx,) = await claim_contexts(bench, 1)
+            bench.admit(ctx, get_req(0x6543_2100))
+            await bench.wait_until(lambda: ctx in bench.held_reads, 40, "bucket read")
+            retries = 0
+            continue
         bench.send_verdict(ctx, verdict=VD_RETRY, attempt=1)
         await bench.wait_until(lambda: ctx in bench.held_reads, 80, "bucket read after backoff")
+        retries += 1
         steps += 1
     bench.log.info("jitter low byte zero after %d backoffs", steps)
 

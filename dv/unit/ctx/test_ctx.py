@@ -19,6 +19,16 @@ TESTS = [
     "test_random_seed2",
     "test_random_seed3",
 ]
+RECOVERY_TESTS = [
+    "test_recover_get",
+    "test_budget_exhausted",
+    "test_backoff_of_latest_attempt",
+    "test_put_recovery",
+    "test_lease_expired_retry",
+    "test_exhausted_under_lock",
+    "test_recovery_random_budget2",
+    "test_recovery_random_budget7",
+]
 
 
 def sources():
@@ -58,6 +68,19 @@ def test_ctx(runner, name):
     runner.test(
         hdl_toplevel="ukv_ctx_tb",
         test_module="tb_ctx",
+        testcase=name,
+        build_dir=BUILD,
+        test_dir=Path(__file__).parent,
+        seed=1,
+        results_xml=str(BUILD / f"results_{name}.xml"),
+    )
+
+
+@pytest.mark.parametrize("name", RECOVERY_TESTS)
+def test_ctx_recovery(runner, name):
+    runner.test(
+        hdl_toplevel="ukv_ctx_tb",
+        test_module="tb_ctx_recovery",
         testcase=name,
         build_dir=BUILD,
         test_dir=Path(__file__).parent,

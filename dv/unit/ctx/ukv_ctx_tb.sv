@@ -12,6 +12,7 @@ module ukv_ctx_tb
     input logic [NUM_TABLES*GEOM_W-1:0] table_geom,
     input logic [                 15:0] backoff_base,
     input logic [                  3:0] backoff_max,
+    input logic [     ERR_BUDGET_W-1:0] error_budget,
 
     // Admission
     output logic                   free_valid,
@@ -65,7 +66,7 @@ module ukv_ctx_tb
     // Lock commands and events
     output logic                   lock_valid,
     output logic [      CTX_W-1:0] lock_ctx,
-    output logic [            1:0] lock_op,
+    output logic [            2:0] lock_op,
     output logic                   lock_is_put,
     output logic [    TABLE_W-1:0] lock_table,
     output logic [LINE_ADDR_W-1:0] lock_line_addr,
@@ -151,6 +152,7 @@ module ukv_ctx_tb
     cfg_bus.cfg.backoff_base = backoff_base;
     cfg_bus.cfg.backoff_max  = backoff_max;
     cfg_bus.cfg.retry_budget = RETRY_BUDGET_RESET;
+    cfg_bus.cfg.error_budget = error_budget;
   end
 
   // Flatten the paths

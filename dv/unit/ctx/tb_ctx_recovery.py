@@ -1,0 +1,352 @@
+"""Unit tests of completion-error recovery in the context table."""
+
+import cocotb
+
+import tb_ctx
+from ctx_model import (
+    LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_RELEASE, LK_RESTART,
+    RD_BUCKET, RD_LINE0, RD_OBJECT, RD_VERSION, SRC_EXPIRY, ST_ERROR, ST_OK,
+    VD_CANDIDATE, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND,
+    VD_OBJECT_OK, VD_RETRY, Outcome, SeqModel, backoff_delay,
+)
+from tb_ctx import Bench, RandomTraffic, claim_contexts, get_req, put_req
+
+LK_RETRY = 4
+STAT_ERR_RECOVERED = 37
+STAT_ERR_FAILED = 38
+
+# The bench compares these counters too in the runs of this module
+tb_ctx.CHECKED_STATS.update({STAT_ERR_RECOVERED, STAT_ERR_FAILED})
+
+
+class RecoveryModel(SeqModel):
+    """Sequencer rules with error restarts against the error budget."""
+
+    def __init__(self, bases, geoms, backoff_base, backoff_max, error_budget):
+        self.error_budget = error_budget
+        super().__init__(bases, geoms, backoff_base, backoff_max)
+
+    def admit(self, ctx, req):
+        super().admit(ctx, req)
+        self.ctx[ctx].err_count = 0
+        self.ctx[ctx].err_seen = False
+
+    def _respond(self, out, ctx, status, value_len=0, version=0):
+        super()._respond(out, ctx, status, value_len, version)
+        state = self.ctx[ctx]
+        if status == ST_ERROR and getattr(state, "err_seen", False):
+            out.stats.add(STAT_ERR_FAILED)
+        if status != ST_ERROR and getattr(state, "err_count", 0):
+            out.stats.add(STAT_ERR_RECOVERED)
+
+    def _on_verdict(self, out, ctx, v):
+        state = self.ctx[ctx]
+        if v["verdict"] == VD_ERROR:
+            state.err_seen = True
+            if state.err_count < self.error_budget:
+                state.err_count += 1
+                if state.held:
+                    # Read again under the lock while the lease runs
+                    state.final_status = ST_ERROR
+                    state.phase = "RETRY"
+                    self._lock(out, ctx, LK_RETRY, lines=0)
+                else:
+                    out.backoff = backoff_delay(v["attempt"], self.backoff_base,
+                                                self.backoff_max, self.lfsr.value)
+                    self.lfsr.step()
+                    state.phase = "BACKOFF" if state.phase == "BUCKET" else "ERR_WAIT"
+                return
+        super()._on_verdict(out, ctx, v)
+
+    def process(self, source, ctx, payload=None):
+        state = self.ctx[ctx]
+        if source == SRC_EXPIRY and state.phase == "ERR_WAIT":
+            out = Outcome()
+            use_line0 = state.req.is_put or state.lock_path
+            self._read(out, ctx, RD_LINE0 if use_line0 else RD_OBJECT)
+            return out
+        return super().process(source, ctx, payload)
+
+
+class RecoveryBench(Bench):
+    def __init__(self, dut, seed, error_budget=2, **kwargs):
+        self.error_budget = error_budget
+        super().__init__(dut, seed, **kwargs)
+        self.model = RecoveryModel(self.bases, self.geoms, self.backoff_base, self.backoff_max,
+                                   error_budget)
+
+    def set_error_budget(self, budget):
+        """Change the budget between requests, as software would."""
+        self.error_budget = budget
+        self.model.error_budget = budget
+        self.dut.error_budget.value = budget
+
+
+async def new_bench(dut, seed, error_budget=2, **kwargs):
+    bench = RecoveryBench(dut, seed, error_budget=error_budget, **kwargs)
+    await bench.start()
+    bench.done_policy = lambda ctx: 1
+    return bench
+
+
+async def next_read(bench, ctx, kind, locked=False, limit=2000):
+    """Wait for the next read of ctx and check its kind."""
+    await bench.wait_until(lambda: ctx in bench.held_reads, limit, f"read of ctx {ctx}")
+    rd = bench.held_reads[ctx]
+    if rd["kind"] != kind or rd["locked"] != locked:
+        raise AssertionError(f"ctx {ctx}: read {rd}, expected kind {kind} locked {locked}")
+    return rd
+
+
+async def next_lock(bench, ctx, op, limit=200):
+    await bench.wait_until(lambda: ctx in bench.held_locks, limit, f"lock command of ctx {ctx}")
+    cmd = bench.held_locks[ctx]
+    if cmd["op"] != op:
+        raise AssertionError(f"ctx {ctx}: lock command {cmd}, expected op {op}")
+    return cmd
+
+
+def answers(bench, ctx, since):
+    return [s for c, x, s in bench.resp_log if x == ctx and c >= since]
+
+
+def last_rd(bench, ctx):
+    return [rd for _, x, rd in bench.rd_log if x == ctx][-1]
+
+
+@cocotb.test()
+async def test_recover_get(dut):
+    """A failed bucket read restarts at the bucket, a failed version re-read at the object."""
+    bench = await new_bench(dut, seed=11, error_budget=2)
+    (ctx,) = await claim_contexts(bench, 1)
+    start = bench.cycle
+    bench.admit(ctx, get_req(0x1357_9BDF, table=3))
+    rd = await next_read(bench, ctx, RD_BUCKET)
+    if not rd["fresh"]:
+        raise AssertionError("first bucket read not fresh")
+    bench.send_verdict(ctx, verdict=VD_ERROR, attempt=0)
+
+    # The bucket is read again after the backoff of the first attempt, not fresh
+    rd = await next_read(bench, ctx, RD_BUCKET)
+    if rd["fresh"]:
+        raise AssertionError("bucket read after an error restart marked fresh")
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x4_5678_9ABC, lines=5)
+    await next_read(bench, ctx, RD_OBJECT)
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x10, value_len=100)
+    await next_read(bench, ctx, RD_VERSION)
+    bench.send_verdict(ctx, verdict=VD_ERROR, attempt=0)
+
+    # The object of the same candidate is read again, whole
+    await next_read(bench, ctx, RD_OBJECT)
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x12, value_len=100)
+    await next_read(bench, ctx, RD_VERSION)
+    bench.send_verdict(ctx, verdict=VD_HIT, version=0x12, value_len=100)
+    await bench.drain()
+    if answers(bench, ctx, start) != [ST_OK]:
+        raise AssertionError(f"answered {answers(bench, ctx, start)}")
+    expiries = [c for c, x, s in bench.trace_log if x == ctx and s == SRC_EXPIRY and c >= start]
+    if len(expiries) != 2:
+        raise AssertionError(f"{len(expiries)} backoffs for two error restarts")
+    bench.log.info("GET recovered from a bucket and a version error")
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_budget_exhausted(dut):
+    """The error after the last restart answers ERROR, a budget of 0 at the first error."""
+    bench = await new_bench(dut, seed=12, error_budget=1)
+    for budget in (1, 0):
+        bench.set_error_budget(budget)
+        await bench.wait_cycles(2)
+        (ctx,) = await claim_contexts(bench, 1)
+        start = bench.cycle
+        bench.admit(ctx, get_req(0x2468_ACE0 + budget))
+        await next_read(bench, ctx, RD_BUCKET)
+        bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x777, lines=2)
+        for _ in range(budget):
+            await next_read(bench, ctx, RD_OBJECT)
+            bench.send_verdict(ctx, verdict=VD_ERROR, attempt=0)
+        await next_read(bench, ctx, RD_OBJECT)
+        bench.send_verdict(ctx, verdict=VD_ERROR, attempt=0)
+        await bench.drain()
+        if answers(bench, ctx, start) != [ST_ERROR]:
+            raise AssertionError(f"budget {budget}: answered {answers(bench, ctx, start)}")
+        if last_rd(bench, ctx)["kind"] != RD_OBJECT:
+            raise AssertionError("read after the last error")
+        bench.log.info("budget %d: ERROR after %d restarts", budget, budget)
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_backoff_of_latest_attempt(dut):
+    """An error restart waits the backoff of the latest failed attempt."""
+    bench = await new_bench(dut, seed=13, error_budget=2, backoff_base=16, backoff_max=3)
+    (ctx,) = await claim_contexts(bench, 1)
+    bench.admit(ctx, get_req(0x0F0F_1234))
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x999, lines=1)
+    await next_read(bench, ctx, RD_OBJECT)
+    bench.send_verdict(ctx, verdict=VD_RETRY, attempt=3)
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x999, lines=1)
+    await next_read(bench, ctx, RD_OBJECT)
+
+    # The validator reports the three failed attempts with the error
+    lfsr = bench.model.lfsr.value
+    bench.send_verdict(ctx, verdict=VD_ERROR, attempt=3)
+    decided = bench.cycle
+    await next_read(bench, ctx, RD_OBJECT)
+    waited = bench.rd_log[-1][0] - decided
+    delay = backoff_delay(3, 16, 3, lfsr)
+    if delay < 64 or waited < delay:
+        raise AssertionError(f"error restart waited {waited} cycles, backoff of attempt 3 is {delay}")
+    bench.send_verdict(ctx, verdict=VD_NOT_FOUND)
+    await bench.drain()
+    bench.log.info("error restart after attempt 3 waited %d cycles for a backoff of %d", waited, delay)
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_put_recovery(dut):
+    """A PUT's first-line read restarts unlocked, its locked read is sent again under LK_RETRY."""
+    bench = await new_bench(dut, seed=14, error_budget=3)
+    (ctx,) = await claim_contexts(bench, 1)
+    start = bench.cycle
+    bench.admit(ctx, put_req(0x5555_0101, new_lines=3))
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x1_0000, lines=4)
+    await next_read(bench, ctx, RD_LINE0)
+    bench.send_verdict(ctx, verdict=VD_ERROR, attempt=0)
+    await next_read(bench, ctx, RD_LINE0)
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x20)
+    cmd = await next_lock(bench, ctx, LK_ACQUIRE)
+    bench.send_lock_evt(ctx, LE_GRANTED, cmd["version"])
+    await next_read(bench, ctx, RD_LINE0, locked=True)
+    bench.send_verdict(ctx, verdict=VD_ERROR)
+    cmd = await next_lock(bench, ctx, LK_RETRY)
+    if cmd["version"] != 0x20:
+        raise AssertionError(f"LK_RETRY with version {cmd['version']:#x}")
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x20)
+    await next_read(bench, ctx, RD_LINE0, locked=True)
+    bench.send_verdict(ctx, verdict=VD_CHECK_OK)
+    cmd = await next_lock(bench, ctx, LK_RELEASE)
+    if cmd["lines"] != 3:
+        raise AssertionError("release without the new image")
+    bench.send_lock_evt(ctx, LE_RELEASED)
+    await bench.drain()
+    if answers(bench, ctx, start) != [ST_OK]:
+        raise AssertionError(f"answered {answers(bench, ctx, start)}")
+    bench.log.info("PUT recovered from an unlocked and a locked read error")
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_lease_expired_retry(dut):
+    """LE_RELEASED after LK_RETRY answers ERROR and hands the entry to the waiters."""
+    bench = await new_bench(dut, seed=15, error_budget=2)
+    owner, waiter = await claim_contexts(bench, 2)
+    key = 0x7777_0042
+    start = bench.cycle
+    bench.admit(owner, put_req(key, new_lines=1))
+    await next_read(bench, owner, RD_BUCKET)
+    bench.admit(waiter, get_req(key))
+    await bench.wait_cycles(10)
+    bench.send_verdict(owner, verdict=VD_CANDIDATE, line_addr=0x2_0000, lines=1)
+    await next_read(bench, owner, RD_LINE0)
+    bench.send_verdict(owner, verdict=VD_OBJECT_OK, version=0x40)
+    await next_lock(bench, owner, LK_ACQUIRE)
+    bench.send_lock_evt(owner, LE_GRANTED, 0x40)
+    await next_read(bench, owner, RD_LINE0, locked=True)
+    bench.send_verdict(owner, verdict=VD_ERROR)
+    await next_lock(bench, owner, LK_RETRY)
+    await bench.wait_cycles(20)
+    if waiter in bench.held_reads:
+        raise AssertionError("waiter started while the owner holds the lock")
+    bench.send_lock_evt(owner, LE_RELEASED, 0x42)
+    await next_read(bench, waiter, RD_BUCKET, limit=100)
+    bench.send_verdict(waiter, verdict=VD_NOT_FOUND)
+    await bench.drain()
+    if answers(bench, owner, start) != [ST_ERROR]:
+        raise AssertionError(f"owner answered {answers(bench, owner, start)}")
+    bench.log.info("lease expiry at LK_RETRY answered ERROR and woke the waiter")
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_exhausted_under_lock(dut):
+    """A locked GET with no restart left releases, then answers ERROR."""
+    bench = await new_bench(dut, seed=16, error_budget=1)
+    (ctx,) = await claim_contexts(bench, 1)
+    start = bench.cycle
+    bench.admit(ctx, get_req(0x3333_0077))
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x3_0000, lines=2)
+    await next_read(bench, ctx, RD_OBJECT)
+    bench.send_verdict(ctx, verdict=VD_FALLBACK, line_addr=0x3_0000, lines=2, version=0x60,
+                       attempt=4)
+    await next_lock(bench, ctx, LK_ACQUIRE)
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x60)
+    await next_read(bench, ctx, RD_OBJECT, locked=True)
+    bench.send_verdict(ctx, verdict=VD_ERROR)
+    await next_lock(bench, ctx, LK_RETRY)
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x60)
+    await next_read(bench, ctx, RD_OBJECT, locked=True)
+    bench.send_verdict(ctx, verdict=VD_ERROR)
+    cmd = await next_lock(bench, ctx, LK_RELEASE)
+    if cmd["lines"] != 0:
+        raise AssertionError("final release of a GET with an image")
+    bench.send_lock_evt(ctx, LE_RELEASED, 0x62)
+    await bench.drain()
+    if answers(bench, ctx, start) != [ST_ERROR]:
+        raise AssertionError(f"answered {answers(bench, ctx, start)}")
+    bench.log.info("locked GET released and answered ERROR with no restart left")
+    await bench.check_free_list_full()
+
+
+class RecoveryTraffic(RandomTraffic):
+    """Random traffic with more failed reads, and lock answers to LK_RETRY."""
+
+    def read(self, ctx, rd):
+        if rd["kind"] == RD_BUCKET and rd["fresh"]:
+            self.attempts[ctx] = 0
+        if self.rng.random() < 0.12:
+            return self.rng.randint(1, 30), dict(verdict=VD_ERROR, attempt=self.attempts.get(ctx, 0))
+        return super().read(ctx, rd)
+
+    def lock(self, ctx, cmd):
+        if cmd["op"] == LK_RETRY:
+            latency = self.rng.randint(1, 40)
+            if self.rng.random() < 0.8:
+                return latency, dict(evt=LE_GRANTED, version=cmd["version"])
+            return latency, dict(evt=LE_RELEASED, version=cmd["version"] + 2)
+        return super().lock(ctx, cmd)
+
+
+async def recovery_random(dut, seed, budget, cycles=6000):
+    bench = await new_bench(dut, seed=seed, error_budget=budget)
+    traffic = RecoveryTraffic(bench)
+    traffic.install()
+    await bench.wait_cycles(cycles)
+    traffic.admitting = False
+    await bench.drain()
+    if bench.admitted_total != bench.responded_total:
+        raise AssertionError("admitted and answered counts differ")
+    ops = [cmd["op"] for _, _, cmd in bench.lock_log]
+    bench.log.info("budget %d: %d requests, %d LK_RETRY, %d restarts, %d acquires", budget,
+                   bench.admitted_total, ops.count(LK_RETRY), ops.count(LK_RESTART),
+                   ops.count(LK_ACQUIRE))
+    if not ops.count(LK_RETRY):
+        raise AssertionError("random run sent no LK_RETRY")
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_recovery_random_budget2(dut):
+    """Random traffic with failed reads against the model, error budget 2."""
+    await recovery_random(dut, 21, 2)
+
+
+@cocotb.test()
+async def test_recovery_random_budget7(dut):
+    """Random traffic with failed reads against the model, error budget 7."""
+    await recovery_random(dut, 22, 7)
