@@ -85,7 +85,7 @@ module ukv_ctx
   lock_evt_t                    s2_lock;
   logic      [      ADDR_W-1:0] s2_bucket_addr;
   logic      [ADDR_W-LINE_SHIFT-1:0] s2_table_base;
-  logic      [        GEOM_MAX-1:0] s2_index_mask;
+  logic      [      GEOM_MAX-1:0] s2_index_mask;
   update_t                      s2_update;
 
   logic                         s3_valid;
@@ -100,11 +100,11 @@ module ukv_ctx
   logic      [NUM_CONFLICT-1:0] entry_chain;
 
   // Configuration, registered at the unit's edge
-  logic      [ADDR_W-LINE_SHIFT-1:0] tbl_base_q   [TABLES];
-  logic      [        GEOM_MAX-1:0] tbl_mask_q   [TABLES];
-  logic      [                15:0] backoff_base_q;
-  logic      [                 3:0] backoff_max_q;
-  logic      [    ERR_BUDGET_W-1:0] error_budget_q;
+  logic      [ADDR_W-LINE_SHIFT-1:0] tbl_base_q     [TABLES];
+  logic      [      GEOM_MAX-1:0] tbl_mask_q     [TABLES];
+  logic      [              15:0] backoff_base_q;
+  logic      [               3:0] backoff_max_q;
+  logic      [  ERR_BUDGET_W-1:0] error_budget_q;
 
   localparam ctx_ctrl_t CTRL_RESET = '{
       phase: PH_IDLE,
@@ -263,9 +263,9 @@ module ukv_ctx
       .expire_ctx   (expire_ctx),
       .wake_valid   (s3_valid && s3_update.wake),
       .wake_ctx     (s3_update.wake_ctx),
-      .pick_valid   (pick_valid),
       .ctx_entry    (ctx_entry),
       .admit_entry  (admit.admit.hash[CONFLICT_W-1:0]),
+      .pick_valid   (pick_valid),
       .pick_ctx     (pick_ctx),
       .pick_entry   (pick_entry),
       .pick_source  (pick_source),

@@ -6,20 +6,20 @@ module ukv_ctx_decide
 #(
     parameter bit PUT_EN = 1'b1
 ) (
-    input source_e                source,
-    input logic      [ CTX_W-1:0] ctx,
-    input ctx_info_t              info,
-    input ctx_ctrl_t              ctrl,
-    input ctx_data_t              data,
-    input logic      [ CTX_W-1:0] next,
-    input entry_t                 entry,
-    input verdict_t               verdict,
-    input lock_evt_t              lock_evt,
-    input logic      [ADDR_W-1:0] bucket_addr,
-    input logic      [      15:0] backoff_base,
-    input logic      [       3:0] backoff_max,
-    input logic [ERR_BUDGET_W-1:0] error_budget,
-    input logic      [LFSR_W-1:0] lfsr,
+    input source_e                      source,
+    input logic      [       CTX_W-1:0] ctx,
+    input ctx_info_t                    info,
+    input ctx_ctrl_t                    ctrl,
+    input ctx_data_t                    data,
+    input logic      [       CTX_W-1:0] next,
+    input entry_t                       entry,
+    input verdict_t                     verdict,
+    input lock_evt_t                    lock_evt,
+    input logic      [      ADDR_W-1:0] bucket_addr,
+    input logic      [            15:0] backoff_base,
+    input logic      [             3:0] backoff_max,
+    input logic      [ERR_BUDGET_W-1:0] error_budget,
+    input logic      [      LFSR_W-1:0] lfsr,
 
     output update_t update
 );
@@ -29,11 +29,11 @@ module ukv_ctx_decide
   logic                   is_put;
   logic [OBJ_LINES_W-1:0] new_lines;
   logic                   restart_left;
-  logic [ATTEMPT_W-1:0] attempt;
-  logic [ATTEMPT_W-1:0] shift;
-  logic [   SPAN_W-1:0] span;
-  logic [   SPAN_W-1:0] jitter;
-  logic [  DELAY_W-1:0] delay;
+  logic [  ATTEMPT_W-1:0] attempt;
+  logic [  ATTEMPT_W-1:0] shift;
+  logic [     SPAN_W-1:0] span;
+  logic [     SPAN_W-1:0] jitter;
+  logic [    DELAY_W-1:0] delay;
 
   // The payloads carry their context again, and the jitter needs only the
   // span's width
