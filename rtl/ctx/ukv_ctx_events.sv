@@ -132,16 +132,6 @@ module ukv_ctx_events
   assign verdict_data = verdict_t'(verdict_rdata);
   assign lock_data = lock_evt_t'(lock_rdata);
 
-  // Lowest set bit of a vector as a one-hot vector
-  function automatic logic [GROUPS-1:0] lowest_group(input logic [GROUPS-1:0] bits);
-    logic [GROUPS-1:0] below;
-    below = '0;
-    for (int index = 1; index < GROUPS; index++) begin
-      below[index] = below[index-1] | bits[index-1];
-    end
-    return bits & ~below;
-  endfunction
-
   // For each bit of a vector, whether a lower bit is set
   function automatic logic [GROUPS-1:0] below_group(input logic [GROUPS-1:0] bits);
     logic [GROUPS-1:0] below;
@@ -215,7 +205,7 @@ module ukv_ctx_events
                                                                      group_other_q);
   assign group_other_grant = ((group_other_above != '0) ? group_other_above : group_other_q) &
       ~group_other_below;
-  assign group_wake_grant  = lowest_group(group_wake_q);
+  assign group_wake_grant  = group_wake_q & ~below_group(group_wake_q);
   assign group_grant       = wake_pick_valid ? group_wake_grant : group_other_grant;
 
   always_comb begin
