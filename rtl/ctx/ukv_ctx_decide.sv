@@ -210,19 +210,22 @@ module ukv_ctx_decide
           VD_ERROR: begin
             // A failed read: read again under the held lock, or back off and
             // restart the attempt at its bucket or object read
-            ctrl_next.err_seen = 1'b1;
             if (restart_left) begin
               ctrl_next.err_count = ctrl.err_count + 1'b1;
               if (ctrl.held) begin
+                ctrl_next.err_seen = 1'b1;
                 issue_lock = 1'b1;
                 lock_op = LK_RETRY;
                 ctrl_next.final_status = ST_ERROR;
                 ctrl_next.phase = PH_RETRY;
               end else begin
+                // A PUT goes back to the bucket, because its object may have
+                // moved during the backoff
                 update.backoff  = 1'b1;
-                ctrl_next.phase = (ctrl.phase == PH_BUCKET) ? PH_BACKOFF : PH_ERR_WAIT;
+                ctrl_next.phase = (ctrl.phase == PH_BUCKET || is_put) ? PH_BACKOFF : PH_ERR_WAIT;
               end
             end else begin
+              ctrl_next.err_seen = 1'b1;
               exit_now = 1'b1;
               exit_status = ST_ERROR;
             end
@@ -238,6 +241,7 @@ module ukv_ctx_decide
         case (lock_evt.evt)
           LE_GRANTED: begin
             ctrl_next.held = 1'b1;
+            ctrl_next.err_seen = 1'b0;
             data_next.version = lock_evt.version;
             issue_rd = 1'b1;
             rd_kind = is_put ? RD_LINE0 : RD_OBJECT;

@@ -54,7 +54,7 @@ package ukv_ctx_pkg;
   } ctx_info_t;
 
   // Control state, reset. err_count counts the error restarts of the request
-  // and err_seen records that one of its reads failed
+  // and err_seen marks an ERROR answer that a failed read decided
   typedef struct packed {
     phase_e                  phase;
     logic                    writer;

@@ -5,7 +5,7 @@ import cocotb
 import tb_ctx
 from ctx_model import (
     LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_RELEASE, LK_RESTART,
-    RD_BUCKET, RD_LINE0, RD_OBJECT, RD_VERSION, SRC_EXPIRY, ST_ERROR, ST_OK,
+    RD_BUCKET, RD_LINE0, RD_OBJECT, RD_VERSION, SRC_EXPIRY, SRC_LOCK, ST_ERROR, ST_OK,
     VD_CANDIDATE, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND,
     VD_OBJECT_OK, VD_RETRY, Outcome, SeqModel, backoff_delay,
 )
@@ -42,11 +42,12 @@ class RecoveryModel(SeqModel):
     def _on_verdict(self, out, ctx, v):
         state = self.ctx[ctx]
         if v["verdict"] == VD_ERROR:
-            state.err_seen = True
+            # Only an ERROR that a failed read decides counts as failed
             if state.err_count < self.error_budget:
                 state.err_count += 1
                 if state.held:
                     # Read again under the lock while the lease runs
+                    state.err_seen = True
                     state.final_status = ST_ERROR
                     state.phase = "RETRY"
                     self._lock(out, ctx, LK_RETRY, lines=0)
@@ -54,12 +55,17 @@ class RecoveryModel(SeqModel):
                     out.backoff = backoff_delay(v["attempt"], self.backoff_base,
                                                 self.backoff_max, self.lfsr.value)
                     self.lfsr.step()
-                    state.phase = "BACKOFF" if state.phase == "BUCKET" else "ERR_WAIT"
+                    # A PUT restarts at the bucket, its object may have moved
+                    restart_bucket = state.phase == "BUCKET" or state.req.is_put
+                    state.phase = "BACKOFF" if restart_bucket else "ERR_WAIT"
                 return
+            state.err_seen = True
         super()._on_verdict(out, ctx, v)
 
     def process(self, source, ctx, payload=None):
         state = self.ctx[ctx]
+        if source == SRC_LOCK and payload["evt"] == LE_GRANTED:
+            state.err_seen = False
         if source == SRC_EXPIRY and state.phase == "ERR_WAIT":
             out = Outcome()
             use_line0 = state.req.is_put or state.lock_path
@@ -208,7 +214,7 @@ async def test_backoff_of_latest_attempt(dut):
 
 @cocotb.test()
 async def test_put_recovery(dut):
-    """A PUT's first-line read restarts unlocked, its locked read is sent again under LK_RETRY."""
+    """A PUT's failed first-line read restarts at the bucket, its locked read is sent again under LK_RETRY."""
     bench = await new_bench(dut, seed=14, error_budget=3)
     (ctx,) = await claim_contexts(bench, 1)
     start = bench.cycle
@@ -217,6 +223,8 @@ async def test_put_recovery(dut):
     bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x1_0000, lines=4)
     await next_read(bench, ctx, RD_LINE0)
     bench.send_verdict(ctx, verdict=VD_ERROR, attempt=0)
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x1_0000, lines=4)
     await next_read(bench, ctx, RD_LINE0)
     bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x20)
     cmd = await next_lock(bench, ctx, LK_ACQUIRE)
