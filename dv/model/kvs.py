@@ -139,6 +139,7 @@ class KvsModel:
         self.deferred = []
         self.responses = 0
         self.lost = {}
+        self.open = {}
 
     @staticmethod
     def ident(client_ip, client_port, request_id):
@@ -152,6 +153,7 @@ class KvsModel:
             if ident in self.records:
                 raise ValueError(f"request id {request.request_id} used twice")
             self.records[ident] = record
+            self.open[ident] = record
         return record
 
     def entry(self, table, key):
@@ -177,6 +179,7 @@ class KvsModel:
             self.problems.append(f"{now}: second response to request {response.request_id}")
             return record
         record.response = response
+        self.open.pop(ident, None)
         record.answered = now
         request = record.request
         where = f"request {request.request_id} ({'GET' if request.opcode == OP_GET else 'PUT'} key {request.key!r})"
@@ -306,4 +309,4 @@ class KvsModel:
         return problems
 
     def outstanding(self):
-        return [r for r in self.records.values() if r.response is None]
+        return list(self.open.values())

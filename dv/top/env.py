@@ -7,6 +7,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
 from cocotbext.pcie.core import RootComplex
 from cocotbext.pcie.core.tlp import Tlp, TlpAttr, TlpType
 from pyuvm import ConfigDB, uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber
@@ -116,13 +117,13 @@ class MacRxDriver(uvm_component):
             self.current = None
             self.index = 0
 
-    def drive(self, now):
+    def drive(self, now, force=False):
         if self.holding:
             return
         if self.current is None and self.queue and self.queue[0]["not_before"] <= now:
             self.current = self.queue.popleft()
             self.index = 0
-        if self.current is None or self.tb.rng.random() < self.tb.cfg.mac_rx_gap:
+        if self.current is None or (not force and self.tb.rng.random() < self.tb.cfg.mac_rx_gap):
             self.tvalid.set(0)
             return
         data, keep, last = self.current["beats"][self.index]
@@ -275,6 +276,7 @@ class PcieLink(uvm_component):
         self.rx_low = 0
         self.tx_ready_override = None
         self.held_classes = set()
+        self.last_credit_release = {}
 
     # engine to host
     def sample(self, now):
@@ -345,17 +347,18 @@ class PcieLink(uvm_component):
             self.tb.fabric.delivered(tlp, read, now)
             self.rx_current = None
 
-    def drive(self, now):
+    def drive(self, now, force=False):
         self.tx_ready.set(self.tx_ready_override if self.tx_ready_override is not None
                           else int(self.tb.rng.random() < self.tb.cfg.pcie_tx_ready))
         released = self.tb.fabric.take_credit_release(CREDIT_LIMITS, self.held_classes)
         for name, signal in self.cred_in.items():
             signal.set(released[name])
+        self.last_credit_release = released
         if self.rx_holding:
             return
         if self.rx_current is None:
             picked = None
-            if self.tb.rng.random() >= self.tb.cfg.pcie_rx_gap:
+            if force or self.tb.rng.random() >= self.tb.cfg.pcie_rx_gap:
                 picked = self.tb.fabric.next_for_engine(self.engine_credit)
             if picked is None:
                 self.rx["valid"].set(0)
@@ -472,6 +475,7 @@ class Testbench:
         self.completer = Signal(dut.pcie_completer_id, COMPLETER_ID)
         self.env = None
         self.stopped = False
+        self.release_time = None
 
     def new_writer_stats(self):
         stats = SeqlockStats()
@@ -495,7 +499,7 @@ class Testbench:
             self.now += 1
             now = self.now
             self._reset_outputs_check(now)
-            if self.in_reset:
+            if self.in_reset or get_sim_time() == self.release_time:
                 continue
             env.mac_rx.sample(now)
             env.mac_tx.sample(now)
@@ -540,8 +544,14 @@ class Testbench:
                 read.deadline = None
                 self.problem(now, f"{read.tlp!r} sent at {read.sent} still pending: completions not taken")
 
-    async def reset(self, cycles=8, first=False):
-        """Hold rst_n low; the MAC and link core restart at a boundary."""
+    async def reset(self, cycles=8, first=False, drive_at_release=False):
+        """Hold rst_n low; the MAC and link core restart at a boundary.
+
+        With drive_at_release the MAC, the link core and the credit inputs are
+        driven in the same step that raises rst_n, so the engine sees them in
+        the first cycle after reset. The cycle loop then skips the edge of the
+        release, which would otherwise drive a second time before that cycle.
+        """
         self.rst_n.set(0)
         self.in_reset = True
         self.reset_window = cycles + 1
@@ -564,12 +574,18 @@ class Testbench:
         self.rst_n.set(1)
         self.in_reset = False
         self.last_progress = self.now + cycles
+        if drive_at_release:
+            self.release_time = get_sim_time()
+            env.mac_rx.drive(self.now, force=True)
+            env.mac_tx.drive(self.now)
+            env.pcie.drive(self.now, force=True)
 
     def expect_no_response_for_lost(self):
         for ident, record in list(self.model.records.items()):
             if record.fate == "lost" and record.response is None:
                 self.model.lost[ident] = (record, self.now)
                 del self.model.records[ident]
+                self.model.open.pop(ident, None)
 
     # host memory and tables
     def add_table(self, table_id, geom, object_blocks, req_id=0x0200, put=True, ido=False, enable=True, base=None,
