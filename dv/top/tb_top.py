@@ -8,15 +8,17 @@ import struct
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import Timer
+from cocotb.triggers import RisingEdge, Timer
 from pyuvm import ConfigDB, uvm_test
 
+from dv.common import pkg
 from dv.common.crc32c import colliding_key, key_hash
 from dv.common.fabric import FabricConfig
 from dv.common.frames import OP_GET, OP_PUT, build_frame
 from dv.common.hostmem import decode_object, lines_for, put_image
 from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR
 from dv.common.writers import Zipf, poisson_writers, seqlock_writer
+from dv.model.attempts import AttemptTracer, failure_bound, odd_intervals
 from dv.model.kvs import EngineConfig
 from dv.top.env import CLOCK_NS, COMPLETER_ID, HOST_BASE, TbConfig, Testbench, TestbenchError, UkvEnv
 
@@ -1281,6 +1283,138 @@ class TargetContentionDr8(TargetBase):
         check(share <= 0.03, f"{100 * share:.2f}% of GETs took the locked path, target at most 3%")
 
 
+class TargetContentionPerGet(TargetBase):
+    """Target 3 per GET: each GET's failed attempts and locked-path entries, read from its own TLPs."""
+
+    count = 5000
+
+    def config(self):
+        cfg = super().config()
+        # A GET of a hot key can wait behind a chain of locked GETs, so use the specification's maximum
+        # request lifetime instead of the testbench default
+        k = pkg.load()
+        largest_backoff = 2 * (k.BACKOFF_BASE_RESET << k.BACKOFF_MAX_RESET)
+        cfg.lifetime_limit = k.LEASE_RESET + k.RETRY_BUDGET_RESET * (3 * k.CPL_TIMEOUT_RESET + largest_backoff)
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, 10, 256)
+        entries = populate(tb, image, 64)
+        await tb.configure()
+        budget, base, most = k.RETRY_BUDGET_RESET, k.BACKOFF_BASE_RESET, k.BACKOFF_MAX_RESET
+        tracer = AttemptTracer(budget, base, most)
+
+        # Feed the tracer from the transmit stream, the completions taken and the responses
+        original_tlp = tb.checker.on_engine_tlp
+
+        def on_tlp(tlp, now):
+            tracer.engine_tlp(tlp, now)
+            original_tlp(tlp, now)
+        tb.checker.on_engine_tlp = on_tlp
+        original_delivered = tb.fabric.delivered
+
+        def delivered(tlp, read, now):
+            if read is not None:
+                tracer.completion(read.tlp, tlp, now)
+            original_delivered(tlp, read, now)
+        tb.fabric.delivered = delivered
+        tb.response_listeners.append(lambda record, response: tracer.answer(record, record.first_response_beat))
+
+        zipf = Zipf(64, 0.99, random.Random(self.seed))
+        order = list(range(64))
+        random.Random(self.seed + 1).shuffle(order)
+        pick = lambda: entries[order[zipf.sample()]]
+        stats = tb.new_writer_stats()
+        start = tb.now + 20
+        until = start + 13 * self.count
+        tb.writers.spawn(poisson_writers(tb.writers, tb.host.mem, pick, tb.rng, (20, 200), 13 * 9,
+                                         lambda e: random_bytes(tb.rng, 64), stats, until, lambda: tb.now), tb.now)
+        records = []
+        for index in range(self.count):
+            entry = pick()
+            records.append((get(tb, entry.key, not_before=start + 13 * index), entry))
+        await tb.wait_for(lambda: tb.env.mac_rx.idle(), 60 * self.count, "every GET received")
+        await tb.drain(60000)
+        for record, entry in records:
+            tracer.add_get(record, entry.key, entry.bucket_addr, entry.addr)
+        traces = tracer.run()
+
+        counted = await tb.read_stats(["STAT_GET_REQUESTS", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH",
+                                       "STAT_CAS_ISSUED", "STAT_RESP_OK"])
+        gets = len(traces)
+        locked = sum(1 for t in traces if t.locked)
+        share = locked / gets
+
+        # Check the totals without attribution: every optimistic attempt begins with a bucket read, and the
+        # last attempt of a GET fails exactly when the GET goes on to the locked path
+        buckets = sum(1 for tlp in tb.fabric.sent if tlp.ttype == MRD and tlp.len_dw == 16
+                      and image.base <= tlp.addr < image.base + (64 << image.geom))
+        cas_sent = sum(1 for tlp in tb.fabric.sent if tlp.ttype == CAS)
+        releases = sum(1 for tlp in tb.fabric.sent if tlp.ttype == MWR and tlp.len_dw == 1 and not tlp.ro)
+        expected_failed = buckets - gets + counted["STAT_LOCKED_PATH"]
+        traced = {"failed": sum(t.failed for t in traces), "locked": locked, "cas": sum(len(t.cas) for t in traces),
+                  "skipped rereads": sum(t.skipped_rereads for t in traces)}
+
+        # Bound each GET's failed attempts by the odd intervals of its object while it was open
+        gap = base + 2 * tb.cfg.fabric.read_latency
+        intervals = {entry.addr: odd_intervals(tb.host.mem.history[entry.addr]) for entry in entries}
+        bounded, over, refuted, troubled = 0, [], 0, 0
+        for trace in traces:
+            record = trace.record
+            bound = failure_bound(intervals[trace.obj], record.accepted, record.answered, gap)
+            beyond = trace.failed > budget or trace.locked > 1
+            if bound is not None and bound <= budget and trace.locked <= 1:
+                bounded += 1
+                refuted += beyond
+                continue
+            troubled += trace.troubled
+            if beyond:
+                over.append((record.request.request_id, trace.failed, trace.locked, bound))
+        worst = max(traces, key=lambda t: (t.failed + t.locked, len(t.cas)))
+        self.logger.info("bucket reads %d, CAS %d, traced %s, %d trace exchanges, %d TLPs or answers that fit no "
+                         "GET, %d early retries; counters %s", buckets, cas_sent, traced, tracer.swaps,
+                         len(tracer.problems), tracer.early_retries, counted)
+        self.logger.info("shortest step latencies used for attribution: %s", tracer.floors)
+        self.logger.info("%d GETs within the retry budget by the odd intervals of their object; %d decided by "
+                         "attribution, %d of them near a TLP or answer that fits no GET; %d attributed beyond the "
+                         "budget but refuted by the bound", bounded, gets - bounded, troubled, refuted)
+        waits = sorted(t.start - t.record.sent for t in traces if t.start is not None)
+        lifetimes = sorted(t.record.answered - t.record.accepted for t in traces)
+        received = sorted(t.record.accepted for t in traces)
+        self.logger.info("GETs received over %d cycles for %d offered; admission to first bucket read median %d, "
+                         "longest %d cycles; lifetime median %d, longest %d cycles", received[-1] - received[0],
+                         13 * (gets - 1), waits[len(waits) // 2], waits[-1], lifetimes[len(lifetimes) // 2],
+                         lifetimes[-1])
+        self.logger.info("TARGET contention per GET (%s): worst GET %d failed attempts and %d locked-path entries "
+                         "with %d CAS (limit %d and 1); %.2f%% of %d GETs took the locked path (target at most 3%%); "
+                         "%d host writes", type(self).__name__, worst.failed, worst.locked, len(worst.cas), budget,
+                         100 * share, gets, stats.updates)
+        for text in tracer.problems[:10]:
+            self.logger.info("not attributed: %s", text)
+        check(counted["STAT_GET_REQUESTS"] == gets and counted["STAT_RESP_OK"] == gets, f"statistics {counted}")
+        check(counted["STAT_ATTEMPT_FAIL"] == expected_failed,
+              f"ATTEMPT_FAIL {counted['STAT_ATTEMPT_FAIL']}, expected {expected_failed} from {buckets} bucket reads, "
+              f"{gets} GETs and {counted['STAT_LOCKED_PATH']} locked GETs")
+        check(counted["STAT_CAS_ISSUED"] == cas_sent, f"CAS_ISSUED {counted['STAT_CAS_ISSUED']}, {cas_sent} sent")
+        check(releases == counted["STAT_LOCKED_PATH"],
+              f"{releases} releases for LOCKED_PATH {counted['STAT_LOCKED_PATH']}, so a locked GET released twice "
+              f"or not at all")
+        check(not tracer.violations, f"CAS retries against the locked path rule: {tracer.violations[:4]}")
+        check(not over, f"{len(over)} GETs beyond the retry bound (request, failed, locked, bound): {over[:6]}")
+        check(share <= 0.03, f"{100 * share:.2f}% of GETs took the locked path, target at most 3%")
+
+
+@pyuvm.test()
+class TargetContentionPerGetSeed1(TargetContentionPerGet):
+    seed = 61
+
+
+@pyuvm.test()
+class TargetContentionPerGetSeed2(TargetContentionPerGet):
+    seed = 62
+
+
 # random traffic
 
 class RandomTraffic(UkvBase):
@@ -1391,4 +1525,587 @@ class MinimalBuild(UkvBase):
         for entry in entries[2:]:
             get(tb, entry.key, expect=expect_current(tb, entry.key))
         check(await tb.read_reg(k.REG_ID, ido=1) == k.ID_VALUE, "ID read with IDO")
+        await tb.drain()
+
+
+# leave-out builds
+
+def engine_tlps(tb):
+    """Record every TLP the engine sends, with its cycle."""
+    seen = []
+    original = tb.checker.on_engine_tlp
+
+    def record(tlp, now):
+        seen.append((now, tlp))
+        original(tlp, now)
+    tb.checker.on_engine_tlp = record
+    return seen
+
+
+def table_register(k, table, field):
+    return k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table + getattr(k, "REG_TBL_" + field)
+
+
+async def check_build_register(tb):
+    k = tb.k
+    put_built, ido_built, tables = build_options()
+    build = await tb.read_reg(k.REG_BUILD)
+    expected = (tables << k.BUILD_TABLES_LSB) | (ido_built << k.BUILD_IDO) | (put_built << k.BUILD_PUT)
+    check(build == expected, f"BUILD {build:#x}, expected {expected:#x}")
+    tb.log.info("BUILD reads %#x", build)
+
+
+@pyuvm.test()
+class NoPutLockedGet(UkvBase):
+    """Build without the PUT path: PUTs answer UNSUPPORTED and GETs still take the locked path."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        put_built, _, _ = build_options()
+        check(not put_built, "NoPutLockedGet runs in the build without PUT")
+        image = tb.add_table(0, self.geom, 128, put=True)
+        entries = populate(tb, image, 16)
+        await tb.configure(**locked_config(tb, lease=16384, budget=1))
+        await check_build_register(tb)
+        sent = engine_tlps(tb)
+
+        # Send PUTs to a table whose PUT enable is set
+        before = {entry.addr: tb.host.mem.load(entry.addr, 64) for entry in entries[:4]}
+        for entry in entries[:4]:
+            put(tb, entry.key, random_bytes(tb.rng, 24), expect={"status": k.ST_UNSUPPORTED})
+        await tb.drain()
+        for entry in entries[:4]:
+            check(tb.host.mem.load(entry.addr, 64) == before[entry.addr], f"object {entry.addr:#x} changed by a PUT")
+        self.logger.info("4 PUTs answered UNSUPPORTED, objects unchanged")
+
+        # Hold the lock so one GET exhausts its budget and waits on the locked path
+        entry = entries[4]
+        version = hold_lock(tb, entry)
+        value = tb.tables[0].read_object(entry.key)["value"]
+        record = get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": (version + 2) & 0xFFFFFFFF})
+        await tb.wait_for(lambda: sum(1 for _, t in sent if t.ttype == CAS and t.addr == entry.addr) >= 2, 20000,
+                          "two CAS on the held object")
+        release_lock(tb, entry, version)
+        await tb.wait_for(lambda: record.response is not None, 20000, "locked GET answered")
+        await tb.drain()
+        final = tb.host.mem.load32(entry.addr)
+        check(final == (version + 4) & 0xFFFFFFFF, f"version {final:#x} after the locked GET, expected "
+                                                   f"{version + 4:#x} (host release, then the engine's CAS and release)")
+        self.logger.info("locked GET answered OK after %d CAS", sum(1 for _, t in sent if t.ttype == CAS))
+
+        # Run GETs against host writers with a retry budget of one
+        stats = tb.new_writer_stats()
+        hot = entries[8:12]
+        until = tb.now + 8000
+        for _ in range(2):
+            tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: tb.rng.choice(hot), tb.rng, (20, 200), (5, 30),
+                                            lambda e: random_bytes(tb.rng, 64), stats, until, lambda: tb.now), tb.now)
+        records = [get(tb, entries[8 + index % 8].key, not_before=tb.now + 25 * index) for index in range(300)]
+        await tb.drain(60000)
+        statuses = {r.response.status for r in records}
+        check(statuses == {k.ST_OK}, f"GET statuses {statuses} under writers, expected OK only")
+        counted = await tb.read_stats(["STAT_LOCKED_PATH", "STAT_CAS_ISSUED", "STAT_RESP_UNSUPP", "STAT_RESP_OK"])
+        check(counted["STAT_LOCKED_PATH"] > 1 and counted["STAT_CAS_ISSUED"] > 1, f"statistics {counted}")
+        check(counted["STAT_RESP_UNSUPP"] == 4 and counted["STAT_RESP_OK"] == 301, f"statistics {counted}")
+        images = [t for _, t in sent if t.ttype == MWR and t.ro]
+        check(not images, f"{len(images)} image writes in a build without PUT")
+        releases = sum(1 for _, t in sent if t.ttype == MWR and not t.ro)
+        self.logger.info("%d writer updates, %d locked GETs, %d releases, no image write", stats.updates,
+                         counted["STAT_LOCKED_PATH"], releases)
+
+
+@pyuvm.test()
+class NoIdoAttributes(UkvBase):
+    """Build without IDO: no TLP carries IDO although every table asks for it."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        _, ido_built, _ = build_options()
+        check(not ido_built, "NoIdoAttributes runs in the build without IDO")
+        entries = []
+        for table in range(8):
+            image = tb.add_table(table, 4 + table % 3, 64, req_id=0x0300 + 0x11 * table, ido=True, put=True)
+            entries += populate(tb, image, 6, start=100 * table, value_len=lambda i: [20, 64, 300][i % 3])
+        tb.msi_address = HOST_BASE + 0x8000
+        await tb.configure(MSI_ADDR_LO=tb.msi_address & 0xFFFFFFFF, MSI_ADDR_HI=tb.msi_address >> 32,
+                           MSI_DATA=0x1D0, MSI_CTRL=1, **locked_config(tb, lease=16384, budget=1))
+        await check_build_register(tb)
+        for table in range(8):
+            ctrl = await tb.read_reg(table_register(k, table, "CTRL"))
+            check(ctrl & 0x3 == 0x3, f"table {table} CTRL reads {ctrl:#x}")
+        sent = engine_tlps(tb)
+
+        # Force an MSI with one error completion
+        failed = []
+
+        def inject(tlp, now):
+            if tlp.ttype == MRD and tlp.len_dw == 16 and not failed:
+                failed.append(tlp.addr)
+                return {"error_piece": 0, "status": CA}
+            return None
+        tb.fabric.add_read_hook(inject)
+        stats = tb.new_writer_stats()
+        hot = [entries[6 * table] for table in range(8)]
+        until = tb.now + 6000
+        tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: tb.rng.choice(hot), tb.rng, (20, 200), (5, 30),
+                                        lambda e: None, stats, until, lambda: tb.now), tb.now)
+        for index in range(240):
+            entry = entries[index % len(entries)] if index % 3 else hot[index % 8]
+            if index % 5 == 2:
+                size = tb.rng.randint(0, 64 * entry.lines - 40)
+                put(tb, entry.key, random_bytes(tb.rng, size), table=entry.table, allowed={k.ST_ERROR},
+                    not_before=tb.now + 20 * index)
+            else:
+                get(tb, entry.key, table=entry.table, allowed={k.ST_ERROR}, not_before=tb.now + 20 * index)
+        for ido in (1, 1, 0, 1):
+            check(await tb.read_reg(k.REG_ID, ido=ido, ro=ido) == k.ID_VALUE, "ID read with IDO")
+        await tb.drain(60000)
+
+        kinds = {}
+        for _, tlp in sent:
+            kind = "msi" if tlp.ttype == MWR and tlp.addr == tb.msi_address else \
+                ("release" if tlp.ttype == MWR and not tlp.ro else tlp.name)
+            kinds.setdefault(kind, [0, 0])
+            kinds[kind][0] += 1
+            kinds[kind][1] += tlp.ido
+        self.logger.info("TLPs sent by kind (count, with IDO): %s", kinds)
+        check(all(with_ido == 0 for _, with_ido in kinds.values()), f"TLPs with IDO in a build without IDO: {kinds}")
+        for kind in ("MRd", "CAS", "MWr", "release", "CplD", "msi"):
+            check(kinds.get(kind, [0])[0] > 0, f"no {kind} sent, so its IDO bit went unchecked")
+        tables = {tlp.req_id for _, tlp in sent if tlp.ttype in (MRD, CAS)}
+        check(tables == {0x0300 + 0x11 * table for table in range(8)}, f"requester IDs seen {sorted(tables)}")
+
+
+@pyuvm.test()
+class OneTableAbsent(UkvBase):
+    """Build with one table: tables 1 to 7 are absent, table 0 serves GET and PUT."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        _, _, tables = build_options()
+        check(tables == 1, "OneTableAbsent runs in the build with one table")
+        image = tb.add_table(0, 6, 128, put=True)
+        entries = populate(tb, image, 16)
+        await tb.configure()
+        await check_build_register(tb)
+
+        # Write every descriptor field of the absent tables
+        fields = {"BASE_LO": 0x12345640, "BASE_HI": 0x2, "GEOMETRY": 6, "REQ_ID": 0x0500, "CTRL": 0x7}
+        for table in range(1, 8):
+            for name, value in fields.items():
+                await tb.write_reg(table_register(k, table, name), value + table)
+        for table in range(1, 8):
+            for name in list(fields) + ["INFLIGHT"]:
+                got = await tb.read_reg(table_register(k, table, name))
+                check(got == 0, f"table {table} {name} reads {got:#x} in the build with one table, expected 0")
+        self.logger.info("descriptors of tables 1 to 7 read zero after writes")
+
+        # Mix requests to the absent tables with GETs and PUTs on table 0
+        expected = []
+        for index in range(56):
+            entry = entries[index % len(entries)]
+            absent = 1 + index % 7
+            expected.append(get(tb, entry.key, table=absent, expect={"status": k.ST_BAD_TABLE}))
+            if index % 4 == 0:
+                record = tb.send(tb.request(OP_PUT, entry.key, absent, b"absent"))
+                check(record.fate == "answer", f"model serves a PUT to absent table {absent}")
+                record.expect = {"status": record.detail}
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        target = entries[3]
+        old = tb.tables[0].read_object(target.key)
+        value = random_bytes(tb.rng, 50)
+        put(tb, target.key, value, expect={"status": k.ST_OK, "version": (old["version"] + 2) & 0xFFFFFFFF})
+        get(tb, target.key, expect={"status": k.ST_OK, "value": value, "version": (old["version"] + 2) & 0xFFFFFFFF},
+            not_before=tb.now + 3000)
+        await tb.drain()
+        counted = await tb.read_stats(["STAT_RESP_BAD_TABLE", "STAT_RESP_UNSUPP", "STAT_RESP_OK"])
+        check(counted == {"STAT_RESP_BAD_TABLE": 56, "STAT_RESP_UNSUPP": 14, "STAT_RESP_OK": 58},
+              f"statistics {counted}, expected 56 BAD_TABLE, 14 UNSUPPORTED and 58 OK")
+        for table in range(8):
+            inflight = await tb.read_reg(table_register(k, table, "INFLIGHT"))
+            check(inflight == 0, f"table {table} INFLIGHT {inflight} after draining")
+
+
+# eight tables
+
+def inflight_bound(tb, table, issued, returned):
+    """Requests to a table that may be counted by an INFLIGHT read issued and returned at these cycles."""
+    count = 0
+    for record in tb.model.records.values():
+        if record.request.table != table or record.fate == "drop" or record.accepted is None:
+            continue
+        if record.accepted <= returned and (record.answered is None or record.answered >= issued):
+            count += 1
+    return count
+
+
+async def read_inflight(tb, table):
+    issued = tb.now
+    value = await tb.read_reg(table_register(tb.k, table, "INFLIGHT"))
+    return value, inflight_bound(tb, table, issued, tb.now)
+
+
+@pyuvm.test()
+class EightTables(UkvBase):
+    """All eight tables live with their own base, geometry, requester ID, IDO and PUT enables; one is
+    disabled and drained while the others keep running."""
+
+    tables = 8
+    disabled = 3
+
+    def config(self):
+        cfg = super().config()
+        cfg.lifetime_limit = 80000
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        rng = tb.rng
+        entries = {}
+        for table in range(self.tables):
+            geom = 3 + table
+            image = tb.add_table(table, geom, 96, req_id=0x0210 + 0x101 * table, ido=bool(table % 2),
+                                 put=table % 3 != 2)
+            entries[table] = populate(tb, image, 12, start=1000 * table,
+                                      key_len=lambda i: 1 + i % 32, value_len=lambda i: [8, 64, 200, 400][i % 4])
+        await tb.configure(**locked_config(tb, lease=16384, budget=2))
+        sent = engine_tlps(tb)
+        base = {table: (0x0210 + 0x101 * table, int(table % 2)) for table in range(self.tables)}
+
+        self.logger.info("holding one key per table: INFLIGHT must count the waiting GETs of each table")
+        held = {}
+        waiting = {}
+        for table in range(self.tables):
+            entry = entries[table][0]
+            held[table] = (entry, hold_lock(tb, entry))
+            value = tb.tables[table].read_object(entry.key)["value"]
+            waiting[table] = [get(tb, entry.key, table=table, expect={"status": k.ST_OK, "value": value})
+                              for _ in range(1 + table % 3)]
+        everything = [r for records in waiting.values() for r in records]
+        await tb.wait_for(lambda: all(r.sent is not None for r in everything), 5000, "waiting GETs received")
+        await tb.cycles(400)
+        for table in range(self.tables):
+            value = await tb.read_reg(table_register(k, table, "INFLIGHT"))
+            check(value == len(waiting[table]), f"table {table} INFLIGHT {value} with {len(waiting[table])} "
+                                                f"GETs waiting on a held lock")
+        check(all(r.response is None for r in everything), "a GET was answered while its lock was held")
+        for entry, version in held.values():
+            release_lock(tb, entry, version)
+        await tb.drain(40000)
+        for table in range(self.tables):
+            value = await tb.read_reg(table_register(k, table, "INFLIGHT"))
+            check(value == 0, f"table {table} INFLIGHT {value} after its GETs were answered")
+
+        self.logger.info("mixed traffic on every table with host writers")
+        stats = tb.new_writer_stats()
+        hot = [entries[table][index] for table in range(self.tables) for index in (1, 2)]
+        until = tb.now + 20000
+        for _ in range(3):
+            tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: rng.choice(hot), rng, (20, 200), (20, 120),
+                                            lambda e: random_bytes(rng, decode_object(
+                                                tb.host.mem.load(e.addr, 8))["value_len"]),
+                                            stats, until, lambda: tb.now), tb.now)
+        samples = []
+        disabled_at = None
+        after_disable = []
+        drained_at = None
+        for index in range(640):
+            if index == 320:
+                disabled_at = await self.disable(tb, self.disabled)
+            table = index % self.tables if index % 5 else rng.randrange(self.tables)
+            entry = rng.choice(entries[table][:6]) if rng.random() < 0.5 else rng.choice(entries[table])
+            delay = tb.now + rng.randint(0, 20)
+            if rng.random() < 0.25:
+                size = rng.randint(0, 64 * entry.lines - 40)
+                record = put(tb, entry.key, random_bytes(rng, size), table=table, not_before=delay)
+            else:
+                record = get(tb, entry.key, table=table, not_before=delay)
+            if disabled_at is not None and table == self.disabled:
+                after_disable.append(record)
+            if index % 16 == 0:
+                sampled = index // 16 % self.tables
+                value, bound = await read_inflight(tb, sampled)
+                samples.append((sampled, value, bound))
+                check(value <= bound, f"table {sampled} INFLIGHT {value} exceeds the {bound} requests that may be "
+                                      f"in flight")
+            if disabled_at is not None and drained_at is None and index % 8 == 0:
+                value, bound = await read_inflight(tb, self.disabled)
+                self.logger.info("disabled table INFLIGHT %d at cycle %d, at most %d in flight", value, tb.now, bound)
+                check(value <= bound, f"disabled table INFLIGHT {value} exceeds {bound}")
+                if value == 0:
+                    drained_at = tb.now
+            await tb.cycles(rng.randint(0, 12))
+        await tb.drain(60000)
+        if drained_at is None:
+            value, _ = await read_inflight(tb, self.disabled)
+            check(value == 0, f"disabled table INFLIGHT {value} after draining")
+            drained_at = tb.now
+        self.logger.info("table %d disabled at cycle %d, INFLIGHT zero by cycle %d while the others ran",
+                         self.disabled, disabled_at, drained_at)
+        check(max(value for _, value, _ in samples) > 0, "INFLIGHT never read above zero during traffic")
+
+        statuses = [r.response.status for r in after_disable]
+        check(len(statuses) >= 20 and all(s == k.ST_BAD_TABLE for s in statuses),
+              f"{len(statuses)} requests to the disabled table after the disable, statuses {sorted(set(statuses))}")
+        others = [r for r in tb.model.records.values() if r.request.table != self.disabled
+                  and r.accepted is not None and r.accepted > disabled_at]
+        check(others and all(r.response.status not in (k.ST_BAD_TABLE,) for r in others),
+              "a live table answered BAD_TABLE after another table was disabled")
+        for table in range(self.tables):
+            value = await tb.read_reg(table_register(k, table, "INFLIGHT"))
+            check(value == 0, f"table {table} INFLIGHT {value} after draining")
+        await self.check_statistics(tb)
+
+        by_table = {}
+        for _, tlp in sent:
+            if tlp.ttype in (MRD, CAS) or (tlp.ttype == MWR and tlp.addr != getattr(tb, "msi_address", None)):
+                table = tb.checker._table_of(tlp.addr)
+                by_table.setdefault(table, set()).add((tlp.req_id, tlp.ido))
+        for table in range(self.tables):
+            check(by_table.get(table) == {base[table]}, f"table {table} TLPs carry (requester ID, IDO) "
+                                                        f"{by_table.get(table)}, expected {base[table]}")
+        self.logger.info("requester ID and IDO per table: %s; %d writer updates", by_table, stats.updates)
+
+    async def disable(self, tb, table):
+        """Clear a table's ENABLE and switch the model once a read shows the write applied."""
+        k = tb.k
+        cfg = tb.cfg.engine.tables[table]
+        written = tb.now
+        ctrl = (cfg.put << k.TBL_CTRL_PUT) | (cfg.ido << k.TBL_CTRL_IDO)
+        await tb.write_reg(table_register(k, table, "CTRL"), ctrl)
+        check(await tb.read_reg(table_register(k, table, "CTRL")) == ctrl, "TBL_CTRL after the disable")
+        cfg.enable = False
+        # Requests received shortly before the write may be admitted on either side of it
+        for record in tb.model.outstanding():
+            if record.request.table == table and (record.sent is None or record.sent > written - 100):
+                record.allowed = (record.allowed or set()) | {k.ST_BAD_TABLE}
+        tb.log.info("table %d disabled at cycle %d", table, tb.now)
+        return tb.now
+
+    async def check_statistics(self, tb):
+        k = tb.k
+        records = list(tb.model.records.values())
+        names = {"OK": k.ST_OK, "NOT_FOUND": k.ST_NOT_FOUND, "BUSY": k.ST_BUSY, "ERROR": k.ST_ERROR,
+                 "TOO_LARGE": k.ST_TOO_LARGE, "UNSUPP": k.ST_UNSUPPORTED, "BAD_TABLE": k.ST_BAD_TABLE}
+        expected = {f"STAT_RESP_{name}": sum(1 for r in records if r.response.status == status)
+                    for name, status in names.items()}
+        expected["STAT_TX_FRAMES"] = len(records)
+        expected["STAT_RX_FRAMES"] = tb.env.mac_rx.accepted_frames
+        counted = await tb.read_stats(list(expected))
+        check(counted == expected, f"statistics {counted}, expected {expected}")
+        for opcode, name in ((OP_GET, "STAT_GET_REQUESTS"), (OP_PUT, "STAT_PUT_REQUESTS")):
+            served = sum(1 for r in records if r.request.opcode == opcode and r.fate == "serve"
+                         and r.response.status != k.ST_BAD_TABLE)
+            total = sum(1 for r in records if r.request.opcode == opcode)
+            got = await tb.read_stat(getattr(k, name))
+            check(served <= got <= total, f"{name} {got}, expected between {served} served and {total} received")
+        per_table = {}
+        for record in records:
+            per_table.setdefault(record.request.table, {}).setdefault(record.response.status, 0)
+            per_table[record.request.table][record.response.status] += 1
+        tb.log.info("responses per table by status: %s", per_table)
+
+
+# first cycle after reset
+
+async def watch_release(tb, probe, window=64):
+    """Record the engine's inputs and readies in each of the first cycles after rst_n rises."""
+    dut = tb.dut
+    edge = RisingEdge(dut.clk)
+    while int(dut.rst_n.value) == 1:
+        await edge
+    while int(dut.rst_n.value) == 0:
+        await edge
+    for cycle in range(1, window + 1):
+        probe[cycle] = {
+            "mac_valid": int(dut.mac_rx_tvalid.value), "mac_ready": int(dut.mac_rx_tready.value),
+            "rx_valid": int(dut.pcie_rx_valid.value), "rx_sop": int(dut.pcie_rx_sop.value),
+            "rx_type": int(dut.pcie_rx_type.value), "rx_ready": int(dut.pcie_rx_ready.value),
+            "credits": {name: int(getattr(dut, "pcie_tx_cred_" + name).value) for name in CREDIT_NAMES},
+            "engine_nph": int(dut.pcie_rx_cred_nph.value)}
+        await edge
+
+
+CREDIT_NAMES = ("ph", "pd", "nph", "npd", "cplh", "cpld")
+
+
+async def reset_with_first_cycle(tb, queue_requests, cycles=10):
+    """Reset with a request frame, a host register read and the link's credits waiting at the release.
+
+    The frame and the credits are on the ports in the first cycle after reset. The host read is
+    on the receive stream in the cycle after the engine first releases a non-posted header credit,
+    which is the earliest cycle the link core may send it.
+    """
+    k = tb.k
+    probe = {}
+    watcher = cocotb.start_soon(watch_release(tb, probe))
+    resetting = cocotb.start_soon(tb.reset(cycles=cycles, drive_at_release=True))
+    await tb.cycles(3)
+    records = queue_requests()
+    host_read = cocotb.start_soon(tb.mmio_read(k.REG_CPL_TIMEOUT))
+    await resetting
+    await watcher
+    first = probe[1]
+    check(first["mac_valid"] == 1, "no request beat on the MAC receive stream in the first cycle after reset")
+    # Every initial credit is released in the first cycle, so the engine has no other credits to use
+    check(first["credits"] == tb.cfg.fabric.credits,
+          f"credit inputs in the first cycle after reset {first['credits']}, expected {tb.cfg.fabric.credits}")
+    check(first["mac_ready"] == 0 and first["rx_ready"] == 0, f"ready high in the first cycle after reset: {first}")
+    announced = next((cycle for cycle in sorted(probe) if probe[cycle]["engine_nph"]), None)
+    check(announced is not None, "engine released no non-posted header credit within 64 cycles of reset")
+    row = probe[announced + 1]
+    check(row["rx_valid"] and row["rx_sop"] and row["rx_type"] == MRD,
+          f"host read not on the receive stream in cycle {announced + 1}, the cycle after the engine's "
+          f"first non-posted credit: {row}")
+    tb.log.info("first cycle after reset: request beat and credits %s on the ports; engine released its first "
+                "non-posted credit in cycle %d and the host read was presented in cycle %d", first["credits"],
+                announced, announced + 1)
+    return records, host_read
+
+
+class ResetFirstCycleBase(UkvBase):
+    check_credits = True
+
+    def config(self):
+        cfg = super().config()
+        cfg.pcie_rx_gap = 0.0
+        return cfg
+
+    async def after_reset(self, tb, records, host_read):
+        k = tb.k
+        tb.expect_no_response_for_lost()
+
+        # A PUT is answered once its release is queued, so a reset can drop the writes of a PUT already
+        # answered OK. Its object is then left odd for host repair and its image is not required.
+        odd = {entry.addr for image in tb.tables.values() for entry in image.entries.values()
+               if tb.host.mem.load32(entry.addr) % 2}
+        dropped = [(record, entry) for record, entry in tb.model.deferred if entry.addr in odd]
+        for item in dropped:
+            tb.model.deferred.remove(item)
+            self.logger.info("PUT request %d was answered OK before the reset, which dropped its writes; object "
+                             "%#x left odd", item[0].request.request_id, item[1].addr)
+        await repair_odd_versions(tb)
+        for record, entry in records:
+            if record.request.opcode == OP_GET:
+                record.expect = expect_current(tb, entry.key)
+            else:
+                old = tb.tables[0].read_object(entry.key)
+                record.expect = {"status": k.ST_OK, "version": (old["version"] + 2) & 0xFFFFFFFF}
+        await tb.configure()
+        value, status = await host_read
+        check(status == 0 and value == k.CPL_TIMEOUT_RESET,
+              f"host read after reset returned {value} status {status}, expected CPL_TIMEOUT {k.CPL_TIMEOUT_RESET}")
+        for record, _ in records:
+            await tb.wait_for(lambda: record.response is not None, 20000, "answer to the first request after reset")
+            check(record.response.status == record.expect["status"], f"first request after reset answered "
+                                                                      f"{record.response.status}")
+        self.logger.info("first requests after reset answered %s", [r.response.status for r, _ in records])
+
+
+@pyuvm.test()
+class ResetWithGetReads(ResetFirstCycleBase):
+    """Reset while GET reads are outstanding; a GET and a host read in the first cycles after it."""
+
+    async def scenario(self, tb):
+        image = tb.add_table(0, self.geom, 256)
+        entries = populate(tb, image, 64, value_len=lambda i: [64, 300][i % 2])
+        await tb.configure()
+        tb.fabric.add_read_hook(lambda tlp, now: {"delay": 3000} if tlp.ttype == MRD else None)
+        for entry in entries[:48]:
+            get(tb, entry.key)
+        await tb.wait_for(lambda: len(tb.fabric.pending) >= 40, 8000, "40 reads outstanding")
+        pending = list(tb.fabric.pending.values())
+        check(all(read.tlp.ttype == MRD for read in pending), "a pending request that is not a read")
+        self.logger.info("reset with %d GET reads outstanding", len(pending))
+        tb.fabric.read_hooks.clear()
+        target = entries[50]
+        records, host_read = await reset_with_first_cycle(tb, lambda: [(get(tb, target.key), target)])
+        await self.after_reset(tb, records, host_read)
+        for entry in entries[:8]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+
+
+@pyuvm.test()
+class ResetWithPutWrites(ResetFirstCycleBase):
+    """Reset while a PUT image write is half sent on the PCIe transmit stream; a PUT to the same
+    object in the first cycle after it."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 256)
+        entries = populate(tb, image, 16, value_len=400)
+        await tb.configure()
+        link = tb.env.pcie
+        caught = {}
+
+        def stall_image(now):
+            header = link.tx_header
+            if not caught and header is not None and header.ttype == MWR and header.len_dw > 16:
+                caught.update(addr=header.addr, len_dw=header.len_dw, beats=len(link.tx_beats), cycle=now)
+                link.tx_ready_override = 0
+        tb.cycle_hooks.append(stall_image)
+        for entry in entries[:10]:
+            put(tb, entry.key, random_bytes(tb.rng, 400))
+        await tb.wait_for(lambda: caught, 10000, "an image write on the stream")
+        await tb.cycles(20)
+        check(link.tx_header is not None and int(cocotb.top.pcie_tx_valid.value) == 1,
+              "image write no longer held on the stream")
+        tb.cycle_hooks.remove(stall_image)
+        victim = next(e for e in entries if e.addr <= caught["addr"] < e.addr + 64 * e.lines)
+        self.logger.info("reset with an image write of %d DW to %#x held after %d beats", caught["len_dw"],
+                         caught["addr"], caught["beats"])
+        link.tx_ready_override = None
+        value = random_bytes(tb.rng, 200)
+        records, host_read = await reset_with_first_cycle(
+            tb, lambda: [(put(tb, victim.key, value), victim)])
+        check(tb.host.mem.load32(victim.addr) % 2 == 1, "engine lock on the written object not left odd by reset")
+        await self.after_reset(tb, records, host_read)
+        version = records[0][0].response.version
+        get(tb, victim.key, expect={"status": k.ST_OK, "value": value, "version": version})
+        for entry in entries[10:14]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+
+
+@pyuvm.test()
+class ResetWithHostReadWaiting(ResetFirstCycleBase):
+    """Reset while host register reads wait in the engine for completion credits; a GET and a host read
+    in the first cycles after it."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 128)
+        entries = populate(tb, image, 16)
+        await tb.configure()
+        link = tb.env.pcie
+        link.held_classes = {"cplh", "cpld"}
+        reads = [cocotb.start_soon(tb.mmio_read(k.REG_ID, timeout=6000)) for _ in range(14)]
+        for entry in entries[:6]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+
+        def waiting():
+            queued = {tlp.tag for _, tlp, _ in tb.fabric.rx_queue if tlp.ttype == MRD}
+            return [tag for tag in tb.host.mmio_requests if tag not in queued]
+        await tb.wait_for(lambda: len(waiting()) >= 2 and all(task.done() for task in reads[:2]), 6000,
+                          "host reads taken by the engine and waiting for completion credits")
+        await tb.cycles(300)
+        stuck = waiting()
+        check(stuck, "no host read waiting in the engine")
+        self.logger.info("reset with %d host reads waiting in the engine", len(stuck))
+        link.held_classes = set()
+        target = entries[8]
+        records, host_read = await reset_with_first_cycle(tb, lambda: [(get(tb, target.key), target)])
+        await self.after_reset(tb, records, host_read)
+        answered = 0
+        for task in reads:
+            try:
+                value, status = await task
+                check(status == 0 and value == k.ID_VALUE, f"host read before reset returned {value}")
+                answered += 1
+            except TestbenchError:
+                pass
+        self.logger.info("%d of %d host reads before reset were answered", answered, len(reads))
+        check(answered <= len(reads) - len(stuck), f"{answered} host reads answered, but {len(stuck)} were "
+                                                   f"waiting at the reset")
         await tb.drain()

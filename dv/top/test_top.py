@@ -11,6 +11,7 @@ import pytest
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
+import cocotb_tools.runner as runner_module  # noqa: E402
 from cocotb_tools.runner import get_results, get_runner  # noqa: E402
 
 from dv.top.sources import lint_control_files, top_sources  # noqa: E402
@@ -18,8 +19,15 @@ from dv.top.sources import lint_control_files, top_sources  # noqa: E402
 HARNESS = ROOT / "dv" / "top" / "ukv_top_tb.sv"
 FULL = {"PUT_EN": 1, "IDO_EN": 1, "TABLES": 8}
 MINIMAL = {"PUT_EN": 0, "IDO_EN": 0, "TABLES": 1}
+NO_PUT = {"PUT_EN": 0, "IDO_EN": 1, "TABLES": 8}
+NO_IDO = {"PUT_EN": 1, "IDO_EN": 0, "TABLES": 8}
+ONE_TABLE = {"PUT_EN": 1, "IDO_EN": 1, "TABLES": 1}
+BUILDS = {"sim": FULL, "sim_minimal": MINIMAL, "sim_noput": NO_PUT, "sim_noido": NO_IDO, "sim_onetable": ONE_TABLE}
 # Warnings are left to the lint target, so a style warning does not stop the simulation build
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal"]
+
+# Keep each C++ compile to two jobs, because the machine is shared
+runner_module.MAX_PARALLEL_BUILD_JOBS = 2
 
 _built = {}
 _background = {}
@@ -29,6 +37,17 @@ _selected = set()
 @pytest.fixture(autouse=True, scope="session")
 def _selected_tests(request):
     _selected.update(item.name for item in request.session.items)
+
+
+def _builds_selected():
+    """Builds other than the default one that the selected tests need, in the order of BUILDS."""
+    needed = set()
+    for name in _selected:
+        function = globals().get(name.split("[")[0])
+        build = getattr(function, "build", None)
+        if build is not None:
+            needed.add(build)
+    return [name for name in BUILDS if name in needed]
 
 
 def _compile(name, parameters):
@@ -43,39 +62,51 @@ def _compile(name, parameters):
     return runner, build_dir, parameters
 
 
-def _compile_in_background(name, parameters):
-    """Start a build in a thread so it overlaps the tests of the first build."""
-    outcome = {}
+def _compile_in_background(names):
+    """Compile the builds one after another in a thread, so they overlap the tests of the default build."""
+    outcomes = {name: {"done": threading.Event()} for name in names}
 
     def work():
-        try:
-            outcome["built"] = _compile(name, parameters)
-        except Exception as error:
-            outcome["error"] = error
+        for name in names:
+            outcome = outcomes[name]
+            try:
+                outcome["built"] = _compile(name, BUILDS[name])
+            except Exception as error:
+                outcome["error"] = error
+            outcome["done"].set()
     thread = threading.Thread(target=work, daemon=True)
     thread.start()
-    _background[name] = (thread, outcome)
+    _background.update(outcomes)
 
 
 def _build(name, parameters):
     if name in _built:
         return _built[name]
     if name in _background:
-        thread, outcome = _background.pop(name)
-        thread.join()
+        outcome = _background.pop(name)
+        outcome["done"].wait()
         if "error" in outcome:
             raise outcome["error"]
         _built[name] = outcome["built"]
     else:
         _built[name] = _compile(name, parameters)
-    if name == "sim" and "test_minimal_build" in _selected and "sim_minimal" not in _built \
-            and "sim_minimal" not in _background:
-        _compile_in_background("sim_minimal", MINIMAL)
+    if name == "sim":
+        waiting = [other for other in _builds_selected() if other not in _built and other not in _background]
+        if waiting:
+            _compile_in_background(waiting)
     return _built[name]
 
 
-def run_cocotb(test_name, seed=1, build="sim", parameters=FULL):
-    runner, build_dir, parameters = _build(build, parameters)
+def in_build(build):
+    """Mark a test function with the build it runs in."""
+    def mark(function):
+        function.build = build
+        return function
+    return mark
+
+
+def run_cocotb(test_name, seed=1, build="sim"):
+    runner, build_dir, parameters = _build(build, BUILDS[build])
     build_env = ",".join(f"{key}={value}" for key, value in parameters.items())
     results = build_dir / f"results_{test_name}.xml"
     log = build_dir / f"{test_name}.log"
@@ -195,6 +226,30 @@ def test_target_contention_dr8():
     run_cocotb("TargetContentionDr8", seed=30)
 
 
+def test_eight_tables():
+    run_cocotb("EightTables", seed=51)
+
+
+def test_reset_with_get_reads():
+    run_cocotb("ResetWithGetReads", seed=52)
+
+
+def test_reset_with_put_writes():
+    run_cocotb("ResetWithPutWrites", seed=53)
+
+
+def test_reset_with_host_read_waiting():
+    run_cocotb("ResetWithHostReadWaiting", seed=54)
+
+
+def test_target_contention_per_get_seed1():
+    run_cocotb("TargetContentionPerGetSeed1", seed=61)
+
+
+def test_target_contention_per_get_seed2():
+    run_cocotb("TargetContentionPerGetSeed2", seed=62)
+
+
 def test_random_seed1():
     run_cocotb("RandomSeed1", seed=101)
 
@@ -203,5 +258,41 @@ def test_random_seed2_reset():
     run_cocotb("RandomSeed2Reset", seed=202)
 
 
+@in_build("sim_minimal")
 def test_minimal_build():
-    run_cocotb("MinimalBuild", seed=31, build="sim_minimal", parameters=MINIMAL)
+    run_cocotb("MinimalBuild", seed=31, build="sim_minimal")
+
+
+@in_build("sim_noput")
+def test_noput_mmio_registers():
+    run_cocotb("MmioRegisters", seed=41, build="sim_noput")
+
+
+@in_build("sim_noput")
+def test_noput_locked_get():
+    run_cocotb("NoPutLockedGet", seed=42, build="sim_noput")
+
+
+@in_build("sim_noido")
+def test_noido_mmio_registers():
+    run_cocotb("MmioRegisters", seed=43, build="sim_noido")
+
+
+@in_build("sim_noido")
+def test_noido_attributes():
+    run_cocotb("NoIdoAttributes", seed=44, build="sim_noido")
+
+
+@in_build("sim_noido")
+def test_noido_posted_starvation():
+    run_cocotb("PostedStarvationAndIdo", seed=45, build="sim_noido")
+
+
+@in_build("sim_onetable")
+def test_onetable_mmio_registers():
+    run_cocotb("MmioRegisters", seed=46, build="sim_onetable")
+
+
+@in_build("sim_onetable")
+def test_onetable_absent_tables():
+    run_cocotb("OneTableAbsent", seed=47, build="sim_onetable")
