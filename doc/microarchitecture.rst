@@ -398,7 +398,8 @@ length, key bytes past the key length are zeroed, and bytes past the image are
 zeroed. One line leaves per beat after the first, plus one more after the last
 beat when the image runs past it. The request is held in the admission FIFO
 until the write counter has passed the count taken at its last beat, so
-``ukv_ctx`` never reads or writes a region that is still being staged.
+``ukv_ctx`` never reads or writes a region that is still being staged. A build
+without PUT leaves out ``ukv_rx_stage``, the image sizing at D4 and this wait.
 
 The staging FIFO keeps room for the two lines a beat can add and throttles
 ``mac_rx_tready``. The admission FIFO cannot overflow because a context is
@@ -630,8 +631,8 @@ verdict per done message.
      - Work
    * - in
      - The message from ``ukv_rd``, not registered. Requests the key record
-       for line messages other than ``RD_VERSION`` and writes a bucket line to
-       the candidate RAM
+       for line messages other than ``RD_VERSION`` and writes a bucket line
+       with status ``RS_OK`` to the candidate RAM
    * - P3
      - Input register, samples the lock stamp. Splits the object header,
        compares the key field in eight 32-bit chunks and the key length as
@@ -644,9 +645,11 @@ verdict per done message.
    * - P5
      - Merges the message into the line results with a one-cycle write
        bypass. Line 0 of an object or first line sets v1, stamp, value
-       length, key match, sane, live and fits. A version read sets v2
+       length, key match, sane, live and fits. A version read sets v2. Only
+       a line with status ``RS_OK`` is written back
    * - P6
-     - Picks the lowest remaining candidate and matches the 16 lock records
+     - Picks the lowest remaining candidate, matches the 16 lock records and
+       marks the read good when its status is ``RS_OK`` and a line arrived
    * - P7
      - Decides the verdict, updates the attempt count, remaining mask and
        current candidate
@@ -661,8 +664,9 @@ verdict per done message.
      - Outcome
      - Verdict
    * - any
-     - status not ``RS_OK``, or no line arrived
-     - ``VD_ERROR``
+     - status not ``RS_OK`` (``RS_CPL_ERROR``, ``RS_TIMEOUT`` or
+       ``RS_MALFORMED``), or no line arrived
+     - ``VD_ERROR`` with the context and attempt count only
    * - ``RD_BUCKET``
      - a candidate remains
      - ``VD_CANDIDATE`` with the lowest one
@@ -708,6 +712,18 @@ A failed attempt increments the attempt count. It gives ``VD_RETRY``, or
 is v2 when a version re-read returned an even v2, and v1 made even otherwise.
 Made even means v1 + 1 when v1 is odd. A fresh bucket read resets the count.
 
+A failed read decides nothing. Its ``VD_ERROR`` carries zero candidate,
+version and value length, no record is matched for it, and neither counter
+moves. Its lines do not reach the candidate RAM, the remaining mask or the
+line results, so the next read of the same command kind finds the state of the
+last good read. The attempt count is kept, because an error restart is not a
+failed attempt. Note that a bucket read marked fresh still resets the count,
+so ``ukv_ctx`` must not mark the bucket read of an error restart fresh.
+
+In a build without PUT, the new-object size check, ``VD_TOO_LARGE`` and the
+locked first-line check are left out. The unlocked first-line read stays,
+because a GET on the locked path uses it to find its candidate again.
+
 A lock record excuses a version when it is valid, its object is the current
 candidate, both v1 and the compared version lie in v to v+2 of the record
 (unsigned wrapping distance below 3), and either the record is not released or
@@ -732,10 +748,13 @@ stays with the context across restarts until the operation ends.
 Commands are registered and matched against the owners of all slots. A command
 for an owned slot goes to that slot. A first ``LK_ACQUIRE`` goes into a
 128-entry acquire queue, which is popped into the lowest free slot. A command
-that finds no owned slot and is not an acquire is dropped. One CAS register,
-one release register toward ``ukv_wr``, one event register toward ``ukv_ctx``
-and one error register toward ``ukv_csr`` are each filled by a round-robin
-pick over the slots that request them.
+that finds no owned slot and is not an acquire is dropped. One release
+register toward ``ukv_wr``, one event register toward ``ukv_ctx`` and one
+error register toward ``ukv_csr`` are each filled by a round-robin pick over
+the slots that request them. The CAS takes two registers: a pick register
+holds the slot chosen by the round-robin pick, and the CAS register is built
+from that slot one cycle later. The picked slot waits in ``SLOT_CAS_OUT``
+with its fields unchanged, so the pick stays out of the data select.
 
 The CAS is built from the slot: address {line address, 0}, ``len`` 2,
 ``first_be`` and ``last_be`` 0xF, tag {11, generation, slot}, the table's
@@ -770,7 +789,10 @@ compared with v. A completion that does not match is counted as
        Lease expiry sends ``LE_BUSY``
    * - ``SLOT_HELD``
      - Takes ``LK_RELEASE`` (with the image when the operation is a PUT and
-       lines are given), ``LK_RESTART`` or ``LK_FINISH``
+       lines are given), ``LK_RESTART``, ``LK_FINISH`` or ``LK_RETRY``.
+       ``LK_RETRY`` sends ``LE_GRANTED`` with the same version while the lease
+       runs. After expiry it writes the final release of v+2 without an
+       image, sends ``LE_RELEASED`` and frees the slot
    * - ``SLOT_WR_REQ``, ``SLOT_WR_WAIT``
      - Sends the write command with release version v+2, stamps the record
        as released, and waits for the done from ``ukv_wr``. A final release
@@ -792,6 +814,15 @@ only decides whether a restart may continue and whether a CAS still in flight
 at expiry is answered with a release and ``LE_BUSY``. The backoff after an odd CAS result uses the same formula
 as the optimistic path, with the number of odd results as the attempt and its
 own LFSR.
+
+``ukv_ctx`` sends ``LK_RETRY`` after a failed read under the held lock, and
+the checker asserts that it reaches only a slot in ``SLOT_HELD``. A CAS error
+or timeout is handled as before, with ``LE_ERROR`` and no release.
+
+The build parameters remove logic from the slots. Without PUT, the operation
+kind, the image flag and the image size are gone, and every release is the
+bare write of v+2. With one table, the slots keep no table number and the CAS
+and the release use table 0. Without IDO, the CAS is sent with IDO clear.
 
 ``ukv_lock`` counts ``CAS_ISSUED`` when ``ukv_txq`` takes a CAS,
 ``CAS_FAILED`` for a completion that did not take the lock,
@@ -907,6 +938,11 @@ One cycle after ``ukv_txq`` takes the release beat, ``ukv_wr`` reports done
 for the context. ``ukv_lock`` turns it into ``LE_RELEASED`` or ``LE_BUSY``, so
 a response never leaves before its release has entered the transmit queue.
 
+The image reads, line buffer and TLP split are in ``ukv_wr_image``, which a
+build without PUT leaves out. Such a build sends only releases and MSI
+writes. With one table the requester ID and IDO come from descriptor 0, and
+without IDO the IDO bit of every write is clear.
+
 ukv_txq
 -------
 
@@ -984,29 +1020,41 @@ type is unsupported.
      - Every MRd and CAS, with completion fields, data credits and the count
        of host writes received before it
    * - pending
-     - 4
-     - Completions whose read has gone to ``ukv_csr``
+     - 8
+     - Completions whose request has left the non-posted buffer
    * - read data
-     - 4
+     - 8
      - Register values returned by ``ukv_csr``
 
-An MWr of more than one DW or outside BAR 0 is dropped at once and its credits
-released. A non-posted request leaves its buffer only after every earlier
-host write has been taken by ``ukv_csr``. A supported MRd then goes to
-``ukv_csr``, and its completion is sent when the data has returned. An
-unsupported one (another BAR, more than one DW, or a CAS) goes straight to
-the pending buffer and is answered with a UR completion. Writes have priority
-at ``mmio_bus``, but a read already offered is kept until taken. Credits are
-released as entries leave the posted and non-posted buffers, and the initial
-8 of each kind are announced in the third cycle after reset ends. The two
-buffers cannot overflow because the link core sends a host request only with
-credits. The pending and read data buffers hold a read back while the pending
-buffer is full.
+``mmio_bus`` serves host requests in the order they arrived. The request at
+the head of the non-posted buffer leaves once every host write received
+before it has been taken by ``ukv_csr``, and a supported MRd then goes ahead
+of every write received after it. Its completion is sent when the data has
+returned. An unsupported request (another BAR, more than one DW, or a CAS)
+goes straight to the pending buffer without using ``mmio_bus`` and is
+answered with a UR completion. An MWr of more than one DW or outside BAR 0 is
+dropped at once and its credits released.
+
+A posted credit is released when its write is taken by ``ukv_csr``. A
+non-posted credit is held until the completion has been taken by
+``ukv_txq``, so the non-posted and pending buffers together never hold more
+than 8 requests, and the head of the non-posted buffer always finds room in
+the pending buffer. A read therefore never waits for the transmit side, and
+``ukv_csr`` takes one request per cycle. Every request is offered in the cycle
+after it arrives, and a read waits behind at most the 8 writes of the posted
+buffer. The initial 8 credits of each kind are announced in the third cycle
+after reset ends. The buffers cannot overflow because the link core sends a
+host request only with credits.
 
 Completions to the engine pass a 4-entry hold FIFO. A beat waits there until
 ``ukv_csr`` has applied every host write received before it, and once a beat
-waits, later beats queue behind it. ``ukv_csr`` takes a request in every cycle,
-so a beat waits for at most two cycles.
+waits, later beats queue behind it. A host request uses one cycle of
+``mmio_bus`` and takes at least one beat of the receive stream, so host writes
+drain as fast as they arrive and a beat waits for at most two cycles.
+
+The checker of ``ukv_rxq`` asserts the arrival order at ``mmio_bus``, the room
+in the pending buffer, the wait of the head request and the count of every
+credit against what was announced.
 
 ``ukv_rxq`` counts ``CPL_STALE`` (tag bits 00) and ``MMIO_UNSUPP``, and logs
 ``MMIO`` for unsupported requests with the request address and
@@ -1062,6 +1110,8 @@ ignored and logged, reads of unmapped offsets return zero and are logged, and
 the absent descriptors of the one-table build read zero and ignore writes
 without a log entry. ``RETRY_BUDGET`` 0 is stored as 1, and a ``GEOMETRY``
 write above 24 is stored as 24, so that ``cfg_t`` is plain registers.
+``ERROR_BUDGET`` is stored as written, 0 included. In the one-table build the
+descriptors of tables 1 to 7 are not built.
 
 Each counter is split into a 16-bit low part that adds the registered pulses
 of all units and a 32-bit high part that adds the low part's carry one cycle
@@ -1087,9 +1137,13 @@ counter's snapshot, which +4 returns.
    * - ``CAS_ISSUED``, ``CAS_FAILED``, ``LEASE_EXPIRED``
      - lock
      - CAS taken by ``ukv_txq``, CAS not granted, ``LE_BUSY``
-   * - ``CPL_TIMEOUT``, ``CPL_ERROR``
+   * - ``CPL_TIMEOUT``, ``CPL_ERROR``, ``CPL_MALFORMED``
      - rd
-     - Read tag timed out, read completion with an error status
+     - Read tag timed out, read completion with an error status, malformed
+       read completion
+   * - ``ERR_RECOVERED``, ``ERR_FAILED``
+     - ctx
+     - Response after an error restart, ``ERROR`` after a failed read
    * - ``CPL_STALE``
      - rd, lock, rxq
      - Stale read completion, stale lock completion, tag bits 00
@@ -1104,8 +1158,11 @@ The error log takes at most one report per source per cycle. Reports are
 registered, the lowest source wins (rx, ctx, val, lock, rd, rxq, tx, then
 ``ukv_csr`` itself), every report adds to ``ERR_COUNT``, and a second report
 in the capture cycle sets ``OVERFLOW``. A capture with ``MSI_CTRL.ENABLE``
-set raises one MSI request toward ``ukv_wr``. The in-flight count of each
-table adds the increments and decrements of all units.
+set raises one MSI request toward ``ukv_wr``. Captures whose MSI has not yet
+been taken are counted (up to 255), so a capture made while ``ukv_wr`` still
+holds the previous request gets its own MSI. The error code is passed through
+unchanged, so ``CPL_MALFORMED`` (6) needs no logic of its own. The in-flight
+count of each table adds the increments and decrements of all units.
 
 Request flows
 -------------
@@ -1213,9 +1270,12 @@ and ``ukv_ctx`` never waits on an output.
      - the bank is taken by a completion or staging write
      - One cycle per conflict
    * - MMIO reads
-     - the pending buffer is full, or an earlier host write has not been
-       taken
+     - an earlier host write has not been taken
      - The host's non-posted requests wait in the receive buffer
+   * - MMIO completions
+     - ``ukv_txq`` has not taken the completion
+     - The non-posted credit is held, and the host sends no further
+       non-posted request once its credits are spent
    * - MAC transmit stream
      - ``mac_tx_tready`` low
      - Frames wait in ``ukv_tx``
@@ -1224,7 +1284,7 @@ The return path is ``ukv_rxq``, ``ukv_rd`` placement, ``ukv_val`` and the
 ``ukv_ctx`` pending bitmaps. It has no ready anywhere. ``pcie_rx_ready`` is
 high out of reset, completion writes win every bank, the validator takes a
 message every cycle, and verdicts and lock events only set pending bits. The
-only wait on it is the hold behind host writes in ``ukv_rxq``, and host writes
+only wait on it is the hold behind host writes in ``ukv_rxq``, and host requests
 drain into ``ukv_csr`` at one per cycle whatever the transmit side does. A
 stall on the transmit side therefore cannot stop a completion, and tags, lock
 slots and contexts are always returned.
@@ -1268,21 +1328,24 @@ Build options
      - Reaches
      - Effect
    * - ``PUT_EN``
-     - ``ukv_rx``, ``ukv_csr``
-     - 0 makes every PUT answer UNSUPPORTED at admission, turns off staging,
-       forces the PUT enable bits of the descriptors to zero and clears
-       ``BUILD`` bit 0. The PUT logic of ``ukv_ctx``, ``ukv_val``,
-       ``ukv_lock`` and ``ukv_wr`` stays in the RTL and is unreachable
+     - ``ukv_rx``, ``ukv_wr``, ``ukv_csr``
+     - 0 makes every PUT answer UNSUPPORTED at admission, removes the staging
+       block and the image sizing of ``ukv_rx`` and the image reads and value
+       writes of ``ukv_wr``, forces the PUT enable bits of the descriptors to
+       zero and clears ``BUILD`` bit 0. The PUT logic of ``ukv_ctx``,
+       ``ukv_val`` and ``ukv_lock`` stays in the RTL and is unreachable
    * - ``IDO_EN``
-     - ``ukv_txq``, ``ukv_rxq``, ``ukv_csr``
+     - ``ukv_txq``, ``ukv_rxq``, ``ukv_wr``, ``ukv_csr``
      - 0 forces the IDO enable bits of the descriptors to zero, clears the IDO
-       bit of host completions and of every committed entry, removes the
-       ordering ID compare from the dependency rows and clears ``BUILD`` bit 1
+       bit of host completions, engine writes and every committed entry,
+       removes the ordering IDs and their compare from the dependency rows and
+       clears ``BUILD`` bit 1
    * - ``TABLES``
-     - ``ukv_rx``, ``ukv_csr``
+     - ``ukv_rx``, ``ukv_wr``, ``ukv_csr``
      - 1 answers requests for tables 1 to 7 with BAD_TABLE (UNSUPPORTED for a
-       PUT), ties their descriptors in ``cfg_t`` to zero and sets ``BUILD``
-       bits 7:4 to 1. Other values than 1 and 8 are rejected at elaboration
+       PUT), ties their descriptors in ``cfg_t`` to zero, reduces the table
+       selects of ``ukv_rx`` and ``ukv_wr`` to descriptor 0 and sets
+       ``BUILD`` bits 7:4 to 1. Other values than 1 and 8 are rejected at elaboration
 
 The four shipped builds are listed in ``rtl/build_full.f``,
 ``rtl/build_noput.f``, ``rtl/build_noido.f`` and ``rtl/build_onetable.f``.

@@ -178,6 +178,62 @@ def test_error_mid_object():
     run_cocotb("ErrorMidObject", seed=22)
 
 
+def test_transient_error_bucket():
+    run_cocotb("TransientErrorBucket", seed=41)
+
+
+def test_transient_error_first_chunk():
+    run_cocotb("TransientErrorFirstChunk", seed=42)
+
+
+def test_transient_error_second_chunk():
+    run_cocotb("TransientErrorSecondChunk", seed=43)
+
+
+def test_transient_error_version():
+    run_cocotb("TransientErrorVersion", seed=44)
+
+
+def test_transient_error_locked():
+    run_cocotb("TransientErrorLocked", seed=45)
+
+
+def test_persistent_error_budget():
+    run_cocotb("PersistentErrorBudget", seed=46)
+
+
+def test_timeout_late_completion():
+    run_cocotb("TimeoutLateCompletion", seed=47)
+
+
+def test_malformed_lower_address():
+    run_cocotb("MalformedLowerAddress", seed=51)
+
+
+def test_malformed_byte_count():
+    run_cocotb("MalformedByteCount", seed=52)
+
+
+def test_malformed_no_data():
+    run_cocotb("MalformedNoData", seed=53)
+
+
+def test_malformed_beyond_byte_count():
+    run_cocotb("MalformedBeyondByteCount", seed=54)
+
+
+def test_malformed_short():
+    run_cocotb("MalformedShort", seed=55)
+
+
+def test_non_posted_credits_withheld():
+    run_cocotb("NonPostedCreditsWithheld", seed=49)
+
+
+def test_host_read_among_writes():
+    run_cocotb("HostReadAmongWrites", seed=50)
+
+
 def test_cas_timeout():
     run_cocotb("CasTimeout", seed=31)
 
@@ -227,19 +283,19 @@ def test_target_contention_dr8():
 
 
 def test_eight_tables():
-    run_cocotb("EightTables", seed=51)
+    run_cocotb("EightTables", seed=81)
 
 
 def test_reset_with_get_reads():
-    run_cocotb("ResetWithGetReads", seed=52)
+    run_cocotb("ResetWithGetReads", seed=82)
 
 
 def test_reset_with_put_writes():
-    run_cocotb("ResetWithPutWrites", seed=53)
+    run_cocotb("ResetWithPutWrites", seed=83)
 
 
 def test_reset_with_host_read_waiting():
-    run_cocotb("ResetWithHostReadWaiting", seed=54)
+    run_cocotb("ResetWithHostReadWaiting", seed=84)
 
 
 def test_target_contention_per_get_seed1():
@@ -265,34 +321,34 @@ def test_minimal_build():
 
 @in_build("sim_noput")
 def test_noput_mmio_registers():
-    run_cocotb("MmioRegisters", seed=41, build="sim_noput")
+    run_cocotb("MmioRegisters", seed=71, build="sim_noput")
 
 
 @in_build("sim_noput")
 def test_noput_locked_get():
-    run_cocotb("NoPutLockedGet", seed=42, build="sim_noput")
+    run_cocotb("NoPutLockedGet", seed=72, build="sim_noput")
 
 
 @in_build("sim_noido")
 def test_noido_mmio_registers():
-    run_cocotb("MmioRegisters", seed=43, build="sim_noido")
+    run_cocotb("MmioRegisters", seed=73, build="sim_noido")
 
 
 @in_build("sim_noido")
 def test_noido_attributes():
-    run_cocotb("NoIdoAttributes", seed=44, build="sim_noido")
+    run_cocotb("NoIdoAttributes", seed=74, build="sim_noido")
 
 
 @in_build("sim_noido")
 def test_noido_posted_starvation():
-    run_cocotb("PostedStarvationAndIdo", seed=45, build="sim_noido")
+    run_cocotb("PostedStarvationAndIdo", seed=75, build="sim_noido")
 
 
 @in_build("sim_onetable")
 def test_onetable_mmio_registers():
-    run_cocotb("MmioRegisters", seed=46, build="sim_onetable")
+    run_cocotb("MmioRegisters", seed=76, build="sim_onetable")
 
 
 @in_build("sim_onetable")
 def test_onetable_absent_tables():
-    run_cocotb("OneTableAbsent", seed=47, build="sim_onetable")
+    run_cocotb("OneTableAbsent", seed=77, build="sim_onetable")
