@@ -361,7 +361,7 @@ class AttemptTracer:
             return False
         if trace.locked or other.locked or trace.before is None or other.before is None:
             return False
-        if trace.object_done is None or other.object_done is None:
+        if None in (trace.object_done, other.object_done, trace.version_sent, other.version_sent):
             return False
         floor = self.floors["object"]
         if trace.version_sent < other.object_done + floor or other.version_sent < trace.object_done + floor:
