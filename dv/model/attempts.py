@@ -542,18 +542,25 @@ def odd_intervals(history):
     return intervals
 
 
-def failure_bound(intervals, start, end, gap):
+def failure_bound(intervals, start, end, gap, first=0):
     """Most failed attempts a GET open over [start, end] can have had.
 
     An attempt fails only when its object read sees an odd version, or the version changes between its
-    object read and its re-read, so its sampling window meets an odd interval. The windows of one GET are
-    at least gap cycles apart, so an interval of length n meets at most 1 + n // gap of them.
+    object read and its re-read, so its sampling window meets an odd interval. The first window of a
+    GET opens at least first cycles after it arrives, and each later one at least gap cycles after the
+    previous one closed. Windows are placed greedily at the earliest odd cycle they can meet, which
+    gives the largest count.
     """
-    total = 0
-    for opened, closed in intervals:
-        if opened > end or (closed is not None and closed < start):
-            continue
+    count = 0
+    earliest = start + first
+    for opened, closed in sorted(intervals, key=lambda interval: interval[0]):
         if closed is None:
-            return None
-        total += 1 + (closed - opened) // gap
-    return total
+            if opened <= end:
+                return None
+            continue
+        hit = max(earliest, opened)
+        while hit <= min(closed, end):
+            count += 1
+            earliest = hit + gap
+            hit = earliest
+    return count

@@ -1793,13 +1793,16 @@ class TargetContentionPerGet(TargetBase):
         traced = {"failed": sum(t.failed for t in traces), "locked": locked, "cas": sum(len(t.cas) for t in traces),
                   "skipped rereads": sum(t.skipped_rereads for t in traces)}
 
-        # Bound each GET's failed attempts by the odd intervals of its object while it was open
+        # Bound each GET's failed attempts by the odd intervals of its object while it was open. Its first
+        # object read samples after two read latencies, and each attempt samples at least the smallest
+        # backoff and two read latencies after the previous one.
         gap = base + 2 * tb.cfg.fabric.read_latency
         intervals = {entry.addr: odd_intervals(tb.host.mem.history[entry.addr]) for entry in entries}
         bounded, over, refuted, troubled = 0, [], 0, 0
         for trace in traces:
             record = trace.record
-            bound = failure_bound(intervals[trace.obj], record.accepted, record.answered, gap)
+            bound = failure_bound(intervals[trace.obj], record.accepted, record.answered, gap,
+                                  first=2 * tb.cfg.fabric.read_latency)
             beyond = trace.failed > budget or trace.locked > 1
             if bound is not None and bound <= budget and trace.locked <= 1:
                 bounded += 1

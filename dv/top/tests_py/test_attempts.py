@@ -140,5 +140,7 @@ def test_failure_bound_counts_odd_intervals_in_the_window():
     intervals = odd_intervals(history)
     assert intervals == [(100, 150), (900, 2000)]
     assert failure_bound(intervals, 0, 500, gap=832) == 1
-    assert failure_bound(intervals, 0, 3000, gap=832) == 1 + 1 + 1100 // 832
+    assert failure_bound(intervals, 0, 3000, gap=832) == 3
+    assert failure_bound(intervals, 0, 3000, gap=832, first=800) == 2
     assert failure_bound(intervals, 200, 800, gap=832) == 0
+    assert failure_bound([(100, None)], 0, 500, gap=832) is None
