@@ -140,6 +140,7 @@ class KvsModel:
         self.deferred = []
         self.responses = 0
         self.lost = {}
+        self.open = {}
         self.verdict = None
 
     @staticmethod
@@ -154,6 +155,7 @@ class KvsModel:
             if ident in self.records:
                 raise ValueError(f"request id {request.request_id} used twice")
             self.records[ident] = record
+            self.open[ident] = record
         return record
 
     def entry(self, table, key):
@@ -179,6 +181,7 @@ class KvsModel:
             self.problems.append(f"{now}: second response to request {response.request_id}")
             return record
         record.response = response
+        self.open.pop(ident, None)
         record.answered = now
         request = record.request
         where = f"request {request.request_id} ({'GET' if request.opcode == OP_GET else 'PUT'} key {request.key!r})"
@@ -316,4 +319,4 @@ class KvsModel:
         return problems
 
     def outstanding(self):
-        return [r for r in self.records.values() if r.response is None]
+        return list(self.open.values())
