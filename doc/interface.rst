@@ -1029,7 +1029,8 @@ writes.
      - TBL_CTRL
      - RW
      - 0
-     - Bit 0 ENABLE, bit 1 PUT enable, bit 2 IDO enable
+     - Bit 0 ENABLE, bit 1 PUT enable, bit 2 IDO enable. Bit 1 reads as
+       zero in builds without the PUT path and bit 2 in builds without IDO
    * - +0x14
      - INFLIGHT
      - RO
