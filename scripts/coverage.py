@@ -18,6 +18,10 @@ MERGED = BUILD / "merged.dat"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 UNITS = ["rx", "ctx", "val", "lock", "wr", "rd", "txq", "rxq", "tx", "csr"]
 TARGET = 90.0
+CLASSES = ("P", "NP", "CPL")
+RULES = {0: "pass", 1: "wait", 2: "relaxed"}
+CELL_PATTERN = re.compile(r"^c_(pass|pass_ro|pass_ido|blocked)_(p|np|cpl)_(p|np|cpl)$")
+MISSING = []
 
 # Drop this folder from the module path after the import, so that nothing takes this file
 # for the Python coverage package
@@ -36,7 +40,7 @@ def instrument():
     runs = {"count": 0}
 
     def build_with_coverage(self, *args, **kwargs):
-        kwargs["build_args"] = list(kwargs.get("build_args", [])) + ["--coverage-line"]
+        kwargs["build_args"] = list(kwargs.get("build_args", [])) + ["--coverage-line", "--coverage-user"]
         return build(self, *args, **kwargs)
 
     # Keep the data of passing runs only, so that a failed test counts for nothing
@@ -45,11 +49,20 @@ def instrument():
         target = DATA / f"run{runs['count']:04d}.dat"
         kwargs["plusargs"] = list(kwargs.get("plusargs", [])) + [f"+verilator+coverage+file+{target}"]
         try:
-            return test(self, *args, **kwargs)
+            result = test(self, *args, **kwargs)
         except BaseException:
             if target.exists():
                 target.rename(target.with_suffix(".failed"))
             raise
+        if not target.exists():
+            MISSING.append(f"{kwargs.get('testcase', '?')} in {kwargs.get('build_dir', '?')}")
+            return result
+
+        # The runner returns normally when a cocotb test fails, so read its results too
+        total, failed = runner.get_results(Path(result))
+        if failed or not total:
+            target.rename(target.with_suffix(".failed"))
+        return result
 
     runner.Verilator.build = build_with_coverage
     runner.Verilator.test = test_with_coverage
@@ -75,6 +88,17 @@ def run_tests(selection):
     return int(code)
 
 
+def order_table():
+    """Read the ordering table from the package, rows later class, columns earlier."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    try:
+        from common.pkg import parse_package_fallback
+    finally:
+        sys.path.remove(str(ROOT / "dv"))
+    names, _enums, _skipped = parse_package_fallback(ROOT / "rtl" / "ukv_pkg.sv")
+    return names["ORDER_TABLE"]
+
+
 def parse_point(text):
     """Split a coverage.dat key into its fields."""
     fields = {}
@@ -86,25 +110,38 @@ def parse_point(text):
 
 
 def read_points(path):
+    """Return line and branch points per source location, and cover points per instance."""
     points = {}
+    covers = {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
-    for line in path.read_text(errors="replace").splitlines():
-        if not line.startswith("C "):
-            continue
+    text = path.read_text(errors="replace").splitlines()
+    if not text or not text[0].startswith("# SystemC::Coverage"):
+        raise SystemExit(f"coverage: {path} has no coverage header")
+    for line in text[1:]:
         match = pattern.match(line)
         if not match:
             raise SystemExit(f"coverage: cannot parse line in {path}: {line[:80]}")
         fields = parse_point(match.group(1))
-        name = fields.get("f", "")
+        if not {"f", "l", "t"} <= fields.keys():
+            raise SystemExit(f"coverage: point without file, line or type in {path}: {line[:80]}")
+        name = fields["f"]
         marker = TREE.as_posix() + "/"
         if name.startswith(marker):
             name = name[len(marker):]
         elif name.startswith(ROOT.as_posix() + "/"):
             name = name[len(ROOT.as_posix()) + 1:]
+        count = int(match.group(2))
+
+        # Keep cover points apart per instance, since the generate index names the ordering cell
+        if fields["t"] == "user":
+            key = (name, int(fields["l"]), fields.get("o", ""), fields.get("h", ""))
+            covers[key] = covers.get(key, 0) + count
+            continue
+
         # Merge instances and parameter sets of a module into one point per source location
-        key = (name, int(fields.get("l", "0")), fields.get("t", ""), fields.get("o", ""), fields.get("n", ""))
-        points[key] = points.get(key, 0) + int(match.group(2))
-    return points
+        key = (name, int(fields["l"]), fields["t"], fields.get("o", ""), fields.get("n", ""))
+        points[key] = points.get(key, 0) + count
+    return points, covers
 
 
 def read_exclusions():
@@ -164,16 +201,20 @@ def report(points, exclusions):
     below = []
     for unit in UNITS + ["shared"]:
         if unit not in lines:
-            print(f"{unit:8} {'no coverage data (no test built this unit)':>46}")
-            if unit != "shared" and (ROOT / "rtl" / unit).is_dir():
-                below.append(unit)
+            print(f"{unit:8} {'no coverage data (no test built this unit)':>46}  not measured")
+            below.append(unit)
             continue
         line_hit = sum(lines[unit].values())
         line_total = len(lines[unit])
         branch_hit = sum(branches.get(unit, {}).values())
         branch_total = len(branches.get(unit, {}))
         line_pct = 100.0 * line_hit / line_total
-        branch_pct = 100.0 * branch_hit / branch_total if branch_total else 100.0
+        # A unit without branch points is not measured, not fully covered
+        if not branch_total:
+            print(f"{unit:8} {line_hit:>6}/{line_total:<7} {line_pct:6.1f}% {'no branch points':>23}  not measured")
+            below.append(unit)
+            continue
+        branch_pct = 100.0 * branch_hit / branch_total
         ok = line_pct >= TARGET and branch_pct >= TARGET
         if not ok:
             below.append(unit)
@@ -198,6 +239,72 @@ def missed(points, unit, limit):
                 break
 
 
+def report_ordering(covers):
+    """Print blocked and pass counts of every ordering cell and return the cells left unhit."""
+    table = order_table()
+    counts = {}
+    ido_seen = False
+    for (name, _line, label, _hierarchy), count in covers.items():
+        if not name.endswith("ukv_txq_chk.sv"):
+            continue
+        match = CELL_PATTERN.match(label)
+        if not match:
+            raise SystemExit(f"coverage: txq cover point {label} names no ordering cell")
+        kind = match.group(1)
+        cell = (CLASSES.index(match.group(2).upper()), CLASSES.index(match.group(3).upper()))
+        ido_seen |= kind == "pass_ido"
+        counts.setdefault(cell, {}).setdefault(kind, 0)
+        counts[cell][kind] += count
+    if not counts:
+        print("coverage: no ordering cover points in the data (no run of ukv_txq with its checker)")
+        return ["ordering table"]
+
+    # Each cell needs what the table lets it do: a pass, a wait, or both for a relaxed cell
+    needs = {0: ["pass"], 1: ["blocked"], 2: ["pass_ro", "pass_ido", "blocked"]}
+    print()
+    print("ordering cells, rows later class, columns earlier class")
+    print(f"{'later':6} {'earlier':8} {'rule':8} {'pass':>9} {'pass RO':>9} {'pass IDO':>9} {'blocked':>9}  result")
+    unhit = []
+    for later in range(3):
+        for earlier in range(3):
+            rule = table[later][earlier]
+            seen = counts.get((later, earlier), {})
+            wanted = [kind for kind in needs[rule] if kind != "pass_ido" or ido_seen]
+            missing = [kind for kind in wanted if seen.get(kind, 0) == 0]
+            if rule == 1 and seen.get("pass", 0):
+                missing.append("no pass (a pass was counted)")
+
+            def show(kind):
+                return f"{seen[kind]:>9}" if kind in seen else f"{'-':>9}"
+            result = "met" if not missing else "not hit: " + ", ".join(missing)
+            print(f"{CLASSES[later]:6} {CLASSES[earlier]:8} {RULES[rule]:8} {show('pass')} {show('pass_ro')} "
+                  f"{show('pass_ido')} {show('blocked')}  {result}")
+            if missing:
+                unhit.append(f"{CLASSES[later]} after {CLASSES[earlier]}")
+    if not ido_seen:
+        print("coverage: no build with IDO ran the transmit queue, so IDO passes were not measured")
+        unhit.append("IDO passes")
+    return unhit
+
+
+def report_covers(covers):
+    """Print the other cover points per source location and return those never hit."""
+    merged = {}
+    for (name, line, label, _hierarchy), count in covers.items():
+        if name.endswith("ukv_txq_chk.sv"):
+            continue
+        merged[(name, line, label)] = merged.get((name, line, label), 0) + count
+    unhit = []
+    if merged:
+        print()
+        print("cover points of the other checkers")
+    for (name, line, label), count in sorted(merged.items()):
+        print(f"coverage: cover {name}:{line} {label} {count}")
+        if count == 0:
+            unhit.append(f"{name}:{line}")
+    return unhit
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--report-only", action="store_true", help="merge and report the last run's data")
@@ -219,15 +326,29 @@ def main():
         return 1
     print(f"coverage: merging {len(runs)} passing runs into {MERGED.relative_to(ROOT)}, "
           f"leaving out {len(failed)} failed runs")
+    if MERGED.exists():
+        MERGED.unlink()
     subprocess.run(["verilator_coverage", "--write", str(MERGED)] + [str(run) for run in runs], check=True)
-    points = read_points(MERGED)
+    if not MERGED.exists():
+        print(f"coverage: verilator_coverage wrote no {MERGED.relative_to(ROOT)}")
+        return 1
+    points, covers = read_points(MERGED)
     below = report(points, exclusions)
     if args.missed:
         for unit in below:
             missed(points, unit, args.missed)
+    cells = report_ordering(covers)
+    others = report_covers(covers)
+    print()
     if below:
         print(f"coverage: below {TARGET}% or not measured: {' '.join(below)}")
-    return 1 if below or status else 0
+    if cells:
+        print(f"coverage: ordering cells not hit as the table allows: {'; '.join(cells)}")
+    if others:
+        print(f"coverage: cover points never hit: {' '.join(others)}")
+    if MISSING:
+        print(f"coverage: passing runs that wrote no coverage file: {'; '.join(MISSING)}")
+    return 1 if below or cells or others or MISSING or status else 0
 
 
 if __name__ == "__main__":

@@ -455,25 +455,57 @@ module ukv_txq_chk
       localparam bit WAITS = ord_must_wait(
           tlp_class_e'(later), 1'b1, 1'b0, 16'd0, tlp_class_e'(earlier), 16'd0
       );
-      localparam bit PASSES = !ord_must_wait(
-          tlp_class_e'(later), 1'b0, 1'b0, 16'd0, tlp_class_e'(earlier), 16'd0
-      );
 
       if (WAITS) begin : g_wait
         assert property (@(posedge clk) disable iff (!rst_n) !pass_event[later][earlier])
         else $error("txq: class %0d passed class %0d against the table", later, earlier);
-        cover property (@(posedge clk) disable iff (!rst_n) blocked_event[later][earlier]);
-      end else if (!PASSES) begin : g_relaxed
-        cover property (@(posedge clk) disable iff (!rst_n) pass_ro_event[later][earlier]);
-        if (IDO_EN) begin : g_ido
-          cover property (@(posedge clk) disable iff (!rst_n) pass_ido_event[later][earlier]);
-        end
-        cover property (@(posedge clk) disable iff (!rst_n) blocked_event[later][earlier]);
-      end else begin : g_pass
-        cover property (@(posedge clk) disable iff (!rst_n) pass_event[later][earlier]);
       end
     end
   end
+
+  // Cover every event of every cell on its own line, because the coverage data merges the
+  // instances of a generate loop into one point
+  c_pass_p_p: cover property (@(posedge clk) disable iff (!rst_n) pass_event[CLASS_P][CLASS_P]);
+  c_pass_p_np: cover property (@(posedge clk) disable iff (!rst_n) pass_event[CLASS_P][CLASS_NP]);
+  c_pass_p_cpl: cover property (@(posedge clk) disable iff (!rst_n) pass_event[CLASS_P][CLASS_CPL]);
+  c_pass_np_p: cover property (@(posedge clk) disable iff (!rst_n) pass_event[CLASS_NP][CLASS_P]);
+  c_pass_np_np: cover property (@(posedge clk) disable iff (!rst_n) pass_event[CLASS_NP][CLASS_NP]);
+  c_pass_np_cpl: cover property (@(posedge clk) disable iff (!rst_n) pass_event[CLASS_NP][CLASS_CPL]);
+  c_pass_cpl_p: cover property (@(posedge clk) disable iff (!rst_n) pass_event[CLASS_CPL][CLASS_P]);
+  c_pass_cpl_np: cover property (@(posedge clk) disable iff (!rst_n) pass_event[CLASS_CPL][CLASS_NP]);
+  c_pass_cpl_cpl: cover property (@(posedge clk) disable iff (!rst_n) pass_event[CLASS_CPL][CLASS_CPL]);
+
+  c_pass_ro_p_p: cover property (@(posedge clk) disable iff (!rst_n) pass_ro_event[CLASS_P][CLASS_P]);
+  c_pass_ro_p_np: cover property (@(posedge clk) disable iff (!rst_n) pass_ro_event[CLASS_P][CLASS_NP]);
+  c_pass_ro_p_cpl: cover property (@(posedge clk) disable iff (!rst_n) pass_ro_event[CLASS_P][CLASS_CPL]);
+  c_pass_ro_np_p: cover property (@(posedge clk) disable iff (!rst_n) pass_ro_event[CLASS_NP][CLASS_P]);
+  c_pass_ro_np_np: cover property (@(posedge clk) disable iff (!rst_n) pass_ro_event[CLASS_NP][CLASS_NP]);
+  c_pass_ro_np_cpl: cover property (@(posedge clk) disable iff (!rst_n) pass_ro_event[CLASS_NP][CLASS_CPL]);
+  c_pass_ro_cpl_p: cover property (@(posedge clk) disable iff (!rst_n) pass_ro_event[CLASS_CPL][CLASS_P]);
+  c_pass_ro_cpl_np: cover property (@(posedge clk) disable iff (!rst_n) pass_ro_event[CLASS_CPL][CLASS_NP]);
+  c_pass_ro_cpl_cpl: cover property (@(posedge clk) disable iff (!rst_n) pass_ro_event[CLASS_CPL][CLASS_CPL]);
+
+  if (IDO_EN) begin : g_ido_cover
+    c_pass_ido_p_p: cover property (@(posedge clk) disable iff (!rst_n) pass_ido_event[CLASS_P][CLASS_P]);
+    c_pass_ido_p_np: cover property (@(posedge clk) disable iff (!rst_n) pass_ido_event[CLASS_P][CLASS_NP]);
+    c_pass_ido_p_cpl: cover property (@(posedge clk) disable iff (!rst_n) pass_ido_event[CLASS_P][CLASS_CPL]);
+    c_pass_ido_np_p: cover property (@(posedge clk) disable iff (!rst_n) pass_ido_event[CLASS_NP][CLASS_P]);
+    c_pass_ido_np_np: cover property (@(posedge clk) disable iff (!rst_n) pass_ido_event[CLASS_NP][CLASS_NP]);
+    c_pass_ido_np_cpl: cover property (@(posedge clk) disable iff (!rst_n) pass_ido_event[CLASS_NP][CLASS_CPL]);
+    c_pass_ido_cpl_p: cover property (@(posedge clk) disable iff (!rst_n) pass_ido_event[CLASS_CPL][CLASS_P]);
+    c_pass_ido_cpl_np: cover property (@(posedge clk) disable iff (!rst_n) pass_ido_event[CLASS_CPL][CLASS_NP]);
+    c_pass_ido_cpl_cpl: cover property (@(posedge clk) disable iff (!rst_n) pass_ido_event[CLASS_CPL][CLASS_CPL]);
+  end
+
+  c_blocked_p_p: cover property (@(posedge clk) disable iff (!rst_n) blocked_event[CLASS_P][CLASS_P]);
+  c_blocked_p_np: cover property (@(posedge clk) disable iff (!rst_n) blocked_event[CLASS_P][CLASS_NP]);
+  c_blocked_p_cpl: cover property (@(posedge clk) disable iff (!rst_n) blocked_event[CLASS_P][CLASS_CPL]);
+  c_blocked_np_p: cover property (@(posedge clk) disable iff (!rst_n) blocked_event[CLASS_NP][CLASS_P]);
+  c_blocked_np_np: cover property (@(posedge clk) disable iff (!rst_n) blocked_event[CLASS_NP][CLASS_NP]);
+  c_blocked_np_cpl: cover property (@(posedge clk) disable iff (!rst_n) blocked_event[CLASS_NP][CLASS_CPL]);
+  c_blocked_cpl_p: cover property (@(posedge clk) disable iff (!rst_n) blocked_event[CLASS_CPL][CLASS_P]);
+  c_blocked_cpl_np: cover property (@(posedge clk) disable iff (!rst_n) blocked_event[CLASS_CPL][CLASS_NP]);
+  c_blocked_cpl_cpl: cover property (@(posedge clk) disable iff (!rst_n) blocked_event[CLASS_CPL][CLASS_CPL]);
 
   // Ordering and bookkeeping
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> ref_waiting[pick_idx])
