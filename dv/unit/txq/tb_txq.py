@@ -594,3 +594,144 @@ async def reset_mid_traffic(dut):
     await bench.drain()
     bench.report()
     assert bench.sb.dropped > 0, "no reset landed with TLPs queued"
+
+
+def make_of_class(bench, cls, role, variant, order_id):
+    """A TLP of one class for the boundary cases: earlier ones need more data credits than later ones."""
+    ro = int(variant == "ro")
+    ido = int(variant.startswith("ido"))
+    if cls == 0:
+        return bench.make_mwr(length=64 if role == "earlier" else 1, start=0, req_id=order_id, ro=ro, ido=ido)
+    if cls == 1:
+        if role == "earlier":
+            return bench.make_cas(req_id=order_id)
+        return bench.make_mrd(req_id=order_id, ro=ro, ido=ido)
+    tlp = bench.make_cpl(with_data=role == "earlier", ro=ro, ido=ido)
+    tlp.hdr["cpl_id"] = order_id
+    return tlp
+
+
+def order_id_of(cls, tlp):
+    return tlp.hdr["cpl_id"] if cls == 2 else tlp.hdr["req_id"]
+
+
+async def queue_stuck(bench, tlps):
+    for tlp in tlps:
+        bench.push(tlp)
+        await wait_accepted(bench, [tlp])
+
+
+def departed(bench):
+    return [tlp.serial for _, tlp in bench.departures]
+
+
+async def boundary_case(bench, later_cls, earlier_cls, variant):
+    """Earlier TLP held by its credits, later TLP with credits: it leaves exactly when the table lets it."""
+    earlier_id = 0x0100
+    later_id = 0x0300 if variant == "ido_other" else earlier_id
+    earlier = make_of_class(bench, earlier_cls, "earlier", variant="plain", order_id=earlier_id)
+    later = make_of_class(bench, later_cls, "later", variant, order_id=later_id)
+    bench.departures.clear()
+    await queue_stuck(bench, [earlier, later])
+
+    # Credits for the later TLP only; in one class the earlier lacks data credits
+    need_later = data_credits(bench.pkg, later.hdr)
+    if later_cls == earlier_cls:
+        bench.link.grant(later_cls, 2, need_later)
+    else:
+        bench.link.grant(later_cls, 1, need_later)
+    await bench.run(60)
+
+    later_ido = later.hdr["ido"] if bench.ido else 0
+    waits = bench.pkg.must_wait(later_cls, later.hdr["ro"], later_ido, order_id_of(later_cls, later),
+                                earlier_cls, order_id_of(earlier_cls, earlier))
+    name = f"{CLASS_NAMES[later_cls]} after {CLASS_NAMES[earlier_cls]} ({variant})"
+    gone = departed(bench)
+    assert earlier.serial not in gone, f"{name}: earlier TLP left without its credits"
+    if waits:
+        assert not gone, f"{name}: later TLP passed although the table makes it wait"
+    elif later_cls != earlier_cls:
+        # A class never waits for credits of another class, so an allowed pass must happen
+        assert gone == [later.serial], f"{name}: later TLP did not pass although the table allows it"
+
+    # Credits for the earlier TLP, then both must be gone in an order the table allows
+    bench.link.grant(earlier_cls, 1, data_credits(bench.pkg, earlier.hdr) + (0 if gone else need_later))
+    await bench.run(80)
+    gone = departed(bench)
+    assert sorted(gone) == sorted([earlier.serial, later.serial]), f"{name}: left {gone}"
+    if waits:
+        assert gone == [earlier.serial, later.serial], f"{name}: order {gone}"
+    outcome = "waited" if gone[0] == earlier.serial else "passed"
+    bench.dut._log.info("%-22s %-9s table %-11s %s", name, variant,
+                        bench.pkg.rule(later_cls, earlier_cls), outcome)
+    return outcome
+
+
+async def posted_window_case(bench, variant):
+    """Two plain writes and a third, all held without credits, then credits for all three.
+
+    Credits go to the oldest order-ready write of the class. The third write is order-ready in the
+    cycle after the first leaves, while the second still waits for the first's row to clear, so a
+    third write that the table lets pass leaves ahead of the second.
+    """
+    first_id = 0x0100
+    third_id = 0x0300 if variant == "ido_other" else first_id
+    writes = [bench.make_mwr(length=4, start=0, req_id=first_id, ro=0, ido=0),
+              bench.make_mwr(length=4, start=0, req_id=first_id, ro=0, ido=0),
+              bench.make_mwr(length=4, start=0, req_id=third_id, ro=int(variant == "ro"),
+                             ido=int(variant.startswith("ido")))]
+    bench.departures.clear()
+    await queue_stuck(bench, writes)
+    bench.link.grant(0, 3, sum(data_credits(bench.pkg, tlp.hdr) for tlp in writes))
+    await bench.run(80)
+    gone = departed(bench)
+    assert sorted(gone) == sorted(tlp.serial for tlp in writes), f"P after P ({variant}): left {gone}"
+    third = writes[2]
+    waits = bench.pkg.must_wait(0, third.hdr["ro"], third.hdr["ido"] if bench.ido else 0, third_id, 0, first_id)
+    expected = [writes[0].serial] + ([writes[1].serial, third.serial] if waits else [third.serial, writes[1].serial])
+    assert gone == expected, f"P after P ({variant}): order {gone}, expected {expected}"
+    bench.dut._log.info("P after P window     %-9s %s", variant, "waited" if waits else "passed")
+
+
+@cocotb.test()
+async def class_boundaries(dut):
+    """Every cell of the ordering table, plain and with RO, IDO of the same ID and IDO of another ID."""
+    bench = Bench(dut, 51)
+    await bench.start()
+    for port in bench.ports.values():
+        port.gap = 0.0
+    bench.link.auto = False
+    bench.link.pending = [[0, 0] for _ in range(3)]
+    await bench.run(10)
+
+    # Run each cell and variant with zero credits at the start
+    outcomes = {}
+    for later_cls in range(3):
+        for earlier_cls in range(3):
+            for variant in ("plain", "ro", "ido_same", "ido_other"):
+                outcomes[(later_cls, earlier_cls, variant)] = await boundary_case(
+                    bench, later_cls, earlier_cls, variant)
+    for variant in ("plain", "ro", "ido_same", "ido_other"):
+        await posted_window_case(bench, variant)
+
+    # Relaxed cells across classes pass with RO always, and with IDO of another ID where built
+    for later_cls in range(3):
+        for earlier_cls in range(3):
+            rule = bench.pkg.rule(later_cls, earlier_cls)
+            if rule == "ORD_RELAXED" and later_cls != earlier_cls:
+                assert outcomes[(later_cls, earlier_cls, "ro")] == "passed"
+                assert outcomes[(later_cls, earlier_cls, "ido_other")] == ("passed" if bench.ido else "waited")
+                assert outcomes[(later_cls, earlier_cls, "ido_same")] == "waited"
+    assert bench.sb.accepted == bench.sb.departed
+    counts = bench.report()
+    for later_cls in range(3):
+        for earlier_cls in range(3):
+            cell = later_cls * 3 + earlier_cls
+            rule = bench.pkg.rule(later_cls, earlier_cls)
+            if rule != "ORD_PASS":
+                assert counts["blocked_count"][cell] > 0, f"cell {cell} never blocked"
+            if rule == "ORD_PASS":
+                assert counts["pass_count"][cell] > 0, f"cell {cell} never passed"
+            if rule == "ORD_RELAXED":
+                assert counts["pass_ro_count"][cell] > 0, f"cell {cell} never passed with RO"
+                assert counts["pass_ido_count"][cell] > 0 or not bench.ido, f"cell {cell} never passed with IDO"

@@ -7,7 +7,8 @@ import pytest
 from cocotb_tools.runner import get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
-TESTS = ("random_mix", "posted_credit_zero", "credit_accounting", "full_partitions", "reset_mid_traffic")
+TESTS = ("random_mix", "posted_credit_zero", "credit_accounting", "full_partitions", "reset_mid_traffic",
+         "class_boundaries")
 
 
 def sources():
@@ -67,4 +68,18 @@ def test_txq_without_ido():
         seed=2,
         results_xml=str(build_dir / "random_mix.result.xml"),
         extra_env={"TXQ_IDO_EN": "0", "TXQ_COUNT": os.environ.get("TXQ_COUNT_NOIDO", "2000"), "TXQ_SEED": "2"},
+    )
+
+
+def test_txq_boundaries_without_ido():
+    runner, build_dir = build(False)
+    runner.test(
+        hdl_toplevel="ukv_txq_tb",
+        test_module="tb_txq",
+        testcase="class_boundaries",
+        build_dir=build_dir,
+        test_dir=ROOT / "dv" / "unit" / "txq",
+        seed=2,
+        results_xml=str(build_dir / "class_boundaries.result.xml"),
+        extra_env={"TXQ_IDO_EN": "0"},
     )
