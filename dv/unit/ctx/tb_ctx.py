@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge
 
 from ctx_model import (
     LE_BUSY, LE_ERROR, LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_FINISH,
-    LK_RELEASE, LK_RESTART, NUM_CTX, RD_BUCKET, RD_LINE0, RD_NAMES,
+    LK_RELEASE, LK_RESTART, NUM_CTX, CONFLICT_MASK, RD_BUCKET, RD_LINE0, RD_NAMES,
     RD_OBJECT, RD_VERSION, SRC_ADMIT, SRC_DONE, SRC_EXPIRY, SRC_LOCK,
     SRC_NAMES, SRC_VERDICT, SRC_WAKE, ST_BAD_TABLE, ST_OK, ST_UNSUPPORTED,
     STAT_CONFLICT_WAIT, STAT_LOCKED_PATH, STAT_RESP, VD_CANDIDATE, VD_CHECK_FAIL,
@@ -53,6 +53,7 @@ class Bench:
 
         self.scripts = {}
         self.lock_scripts = {}
+        self.arrival_order = True
 
     def clear(self):
         self.pending = {}
@@ -83,6 +84,8 @@ class Bench:
         self.admitted_total = 0
         self.responded_total = 0
         self.vattempt = {}
+        self.joins = {}
+        self.join_log = []
 
     # Configuration and reset
     def drive_config(self):
@@ -305,6 +308,7 @@ class Bench:
             raise AssertionError(
                 f"cycle {self.cycle}: pipeline decided {SRC_NAMES[source]} for ctx {ctx}, "
                 f"pending event is {SRC_NAMES[expected] if expected is not None else None}")
+        self.check_join_order(ctx, source)
         if source == SRC_EXPIRY:
             start, delay = self.backoff_start.pop(ctx)
             earliest = start + delay + EXPIRY_LATENCY
@@ -326,6 +330,37 @@ class Bench:
         if out.free:
             self.active.pop(ctx)
         self.expect = out
+
+    def note_join(self, ctx, hash_value, writer):
+        """Record when a request arrived that may queue on its conflict entry."""
+        self.joins[ctx] = dict(cycle=self.cycle, entry=hash_value & CONFLICT_MASK, hash=hash_value,
+                               writer=writer)
+
+    def check_join_order(self, ctx, source):
+        """Conflicting requests on one entry must be decided in the order they arrived.
+
+        The model follows the order in which the unit decides events, so it would accept a chain that
+        the unit builds in another order than the arrival order. A writer must not overtake an earlier
+        writer on its entry, and a GET must not overtake an earlier writer of its full hash.
+        """
+        join = self.joins.get(ctx)
+        if join is None or source not in (SRC_ADMIT, SRC_VERDICT):
+            return
+        if source == SRC_VERDICT and self.payload.get(ctx, {}).get("verdict") != VD_FALLBACK:
+            return
+        del self.joins[ctx]
+        self.join_log.append((self.cycle, ctx, join))
+        if not self.arrival_order:
+            return
+        for other, earlier in self.joins.items():
+            if earlier["entry"] != join["entry"] or earlier["cycle"] >= join["cycle"]:
+                continue
+            if earlier["writer"] and (join["writer"] or earlier["hash"] == join["hash"]):
+                raise AssertionError(
+                    f"cycle {self.cycle}: ctx {ctx} (arrived at {join['cycle']}) decided before ctx {other} "
+                    f"(arrived at {earlier['cycle']}) on conflict entry {join['entry']:#x}, "
+                    f"pending {self.pending.get(other)}, trace {[e for e in self.trace_log if e[1] == other][-3:]}, "
+                    f"join {earlier}, this {join}")
 
     def observe_commands(self):
         dut = self.dut
@@ -409,6 +444,8 @@ class Bench:
             dut.admit_key_rec.value = key_rec
             dut.admit_reply.value = reply
             if not drop:
+                if req.status == ST_OK:
+                    self.note_join(ctx, req.hash, req.is_put)
                 self.model.admit(ctx, req)
                 self.pending[ctx] = SRC_ADMIT
                 self.active[ctx] = dict(req=req, responses=0, cycle=self.cycle)
@@ -431,6 +468,8 @@ class Bench:
             dut.verdict_attempt.value = verdict["attempt"]
             self.pending[ctx] = SRC_VERDICT
             self.payload[ctx] = verdict
+            if verdict["verdict"] == VD_FALLBACK:
+                self.note_join(ctx, self.model.ctx[ctx].req.hash, True)
         item = self.pop_due(self.lock_q, self.cycle)
         if item:
             _, ctx, evt = item
@@ -470,7 +509,12 @@ class Bench:
                     or self.pending)
 
     async def drain(self, limit=20000):
-        await self.wait_until(lambda: not self.busy(), limit, "all requests to finish")
+        try:
+            await self.wait_until(lambda: not self.busy(), limit, "all requests to finish")
+        except AssertionError:
+            self.log.error("still busy: active %s, pending %s, held reads %s, locks %s, responses %s",
+                           sorted(self.active), self.pending, self.held_reads, self.held_locks, self.held_resps)
+            raise
         if self.held_reads or self.held_locks or self.held_resps:
             raise AssertionError("commands still held at the end of the test")
 
@@ -973,6 +1017,7 @@ async def test_backoff_whole_lap(dut):
 async def test_reset_mid_traffic(dut):
     """Reset under random traffic, then an admission at the first chance."""
     bench = await new_bench(dut, seed=6)
+    bench.arrival_order = False
     traffic = RandomTraffic(bench)
     traffic.install()
     await bench.wait_cycles(1500)
@@ -1006,8 +1051,9 @@ async def test_reset_mid_traffic(dut):
     await bench.check_free_list_full()
 
 
-async def random_run(dut, seed, cycles=6000):
+async def random_run(dut, seed, cycles=6000, arrival_order=False):
     bench = await new_bench(dut, seed=seed, backoff_base=4, backoff_max=2)
+    bench.arrival_order = arrival_order
     traffic = RandomTraffic(bench)
     traffic.install()
     for block in range(cycles // 1000):
@@ -1047,3 +1093,200 @@ async def test_random_seed2(dut):
 async def test_random_seed3(dut):
     """Random traffic against the model, seed 3."""
     await random_run(dut, 3)
+
+
+@cocotb.test()
+async def test_random_arrival_order(dut):
+    """Random traffic with conflicting requests decided in arrival order, seed 1."""
+    await random_run(dut, 1, arrival_order=True)
+
+
+# Counterexamples of the pipeline model, replayed on the unit
+H0 = 0x3C3C_5A00
+H1 = 0x7E7E_A500
+
+
+async def put_to_release(bench, ctx):
+    """Take a PUT owner through its lock to the held release command."""
+    await bench.wait_until(lambda: ctx in bench.held_reads, 60, f"bucket read of ctx {ctx}")
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x2_0000_0040, lines=2)
+    await bench.wait_until(lambda: ctx in bench.held_reads, 60, f"line 0 read of ctx {ctx}")
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x40)
+    await bench.wait_until(lambda: ctx in bench.held_locks, 60, f"acquire of ctx {ctx}")
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x40)
+    await bench.wait_until(lambda: ctx in bench.held_reads, 60, f"check read of ctx {ctx}")
+    bench.send_verdict(ctx, verdict=VD_CHECK_OK, value_len=0)
+    await bench.wait_until(lambda: ctx in bench.held_locks, 60, f"release of ctx {ctx}")
+
+
+def lock_ops(bench, ctx, since):
+    return [cmd["op"] for cycle, x, cmd in bench.lock_log if x == ctx and cycle >= since]
+
+
+def wakes_of(bench, ctx, since):
+    return sum(1 for cycle, x, source in bench.trace_log if x == ctx and source == SRC_WAKE and cycle >= since)
+
+
+async def no_start(bench, contexts, cycles, what):
+    for _ in range(cycles):
+        started = [ctx for ctx in contexts if ctx in bench.held_reads or ctx in bench.held_locks]
+        if started:
+            raise AssertionError(f"{what}: ctx {started} started while the entry is owned")
+        await bench.wait_cycles(1)
+
+
+async def entry_is_free(bench, hash_value, what):
+    """A PUT admitted now must own the entry at once."""
+    (probe,) = await claim_contexts(bench, 1)
+    bench.admit(probe, put_req(hash_value))
+    await bench.wait_until(lambda: probe in bench.held_reads, 20, f"{what}: bucket read of a PUT on a free entry")
+    bench.send_verdict(probe, verdict=VD_NOT_FOUND)
+
+
+@cocotb.test()
+async def test_case_pipe_two_owners(dut):
+    """model_pipe_two_owners: two PUTs on one entry one cycle apart, with different full hashes."""
+    bench = await new_bench(dut, seed=41)
+    bench.done_policy = lambda ctx: 1
+    first, second = await claim_contexts(bench, 2)
+    since = bench.cycle
+    bench.admit(first, put_req(H1), latency=1)
+    bench.admit(second, put_req(H0), latency=2)
+
+    # The first owns and the second waits in its chain until the final lock event
+    await put_to_release(bench, first)
+    await no_start(bench, [second], 30, "two owners")
+    bench.send_lock_evt(first, LE_RELEASED)
+    await bench.wait_until(lambda: second in bench.held_reads, 60, "hand-over to the second PUT")
+    if wakes_of(bench, second, since) != 1:
+        raise AssertionError(f"second PUT woken {wakes_of(bench, second, since)} times")
+    released = max(cycle for cycle, x, source in bench.trace_log if x == first and source == SRC_LOCK)
+    if first_rd(bench, second, since) <= released:
+        raise AssertionError("second PUT read its bucket before the first released its entry")
+
+    # The second is now the owner, its lock events are accepted and it ends the entry
+    await put_to_release(bench, second)
+    bench.send_lock_evt(second, LE_RELEASED)
+    await bench.drain()
+    if lock_ops(bench, second, since) != [LK_ACQUIRE, LK_RELEASE]:
+        raise AssertionError(f"second PUT lock commands {lock_ops(bench, second, since)}")
+    await entry_is_free(bench, H0, "two owners")
+    await bench.drain()
+    bench.log.info("two PUTs on entry %#x owned it one after the other", H0 & CONFLICT_MASK)
+    await bench.check_free_list_full()
+
+
+async def wake_race(bench, offset, chained, late_op):
+    """Owner PUT on H0, optional waiters, final release, then a late admit at a cycle offset."""
+    owner, late, *waiters = await claim_contexts(bench, 2 + len(chained))
+    since = bench.cycle
+    bench.admit(owner, put_req(H0))
+    await bench.wait_until(lambda: owner in bench.held_reads, 40, "owner bucket read")
+    for ctx, op in zip(waiters, chained):
+        bench.admit(ctx, put_req(H0) if op == "put" else get_req(H0))
+        await bench.wait_cycles(2)
+    await put_to_release(bench, owner)
+    await no_start(bench, waiters, 10, "waiters")
+
+    # The final lock event and the late admit, with the admit offset against the lock event
+    late_req = put_req(H0) if late_op == "put" else get_req(H0)
+    bench.send_lock_evt(owner, LE_RELEASED, latency=max(1, 1 - offset))
+    bench.admit(late, late_req, latency=max(1, 1 + offset))
+    return owner, late, waiters, since
+
+
+async def finish_all(bench, contexts, limit=300):
+    """Answer every request of the case in turn, PUTs through their locks."""
+    since = bench.cycle
+    left = list(contexts)
+    for _ in range(limit):
+        for ctx in list(left):
+            if ctx in bench.held_reads:
+                rd = bench.held_reads[ctx]
+                if rd["is_put"] and rd["kind"] == RD_BUCKET:
+                    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x2_0000_0040, lines=2)
+                elif rd["is_put"] and rd["kind"] == RD_LINE0 and not rd["locked"]:
+                    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x40)
+                elif rd["locked"]:
+                    bench.send_verdict(ctx, verdict=VD_CHECK_OK, value_len=0)
+                else:
+                    bench.send_verdict(ctx, verdict=VD_NOT_FOUND)
+            elif ctx in bench.held_locks:
+                op = bench.held_locks[ctx]["op"]
+                bench.send_lock_evt(ctx, LE_GRANTED if op == LK_ACQUIRE else LE_RELEASED, 0x40)
+        answered = {ctx for cycle, ctx, _ in bench.resp_log if cycle >= since}
+        left = [ctx for ctx in left if ctx not in answered]
+        if not left:
+            return
+        await bench.wait_cycles(1)
+    raise AssertionError(f"ctx {left} never answered")
+
+
+@cocotb.test()
+async def test_case_pipe_wake_lost(dut):
+    """model_pipe_wake_lost: a GET admitted around the owner's final release on an empty chain."""
+    bench = await new_bench(dut, seed=42)
+    bench.done_policy = lambda ctx: 1
+    for offset in range(-2, 9):
+        owner, late, _, since = await wake_race(bench, offset, [], "get")
+        await finish_all(bench, [owner, late])
+        await bench.drain(2000)
+        if len(rd_cycles(bench, late, RD_BUCKET, since)) != 1:
+            raise AssertionError(f"offset {offset}: late GET read its bucket {rd_cycles(bench, late, RD_BUCKET, since)}")
+        if wakes_of(bench, late, since) > 1:
+            raise AssertionError(f"offset {offset}: late GET woken twice")
+        await entry_is_free(bench, H0, f"offset {offset}")
+        await bench.drain()
+        bench.log.info("offset %d: late GET served once, entry free afterwards", offset)
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_case_pipe_wake_owner(dut):
+    """model_pipe_wake_owner: a GET admitted as the WAKE hands the entry to a waiting PUT."""
+    bench = await new_bench(dut, seed=43)
+    bench.done_policy = lambda ctx: 1
+    for offset in range(-2, 11):
+        owner, late, (writer,), since = await wake_race(bench, offset, ["put"], "get")
+        await bench.wait_until(lambda: writer in bench.held_reads, 60, "hand-over to the waiting PUT")
+
+        # The waiting PUT owns the entry, so the late GET must not start before its release
+        await put_to_release(bench, writer)
+        await no_start(bench, [late], 20, f"offset {offset}")
+        if wakes_of(bench, late, since):
+            raise AssertionError(f"offset {offset}: late GET woken while the new owner holds the entry")
+        bench.send_lock_evt(writer, LE_RELEASED)
+        await finish_all(bench, [late])
+        await bench.drain()
+        if lock_ops(bench, writer, since) != [LK_ACQUIRE, LK_RELEASE]:
+            raise AssertionError(f"offset {offset}: new owner lock commands {lock_ops(bench, writer, since)}")
+        release = max(cycle for cycle, x, cmd in bench.lock_log if x == writer)
+        if first_rd(bench, late, since) <= release:
+            raise AssertionError(f"offset {offset}: late GET read before the new owner released")
+        await entry_is_free(bench, H0, f"offset {offset}")
+        await bench.drain()
+        bench.log.info("offset %d: waiting PUT owned the entry, late GET served after it", offset)
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_case_pipe_wake_twice(dut):
+    """model_pipe_wake_twice: a GET admitted as the WAKE removes the GET waiting ahead of it."""
+    bench = await new_bench(dut, seed=44)
+    bench.done_policy = lambda ctx: 1
+    for offset in range(-2, 11):
+        owner, late, (waiter,), since = await wake_race(bench, offset, ["get"], "get")
+        await finish_all(bench, [owner, late, waiter])
+        await bench.drain()
+        for ctx, name in ((waiter, "waiting GET"), (late, "late GET")):
+            reads = rd_cycles(bench, ctx, RD_BUCKET, since)
+            if len(reads) != 1:
+                raise AssertionError(f"offset {offset}: {name} read its bucket at {reads}")
+            if wakes_of(bench, ctx, since) > 1:
+                raise AssertionError(f"offset {offset}: {name} woken twice")
+        if wakes_of(bench, waiter, since) != 1:
+            raise AssertionError(f"offset {offset}: waiting GET woken {wakes_of(bench, waiter, since)} times")
+        await entry_is_free(bench, H0, f"offset {offset}")
+        await bench.drain()
+        bench.log.info("offset %d: each GET woken at most once, entry free afterwards", offset)
+    await bench.check_free_list_full()

@@ -18,6 +18,13 @@ TESTS = [
     "test_random_seed1",
     "test_random_seed2",
     "test_random_seed3",
+    "test_case_pipe_two_owners",
+    "test_case_pipe_wake_lost",
+    "test_case_pipe_wake_owner",
+    "test_case_pipe_wake_twice",
+    pytest.param("test_random_arrival_order", marks=pytest.mark.xfail(
+        strict=True, reason="the event picker rotates over contexts, so a PUT can be decided before an "
+                            "earlier PUT on its entry whose admit waits for its turn")),
 ]
 
 

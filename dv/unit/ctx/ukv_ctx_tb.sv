@@ -65,7 +65,7 @@ module ukv_ctx_tb
     // Lock commands and events
     output logic                   lock_valid,
     output logic [      CTX_W-1:0] lock_ctx,
-    output logic [            1:0] lock_op,
+    output logic [            2:0] lock_op,
     output logic                   lock_is_put,
     output logic [    TABLE_W-1:0] lock_table,
     output logic [LINE_ADDR_W-1:0] lock_line_addr,
