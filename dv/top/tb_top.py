@@ -14,8 +14,9 @@ from pyuvm import ConfigDB, uvm_test
 from dv.common.crc32c import colliding_key, key_hash
 from dv.common.fabric import FabricConfig
 from dv.common.frames import OP_GET, OP_PUT, build_frame
-from dv.common.hostmem import decode_object, lines_for, put_image
+from dv.common.hostmem import Entry, decode_object, lines_for, object_bytes, put_image, slot_word
 from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR
+from dv.common.pkg import CLASS_CPL, CLASS_P
 from dv.common.writers import Zipf, poisson_writers, seqlock_writer
 from dv.model.kvs import EngineConfig
 from dv.top.env import CLOCK_NS, COMPLETER_ID, HOST_BASE, TbConfig, Testbench, TestbenchError, UkvEnv
@@ -1082,6 +1083,289 @@ class PostedStarvationAndIdo(UkvBase):
         check("msi" in kinds, "no MSI was sent for the captured error")
         check(kinds.index("msi") < kinds.index("CplD"), f"IDO completion passed the MSI: {kinds}")
         check(tb.host.mem.load32(tb.msi_address) == 0x5A5A0001, "MSI data not written to its address")
+
+
+def record_departures(tb, hook=None):
+    """Log every engine TLP as it leaves, with an optional hook called on each."""
+    departures = []
+    original = tb.checker.on_engine_tlp
+
+    def record(tlp, now):
+        departures.append((now, tlp))
+        original(tlp, now)
+        if hook:
+            hook(tlp, now)
+    tb.checker.on_engine_tlp = record
+    return departures
+
+
+@pyuvm.test()
+class CompletionBehindPostedWrites(UkvBase):
+    """Host reads need completions that wait behind posted writes stuck without credits. A completion
+    leaves only as the ordering table allows: plain ones wait, RO ones and IDO ones of another ID pass."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, ph=4, pd=64)
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        _, ido_built, _ = build_options()
+        writer_id = 0x0200
+        image = tb.add_table(0, self.geom, 256, req_id=writer_id)
+        entries = populate(tb, image, 24, value_len=20)
+        await tb.configure()
+        link = tb.env.pcie
+        departures = record_departures(tb)
+
+        # Stall the PUT image writes on posted credits
+        link.held_classes = {"ph", "pd"}
+        for entry in entries[:10]:
+            put(tb, entry.key, random_bytes(tb.rng, 20), expect={"status": k.ST_OK})
+        await tb.cycles(2500)
+        stuck = [addr for addr, grant in tb.checker.grants.items()
+                 if grant["images"] == 0 and tb.now - grant["granted"] > 300]
+        check(stuck, "no PUT holds a lock with its image unsent, so no posted write is stuck")
+        held_since = tb.now
+
+        # Host reads whose completions meet the stuck writes, in turn. A completion that waits also holds
+        # every later one, because completions keep their order among themselves.
+        variants = {"RO": dict(ro=1, ido=0), "IDO": dict(ro=0, ido=1), "plain": dict(ro=0, ido=0)}
+        reads = {}
+        blocked = False
+        for name, attrs in variants.items():
+            reads[name] = cocotb.start_soon(tb.mmio_read(k.REG_ID, **attrs))
+            await tb.cycles(1500)
+            waits = blocked or k.must_wait(CLASS_CPL, attrs["ro"], attrs["ido"], COMPLETER_ID, CLASS_P, writer_id,
+                                           ido_built=bool(ido_built))
+            done = reads[name].done()
+            self.logger.info("%s MMIO read with posted credits held: %s (expected %s)", name,
+                             "answered" if done else "waiting", "wait" if waits else "pass")
+            check(done != waits, f"{name} MMIO completion {'left' if done else 'stayed'} against the table, "
+                                 f"which says {'wait' if waits else 'pass'}")
+            blocked = waits
+
+        # Credits back: the waiting completion leaves behind a posted write
+        link.held_classes = set()
+        for name, task in reads.items():
+            check(await task == (k.ID_VALUE, 0), f"{name} MMIO read value")
+        await tb.drain()
+        after = [(when, t) for when, t in departures if when > held_since]
+        kinds = [t.ttype for _, t in after]
+        first_write = kinds.index(MWR)
+        completions = [index for index, kind in enumerate(kinds) if kind in (CPL, CPLD)]
+        waited = [index for index in completions if index > first_write]
+        check(waited, "no completion left after the stuck posted writes")
+
+
+@pyuvm.test()
+class ReleasePassesStuckReads(UkvBase):
+    """Non-posted credits sit at zero while GET reads wait and a PUT holds its lock. The PUT's image
+    writes and release pass the stuck reads, and the PUT answers before any of those reads leaves."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, nph=4, npd=4)
+        cfg.fabric.credit_withhold_probability = 0.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 128)
+        entries = populate(tb, image, 16, value_len=40)
+        await tb.configure(**locked_config(tb, lease=16384))
+        link = tb.env.pcie
+        target = entries[0]
+        state = {}
+
+        # Hold non-posted credits once the PUT has sent its read under the lock
+        def hold_np(tlp, now):
+            grant = tb.checker.grants.get(target.addr)
+            if "held" not in state and grant and tlp.ttype == MRD and tlp.addr == target.addr:
+                link.held_classes = {"nph", "npd"}
+                state["held"] = now
+        departures = record_departures(tb, hold_np)
+        value = random_bytes(tb.rng, 40)
+        old = tb.tables[0].read_object(target.key)
+        record = put(tb, target.key, value, expect={"status": k.ST_OK, "version": (old["version"] + 2) & 0xFFFFFFFF})
+        await tb.wait_for(lambda: "held" in state, 20000, "read of the PUT under its lock")
+
+        # GETs whose reads must wait for non-posted credits
+        for entry in entries[4:12]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.wait_for(lambda: record.response is not None, 20000, "PUT answer with non-posted credits held")
+        answered = tb.now
+        await tb.cycles(200)
+        buckets = {tb.tables[0].bucket_addr(e.key) for e in entries[4:12]}
+        sent_reads = {t.addr for when, t in departures if when > state["held"] and t.ttype == MRD}
+        stuck = buckets - sent_reads
+        releases = [when for when, t in tb.checker.releases if t.addr == target.addr]
+        self.logger.info("PUT answered at %d with %d of %d GET bucket reads still waiting", answered, len(stuck),
+                         len(buckets))
+        check(stuck, "every GET read left, so non-posted credits never reached zero")
+        check(releases and releases[-1] > state["held"], "release did not leave while reads were stuck")
+
+        # Credits back: every GET is answered
+        link.held_classes = set()
+        await tb.drain()
+        late = [when for when, t in departures if t.ttype == MRD and t.addr in stuck]
+        check(min(late) > releases[-1], "a stuck read left before the release")
+
+
+@pyuvm.test()
+class CaseReleaseRo(UkvBase):
+    """Protocol model case model_release_ro: the fabric holds a PUT's data writes and offers the release
+    first. The release has RO clear, so it lands after both data writes and a GET returns the PUT value."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.ro_extra_delay = (300, 300)
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        value_v1 = random_bytes(tb.rng, 80)
+        target = image.insert(make_key(1), value_v1, version=0)
+        check(target.lines == 2, "object of the case must have two lines")
+        await tb.configure()
+        departures = record_departures(tb)
+        value = random_bytes(tb.rng, 80)
+        record = put(tb, target.key, value, expect={"status": k.ST_OK, "version": 2})
+        await tb.wait_for(lambda: record.response is not None, 20000, "PUT answer")
+        await tb.drain()
+
+        writes = [t for _, t in departures if t.ttype == MWR and target.addr <= t.addr < target.addr + 128]
+        data = [t for t in writes if t.addr != target.addr]
+        release = [t for t in writes if t.addr == target.addr]
+        check(len(release) == 1 and not release[0].ro, f"release {release} must be one write with RO clear")
+        check(data and all(t.ro for t in data), "data writes must carry RO")
+        landed = [(when, t) for when, t in tb.fabric.landed if target.addr <= t.addr < target.addr + 128]
+        release_land = [when for when, t in landed if t.addr == target.addr][0]
+        data_land = [when for when, t in landed if t.addr != target.addr]
+        check(max(data_land) < release_land, f"release landed at {release_land} before data at {data_land}")
+        self.logger.info("data writes landed at %s, release at %d", data_land, release_land)
+        got = get(tb, target.key, expect={"status": k.ST_OK, "value": value, "version": 2})
+        await tb.drain()
+        check(got.response is not None, "GET after the PUT not answered")
+
+
+@pyuvm.test()
+class CaseLeaseRelease(UkvBase):
+    """Protocol model case model_lease_release: posted credits stop after line 0 of a PUT and the lease
+    expires. The PUT keeps its confirmed lock, writes line 1, then releases, and answers OK."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, ph=1, pd=16)
+        cfg.fabric.credit_withhold_probability = 0.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        lease = 1500
+        image = tb.add_table(0, self.geom, 64)
+        target = image.insert(make_key(1), random_bytes(tb.rng, 80), version=0)
+        check(target.lines == 2, "object of the case must have two lines")
+        await tb.configure(**locked_config(tb, lease=lease))
+        link = tb.env.pcie
+        state = {}
+
+        # Hold posted credits as line 0 leaves
+        def hold_posted(tlp, now):
+            if "held" not in state and tlp.ttype == MWR and target.addr < tlp.addr < target.addr + 64:
+                link.held_classes = {"ph", "pd"}
+                state["held"] = now
+        departures = record_departures(tb, hold_posted)
+        value = random_bytes(tb.rng, 80)
+        record = put(tb, target.key, value, expect={"status": k.ST_OK, "version": 2})
+        await tb.wait_for(lambda: "held" in state, 20000, "line 0 write of the PUT")
+        await tb.cycles(2 * lease)
+        grant = tb.checker.grants.get(target.addr)
+        check(grant is not None and not grant["released"], "lock not held past the lease with writes waiting")
+        link.held_classes = set()
+        await tb.wait_for(lambda: record.response is not None, 20000, "PUT answer")
+        await tb.drain()
+
+        # Both lines written before the one release
+        writes = [t for _, t in departures if t.ttype == MWR and target.addr <= t.addr < target.addr + 128]
+        release = [index for index, t in enumerate(writes) if t.addr == target.addr]
+        check(release == [len(writes) - 1], f"release is not the last and only one of {writes}")
+        covered = set()
+        for tlp in writes[:-1]:
+            covered |= {(addr - target.addr) // 64 for addr in range(tlp.addr, tlp.addr + 4 * tlp.len_dw)}
+        self.logger.info("%d image writes cover lines %s before the release", len(writes) - 1, sorted(covered))
+        check(covered == {0, 1}, f"image writes before the release cover lines {sorted(covered)}")
+        check(tb.host.mem.load32(target.addr) == 2, "object version after the PUT")
+        get(tb, target.key, expect={"status": k.ST_OK, "value": value, "version": 2})
+        await tb.drain()
+        stats = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_BUSY"])
+        check(stats == {"STAT_RESP_OK": 2, "STAT_RESP_BUSY": 0}, f"statistics {stats}")
+
+
+@pyuvm.test()
+class CaseMoveLocked(UkvBase):
+    """Protocol model case model_move_unlocked: the host moves an object under its lock while a PUT's
+    CAS is in flight. The CAS finds the lock held, the PUT later finds the old object not live, restarts
+    and writes its value into the new object, and a GET after it returns that value."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        key = make_key(1)
+        value_v1 = random_bytes(tb.rng, 20)
+        object_a = image.insert(key, value_v1, version=0)
+        mem = tb.host.mem
+        b_addr = image._allocate(object_a.lines)
+        mem.store(b_addr, object_bytes(key, b"", 0, object_a.lines, live=False), source="init")
+        mem.watch(b_addr, object_a.lines * 64)
+        await tb.configure(**locked_config(tb, lease=16384))
+        state = {}
+
+        # Lock object A as the PUT's CAS leaves, copy it to B, then move the slot after the CAS is served
+        def move(tlp, now):
+            if tlp.ttype != CAS or tlp.addr != object_a.addr or state:
+                return None
+            state["cas"] = now
+            mem.cas32(object_a.addr, 0, 1, source="writer")
+            mem.store(b_addr, object_bytes(key, value_v1, 0, object_a.lines), source="writer")
+            finish = now + tb.cfg.fabric.read_latency + tb.cfg.fabric.read_jitter + 200
+
+            def finish_move(cycle):
+                if cycle < finish or "moved" in state:
+                    return
+                state["moved"] = cycle
+                word = slot_word(key_hash(key) >> 16, object_a.lines, b_addr)
+                mem.store(object_a.bucket_addr + 8 * object_a.slot, struct.pack("<Q", word), source="writer")
+                # Keep A known to the stream checker under another name, since the PUT still locks it
+                image.entries[key] = Entry(key, b_addr, object_a.lines, 0, object_a.bucket_addr, object_a.slot)
+                image.entries[key + b"/moved"] = object_a
+                flags = mem.load(object_a.addr + 5, 1)[0] & 0xFE
+                mem.store(object_a.addr + 5, bytes([flags]), source="writer")
+                release_lock(tb, object_a, 0)
+            tb.cycle_hooks.append(finish_move)
+            return None
+        tb.fabric.add_read_hook(move)
+        value = random_bytes(tb.rng, 24)
+        record = put(tb, key, value, expect={"status": k.ST_OK})
+        await tb.wait_for(lambda: record.response is not None, 40000, "PUT answer")
+        await tb.drain()
+        check("moved" in state, "the host move never ran")
+        cas_a = [tlp for tlp in tb.fabric.sent if tlp.ttype == CAS and tlp.addr == object_a.addr]
+        cas_b = [tlp for tlp in tb.fabric.sent if tlp.ttype == CAS and tlp.addr == b_addr]
+        check(len(cas_a) >= 2 and cas_b, f"{len(cas_a)} CAS on A and {len(cas_b)} on B, expected a retry on A "
+                                         f"and then the lock of B")
+
+        # The PUT value sits in B, A is left not live with its old value
+        new = decode_object(mem.load(b_addr, 64 * object_a.lines))
+        old = decode_object(mem.load(object_a.addr, 64 * object_a.lines))
+        self.logger.info("after the PUT: A version %d live %s, B version %d live %s", old["version"], old["live"],
+                         new["version"], new["live"])
+        check(new["live"] and new["value"] == value and new["version"] % 2 == 0, f"object B {new}")
+        check(not old["live"] and old["value"] == value_v1 and old["version"] % 2 == 0, f"object A {old}")
+        get(tb, key, expect={"status": k.ST_OK, "value": value, "version": new["version"]})
+        await tb.drain()
 
 
 @pyuvm.test()

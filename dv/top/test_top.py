@@ -175,6 +175,26 @@ def test_posted_starvation_and_ido():
     run_cocotb("PostedStarvationAndIdo", seed=25)
 
 
+def test_completion_behind_posted_writes():
+    run_cocotb("CompletionBehindPostedWrites", seed=35)
+
+
+def test_release_passes_stuck_reads():
+    run_cocotb("ReleasePassesStuckReads", seed=36)
+
+
+def test_case_release_ro():
+    run_cocotb("CaseReleaseRo", seed=37)
+
+
+def test_case_lease_release():
+    run_cocotb("CaseLeaseRelease", seed=38)
+
+
+def test_case_move_locked():
+    run_cocotb("CaseMoveLocked", seed=39)
+
+
 def test_dr6_signature_collision():
     run_cocotb("Dr6SignatureCollision", seed=26)
 
