@@ -1258,7 +1258,6 @@ class CaseLeaseRelease(UkvBase):
 
     def config(self):
         cfg = super().config()
-        cfg.fabric.credits = dict(cfg.fabric.credits, ph=1, pd=16)
         cfg.fabric.credit_withhold_probability = 0.0
         return cfg
 
@@ -1365,6 +1364,77 @@ class CaseMoveLocked(UkvBase):
         check(new["live"] and new["value"] == value and new["version"] % 2 == 0, f"object B {new}")
         check(not old["live"] and old["value"] == value_v1 and old["version"] % 2 == 0, f"object A {old}")
         get(tb, key, expect={"status": k.ST_OK, "value": value, "version": new["version"]})
+        await tb.drain()
+
+
+@pyuvm.test()
+class CaseReuseEarly(UkvBase):
+    """Protocol model case model_reuse_early: the host deletes an object while a PUT's CAS is in flight,
+    the retried CAS takes the lock after the lease and its release waits on a stopped transmit stream.
+    The PUT answers BUSY, and the host reuses the object only after that release has reached memory."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credit_withhold_probability = 0.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        lease = 2000
+        image = tb.add_table(0, self.geom, 64)
+        key = make_key(1)
+        target = image.insert(key, random_bytes(tb.rng, 20), version=0)
+        mem = tb.host.mem
+        await tb.configure(**locked_config(tb, lease=lease))
+        link = tb.env.pcie
+        cas = []
+        state = {}
+
+        # Delete under the host lock before the first CAS is served, then hold the retry past the lease
+        def on_cas(tlp, now):
+            if tlp.ttype != CAS or tlp.addr != target.addr:
+                return None
+            cas.append(now)
+            if len(cas) == 1:
+                mem.cas32(target.addr, 0, 1, source="writer")
+                mem.store(target.bucket_addr + 8 * target.slot, bytes(8), source="writer")
+                flags = mem.load(target.addr + 5, 1)[0] & 0xFE
+                mem.store(target.addr + 5, bytes([flags]), source="writer")
+                release_lock(tb, target, 0)
+                return None
+            if len(cas) == 2:
+                state["served"] = now + lease + 300
+                return {"delay": lease + 300 - tb.cfg.fabric.read_latency}
+            return None
+        tb.fabric.add_read_hook(on_cas)
+        record = put(tb, key, random_bytes(tb.rng, 20), expect={"status": k.ST_BUSY})
+
+        # Stop the transmit stream just before the retried CAS is served, so the release waits
+        await tb.wait_for(lambda: "served" in state, 20000, "retried CAS")
+        await tb.wait_for(lambda: tb.now >= state["served"] - 20, 5000, "serve time of the retried CAS")
+        link.tx_ready_override = 0
+        await tb.wait_for(lambda: record.response is not None, 5000, "BUSY answer")
+        answered = tb.now
+        await tb.cycles(300)
+        check(mem.load32(target.addr) == 3, f"version {mem.load32(target.addr)} while the release waits, "
+                                            f"expected 3 from the retried CAS")
+
+        # The host waits for the release to land before it reuses the object
+        link.tx_ready_override = None
+        await tb.wait_for(lambda: mem.load32(target.addr) == 4, 5000, "release of 4 in memory")
+        landed = tb.now
+        check(len(cas) == 2, f"{len(cas)} CAS sent, expected the first and its retry")
+        mem.cas32(target.addr, 4, 5, source="writer")
+        value = random_bytes(tb.rng, 20)
+        mem.store(target.addr, object_bytes(key, value, 5, target.lines), source="writer")
+        word = slot_word(key_hash(key) >> 16, target.lines, target.addr)
+        mem.store(target.bucket_addr + 8 * target.slot, struct.pack("<Q", word), source="writer")
+        release_lock(tb, target, 4)
+        self.logger.info("BUSY at %d, release landed at %d, object reused after it", answered, landed)
+        await tb.cycles(500)
+        final = decode_object(mem.load(target.addr, 64 * target.lines))
+        check(final["version"] == 6 and final["live"] and final["value"] == value, f"reused object {final}")
+        get(tb, key, expect={"status": k.ST_OK, "value": value, "version": 6})
         await tb.drain()
 
 

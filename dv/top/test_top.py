@@ -195,6 +195,10 @@ def test_case_move_locked():
     run_cocotb("CaseMoveLocked", seed=39)
 
 
+def test_case_reuse_early():
+    run_cocotb("CaseReuseEarly", seed=40)
+
+
 def test_dr6_signature_collision():
     run_cocotb("Dr6SignatureCollision", seed=26)
 
