@@ -57,8 +57,13 @@ def test_txq(built, testcase):
     )
 
 
-def test_txq_without_ido():
-    runner, build_dir = build(False)
+@pytest.fixture(scope="module")
+def built_without_ido():
+    return build(False)
+
+
+def test_txq_without_ido(built_without_ido):
+    runner, build_dir = built_without_ido
     runner.test(
         hdl_toplevel="ukv_txq_tb",
         test_module="tb_txq",
@@ -71,8 +76,8 @@ def test_txq_without_ido():
     )
 
 
-def test_txq_boundaries_without_ido():
-    runner, build_dir = build(False)
+def test_txq_boundaries_without_ido(built_without_ido):
+    runner, build_dir = built_without_ido
     runner.test(
         hdl_toplevel="ukv_txq_tb",
         test_module="tb_txq",
