@@ -1439,6 +1439,90 @@ class CaseReuseEarly(UkvBase):
 
 
 @pyuvm.test()
+class CaseRecordReuse(UkvBase):
+    """Protocol model case model_record_reuse: a locked GET leaves a read-only lock record on an object
+    that the host deletes and later reuses at the record's version. A GET that waited behind it samples
+    line 0 under a new host lock and line 1 before the host writes it, and must not return the mix."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        key = make_key(1)
+        value_v1, value_v2, value_v3 = (random_bytes(tb.rng, 80) for _ in range(3))
+        target = image.insert(key, value_v1, version=0)
+        check(target.lines == 2, "object of the case must have two lines")
+        mem = tb.host.mem
+        lines = 64 * target.lines
+        latest = tb.cfg.fabric.read_latency + tb.cfg.fabric.read_jitter
+        await tb.configure(**locked_config(tb, lease=16384, budget=1))
+        state = {}
+        slot = target.bucket_addr + 8 * target.slot
+
+        def at(cycle, action):
+            def hook(now):
+                if now >= cycle and action not in state.setdefault("done", []):
+                    state["done"].append(action)
+                    action()
+            tb.cycle_hooks.append(hook)
+
+        # Host delete of the object while the first GET reads it
+        def delete():
+            mem.store(slot, bytes(8), source="writer")
+            flags = mem.load(target.addr + 5, 1)[0] & 0xFE
+            mem.store(target.addr + 5, bytes([flags]), source="writer")
+            release_lock(tb, target, 0)
+
+        # Host lock and line 0 of a new value while the second GET reads the reused object
+        def finish_line1():
+            mem.store(target.addr, object_bytes(key, value_v3, 3, target.lines), source="writer")
+            release_lock(tb, target, 2)
+
+        def on_read(tlp, now):
+            if tlp.ttype != MRD or tlp.addr != target.addr or tlp.len_dw < 32:
+                return None
+            if "first" not in state:
+                state["first"] = now
+                mem.cas32(target.addr, 0, 1, source="writer")
+                at(now + latest + 100, delete)
+            elif "reused" in state and "second" not in state:
+                state["second"] = now
+                mem.cas32(target.addr, 2, 3, source="writer")
+                new = object_bytes(key, value_v3, 3, target.lines)
+                mem.store(target.addr + 4, new[4:64], source="writer")
+                at(now + latest + 300, finish_line1)
+            return None
+        tb.fabric.add_read_hook(on_read)
+
+        g1 = get(tb, key, expect={"status": k.ST_NOT_FOUND})
+        await tb.wait_for(lambda: target.addr in tb.checker.grants, 30000, "lock of the first GET")
+        g2 = get(tb, key, expect={"status": k.ST_OK})
+
+        # Reuse at the record's version once the first GET has answered and its last write has landed
+        def reuse(now):
+            if "reused" in state or g1.response is None or mem.load32(target.addr) != 4:
+                return
+            state["reused"] = now
+            mem.store(target.addr, object_bytes(key, value_v2, 2, target.lines), source="writer")
+            mem.store(slot, struct.pack("<Q", slot_word(key_hash(key) >> 16, target.lines, target.addr)),
+                      source="writer")
+        tb.cycle_hooks.append(reuse)
+        await tb.wait_for(lambda: g2.response is not None, 60000, "answer of the second GET")
+        await tb.drain()
+        check("second" in state, "the second GET never read the reused object")
+        reads = [tlp.time for tlp in tb.fabric.sent if tlp.ttype == MRD and tlp.addr == target.addr and
+                 tlp.time >= state["second"]]
+        locks = [tlp.time for tlp in tb.fabric.sent if tlp.ttype == CAS and tlp.addr == target.addr and
+                 tlp.time < state["reused"]]
+        self.logger.info("lock CAS of the first GET at %s, reads of the reused object at %s", locks, reads)
+        check(locks, "the first GET never locked the object, so no lock record was made")
+        check(len(reads) >= 2, "the second GET did not read the reused object again after the mixed sample")
+        got = g2.response.value
+        self.logger.info("first GET %d, second GET returned %s", g1.response.status,
+                         "V2" if got == value_v2 else "V3" if got == value_v3 else "neither value")
+        check(got in (value_v2, value_v3), "second GET returned neither V2 nor V3 whole")
+
+
+@pyuvm.test()
 class Dr6SignatureCollision(UkvBase):
     """GETs of key A while a host writer hammers key B, which shares A's bucket and signature."""
 

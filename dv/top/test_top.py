@@ -199,6 +199,10 @@ def test_case_reuse_early():
     run_cocotb("CaseReuseEarly", seed=40)
 
 
+def test_case_record_reuse():
+    run_cocotb("CaseRecordReuse", seed=41)
+
+
 def test_dr6_signature_collision():
     run_cocotb("Dr6SignatureCollision", seed=26)
 
