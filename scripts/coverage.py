@@ -132,7 +132,7 @@ def read_points(path):
             name = name[len(ROOT.as_posix()) + 1:]
         count = int(match.group(2))
 
-        # Keep cover points apart per instance, since the generate index names the ordering cell
+        # Keep cover points apart by label, which names the ordering cell, and by instance
         if fields["t"] == "user":
             key = (name, int(fields["l"]), fields.get("o", ""), fields.get("h", ""))
             covers[key] = covers.get(key, 0) + count

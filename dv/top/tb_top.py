@@ -1129,8 +1129,8 @@ class CompletionBehindPostedWrites(UkvBase):
         check(stuck, "no PUT holds a lock with its image unsent, so no posted write is stuck")
         held_since = tb.now
 
-        # Host reads whose completions meet the stuck writes, in turn. A completion that waits also holds
-        # every later one, because completions keep their order among themselves.
+        # Issue host reads in turn. A completion that waits also holds every later one, because
+        # completions keep their order among themselves.
         variants = {"RO": dict(ro=1, ido=0), "IDO": dict(ro=0, ido=1), "plain": dict(ro=0, ido=0)}
         reads = {}
         blocked = False
@@ -1146,7 +1146,7 @@ class CompletionBehindPostedWrites(UkvBase):
                                  f"which says {'wait' if waits else 'pass'}")
             blocked = waits
 
-        # Credits back: the waiting completion leaves behind a posted write
+        # Return the credits and expect the waiting completion behind a posted write
         link.held_classes = set()
         for name, task in reads.items():
             check(await task == (k.ID_VALUE, 0), f"{name} MMIO read value")
@@ -1191,7 +1191,7 @@ class ReleasePassesStuckReads(UkvBase):
         record = put(tb, target.key, value, expect={"status": k.ST_OK, "version": (old["version"] + 2) & 0xFFFFFFFF})
         await tb.wait_for(lambda: "held" in state, 20000, "read of the PUT under its lock")
 
-        # GETs whose reads must wait for non-posted credits
+        # Send GETs whose reads must wait for non-posted credits
         for entry in entries[4:12]:
             get(tb, entry.key, expect=expect_current(tb, entry.key))
         await tb.wait_for(lambda: record.response is not None, 20000, "PUT answer with non-posted credits held")
@@ -1206,7 +1206,7 @@ class ReleasePassesStuckReads(UkvBase):
         check(stuck, "every GET read left, so non-posted credits never reached zero")
         check(releases and releases[-1] > state["held"], "release did not leave while reads were stuck")
 
-        # Credits back: every GET is answered
+        # Return the credits and expect the stuck reads after the release
         link.held_classes = set()
         await tb.drain()
         late = [when for when, t in departures if t.ttype == MRD and t.addr in stuck]
@@ -1287,7 +1287,7 @@ class CaseLeaseRelease(UkvBase):
         await tb.wait_for(lambda: record.response is not None, 20000, "PUT answer")
         await tb.drain()
 
-        # Both lines written before the one release
+        # Check both lines written before the one release
         writes = [t for _, t in departures if t.ttype == MWR and target.addr <= t.addr < target.addr + 128]
         release = [index for index, t in enumerate(writes) if t.addr == target.addr]
         check(release == [len(writes) - 1], f"release is not the last and only one of {writes}")
@@ -1356,7 +1356,7 @@ class CaseMoveLocked(UkvBase):
         check(len(cas_a) >= 2 and cas_b, f"{len(cas_a)} CAS on A and {len(cas_b)} on B, expected a retry on A "
                                          f"and then the lock of B")
 
-        # The PUT value sits in B, A is left not live with its old value
+        # Check the PUT value in B and the old value in A, not live
         new = decode_object(mem.load(b_addr, 64 * object_a.lines))
         old = decode_object(mem.load(object_a.addr, 64 * object_a.lines))
         self.logger.info("after the PUT: A version %d live %s, B version %d live %s", old["version"], old["live"],
@@ -1419,7 +1419,7 @@ class CaseReuseEarly(UkvBase):
         check(mem.load32(target.addr) == 3, f"version {mem.load32(target.addr)} while the release waits, "
                                             f"expected 3 from the retried CAS")
 
-        # The host waits for the release to land before it reuses the object
+        # Reuse the object only after the release has landed
         link.tx_ready_override = None
         await tb.wait_for(lambda: mem.load32(target.addr) == 4, 5000, "release of 4 in memory")
         landed = tb.now
@@ -1465,18 +1465,19 @@ class CaseRecordReuse(UkvBase):
                     action()
             tb.cycle_hooks.append(hook)
 
-        # Host delete of the object while the first GET reads it
+        # Delete the object while the first GET reads it
         def delete():
             mem.store(slot, bytes(8), source="writer")
             flags = mem.load(target.addr + 5, 1)[0] & 0xFE
             mem.store(target.addr + 5, bytes([flags]), source="writer")
             release_lock(tb, target, 0)
 
-        # Host lock and line 0 of a new value while the second GET reads the reused object
+        # Write line 1 of the new value and release
         def finish_line1():
             mem.store(target.addr, object_bytes(key, value_v3, 3, target.lines), source="writer")
             release_lock(tb, target, 2)
 
+        # Lock the object as each GET reads it, writing line 0 of a new value for the second
         def on_read(tlp, now):
             if tlp.ttype != MRD or tlp.addr != target.addr or tlp.len_dw < 32:
                 return None

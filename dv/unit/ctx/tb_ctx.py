@@ -1153,7 +1153,7 @@ async def test_case_pipe_two_owners(dut):
     bench.admit(first, put_req(H1), latency=1)
     bench.admit(second, put_req(H0), latency=2)
 
-    # The first owns and the second waits in its chain until the final lock event
+    # Check that the first owns and the second waits until the final lock event
     await put_to_release(bench, first)
     await no_start(bench, [second], 30, "two owners")
     bench.send_lock_evt(first, LE_RELEASED)
@@ -1164,7 +1164,7 @@ async def test_case_pipe_two_owners(dut):
     if first_rd(bench, second, since) <= released:
         raise AssertionError("second PUT read its bucket before the first released its entry")
 
-    # The second is now the owner, its lock events are accepted and it ends the entry
+    # Take the second through its lock as the new owner
     await put_to_release(bench, second)
     bench.send_lock_evt(second, LE_RELEASED)
     await bench.drain()
@@ -1188,7 +1188,7 @@ async def wake_race(bench, offset, chained, late_op):
     await put_to_release(bench, owner)
     await no_start(bench, waiters, 10, "waiters")
 
-    # The final lock event and the late admit, with the admit offset against the lock event
+    # Send the final lock event and the late admit at the offset
     late_req = put_req(H0) if late_op == "put" else get_req(H0)
     bench.send_lock_evt(owner, LE_RELEASED, latency=max(1, 1 - offset))
     bench.admit(late, late_req, latency=max(1, 1 + offset))
@@ -1250,7 +1250,7 @@ async def test_case_pipe_wake_owner(dut):
         owner, late, (writer,), since = await wake_race(bench, offset, ["put"], "get")
         await bench.wait_until(lambda: writer in bench.held_reads, 60, "hand-over to the waiting PUT")
 
-        # The waiting PUT owns the entry, so the late GET must not start before its release
+        # Hold the late GET back until the new owner releases
         await put_to_release(bench, writer)
         await no_start(bench, [late], 20, f"offset {offset}")
         if wakes_of(bench, late, since):
