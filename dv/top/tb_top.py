@@ -1234,6 +1234,7 @@ class CaseReleaseRo(UkvBase):
         value = random_bytes(tb.rng, 80)
         record = put(tb, target.key, value, expect={"status": k.ST_OK, "version": 2})
         await tb.wait_for(lambda: record.response is not None, 20000, "PUT answer")
+        await tb.wait_for(lambda: tb.host.mem.load32(target.addr) == 2, 20000, "release in memory")
         await tb.drain()
 
         writes = [t for _, t in departures if t.ttype == MWR and target.addr <= t.addr < target.addr + 128]
@@ -1253,8 +1254,9 @@ class CaseReleaseRo(UkvBase):
 
 @pyuvm.test()
 class CaseLeaseRelease(UkvBase):
-    """Protocol model case model_lease_release: posted credits stop after line 0 of a PUT and the lease
-    expires. The PUT keeps its confirmed lock, writes line 1, then releases, and answers OK."""
+    """Protocol model case model_lease_release: a PUT holds its confirmed lock while its image writes
+    cannot leave and the lease expires. The PUT keeps the lock, writes both lines, then releases, and
+    answers OK."""
 
     def config(self):
         cfg = super().config()
@@ -1271,20 +1273,27 @@ class CaseLeaseRelease(UkvBase):
         link = tb.env.pcie
         state = {}
 
-        # Hold posted credits as line 0 leaves
-        def hold_posted(tlp, now):
-            if "held" not in state and tlp.ttype == MWR and target.addr < tlp.addr < target.addr + 64:
-                link.held_classes = {"ph", "pd"}
-                state["held"] = now
-        departures = record_departures(tb, hold_posted)
+        # Note the read under the lock, whose completion starts the image writes
+        def watch(tlp, now):
+            if "check" not in state and tlp.ttype == MRD and tlp.addr == target.addr and \
+                    target.addr in tb.checker.grants:
+                state["check"] = now
+        departures = record_departures(tb, watch)
         value = random_bytes(tb.rng, 80)
         record = put(tb, target.key, value, expect={"status": k.ST_OK, "version": 2})
-        await tb.wait_for(lambda: "held" in state, 20000, "line 0 write of the PUT")
+
+        # Stop the transmit stream before the image writes can leave, past the lease
+        await tb.wait_for(lambda: "check" in state, 20000, "read of the PUT under its lock")
+        await tb.wait_for(lambda: tb.now >= state["check"] + tb.cfg.fabric.read_latency - 20, 2000,
+                          "completion time of the read under the lock")
+        link.tx_ready_override = 0
         await tb.cycles(2 * lease)
-        grant = tb.checker.grants.get(target.addr)
-        check(grant is not None and not grant["released"], "lock not held past the lease with writes waiting")
-        link.held_classes = set()
+        link.tx_ready_override = None
+
+        # Wait for the release itself, because the PUT may answer while its writes are still queued
         await tb.wait_for(lambda: record.response is not None, 20000, "PUT answer")
+        await tb.wait_for(lambda: any(t.addr == target.addr for _, t in tb.checker.releases), 20000,
+                          "release of the PUT")
         await tb.drain()
 
         # Check both lines written before the one release
@@ -1296,11 +1305,12 @@ class CaseLeaseRelease(UkvBase):
             covered |= {(addr - target.addr) // 64 for addr in range(tlp.addr, tlp.addr + 4 * tlp.len_dw)}
         self.logger.info("%d image writes cover lines %s before the release", len(writes) - 1, sorted(covered))
         check(covered == {0, 1}, f"image writes before the release cover lines {sorted(covered)}")
-        check(tb.host.mem.load32(target.addr) == 2, "object version after the PUT")
+        version = tb.host.mem.load32(target.addr)
+        check(version == 2, f"object version {version} after the PUT, expected 2")
         get(tb, target.key, expect={"status": k.ST_OK, "value": value, "version": 2})
         await tb.drain()
-        stats = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_BUSY"])
-        check(stats == {"STAT_RESP_OK": 2, "STAT_RESP_BUSY": 0}, f"statistics {stats}")
+        stats = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_BUSY", "STAT_LEASE_EXPIRED"])
+        check(stats["STAT_RESP_OK"] == 2 and stats["STAT_RESP_BUSY"] == 0, f"statistics {stats}")
 
 
 @pyuvm.test()
@@ -1349,6 +1359,8 @@ class CaseMoveLocked(UkvBase):
         value = random_bytes(tb.rng, 24)
         record = put(tb, key, value, expect={"status": k.ST_OK})
         await tb.wait_for(lambda: record.response is not None, 40000, "PUT answer")
+        await tb.wait_for(lambda: mem.load32(b_addr) % 2 == 0 and mem.load32(b_addr) != 0, 20000,
+                          "release of B in memory")
         await tb.drain()
         check("moved" in state, "the host move never ran")
         cas_a = [tlp for tlp in tb.fabric.sent if tlp.ttype == CAS and tlp.addr == object_a.addr]
