@@ -1,0 +1,508 @@
+Verification
+============
+
+Updraft-KVS is verified in simulation at two levels. The unit testbenches of
+``ukv_ctx``, ``ukv_rd`` and ``ukv_txq`` (``dv/unit``) drive one unit through
+its interfaces and compare it with a Python model of that unit. The top-level
+testbench (``dv/top``) drives ``ukv_top`` through its flat ports with a host,
+a fabric and a reference model, as described in the Top-level testbench
+document. Both are cocotb with pyuvm on Verilator, with assertions on and
+from random initial state. Every unit has a bound checker module
+(``*_chk.sv``) with its handshake, ordering and invariant assertions, and the
+checkers run in every unit and top-level test that builds their unit. The
+checkers of ``ukv_txq`` and ``ukv_ctx`` also hold the cover points listed at
+the end of this guide.
+
+Outside simulation, ``make formal`` checks the ordering table of ``ukv_txq``
+to a bounded depth at small sizes, ``make model`` checks the lock-elision
+protocol and the event pipeline of ``ukv_ctx`` (see the Protocol models
+document), and ``make mutants`` measures whether the tests see deliberate
+one-line faults.
+
+Running the tests
+-----------------
+
+You run the unit and top-level tests with ``make test`` and one unit with
+pytest from the repository root, for example::
+
+    PYTHONPATH=dv python3 -m pytest -p no:cacheprovider -q dv/unit/txq
+
+``make coverage`` copies the tree to ``build/coverage/tree``, builds every
+test there with line, branch and user coverage, runs the whole suite and
+merges the data of the passing runs. It prints three reports and fails when
+any of them is short:
+
+.. list-table:: Reports of ``make coverage``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Report
+     - Fails when
+   * - Lines and branches per unit
+     - A unit (or the shared files) is below 90% of its lines or of its
+       branches, has no coverage data, or has no branch points
+   * - Ordering cells
+     - A cell that may pass never passed, a cell that must wait never
+       blocked or passed, or a relaxed cell is missing its RO pass, its IDO
+       pass or its blocked count. IDO passes are needed only when a build
+       with IDO ran
+   * - Other cover points
+     - A cover point of another checker was never hit
+
+The run also fails when a test fails, when a passing run wrote no coverage
+file, or when a line of the coverage data cannot be parsed. Exclusions are
+listed in ``dv/coverage_exclusions.txt``, one range per line with its
+reason, and every exclusion is printed with whether it matched a point.
+``make coverage-report`` prints the reports of the last run again, with the
+first missed lines of each unit below target.
+
+Ordering cells
+~~~~~~~~~~~~~~
+
+The checker of ``ukv_txq`` keeps a reference of every waiting entry and
+counts two events per cell of the ordering table, with rows the later class
+and columns the earlier class. A pass is a pick of an entry while an older
+entry is still waiting, split into passes with RO and passes with IDO of
+another ordering ID. A blocked cycle is one in which an entry has the credits
+it needs and still waits for an older entry that the table makes it wait for.
+Each count is a cover property of its own (``c_pass_np_cpl``,
+``c_pass_ro_p_p``, ``c_pass_ido_cpl_p``, ``c_blocked_np_p`` and so on), so the
+report reads every cell from the coverage data. The rule of each cell is read
+from ``ORDER_TABLE`` in the package, so a cell that the designers move
+between its free choices is judged by its new rule.
+
+.. list-table:: What each cell needs in the report
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rule
+     - Needed
+   * - Passes
+     - At least one pass
+   * - Waits
+     - At least one blocked cycle and no pass
+   * - Relaxed
+     - At least one RO pass, one IDO pass and one blocked cycle
+
+Test plan
+---------
+
+The tables below map each requirement to the test or check that covers it.
+A unit test is named by its file and cocotb test, and a top-level test by its
+pytest name in ``dv/top/test_top.py``.
+
+Ordering and credits
+~~~~~~~~~~~~~~~~~~~~
+
+The directed cases follow the wait cycles of the reference article, "PCIe TLP
+排序规则验证:posted/non-posted/completion 三类流量、Relaxed Ordering
+与死锁场景构造实战" (PCIe TLP ordering verification), section 四
+(constructing deadlock scenarios), and its section 三 on the RO and IDO
+windows. Each case states the outcome that the ordering table requires and
+fails on any other.
+
+.. list-table:: Ordering cases
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Case
+     - Outcome checked
+     - Test
+   * - Every cell, with the earlier TLP held by its credits and the later
+       one plain, with RO, with IDO of the same ID and with IDO of another ID
+     - A later TLP that the table makes wait does not leave, and across
+       classes an allowed pass happens. Within one class an allowed pass is
+       not required, because credits go to the oldest order-ready entry. In
+       the build without IDO, IDO never excuses a wait
+     - ``tb_txq.class_boundaries``, in both builds
+   * - Two plain posted writes and a third with RO or IDO, all released
+       together
+     - The third passes the second exactly when the table allows it
+     - ``tb_txq.class_boundaries``
+   * - Posted credits at zero under a PUT flood, with GET reads and a host
+       MMIO read waiting
+     - Reads of later GETs and the MMIO completion do not leave before the
+       stuck writes
+     - ``test_posted_starvation_and_ido``
+   * - A completion behind posted writes that lack credits, while the host
+       read needs it
+     - A plain completion waits and leaves after the writes, an RO one and
+       an IDO one of another ID leave at once
+     - ``test_completion_behind_posted_writes``
+   * - Non-posted credits at zero with a PUT release write pending
+     - The image writes and the release leave while GET reads queued
+       before them wait for credits, and those reads leave only after the
+       release
+     - ``test_release_passes_stuck_reads``
+   * - An IDO completion and an MSI that carries the completer ID
+     - The completion does not pass the MSI
+     - ``test_posted_starvation_and_ido``
+   * - Random mix of the four writers with withheld credits
+     - Every departure against the table, exact credits, and every cell of
+       the table seen
+     - ``tb_txq.random_mix``, in both builds
+   * - Exact header and data credits, full partitions
+     - No TLP without its credits, one class full does not stop another
+     - ``tb_txq.credit_accounting``, ``tb_txq.full_partitions``
+
+Corner cases and targets
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Corner cases of the requirements
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Corner case
+     - Test
+   * - A host writer holds the lock through the retry budget and past the
+       lease, which must end in BUSY and not in a hang
+     - ``test_busy_after_lease``
+   * - The version wraps through zero during a GET
+     - ``test_version_wrap``
+   * - Posted credits sit at zero under a PUT flood while GET reads and a
+       host MMIO read wait
+     - ``test_posted_starvation_and_ido``,
+       ``test_completion_behind_posted_writes``
+   * - All 256 tags are pending when one times out, and a late completion
+       arrives for the reclaimed tag
+     - ``test_all_tags_pending_timeout``
+   * - An error-status completion arrives in the middle of an object read
+     - ``test_error_mid_object``
+
+.. list-table:: Targets of the requirements (figures in the README)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Test
+   * - GET throughput
+     - ``test_target_throughput``
+   * - Latency of an uncontended GET at half load
+     - ``test_target_latency_dr9``
+   * - Locked-path share and retry bound under host writes
+     - ``test_target_contention_dr8``, which checks the retry bound on
+       average only (see the known issues in the README)
+
+Invariants
+~~~~~~~~~~
+
+.. list-table:: Invariants of the requirements
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant
+     - Check
+   * - Every GET returns the value its key held at one instant within its
+       lifetime, never a mix
+     - Linearizability check of the top-level reference model in every
+       top-level test, and the message model of ``make model``
+   * - No TLP leaves in an order the table forbids, and no release is
+       visible before its data
+     - Ordering assertions of the ``ukv_txq`` checker in every test, the
+       bounded check of ``make formal``, the stream checker of the top-level
+       testbench, and ``test_case_release_ro``
+   * - Every request gets exactly one response, and every tag and credit
+       returns exactly once
+     - One-response check of the reference model, the credit and tag checks
+       of the top-level link core and fabric, the credit model of the
+       ``ukv_txq`` checker, and the free-list check at the end of every
+       ``ukv_ctx`` unit test
+
+Design review findings
+~~~~~~~~~~~~~~~~~~~~~~
+
+The design review lists each finding with the test that covers it. The
+simulation tests named there are all part of ``make test``.
+
+.. list-table:: Findings and tests
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Finding
+     - Test
+   * - DR-1
+     - ``tb_rd.test_validator_only_reads``,
+       ``test_dr1_staged_image_and_version_reread``, ``test_put_then_get``
+   * - DR-2
+     - ``tb_ctx.test_owner_exits``, ``test_dr2_exits_with_waiters``
+   * - DR-3
+     - ``test_dr3_lease_expiry_with_cas_in_flight``,
+       ``test_busy_after_lease``
+   * - DR-4
+     - ``test_dr4_reset_mid_traffic`` and the reset test of ``ukv_rd``
+   * - DR-5
+     - ``test_error_mid_object``, which checks the ERROR answer only,
+       because recovery is not built
+   * - DR-6
+     - ``test_dr6_signature_collision``
+   * - DR-7
+     - ``tb_ctx.test_same_key_race`` and the pipeline model replays below
+   * - DR-8
+     - ``test_target_contention_dr8``
+   * - DR-9
+     - ``test_target_latency_dr9``
+   * - DR-10
+     - Tag assertion of the ``ukv_txq`` checker, ``test_dr10_tag_values``
+   * - SR-1
+     - Protocol model runs only, because the rule binds host software
+   * - SR-2
+     - ``test_lease_expiry_during_put_writes``, ``test_case_lease_release``
+   * - SR-3
+     - ``test_version_wrap``, ``test_target_contention_dr8`` and the
+       protocol model runs
+   * - SR-4
+     - ``test_mac_reset_mid_frame``
+   * - SR-5
+     - ``tb_txq.class_boundaries``, ``test_posted_starvation_and_ido``
+   * - SR-6
+     - ``test_host_read_after_write_burst``
+
+Protocol model counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample of the protocol models is kept as a case in
+``dv/tests/cases``. A replay drives the case's stimulus and checks its
+expected outcome. The pipeline cases name model cycles, and the RTL pipeline
+takes other cycles for the same steps, so each ``ukv_ctx`` replay sweeps the
+late event over a range of offsets around the racing event. On the RTL a
+PUT owner that ends with an empty chain frees its entry at once and sends no
+WAKE, so ``model_pipe_wake_lost`` replays as an admit racing the final
+release.
+
+The planted faults of the models were applied by hand to copies of the tree,
+never to the RTL, and the replays were run there. Each fault is one line:
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Fault
+     - Change in the copy
+   * - No entry interlock
+     - ``s0_hold`` of ``ukv_ctx`` tied low, so no event is held at S0
+   * - No interlock for WAKE
+     - ``s0_hold`` of ``ukv_ctx`` low while the event in S0 is a WAKE
+   * - Release with RO
+     - ``ukv_wr`` sets RO on the release write
+
+The runs were made twice for ``ukv_ctx``, with its checker in the build and
+with the checker left out, so that only the testbench judges. For the release
+fault the checker of ``ukv_wr`` was left out.
+
+.. list-table:: Replays
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Case
+     - Replay
+     - Result with the planted fault
+   * - ``model_pipe_two_owners``
+     - ``tb_ctx.test_case_pipe_two_owners``
+     - No entry interlock: fails (the second PUT counts no conflict wait)
+   * - ``model_pipe_wake_lost``
+     - ``tb_ctx.test_case_pipe_wake_lost``
+     - No entry interlock: fails (a request is never answered). No
+       interlock for WAKE: passes, because no WAKE takes part in this
+       case on the RTL
+   * - ``model_pipe_wake_owner``
+     - ``tb_ctx.test_case_pipe_wake_owner``
+     - Both faults: fails (a request is never answered)
+   * - ``model_pipe_wake_twice``
+     - ``tb_ctx.test_case_pipe_wake_twice``
+     - Both faults: fails (a request is never answered)
+   * - ``model_release_ro``
+     - ``test_case_release_ro``
+     - Fails on the RO bit of the release
+   * - ``model_lease_release``
+     - ``test_case_lease_release``
+     - Not run with the fault
+   * - ``model_move_unlocked``
+     - ``test_case_move_locked``
+     - Not run with the fault, which is a host rule
+   * - ``model_reuse_early``
+     - ``test_case_reuse_early``
+     - Not run with the fault, which is a host rule
+   * - ``model_record_reuse``
+     - ``test_case_record_reuse``
+     - Not run with the fault
+   * - ``model_record_wrap``
+     - Not replayed. The case names the reference model, which has no
+       model of the lock record, and at 32-bit versions the RTL meets the
+       same fault through ``model_record_reuse``
+     -
+
+With the ``ukv_ctx`` checker in the build, its interlock assertion stops every
+failing run above first. ``tb_ctx.test_same_key_race`` also fails with either
+``ukv_ctx`` fault.
+
+Context unit ordering
+~~~~~~~~~~~~~~~~~~~~~
+
+The ``ukv_ctx`` model is fed in the order in which the unit decides events,
+because the order of unrelated events is free. The testbench therefore also
+records when each request that can queue on a conflict entry arrives (the
+admit of a GET or PUT, or the verdict that sends a GET to the locked path),
+and fails when the unit decides such a request before an earlier one that it
+conflicts with: a writer before an earlier writer of its entry, or a GET
+before an earlier writer of its full hash. Wake-ups are checked against the
+model's chain, which is then in arrival order. The check runs in every
+directed ``ukv_ctx`` test and in ``test_random_arrival_order``. The other
+random tests and the reset test run without it, so that they keep checking
+what they checked before, because random traffic with it fails on the
+rotating event picker (see the known issues in the README).
+
+Cover points
+------------
+
+.. list-table:: Cover points reported by ``make coverage``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Event
+   * - ``c_pass_<later>_<earlier>``
+     - A TLP of the later class leaves while an older one of the earlier
+       class waits, for every cell
+   * - ``c_pass_ro_<later>_<earlier>``
+     - As above, the later TLP with RO
+   * - ``c_pass_ido_<later>_<earlier>``
+     - As above, the later TLP with IDO and another ordering ID, in builds
+       with IDO
+   * - ``c_blocked_<later>_<earlier>``
+     - A TLP with its credits waits for an older TLP that the table makes
+       it wait for
+   * - ``c_wake``, ``c_append`` (``ukv_ctx`` checker)
+     - A WAKE event in S2, and a chain append decided in S2
+   * - ``c_hold`` (``ukv_ctx`` checker)
+     - An event held at S0 by the entry interlock
+   * - ``c_expire_run`` (``ukv_ctx`` checker)
+     - Backoff expiries on three cycles in a row
+
+Measured coverage
+-----------------
+
+The figures below were measured by ``make coverage`` on the RTL of commit
+``87c6286``, whose unit bodies this test plan leaves unchanged (only the cover
+properties of the ``ukv_txq`` checker were added). RTL that lands later must be
+measured again. The run passed 120 tests, with the one expected failure left
+out of the data, and took 10 minutes 43 seconds of wall time on a shared
+8-core machine, builds included.
+
+.. list-table:: Line and branch coverage per unit
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rx``
+     - 91 of 96 (94.8%)
+     - 75 of 76 (98.7%)
+   * - ``ctx``
+     - 162 of 162 (100%)
+     - 199 of 201 (99.0%)
+   * - ``val``
+     - 77 of 77 (100%)
+     - 68 of 69 (98.6%)
+   * - ``lock``
+     - 108 of 110 (98.2%)
+     - 110 of 116 (94.8%)
+   * - ``wr``
+     - 33 of 33 (100%)
+     - 40 of 40 (100%)
+   * - ``rd``
+     - 175 of 175 (100%)
+     - 185 of 187 (98.9%)
+   * - ``txq``
+     - 108 of 111 (97.3%)
+     - 105 of 108 (97.2%)
+   * - ``rxq``
+     - 62 of 64 (96.9%)
+     - 64 of 67 (95.5%)
+   * - ``tx``
+     - 66 of 66 (100%)
+     - 71 of 72 (98.6%)
+   * - ``csr``
+     - 122 of 125 (97.6%)
+     - 113 of 118 (95.8%)
+   * - Shared files
+     - 31 of 31 (100%)
+     - 26 of 26 (100%)
+
+.. list-table:: Ordering cells, counts summed over every run (rows later class)
+   :header-rows: 1
+
+   * - Later
+     - Earlier
+     - Rule
+     - Pass
+     - Pass RO
+     - Pass IDO
+     - Blocked
+   * - P
+     - P
+     - Relaxed
+     - 393
+     - 344
+     - 49
+     - 19,321
+   * - P
+     - NP
+     - Passes
+     - 3,380
+     - 1,756
+     - 590
+     - 0
+   * - P
+     - CPL
+     - Passes
+     - 1,479
+     - 798
+     - 180
+     - 0
+   * - NP
+     - P
+     - Waits
+     - 0
+     - 0
+     - 0
+     - 22,580
+   * - NP
+     - NP
+     - Waits
+     - 0
+     - 0
+     - 0
+     - 36,915
+   * - NP
+     - CPL
+     - Passes
+     - 768
+     - 285
+     - 121
+     - 0
+   * - CPL
+     - P
+     - Relaxed
+     - 251
+     - 213
+     - 38
+     - 22,433
+   * - CPL
+     - NP
+     - Passes
+     - 1,363
+     - 715
+     - 265
+     - 0
+   * - CPL
+     - CPL
+     - Waits
+     - 0
+     - 0
+     - 0
+     - 23,514
+
+A pass is counted once per cycle and cell, and a blocked count once per cycle
+in which any entry of the later class is blocked. The ``ukv_ctx`` cover points
+were hit 1,931 (``c_wake``), 1,997 (``c_append``), 24,250 (``c_hold``) and 11
+(``c_expire_run``) times.
