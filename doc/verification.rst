@@ -503,6 +503,6 @@ out of the data, and took 10 minutes 43 seconds of wall time on a shared
      - 23,514
 
 A pass is counted once per cycle and cell, and a blocked count once per cycle
-in which any entry of the later class is blocked. The ``ukv_ctx`` cover points
-were hit 1,931 (``c_wake``), 1,997 (``c_append``), 24,250 (``c_hold``) and 11
-(``c_expire_run``) times.
+in which an entry of the later class is blocked by one of the earlier class.
+The ``ukv_ctx`` cover points were hit 1,931 (``c_wake``), 1,997
+(``c_append``), 24,250 (``c_hold``) and 11 (``c_expire_run``) times.
