@@ -271,6 +271,7 @@ module ukv_top
       .cfg    (cfg_bus.unit),
       .lock   (lock_bus.lock),
       .txreq  (lock_txreq_bus.src),
+      .sent   (sent_bus.dst),
       .cpl    (lock_cpl_bus.dst),
       .wrcmd  (wrcmd_bus.lock),
       .lockrec(lockrec_bus.lock),
@@ -311,9 +312,9 @@ module ukv_top
       .evt     (rd_evt_bus.src)
   );
 
-  // Report each memory read as the link core takes it
+  // Report each memory read and CAS as the link core takes it
   assign sent_bus.valid = pcie_tx_valid && pcie_tx_ready && pcie_tx_sop &&
-      (pcie_tx_type == 3'(TLP_MRD));
+      ((pcie_tx_type == 3'(TLP_MRD)) || (pcie_tx_type == 3'(TLP_CAS)));
   assign sent_bus.tag = pcie_tx_tag;
 
   // Transmit queue and ordering

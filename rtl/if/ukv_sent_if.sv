@@ -1,4 +1,4 @@
-// Read requests seen leaving on the PCIe transmit stream
+// Read and CAS requests seen leaving on the PCIe transmit stream
 
 interface ukv_sent_if
   import ukv_pkg::*;
@@ -10,7 +10,7 @@ interface ukv_sent_if
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // One pulse per memory read, in the cycle its header is taken by the link core
+  // One pulse per memory read or CAS, in the cycle its header is taken by the link core
   logic             valid;
   logic [TAG_W-1:0] tag;
 

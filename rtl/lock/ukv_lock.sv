@@ -12,6 +12,7 @@ module ukv_lock
           ukv_cfg_if.unit     cfg,
           ukv_lock_if.lock    lock,
           ukv_txreq_if.src    txreq,
+          ukv_sent_if.dst     sent,
           ukv_cpl_if.dst      cpl,
           ukv_wrcmd_if.lock   wrcmd,
           ukv_lockrec_if.lock lockrec,
@@ -22,6 +23,8 @@ module ukv_lock
   localparam int unsigned SLOT_W = LOCK_SLOT_W;
   localparam int unsigned CMD_W = $bits(lock_cmd_t);
   localparam int unsigned CAS_LEN_DW = 2;
+  localparam int unsigned CAS_CPL_LEN_DW = 1;
+  localparam int unsigned CAS_CPL_BYTES = 4;
   localparam logic [BE_W-1:0] CAS_BE = BE_W'(8'hFF);
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
 
@@ -57,6 +60,8 @@ module ukv_lock
   logic      [  SLOTS-1:0]                  slot_cas_load;
   logic      [  SLOTS-1:0]                  slot_cas_accept;
   logic      [  SLOTS-1:0]                  slot_cas_wait;
+  logic      [  SLOTS-1:0]                  slot_sent;
+  logic      [  SLOTS-1:0]                  slot_cas_sent;
   logic      [  SLOTS-1:0]                  slot_cpl_valid;
   logic      [  SLOTS-1:0]                  slot_cas_failed;
   logic      [  SLOTS-1:0]                  slot_backoff_start;
@@ -263,11 +268,42 @@ module ukv_lock
   assign txreq.data = tx_data_q;
   assign txreq.be = CAS_BE;
 
+  // Register send notices from the PCIe transmit stream
+  logic             sent_valid_q;
+  logic [TAG_W-1:0] sent_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_valid_q <= 1'b0;
+    end else begin
+      sent_valid_q <= sent.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sent_tag_q <= sent.tag;
+  end
+
+  // Start the timeout of the slot whose CAS carries the tag
+  // Notices of memory reads share the bus and match no lock tag.
+  logic [SLOT_W-1:0] sent_slot;
+  logic              sent_match;
+
+  assign sent_slot = sent_tag_q[SLOT_W-1:0];
+  assign sent_match = sent_valid_q && (sent_tag_q[TAG_W-1-:2] == TAG_LOCK) &&
+      slot_cas_wait[sent_slot] && !slot_cas_sent[sent_slot] &&
+      (slot_gen[sent_slot] == sent_tag_q[SLOT_W+:LOCK_GEN_W]);
+  assign slot_sent = sent_match ? (SLOTS'(1) << sent_slot) : '0;
+
   // Register the completion
-  logic                 cpl_valid_q;
-  logic [    TAG_W-1:0] cpl_tag_q;
-  logic                 cpl_error_q;
-  logic [VERSION_W-1:0] cpl_value_q;
+  logic                      cpl_valid_q;
+  logic      [    TAG_W-1:0] cpl_tag_q;
+  logic                      cpl_error_q;
+  logic      [VERSION_W-1:0] cpl_value_q;
+  tlp_type_e                 cpl_type_q;
+  logic      [          9:0] cpl_len_q;
+  logic      [         11:0] cpl_byte_count_q;
+  logic      [          6:0] cpl_lower_addr_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -279,9 +315,13 @@ module ukv_lock
 
   // The CAS address is line aligned, so the old value is in lanes 0..3
   always_ff @(posedge clk) begin
-    cpl_tag_q   <= cpl.hdr.tag;
-    cpl_error_q <= cpl.hdr.cpl_status != CPL_SC;
-    cpl_value_q <= cpl.data[VERSION_W-1:0];
+    cpl_tag_q        <= cpl.hdr.tag;
+    cpl_error_q      <= cpl.hdr.cpl_status != CPL_SC;
+    cpl_value_q      <= cpl.data[VERSION_W-1:0];
+    cpl_type_q       <= cpl.hdr.ttype;
+    cpl_len_q        <= cpl.hdr.len_dw;
+    cpl_byte_count_q <= cpl.hdr.byte_count;
+    cpl_lower_addr_q <= cpl.hdr.lower_addr;
   end
 
   // Match the slot and its generation
@@ -294,6 +334,19 @@ module ukv_lock
       (slot_gen[cpl_slot] == cpl_tag_q[SLOT_W+:LOCK_GEN_W]);
   assign cpl_stale = cpl_valid_q && !cpl_match;
   assign slot_cpl_valid = (cpl_valid_q && cpl_match) ? (SLOTS'(1) << cpl_slot) : '0;
+
+  // Check the form of a successful completion
+  // An error status is usually a Cpl without data, so it is checked ahead of the form and counted
+  // as an error status only.
+  logic [6:0] cas_lower_addr;
+  logic       cpl_malformed;
+  logic       cpl_failed;
+
+  assign cas_lower_addr = {slot_cas_line_addr[cpl_slot][0], LINE_SHIFT'(0)};
+  assign cpl_malformed = !cpl_error_q && ((cpl_type_q != TLP_CPLD) ||
+      (cpl_len_q != 10'(CAS_CPL_LEN_DW)) || (cpl_byte_count_q != 12'(CAS_CPL_BYTES)) ||
+      (cpl_lower_addr_q != cas_lower_addr));
+  assign cpl_failed = cpl_error_q || cpl_malformed;
 
   // Backoff: (base << n) + (lfsr & ((base << n) - 1)), n = min(attempt - 1, max)
   logic              backoff1_valid;
@@ -434,6 +487,8 @@ module ukv_lock
   logic stat_issued_q;
   logic stat_failed_q;
   logic stat_stale_q;
+  logic stat_error_q;
+  logic stat_malformed_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -447,6 +502,17 @@ module ukv_lock
     end
   end
 
+  // Count a failed completion when it arrives, since the error report does not tell the two apart
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_error_q     <= 1'b0;
+      stat_malformed_q <= 1'b0;
+    end else begin
+      stat_error_q     <= cpl_valid_q && cpl_match && cpl_error_q;
+      stat_malformed_q <= cpl_valid_q && cpl_match && cpl_malformed;
+    end
+  end
+
   always_comb begin
     evt.stat_inc = '0;
     evt.stat_inc[STAT_CAS_ISSUED] = rst_n && stat_issued_q;
@@ -454,7 +520,8 @@ module ukv_lock
     evt.stat_inc[STAT_LEASE_EXPIRED] = rst_n && evt_valid_q && evt_busy_q;
     evt.stat_inc[STAT_CPL_STALE] = rst_n && stat_stale_q;
     evt.stat_inc[STAT_CPL_TIMEOUT] = rst_n && err_valid_q && (err_q.code == ERR_CAS_TIMEOUT);
-    evt.stat_inc[STAT_CPL_ERROR] = rst_n && err_valid_q && (err_q.code == ERR_CAS_STATUS);
+    evt.stat_inc[STAT_CPL_ERROR] = rst_n && stat_error_q;
+    evt.stat_inc[STAT_CPL_MALFORMED] = rst_n && stat_malformed_q;
   end
 
   assign evt.err_valid = rst_n && err_valid_q;
@@ -492,8 +559,10 @@ module ukv_lock
         .cas_load       (slot_cas_load[slot]),
         .cas_accept     (slot_cas_accept[slot]),
         .cas_wait       (slot_cas_wait[slot]),
+        .sent           (slot_sent[slot]),
+        .cas_sent       (slot_cas_sent[slot]),
         .cpl_valid      (slot_cpl_valid[slot]),
-        .cpl_error      (cpl_error_q),
+        .cpl_error      (cpl_failed),
         .cpl_value      (cpl_value_q),
         .cas_failed     (slot_cas_failed[slot]),
         .backoff_start  (slot_backoff_start[slot]),

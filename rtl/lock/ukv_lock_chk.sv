@@ -3,29 +3,48 @@
 module ukv_lock_chk
   import ukv_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      cmd_valid,
-    input lock_op_e                                  cmd_op,
-    input logic                                      owner_found,
-    input logic      [NUM_LOCK_SLOTS-1:0]            slot_cmd_valid,
-    input logic      [NUM_LOCK_SLOTS-1:0]            slot_cmd_ready,
-    input logic      [NUM_LOCK_SLOTS-1:0]            slot_held,
-    input logic                                      queue_push,
-    input logic      [ $clog2(NUM_CTX):0]            queue_count,
-    input logic      [NUM_LOCK_SLOTS-1:0]            slot_owned,
-    input logic      [NUM_LOCK_SLOTS-1:0][CTX_W-1:0] slot_owner,
-    input logic      [NUM_LOCK_SLOTS-1:0]            slot_wr_done,
-    input logic                                      wr_done_valid,
-    input logic                                      tx_valid,
-    input logic                                      tx_ready,
-    input tlp_hdr_t                                  tx_hdr,
-    input logic      [        DATA_W-1:0]            tx_data,
-    input logic                                      cpl_valid,
-    input logic                                      cpl_sop,
-    input logic                                      cpl_eop,
-    input logic                                      evt_valid,
-    input lock_evt_t                                 evt
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              cmd_valid,
+    input lock_op_e                                          cmd_op,
+    input logic                                              owner_found,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_cmd_valid,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_cmd_ready,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_held,
+    input logic                                              queue_push,
+    input logic        [ $clog2(NUM_CTX):0]                  queue_count,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_owned,
+    input logic        [NUM_LOCK_SLOTS-1:0][      CTX_W-1:0] slot_owner,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_wr_done,
+    input logic                                              wr_done_valid,
+    input logic                                              tx_valid,
+    input logic                                              tx_ready,
+    input tlp_hdr_t                                          tx_hdr,
+    input logic        [        DATA_W-1:0]                  tx_data,
+    input logic        [              31:0]                  cpl_timeout,
+    input logic                                              sent_valid,
+    input logic        [         TAG_W-1:0]                  sent_tag,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_sent,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_cas_sent,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_cas_accept,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_cas_wait,
+    input logic        [NUM_LOCK_SLOTS-1:0][ LOCK_GEN_W-1:0] slot_gen,
+    input logic        [NUM_LOCK_SLOTS-1:0][LINE_ADDR_W-1:0] slot_cas_line_addr,
+    input logic                                              cpl_valid,
+    input logic                                              cpl_sop,
+    input logic                                              cpl_eop,
+    input tlp_type_e                                         cpl_type,
+    input logic        [               9:0]                  cpl_len,
+    input logic        [              11:0]                  cpl_byte_count,
+    input logic        [               6:0]                  cpl_lower_addr,
+    input cpl_status_e                                       cpl_status,
+    input logic                                              cpl_match_valid,
+    input logic        [   LOCK_SLOT_W-1:0]                  cpl_slot,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_cpl_valid,
+    input logic                                              stat_error,
+    input logic                                              stat_malformed,
+    input logic                                              evt_valid,
+    input lock_evt_t                                         evt
 );
 
   // Find two slots owned by one context
@@ -78,9 +97,10 @@ module ukv_lock_chk
       tx_valid |-> tx_hdr.ttype == TLP_CAS && tx_hdr.tag[TAG_W-1-:2] == TAG_LOCK &&
       tx_hdr.len_dw == 10'd2 && tx_hdr.addr[LINE_SHIFT-1:0] == '0);
 
-  // A CAS completion is one beat
-  a_cpl_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_sop |-> cpl_eop);
+  // A completion of more than one beat is malformed, and only its first beat is read
+  a_cpl_long_malformed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && cpl_sop && !cpl_eop |-> cpl_len != 10'd1);
 
   // A write done belongs to exactly one waiting slot
   a_wr_done_slot :
@@ -89,30 +109,161 @@ module ukv_lock_chk
   a_evt_known :
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> !$isunknown(evt));
 
+  // Every lock tag notice names a slot waiting on an unsent CAS of that generation
+  logic [LOCK_SLOT_W-1:0] sent_slot;
+  logic [ LOCK_GEN_W-1:0] sent_gen;
+
+  assign sent_slot = sent_tag[LOCK_SLOT_W-1:0];
+  assign sent_gen  = sent_tag[LOCK_SLOT_W+:LOCK_GEN_W];
+
+  a_sent_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid && sent_tag[TAG_W-1-:2] == TAG_LOCK |->
+      slot_cas_wait[sent_slot] && !slot_cas_sent[sent_slot] && slot_gen[sent_slot] == sent_gen &&
+      slot_sent == (NUM_LOCK_SLOTS'(1) << sent_slot));
+
+  a_sent_lock_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_sent != '0 |-> sent_valid && sent_tag[TAG_W-1-:2] == TAG_LOCK);
+
+  // Time each CAS from its send notice
+  // A slot leaves the CAS wait without a completion only on a timeout. The timeout value is
+  // taken at the notice because the slot loads it then.
+  for (genvar slot = 0; slot < NUM_LOCK_SLOTS; slot++) begin : g_slot
+    logic        sent_seen;
+    logic [32:0] since_sent;
+    logic [31:0] timeout_at_send;
+    logic        cas_wait_q;
+    logic        cpl_valid_q;
+    logic        timed_out;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || slot_cas_accept[slot]) begin
+        sent_seen  <= 1'b0;
+        since_sent <= '0;
+      end else if (slot_sent[slot]) begin
+        sent_seen       <= 1'b1;
+        since_sent      <= '0;
+        timeout_at_send <= cpl_timeout;
+      end else if (sent_seen && !since_sent[32]) begin
+        since_sent <= since_sent + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      cas_wait_q  <= slot_cas_wait[slot];
+      cpl_valid_q <= slot_cpl_valid[slot];
+    end
+
+    assign timed_out = cas_wait_q && !slot_cas_wait[slot] && !cpl_valid_q;
+
+    a_timeout_after_send :
+    assert property (@(posedge clk) disable iff (!rst_n) timed_out |-> $past(
+        sent_seen
+    ) && $past(
+        since_sent
+    ) >= {1'b0, $past(
+        timeout_at_send
+    )});
+
+    a_timeout_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_cas_wait[slot] && sent_seen |-> since_sent <= {1'b0, timeout_at_send});
+  end
+
+  // Check the completion form at the port, a cycle ahead of the unit
+  logic cpl_port_ok;
+  logic cpl_port_status_ok;
+
+  assign cpl_port_ok = cpl_type == TLP_CPLD && cpl_len == 10'd1 &&
+      cpl_byte_count == 12'd4 && cpl_lower_addr[LINE_SHIFT-1:0] == '0;
+  assign cpl_port_status_ok = cpl_status == CPL_SC;
+
+  logic cpl_port_ok_q;
+  logic cpl_port_status_ok_q;
+  logic cpl_port_high_q;
+  logic cpl_good;
+  logic cpl_malformed;
+  logic cpl_status_error;
+
+  always_ff @(posedge clk) begin
+    cpl_port_ok_q        <= cpl_port_ok;
+    cpl_port_status_ok_q <= cpl_port_status_ok;
+    cpl_port_high_q      <= cpl_lower_addr[LINE_SHIFT];
+  end
+
+  assign cpl_good = cpl_match_valid && cpl_port_status_ok_q && cpl_port_ok_q &&
+      cpl_port_high_q == slot_cas_line_addr[cpl_slot][0];
+  assign cpl_malformed = cpl_match_valid && cpl_port_status_ok_q && !cpl_good;
+  assign cpl_status_error = cpl_match_valid && !cpl_port_status_ok_q;
+
+  // Keep the slot and generation of each matched completion
+  logic [LOCK_SLOT_W-1:0] cpl_slot_q;
+  logic [ LOCK_GEN_W-1:0] cpl_gen_q;
+
+  always_ff @(posedge clk) begin
+    cpl_slot_q <= cpl_slot;
+    cpl_gen_q  <= slot_gen[cpl_slot];
+  end
+
+  // A malformed completion is counted as malformed and ends the CAS as an error status does
+  a_cas_malformed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_malformed |=> stat_malformed && !stat_error && !slot_cas_wait[cpl_slot_q] &&
+      !slot_held[cpl_slot_q] && slot_gen[cpl_slot_q] == cpl_gen_q + 1'b1);
+
+  a_cas_status_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_status_error |=> stat_error && !stat_malformed &&
+      slot_gen[cpl_slot_q] == cpl_gen_q + 1'b1);
+
+  a_cas_well_formed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_good |=> !stat_error && !stat_malformed && slot_gen[cpl_slot_q] == cpl_gen_q);
+
 endmodule
 
 bind ukv_lock ukv_lock_chk u_lock_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cmd_valid     (cmd_valid_q),
-    .cmd_op        (cmd_q.op),
-    .owner_found   (owner_found),
-    .slot_cmd_valid(slot_cmd_valid),
-    .slot_cmd_ready(slot_cmd_ready),
-    .slot_held     (slot_held),
-    .queue_push    (queue_push),
-    .queue_count   (queue_count),
-    .slot_owned    (slot_owned),
-    .slot_owner    (slot_owner),
-    .slot_wr_done  (slot_wr_done),
-    .wr_done_valid (wrcmd.done_valid),
-    .tx_valid      (txreq.valid),
-    .tx_ready      (txreq.ready),
-    .tx_hdr        (txreq.hdr),
-    .tx_data       (txreq.data),
-    .cpl_valid     (cpl.valid),
-    .cpl_sop       (cpl.sop),
-    .cpl_eop       (cpl.eop),
-    .evt_valid     (lock.evt_valid),
-    .evt           (lock.evt)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .cmd_valid         (cmd_valid_q),
+    .cmd_op            (cmd_q.op),
+    .owner_found       (owner_found),
+    .slot_cmd_valid    (slot_cmd_valid),
+    .slot_cmd_ready    (slot_cmd_ready),
+    .slot_held         (slot_held),
+    .queue_push        (queue_push),
+    .queue_count       (queue_count),
+    .slot_owned        (slot_owned),
+    .slot_owner        (slot_owner),
+    .slot_wr_done      (slot_wr_done),
+    .wr_done_valid     (wrcmd.done_valid),
+    .tx_valid          (txreq.valid),
+    .tx_ready          (txreq.ready),
+    .tx_hdr            (txreq.hdr),
+    .tx_data           (txreq.data),
+    .cpl_timeout       (cfg.cfg.cpl_timeout),
+    .sent_valid        (sent_valid_q),
+    .sent_tag          (sent_tag_q),
+    .slot_sent         (slot_sent),
+    .slot_cas_sent     (slot_cas_sent),
+    .slot_cas_accept   (slot_cas_accept),
+    .slot_cas_wait     (slot_cas_wait),
+    .slot_gen          (slot_gen),
+    .slot_cas_line_addr(slot_cas_line_addr),
+    .cpl_valid         (cpl.valid),
+    .cpl_sop           (cpl.sop),
+    .cpl_eop           (cpl.eop),
+    .cpl_type          (cpl.hdr.ttype),
+    .cpl_len           (cpl.hdr.len_dw),
+    .cpl_byte_count    (cpl.hdr.byte_count),
+    .cpl_lower_addr    (cpl.hdr.lower_addr),
+    .cpl_status        (cpl.hdr.cpl_status),
+    .cpl_match_valid   (cpl_valid_q && cpl_match),
+    .cpl_slot          (cpl_slot),
+    .slot_cpl_valid    (slot_cpl_valid),
+    .stat_error        (evt.stat_inc[STAT_CPL_ERROR]),
+    .stat_malformed    (evt.stat_inc[STAT_CPL_MALFORMED]),
+    .evt_valid         (lock.evt_valid),
+    .evt               (lock.evt)
 );

@@ -37,8 +37,10 @@ module ukv_lock_slot
     input  logic                   cas_load,
     input  logic                   cas_accept,
 
-    // CAS completion and backoff
+    // CAS send notice, completion and backoff
     output logic                 cas_wait,
+    input  logic                 sent,
+    output logic                 cas_sent,
     input  logic                 cpl_valid,
     input  logic                 cpl_error,
     input  logic [VERSION_W-1:0] cpl_value,
@@ -224,6 +226,7 @@ module ukv_lock_slot
       evt_kind  <= LE_GRANTED;
       gen       <= '0;
       timer     <= '0;
+      cas_sent  <= 1'b0;
       odd_count <= '0;
       err_pend  <= 1'b0;
       err_code  <= ERR_NONE;
@@ -269,12 +272,18 @@ module ukv_lock_slot
 
         SLOT_CAS_OUT: begin
           if (cas_accept) begin
-            timer <= cpl_timeout;
-            state <= SLOT_CAS_WAIT;
+            cas_sent <= 1'b0;
+            state    <= SLOT_CAS_WAIT;
           end
         end
 
+        // The timeout runs from the cycle the CAS is taken on the PCIe transmit stream. A CAS
+        // held back for credits stays inside the engine and must not be given up.
         SLOT_CAS_WAIT: begin
+          if (sent) begin
+            cas_sent <= 1'b1;
+            timer    <= cpl_timeout;
+          end
           if (cpl_valid) begin
             if (cpl_error) begin
               gen       <= gen + 1'b1;
@@ -309,7 +318,7 @@ module ukv_lock_slot
               version <= cpl_value;
               state   <= SLOT_CAS_REQ;
             end
-          end else if (timer == '0) begin
+          end else if (cas_sent && timer == '0) begin
             // The lock may belong to a host writer, so a timeout never releases
             gen       <= gen + 1'b1;
             err_pend  <= 1'b1;
