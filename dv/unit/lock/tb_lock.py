@@ -1,4 +1,5 @@
-"""Unit tests of the lock unit: retry under the held lock, the CAS pick, images and build options."""
+"""Unit tests of the lock unit: retry under the held lock, the CAS pick, images, build options, CAS
+timeouts from the send notice and malformed CAS completions."""
 
 import os
 import random
@@ -15,6 +16,16 @@ EVT = ENUMS["lock_evt_e"]
 EVT_NAME = {value: name for name, value in EVT.items()}
 LINE_SHIFT = NAMES["LINE_SHIFT"]
 TLP_CAS = NAMES["TLP_CAS"]
+TLP_CPL = NAMES["TLP_CPL"]
+TLP_CPLD = NAMES["TLP_CPLD"]
+CPL_UR = ENUMS["cpl_status_e"]["CPL_UR"]
+STAT = ENUMS["stat_e"]
+ERR = ENUMS["err_code_e"]
+ERR_NAME = {value: name for name, value in ERR.items()}
+TAG_LOCK = NAMES["TAG_LOCK"]
+COUNTED = ("STAT_CPL_TIMEOUT", "STAT_CPL_ERROR", "STAT_CPL_MALFORMED", "STAT_CPL_STALE", "STAT_CAS_ISSUED")
+# A timeout is acted on within this many cycles after it expires (interface specification, "Tags")
+TIMEOUT_ACT_CYCLES = 260
 NUM_SLOTS = NAMES["NUM_LOCK_SLOTS"]
 MASK32 = (1 << 32) - 1
 
@@ -43,6 +54,15 @@ class Bench:
         self.events = []
         self.cas_sent = []
         self.writes = []
+        self.send_delay = 2
+        self.hold_sends = False
+        self.held = []
+        self.notices = []
+        self.read_notices = []
+        self.answer_cas = True
+        self.cpl_forms = []
+        self.stats = {name: 0 for name in COUNTED}
+        self.errors = []
         self.req_ids = [0x0200 + table for table in range(8)]
         self.idos = [table % 2 for table in range(8)]
 
@@ -57,8 +77,9 @@ class Bench:
         dut.table_req_id.value = sum(req_id << (16 * table) for table, req_id in enumerate(self.req_ids))
         dut.table_ido.value = sum(ido << table for table, ido in enumerate(self.idos))
         for name in ("cmd_valid", "cmd_ctx", "cmd_op", "cmd_is_put", "cmd_table", "cmd_line_addr", "cmd_lines",
-                     "cmd_version", "tx_ready", "cpl_valid", "cpl_tag", "cpl_status", "cpl_value",
-                     "wr_done_valid", "wr_done_ctx"):
+                     "cmd_version", "tx_ready", "sent_valid", "sent_tag", "cpl_valid", "cpl_type", "cpl_tag",
+                     "cpl_status", "cpl_len", "cpl_byte_count", "cpl_lower_addr", "cpl_value", "wr_done_valid",
+                     "wr_done_ctx"):
             getattr(dut, name).value = 0
         for _ in range(5):
             await RisingEdge(dut.clk)
@@ -89,14 +110,19 @@ class Bench:
             dut.cmd_version.value = command.get("version", 0)
         else:
             dut.cmd_valid.value = 0
+        self.drive_notice()
         due = [item for item in self.completions if item[0] <= self.cycle]
         if due:
             self.completions.remove(due[0])
-            _, tag, value = due[0]
+            cpl = due[0][1]
             dut.cpl_valid.value = 1
-            dut.cpl_tag.value = tag
-            dut.cpl_status.value = 0
-            dut.cpl_value.value = value
+            dut.cpl_type.value = cpl["type"]
+            dut.cpl_tag.value = cpl["tag"]
+            dut.cpl_status.value = cpl["status"]
+            dut.cpl_len.value = cpl["len"]
+            dut.cpl_byte_count.value = cpl["byte_count"]
+            dut.cpl_lower_addr.value = cpl["lower_addr"]
+            dut.cpl_value.value = cpl["value"]
         else:
             dut.cpl_valid.value = 0
         done = [item for item in self.dones if item[0] <= self.cycle]
@@ -107,6 +133,48 @@ class Bench:
         else:
             dut.wr_done_valid.value = 0
         dut.tx_ready.value = int(self.rng.random() < self.tx_ready_prob)
+
+    def drive_notice(self):
+        """Report one CAS, or else one memory read, as taken on the PCIe transmit stream."""
+        dut = self.dut
+        due = [item for item in self.notices if item[0] <= self.cycle]
+        if due:
+            self.notices.remove(due[0])
+            cas = due[0][1]
+            dut.sent_valid.value = 1
+            dut.sent_tag.value = cas["tag"]
+            self.host_cas(cas)
+        elif self.read_notices:
+            dut.sent_valid.value = 1
+            dut.sent_tag.value = self.read_notices.pop(0)
+        else:
+            dut.sent_valid.value = 0
+
+    def host_cas(self, cas):
+        """Apply a CAS in host memory as it leaves, and answer it after the CAS delay."""
+        cas["sent"] = self.cycle
+        line = cas["addr"] >> LINE_SHIFT
+        old = self.memory.get(line, 0)
+        if old == cas["compare"]:
+            self.memory[line] = cas["swap"]
+        cas["old"] = old
+        if not self.answer_cas:
+            return
+        cpl = self.cas_completion(cas)
+        if self.cpl_forms:
+            cpl.update(self.cpl_forms.pop(0))
+        self.completions.append((self.cycle + self.cas_delay, cpl))
+
+    @staticmethod
+    def cas_completion(cas):
+        """The one well-formed completion of a CAS: a CplD of one dword and 4 bytes at the CAS address."""
+        return {"type": TLP_CPLD, "tag": cas["tag"], "status": 0, "len": 1, "byte_count": 4,
+                "lower_addr": cas["addr"] & 0x7F, "value": cas["old"]}
+
+    def release_sends(self):
+        for cas in self.held:
+            self.notices.append((self.cycle, cas))
+        self.held = []
 
     def sample(self):
         dut = self.dut
@@ -119,11 +187,10 @@ class Bench:
                    "req_id": int(dut.tx_req_id.value), "ido": int(dut.tx_ido.value),
                    "compare": data & MASK32, "swap": data >> 32, "cycle": self.cycle}
             self.cas_sent.append(cas)
-            line = cas["addr"] >> LINE_SHIFT
-            old = self.memory.get(line, 0)
-            if old == cas["compare"]:
-                self.memory[line] = cas["swap"]
-            self.completions.append((self.cycle + self.cas_delay, cas["tag"], old))
+            if self.hold_sends:
+                self.held.append(cas)
+            else:
+                self.notices.append((self.cycle + self.send_delay, cas))
         if int(dut.wr_valid.value):
             write = {"ctx": int(dut.wr_ctx.value), "with_image": int(dut.wr_with_image.value),
                      "table": int(dut.wr_table.value), "line": int(dut.wr_line_addr.value),
@@ -132,6 +199,12 @@ class Bench:
             self.writes.append(write)
             self.memory[write["line"]] = write["version"]
             self.dones.append((self.cycle + self.wr_delay, write["ctx"]))
+        stat_inc = int(dut.stat_inc.value)
+        for name in COUNTED:
+            self.stats[name] += (stat_inc >> STAT[name]) & 1
+        if int(dut.err_valid.value):
+            self.errors.append({"cycle": self.cycle, "code": ERR_NAME[int(dut.err_code.value)],
+                                "addr": int(dut.err_addr.value), "info": int(dut.err_info.value)})
 
     async def wait(self, cycles):
         for _ in range(cycles):
@@ -294,3 +367,139 @@ async def cas_pick_all_slots(dut):
         if len(granted) == len(contexts):
             break
     expect(sorted(event[1] for event in granted) == contexts, f"granted contexts {[event[1] for event in granted]}")
+
+
+async def wait_for_cas(bench, count, limit=500):
+    for _ in range(limit):
+        if len(bench.cas_sent) >= count:
+            return bench.cas_sent[count - 1]
+        await RisingEdge(bench.dut.clk)
+    raise AssertionError(f"CAS {count} was not taken by the transmit queue within {limit} cycles")
+
+
+def events_of(bench, ctx):
+    return [event for event in bench.events if event[1] == ctx]
+
+
+@cocotb.test()
+async def cas_send_held_past_timeout(dut):
+    bench = Bench(dut, seed=3)
+    timeout = 200
+    await bench.start(100000, cpl_timeout=timeout)
+    ctx, line, version = 9, 0x2A1, 6
+    bench.memory[line] = version
+
+    dut._log.info("holding the send of a CAS for three timeouts")
+    bench.hold_sends = True
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=version)
+    cas = await wait_for_cas(bench, 1)
+    # Reports of memory reads that share the tag's low bits must not start the timeout
+    for high in (NAMES["TAG_READ_GEN0"], NAMES["TAG_READ_GEN1"]):
+        bench.read_notices += [(high << 8) | (cas["tag"] & 0xFF)] * 4
+    await bench.wait(3 * timeout)
+    expect(not events_of(bench, ctx), f"an unsent CAS answered {events_of(bench, ctx)}")
+    expect(not bench.errors, f"an unsent CAS reported {bench.errors}")
+    expect(bench.stats["STAT_CPL_TIMEOUT"] == 0, f"statistics {bench.stats}")
+
+    dut._log.info("sending it, the completion comes %d cycles later", bench.cas_delay)
+    bench.hold_sends = False
+    bench.release_sends()
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_GRANTED", version), f"held CAS answered {kind} {got}")
+    granted_at = events_of(bench, ctx)[-1][0]
+    expect(granted_at >= cas["sent"] + bench.cas_delay, f"granted at {granted_at} before its completion")
+    expect(not bench.errors and bench.stats["STAT_CPL_TIMEOUT"] == 0,
+           f"errors {bench.errors}, statistics {bench.stats}")
+    bench.send(ctx, "LK_RELEASE")
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_RELEASED", version + 2), f"release answered {kind} {got}")
+
+
+@cocotb.test()
+async def cas_timeout_from_send(dut):
+    bench = Bench(dut, seed=4)
+    timeout = 300
+    await bench.start(100000, cpl_timeout=timeout)
+    ctx, line, version = 4, 0x300, 12
+    bench.memory[line] = version
+
+    dut._log.info("holding the send for two timeouts, then dropping the completion")
+    bench.hold_sends = True
+    bench.answer_cas = False
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=version)
+    cas = await wait_for_cas(bench, 1)
+    await bench.wait(2 * timeout)
+    expect(not events_of(bench, ctx), f"an unsent CAS answered {events_of(bench, ctx)}")
+    bench.hold_sends = False
+    bench.release_sends()
+    kind, got = await bench.next_event(ctx, limit=timeout + TIMEOUT_ACT_CYCLES + 50)
+    answered_at = events_of(bench, ctx)[-1][0]
+    sent_at = cas["sent"]
+    dut._log.info("sent at cycle %d, answered %s at cycle %d", sent_at, kind, answered_at)
+    expect(kind == "LE_ERROR", f"CAS without a completion answered {kind} {got}")
+    expect(sent_at + timeout <= answered_at <= sent_at + timeout + TIMEOUT_ACT_CYCLES,
+           f"timed out at {answered_at}, expected {timeout} to {timeout + TIMEOUT_ACT_CYCLES} cycles after "
+           f"the send at {sent_at}")
+    await bench.wait(20)
+    expect(len(bench.errors) == 1, f"error reports {bench.errors}")
+    error = bench.errors[0]
+    expect((error["code"], error["addr"], error["info"]) == ("ERR_CAS_TIMEOUT", line << LINE_SHIFT, version + 1),
+           f"error report {error}")
+    expect(bench.stats["STAT_CPL_TIMEOUT"] == 1 and bench.stats["STAT_CPL_ERROR"] == 0,
+           f"statistics {bench.stats}")
+    expect(not bench.writes, f"a timed-out CAS was released: {bench.writes}")
+
+    dut._log.info("delivering the completion late, within two timeouts of the send")
+    late = Bench.cas_completion(cas)
+    bench.completions.append((bench.cycle, late))
+    await bench.wait(20)
+    expect(bench.stats["STAT_CPL_STALE"] == 1, f"late completion not counted stale: {bench.stats}")
+    expect(len(events_of(bench, ctx)) == 1 and len(bench.errors) == 1,
+           f"late completion acted on: events {events_of(bench, ctx)}, errors {bench.errors}")
+
+    dut._log.info("locking another object once the CAS is answered again")
+    bench.answer_cas = True
+    bench.memory[0x340] = 2
+    await acquire(bench, ctx, 0x340, 2)
+
+
+@cocotb.test()
+async def cas_malformed_completion(dut):
+    bench = Bench(dut, seed=5)
+    await bench.start(100000, cpl_timeout=2000)
+    cases = [
+        ("a Cpl without data", 0x500, {"type": TLP_CPL, "len": 0}, "STAT_CPL_MALFORMED"),
+        ("a length of two dwords", 0x502, {"len": 2}, "STAT_CPL_MALFORMED"),
+        ("a byte count of 8", 0x504, {"byte_count": 8}, "STAT_CPL_MALFORMED"),
+        ("a lower address of 0x40 for an even line", 0x506, {"lower_addr": 0x40}, "STAT_CPL_MALFORMED"),
+        ("a lower address of 0 for an odd line", 0x509, {"lower_addr": 0x00}, "STAT_CPL_MALFORMED"),
+        ("an error status without data", 0x50A, {"type": TLP_CPL, "len": 0, "status": CPL_UR}, "STAT_CPL_ERROR"),
+    ]
+    for index, (name, line, form, counter) in enumerate(cases):
+        ctx, version = 20 + index, 2 * index + 40
+        bench.memory[line] = version
+        dut._log.info("answering the CAS of context %d with %s", ctx, name)
+        before = dict(bench.stats)
+        errors_before = len(bench.errors)
+        bench.cpl_forms.append(form)
+        bench.send(ctx, "LK_ACQUIRE", line=line, version=version)
+        kind, got = await bench.next_event(ctx)
+        expect(kind == "LE_ERROR", f"{name} answered {kind} {got}")
+        await bench.wait(20)
+        errors = bench.errors[errors_before:]
+        expect(len(errors) == 1, f"{name}: error reports {errors}")
+        expect((errors[0]["code"], errors[0]["addr"], errors[0]["info"]) ==
+               ("ERR_CAS_STATUS", line << LINE_SHIFT, version + 1), f"{name}: error report {errors[0]}")
+        delta = {key: bench.stats[key] - before[key] for key in COUNTED}
+        expected = {"STAT_CPL_MALFORMED": 0, "STAT_CPL_ERROR": 0, "STAT_CPL_TIMEOUT": 0}
+        expected[counter] = 1
+        expect({key: delta[key] for key in expected} == expected, f"{name}: counted {delta}")
+
+        # The generation moved on, so the well-formed answer is now stale
+        cas = bench.cas_sent[-1]
+        bench.completions.append((bench.cycle, Bench.cas_completion(cas)))
+        await bench.wait(20)
+        expect(bench.stats["STAT_CPL_STALE"] - before["STAT_CPL_STALE"] == 1,
+               f"{name}: a later completion was not stale, counted {bench.stats}")
+        expect(len(events_of(bench, ctx)) == 1, f"{name}: events {events_of(bench, ctx)}")
+    expect(not bench.writes, f"a failed CAS was released: {bench.writes}")

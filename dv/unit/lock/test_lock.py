@@ -6,7 +6,8 @@ import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
-TESTS = ("retry_under_held_lock", "put_release_image", "cas_pick_all_slots")
+TESTS = ("retry_under_held_lock", "put_release_image", "cas_pick_all_slots", "cas_send_held_past_timeout",
+         "cas_timeout_from_send", "cas_malformed_completion")
 MINIMAL = {"PUT_EN": 0, "IDO_EN": 0, "TABLES": 1}
 FULL = {"PUT_EN": 1, "IDO_EN": 1, "TABLES": 8}
 

@@ -44,10 +44,18 @@ module ukv_lock_tb
     output logic        tx_ido,
     output logic [63:0] tx_data,
 
+    // Send notices from the PCIe transmit stream
+    input logic       sent_valid,
+    input logic [9:0] sent_tag,
+
     // CAS completions
     input logic                 cpl_valid,
+    input logic [          2:0] cpl_type,
     input logic [          9:0] cpl_tag,
     input logic [          2:0] cpl_status,
+    input logic [          9:0] cpl_len,
+    input logic [         11:0] cpl_byte_count,
+    input logic [          6:0] cpl_lower_addr,
     input logic [VERSION_W-1:0] cpl_value,
 
     // Release writes
@@ -64,7 +72,9 @@ module ukv_lock_tb
     // Counters and error reports
     output logic [NUM_STATS-1:0] stat_inc,
     output logic                 err_valid,
-    output logic [          3:0] err_code
+    output logic [          3:0] err_code,
+    output logic [         63:0] err_addr,
+    output logic [         31:0] err_info
 );
 
   ukv_cfg_if cfg_bus (
@@ -76,6 +86,10 @@ module ukv_lock_tb
       .rst_n(rst_n)
   );
   ukv_txreq_if txreq_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_sent_if sent_bus (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -140,14 +154,18 @@ module ukv_lock_tb
     cpl_bus.sop            = cpl_valid;
     cpl_bus.eop            = cpl_valid;
     cpl_bus.hdr            = '0;
-    cpl_bus.hdr.ttype      = TLP_CPLD;
+    cpl_bus.hdr.ttype      = tlp_type_e'(cpl_type);
     cpl_bus.hdr.tag        = cpl_tag;
     cpl_bus.hdr.cpl_status = cpl_status_e'(cpl_status);
-    cpl_bus.hdr.byte_count = 12'd4;
-    cpl_bus.hdr.len_dw     = 10'd1;
+    cpl_bus.hdr.byte_count = cpl_byte_count;
+    cpl_bus.hdr.len_dw     = cpl_len;
+    cpl_bus.hdr.lower_addr = cpl_lower_addr;
     cpl_bus.data           = DATA_W'(cpl_value);
     cpl_bus.be             = BE_W'(4'hF);
   end
+
+  assign sent_bus.valid       = sent_valid;
+  assign sent_bus.tag         = sent_tag;
 
   // Pass the release writes out
   assign wr_valid             = wrcmd_bus.cmd_valid;
@@ -163,6 +181,8 @@ module ukv_lock_tb
   assign stat_inc             = evt_bus.stat_inc;
   assign err_valid            = evt_bus.err_valid;
   assign err_code             = evt_bus.err.code;
+  assign err_addr             = evt_bus.err.addr;
+  assign err_info             = evt_bus.err.info;
 
   ukv_lock #(
       .PUT_EN(PUT_EN),
@@ -174,6 +194,7 @@ module ukv_lock_tb
       .cfg    (cfg_bus.unit),
       .lock   (lock_bus.lock),
       .txreq  (txreq_bus.src),
+      .sent   (sent_bus.dst),
       .cpl    (cpl_bus.dst),
       .wrcmd  (wrcmd_bus.lock),
       .lockrec(lockrec_bus.lock),
