@@ -189,10 +189,10 @@ in request order, and the response is always taken.
      - One Cpl or CplD answering a host read
    * - ``sent_bus`` (``ukv_sent_if``)
      - top
-     - rd
+     - rd, lock
      - valid only
-     - Tag of one MRd whose header the link core takes on the PCIe transmit
-       stream
+     - Tag of one MRd or CAS whose header the link core takes on the PCIe
+       transmit stream
    * - ``rd_cpl_bus`` (``ukv_cpl_if``)
      - rxq
      - rd
@@ -768,7 +768,23 @@ requester ID and IDO enable, compare value v in lanes 0 to 3 and swap value
 v+1 in lanes 4 to 7. Its completion is registered, matched to a slot in
 ``SLOT_CAS_WAIT`` with the same generation, and the value in lanes 0 to 3 is
 compared with v. A completion that does not match is counted as
-``CPL_STALE``.
+``CPL_STALE``. Only the first beat of a completion is read.
+
+A matched completion with status SC is malformed unless it is a CplD with
+``len`` 1, ``byte_count`` 4 and ``lower_addr`` equal to {line address bit 0,
+000000}. The check runs on the registered header, and the lower address bit
+is selected from the matched slot. A malformed completion is passed to the
+slot as an error status and is counted as ``CPL_MALFORMED`` instead of
+``CPL_ERROR``. The status is tested first because an error completion is
+normally a Cpl without data.
+
+The completion timer of a slot starts from the send notice on ``sent``, not
+from ``ukv_txq``, so a CAS held back for non-posted credits never times out.
+The notice is registered on entry. A notice with bits 9:8 equal to 11 whose
+slot waits in ``SLOT_CAS_WAIT`` with the same generation and no notice yet
+sets the slot's sent flag and loads the timer with ``CPL_TIMEOUT``. The slot
+times out only with the flag set, and leaves ``SLOT_CAS_WAIT`` two cycles
+more than ``CPL_TIMEOUT`` after the link core took the CAS.
 
 .. list-table:: Lock slot states
    :header-rows: 1
@@ -781,15 +797,17 @@ compared with v. A completion that does not match is counted as
    * - ``SLOT_CAS_REQ``
      - Requests the CAS register. At lease expiry sends ``LE_BUSY``
    * - ``SLOT_CAS_OUT``
-     - Waits for ``ukv_txq`` to take the CAS, then loads the completion timer.
-       The first accepted CAS starts the lease
+     - Waits for ``ukv_txq`` to take the CAS and clears the sent flag. The
+       first accepted CAS starts the lease
    * - ``SLOT_CAS_WAIT``
      - Old value equal to v sets the lock record (valid only for a GET) and
        sends ``LE_GRANTED``, or after lease expiry writes a release and sends
        ``LE_BUSY``. An even old value r retries at once with v = r. An odd r
        backs off and retries with v = r + 1, unless the lease has expired
-       (``LE_BUSY``). An error status or a timeout sends ``LE_ERROR``, logs
-       ``CAS_STATUS`` or ``CAS_TIMEOUT`` and never releases
+       (``LE_BUSY``). An error status, a malformed completion or a timeout
+       after the send notice changes the generation, sends ``LE_ERROR``, logs
+       ``CAS_STATUS`` (error status or malformed) or ``CAS_TIMEOUT`` and never
+       releases
    * - ``SLOT_BACKOFF_CALC``, ``SLOT_BACKOFF``
      - Waits for the two-stage backoff computation and then for the delay.
        Lease expiry sends ``LE_BUSY``
@@ -832,7 +850,9 @@ and the release use table 0. Without IDO, the CAS is sent with IDO clear.
 
 ``ukv_lock`` counts ``CAS_ISSUED`` when ``ukv_txq`` takes a CAS,
 ``CAS_FAILED`` for a completion that did not take the lock,
-``LEASE_EXPIRED`` for every ``LE_BUSY`` and ``CPL_STALE``. It drives the
+``LEASE_EXPIRED`` for every ``LE_BUSY`` and ``CPL_STALE``. ``CPL_ERROR`` and
+``CPL_MALFORMED`` are counted when the matched completion is registered, and
+``CPL_TIMEOUT`` when the error report leaves. It drives the
 stamp counter that ``ukv_val`` compares with the record release stamps.
 
 The acquire queue holds one entry per context, so it cannot fill. The release
@@ -918,8 +938,9 @@ follow-ups as for an error status, and keeps ``RS_MALFORMED`` as the status
 when it is the command's first error.
 
 The completion timeout counts from the send notice on ``sent``, which
-``ukv_top`` raises when the link core takes an MRd header. The notice is
-registered on entry. A notice that names a pending slot of its generation
+``ukv_top`` raises when the link core takes an MRd or CAS header. The notice is
+registered on entry, and a notice with a lock tag (bits 9:8 equal to 11) is
+dropped there. A notice that names a pending slot of its generation
 sets the slot's sent flag and writes ``now`` into the stamp RAM, and
 allocation clears the flag. The sweep compares the age of every pending and
 sent slot with ``CPL_TIMEOUT``, so a read still waiting in the engine or in
