@@ -938,10 +938,10 @@ follow-ups as for an error status, and keeps ``RS_MALFORMED`` as the status
 when it is the command's first error.
 
 The completion timeout counts from the send notice on ``sent``, which
-``ukv_top`` raises when the link core takes an MRd or CAS header. The notice is
-registered on entry, and a notice with a lock tag (bits 9:8 equal to 11) is
-dropped there. A notice that names a pending slot of its generation
-sets the slot's sent flag and writes ``now`` into the stamp RAM, and
+``ukv_top`` raises when the link core takes an MRd or CAS header. The notice
+is registered on entry. A notice with a lock tag (bits 9:8 equal to 11) never
+matches, because a read slot's generation bits are 01 or 10. A notice that
+names a pending slot of its generation sets the slot's sent flag and writes ``now`` into the stamp RAM, and
 allocation clears the flag. The sweep compares the age of every pending and
 sent slot with ``CPL_TIMEOUT``, so a read still waiting in the engine or in
 ``ukv_txq`` never times out. The age and both compares are computed in 16-bit

@@ -151,7 +151,7 @@ module ukv_rd
     if (!rst_n) begin
       sent_valid <= 1'b0;
     end else begin
-      sent_valid <= sent.valid && (sent.tag[TAG_W-1-:2] != TAG_LOCK);
+      sent_valid <= sent.valid;
     end
   end
 

@@ -35,6 +35,7 @@ module ukv_rd_chk
     input logic                   sent_valid,
     input logic                   sent_accept,
     input logic [READ_SLOT_W-1:0] sent_slot,
+    input logic [            1:0] sent_gen_bits,
     input logic                   advance_valid,
     input logic [READ_SLOT_W-1:0] advance_slot,
     input logic                   timeout_valid,
@@ -138,10 +139,14 @@ module ukv_rd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       advance_valid |-> pending[advance_slot] && !(end_valid && (end_slot == advance_slot)));
 
-  // Every send notice names a pending request not yet sent, and only a sent request times out
+  // Every read notice names a pending request not yet sent, a CAS notice is ignored, and only a
+  // sent request times out
   a_sent_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sent_valid |-> sent_accept && !sent[sent_slot]);
+      sent_valid && sent_gen_bits != TAG_LOCK |-> sent_accept && !sent[sent_slot]);
+  a_sent_lock_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid && sent_gen_bits == TAG_LOCK |-> !sent_accept);
   a_timeout_sent :
   assert property (@(posedge clk) disable iff (!rst_n) timeout_valid |-> sent[timeout_slot]);
   a_release_quarantined :
@@ -233,6 +238,7 @@ bind ukv_rd ukv_rd_chk u_chk (
     .sent_valid      (sent_valid),
     .sent_accept     (sent_accept),
     .sent_slot       (sent_slot),
+    .sent_gen_bits   (sent_gen_bits),
     .advance_valid   (advance_valid),
     .advance_slot    (advance_slot),
     .timeout_valid   (timeout_valid),
