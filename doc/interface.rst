@@ -1108,7 +1108,7 @@ the counter increments. Counters wrap and are cleared only by reset.
      - Requests that waited behind a conflict owner
    * - 36
      - CPL_MALFORMED
-     - Malformed read completions
+     - Malformed read and CAS completions
    * - 37
      - ERR_RECOVERED
      - Requests that answered other than ERROR after an error restart

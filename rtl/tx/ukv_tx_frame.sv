@@ -407,7 +407,8 @@ module ukv_tx_frame
   assign mac_tx_tvalid = out_valid && rst_n;
   assign mac_tx_tdata = out_head.data;
   assign mac_tx_tkeep = out_head.keep;
-  assign mac_tx_tlast = out_head.last;
+  // Qualify tlast, because the queue RAM holds no reset value
+  assign mac_tx_tlast = mac_tx_tvalid && out_head.last;
   assign out_pop = mac_tx_tvalid && mac_tx_tready;
 
   // Release the context after its last beat

@@ -440,7 +440,8 @@ module ukv_val
     if (p7_read_ok) begin
       p7_verdict.line_addr = p7_cur.line_addr;
       p7_verdict.lines     = p7_cur.lines;
-      p7_verdict.value_len = p7_res.value_len;
+      // A bucket read has written no line result of its candidate yet
+      p7_verdict.value_len = (p7_msg.kind == RD_BUCKET) ? '0 : p7_res.value_len;
       case (p7_msg.kind)
         RD_BUCKET: begin
           p7_action = ACT_NEXT;
