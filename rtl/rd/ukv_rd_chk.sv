@@ -41,6 +41,8 @@ module ukv_rd_chk
     input logic [READ_SLOT_W-1:0] timeout_slot,
     input logic                   release_valid,
     input logic [READ_SLOT_W-1:0] release_slot,
+    input logic                   state_valid,
+    input logic [READ_SLOT_W-1:0] state_slot,
 
     // Buffer
     input logic                  write_valid,
@@ -134,6 +136,12 @@ module ukv_rd_chk
   a_end_timeout_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_valid && timeout_valid |-> end_slot != timeout_slot);
+  // The command state takes a timeout a cycle late, so no completion of the slot may reach it
+  // in either cycle
+  a_timeout_state_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timeout_valid |-> !(state_valid && (state_slot == timeout_slot)) ##1
+      !(state_valid && (state_slot == $past(timeout_slot))));
   a_advance_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       advance_valid |-> pending[advance_slot] && !(end_valid && (end_slot == advance_slot)));
@@ -239,6 +247,8 @@ bind ukv_rd ukv_rd_chk u_chk (
     .timeout_slot    (timeout_slot),
     .release_valid   (release_valid),
     .release_slot    (release_slot),
+    .state_valid     (state_valid),
+    .state_slot      (u_place.place_slot),
     .write_valid     (write_valid),
     .write_banks     (write_banks),
     .write_ctx       (write_ctx),

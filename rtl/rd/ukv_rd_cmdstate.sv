@@ -60,29 +60,48 @@ module ukv_rd_cmdstate
   logic       [NUM_CTX-1:0]                 follow_ready;
   logic       [NUM_CTX-1:0]                 done_ready;
 
+  logic                                     lost_valid;
+  logic       [      CTX_W-1:0]             lost_ctx;
+  logic                                     lost_first;
   logic                                     same_ctx;
   logic       [        2:0]                 cpl_drop;
-  logic       [        2:0]                 timeout_drop;
+  logic       [        2:0]                 lost_drop;
   logic       [        2:0]                 cpl_remaining;
-  logic       [        2:0]                 timeout_remaining;
+  logic       [        2:0]                 lost_remaining;
   logic                                     cpl_cancel;
-  logic                                     timeout_cancel;
-  logic                                     timeout_last;
-  rd_status_e                               timeout_status;
+  logic                                     lost_cancel;
+  logic                                     lost_last;
+  rd_status_e                               lost_status;
   logic                                     cpl_arm;
   logic                                     cpl_touch;
 
+  // Take timeouts a cycle late to keep the sweep's tag lookup off the context update. The slot
+  // is already in quarantine and no completion of it is in flight, so nothing can end the
+  // request or see line 0 for it meanwhile.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_valid <= 1'b0;
+    end else begin
+      lost_valid <= timeout_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lost_ctx   <= timeout_ctx;
+    lost_first <= timeout_first;
+  end
+
   // Count ended requests, and unissued follow-ups when the first request ends without line 0
   assign cpl_touch = cpl_valid && (cpl_end || cpl_line0);
-  assign same_ctx = cpl_touch && timeout_valid && (cpl_ctx == timeout_ctx);
+  assign same_ctx = cpl_touch && lost_valid && (cpl_ctx == lost_ctx);
   assign cpl_cancel = cpl_end && cpl_first && !line0_seen[cpl_ctx] && !cpl_line0;
-  assign timeout_cancel = timeout_first && !line0_seen[timeout_ctx];
+  assign lost_cancel = lost_first && !line0_seen[lost_ctx];
   assign cpl_drop = cpl_end ? (3'd1 + (cpl_cancel ? 3'(follow_left[cpl_ctx]) : 3'd0)) : 3'd0;
-  assign timeout_drop = 3'd1 + (timeout_cancel ? 3'(follow_left[timeout_ctx]) : 3'd0);
-  assign cpl_remaining = 3'(outstanding[cpl_ctx]) - cpl_drop - (same_ctx ? timeout_drop : 3'd0);
-  assign timeout_remaining = 3'(outstanding[timeout_ctx]) - timeout_drop;
+  assign lost_drop = 3'd1 + (lost_cancel ? 3'(follow_left[lost_ctx]) : 3'd0);
+  assign cpl_remaining = 3'(outstanding[cpl_ctx]) - cpl_drop - (same_ctx ? lost_drop : 3'd0);
+  assign lost_remaining = 3'(outstanding[lost_ctx]) - lost_drop;
   assign cpl_last = cpl_touch && (cpl_remaining == 3'd0);
-  assign timeout_last = timeout_valid && !same_ctx && (timeout_remaining == 3'd0);
+  assign lost_last = lost_valid && !same_ctx && (lost_remaining == 3'd0);
   assign cpl_arm = cpl_valid && cpl_line0 && !line0_seen[cpl_ctx] && (follow_left[cpl_ctx] != 2'd0);
 
   // Keep the first error of the command
@@ -95,7 +114,7 @@ module ukv_rd_cmdstate
         cpl_status = RS_TIMEOUT;
       end
     end
-    timeout_status = (status[timeout_ctx] == RS_OK) ? RS_TIMEOUT : status[timeout_ctx];
+    lost_status = (status[lost_ctx] == RS_OK) ? RS_TIMEOUT : status[lost_ctx];
   end
 
   assign cpl_kind = kind[cpl_ctx];
@@ -128,11 +147,11 @@ module ukv_rd_cmdstate
         follow_left[follow_issued_ctx] <= follow_left[follow_issued_ctx] - 2'd1;
         follow_next[follow_issued_ctx] <= follow_next[follow_issued_ctx] + LINE_IDX_W'(4);
       end
-      if (timeout_valid && !same_ctx) begin
-        outstanding[timeout_ctx] <= timeout_remaining[1:0];
-        status[timeout_ctx]      <= timeout_status;
-        if (timeout_cancel) begin
-          follow_left[timeout_ctx] <= '0;
+      if (lost_valid && !same_ctx) begin
+        outstanding[lost_ctx] <= lost_remaining[1:0];
+        status[lost_ctx]      <= lost_status;
+        if (lost_cancel) begin
+          follow_left[lost_ctx] <= '0;
         end
       end
       if (cpl_touch) begin
@@ -141,7 +160,7 @@ module ukv_rd_cmdstate
         if (cpl_line0) begin
           line0_seen[cpl_ctx] <= 1'b1;
         end
-        if (cpl_cancel || (same_ctx && timeout_cancel)) begin
+        if (cpl_cancel || (same_ctx && lost_cancel)) begin
           follow_left[cpl_ctx] <= '0;
         end
       end
@@ -169,8 +188,8 @@ module ukv_rd_cmdstate
       if (cpl_last && !cpl_line0) begin
         done_ready[cpl_ctx] <= 1'b1;
       end
-      if (timeout_last) begin
-        done_ready[timeout_ctx] <= 1'b1;
+      if (lost_last) begin
+        done_ready[lost_ctx] <= 1'b1;
       end
     end
   end
