@@ -999,8 +999,12 @@ allocation clears the flag. The sweep compares the age of every pending and
 sent slot with ``CPL_TIMEOUT``, so a read still waiting in the engine or in
 ``ukv_txq`` never times out. The age and both compares are computed in 16-bit
 halves over two stages to fit the clock. A timed-out slot flips its
-generation, enters quarantine and is reported to the command state as a lost
-request with status ``RS_TIMEOUT``. A quarantined slot, after a timeout or a
+generation and enters quarantine in the cycle of the decision, and the
+command state counts it as a lost request with status ``RS_TIMEOUT`` one
+cycle later. The register keeps the 256-way tag lookup off the per-context
+update. The delay is safe because the slot was not held by the completion
+path when it timed out and cannot be matched afterwards, so no completion
+of it reaches the command state in between. A quarantined slot, after a timeout or a
 malformed completion, is freed at the first visit past twice ``CPL_TIMEOUT``
 from its send. Each slot is visited every 256 cycles, so a timeout is
 reported at most 260 cycles past the limit. A slot that the completion path

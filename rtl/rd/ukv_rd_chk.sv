@@ -141,7 +141,9 @@ module ukv_rd_chk
   a_timeout_state_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       timeout_valid |-> !(state_valid && (state_slot == timeout_slot)) ##1
-      !(state_valid && (state_slot == $past(timeout_slot))));
+      !(state_valid && (state_slot == $past(
+      timeout_slot
+  ))));
   a_advance_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       advance_valid |-> pending[advance_slot] && !(end_valid && (end_slot == advance_slot)));

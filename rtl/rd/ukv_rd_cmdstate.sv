@@ -50,8 +50,8 @@ module ukv_rd_cmdstate
     output rd_status_e             done_status
 );
 
-  rd_kind_e                                 kind              [NUM_CTX];
-  val_meta_t                                meta              [NUM_CTX];
+  rd_kind_e                                 kind           [NUM_CTX];
+  val_meta_t                                meta           [NUM_CTX];
   logic       [NUM_CTX-1:0][           1:0] outstanding;
   rd_status_e [NUM_CTX-1:0]                 status;
   logic       [NUM_CTX-1:0]                 line0_seen;
@@ -61,7 +61,7 @@ module ukv_rd_cmdstate
   logic       [NUM_CTX-1:0]                 done_ready;
 
   logic                                     lost_valid;
-  logic       [      CTX_W-1:0]             lost_ctx;
+  logic       [  CTX_W-1:0]                 lost_ctx;
   logic                                     lost_first;
   logic                                     same_ctx;
   logic       [        2:0]                 cpl_drop;
