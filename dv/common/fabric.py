@@ -11,10 +11,13 @@ from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR, SC, UR, StreamTlp
 LINE = 64
 HOST_ID = 0x0000
 CLASSES = ("p", "np", "cpl")
-READ_KINDS = ("bucket", "object", "line", "chunk0", "chunk1", "version", "locked")
+READ_KINDS = ("bucket", "object", "line", "chunk0", "chunk1", "version", "locked", "cas")
 MALFORMED = ("lower_addr", "byte_count", "no_data", "beyond", "short")
+CAS_MALFORMED = ("no_data", "length", "byte_count", "lower_addr")
 # A late piece this close to the engine's timeout could land on either side of it
 TIMEOUT_GUARD = 32
+# Cycles a completion may spend on the receive stream after it leaves the queue
+DELIVERY_MARGIN = 32
 
 
 @dataclass
@@ -67,7 +70,7 @@ class ReadFault:
             raise ValueError(f"unknown read kinds {unknown}")
         if self.fault not in ("status", "timeout", "malformed"):
             raise ValueError(f"unknown fault {self.fault}")
-        if self.fault == "malformed" and self.variant not in MALFORMED:
+        if self.fault == "malformed" and self.variant not in MALFORMED + CAS_MALFORMED:
             raise ValueError(f"unknown malformed completion {self.variant}")
 
     def matches(self, tlp, kind):
@@ -103,6 +106,7 @@ class FailedRead:
     sent: int
     detected: int
     tlp: StreamTlp
+    malformed: bool = False
 
 
 @dataclass
@@ -116,6 +120,7 @@ class PendingRead:
     kind: str = "other"
     ended: int = None
     stale: int = 0
+    limit: int = None
 
 
 class Fabric:
@@ -127,6 +132,9 @@ class Fabric:
     line, each line sampled from memory when its completion is formed, and
     queued for the receive stream in formation order, so different tags
     interleave freely while the pieces of one tag stay in address order.
+    No completion reaches the engine later than twice ``cpl_timeout`` after
+    its request was sent: a late read is served early enough for that, and a
+    piece still queued at that bound is never delivered.
 
     Every read or CAS that fails (error status, malformed completion, or no
     completion within ``cpl_timeout``) is listed in ``failures`` with the cycle
@@ -149,6 +157,8 @@ class Fabric:
         self.failures = []
         self.stale = 0
         self.stale_times = []
+        self.expired = []
+        self.now = 0
         self.cpl_timeout = self.k.CPL_TIMEOUT_RESET
         self.classify = lambda tlp: "other"
         self.problems = []
@@ -226,7 +236,7 @@ class Fabric:
                 action = hook(tlp, now)
                 if action is not None:
                     break
-            if action is None and tlp.ttype == MRD:
+            if action is None:
                 for fault in self.faults:
                     if fault.matches(tlp, kind):
                         fault.hits.append((now, tlp))
@@ -237,7 +247,8 @@ class Fabric:
             serve = max(serve, barrier + 1) + action.get("delay", 0)
             if "serve_at" in action:
                 serve = max(action["serve_at"], barrier + 1)
-            read = PendingRead(tlp, now, 0, kind=kind)
+            read = PendingRead(tlp, now, 0, kind=kind, limit=now + 2 * self.cpl_timeout)
+            serve = self._within_limit(tlp, read, action, serve, now)
             if not action.get("drop") and not action.get("late"):
                 read.deadline = serve + 16 * self.cfg.line_gap[1] + action.get("piece_delay", 0) + 4000
             if not action.get("drop"):
@@ -247,6 +258,17 @@ class Fabric:
         else:
             deliver = max(now + self.rng.randint(*self.cfg.completion_delay), barrier + 1)
             self.schedule(deliver, "to_host", tlp)
+
+    def _within_limit(self, tlp, read, action, serve, now):
+        """Serve a late read early enough that its last piece can reach the engine by the limit."""
+        span = action.get("piece_delay", 0) + 16 * self.cfg.line_gap[1] + DELIVERY_MARGIN
+        if action.get("drop") or serve + span <= read.limit:
+            return serve
+        latest = read.limit - span
+        if latest <= now + self.cpl_timeout + TIMEOUT_GUARD:
+            self.problems.append(f"{now}: {tlp!r} cannot be served after its timeout and still arrive by "
+                                 f"{read.limit}")
+        return max(latest, now)
 
     def _check_timeout(self, tlp, read, action, serve, now):
         """List a read or CAS whose completions come after the engine's timeout."""
@@ -283,6 +305,7 @@ class Fabric:
 
     # host side events
     def tick(self, now):
+        self.now = now
         returned = {name: 0 for name in self.cfg.credits}
         while self.events and self.events[0][0] <= now:
             time, _, kind, payload = heapq.heappop(self.events)
@@ -326,6 +349,9 @@ class Fabric:
             swap = struct.unpack("<I", tlp.payload[4:8])[0]
             if action.get("status", SC) != SC:
                 self._queue_completion(now, read, self._cpl(tlp, action["status"], 4, tlp.addr, b""))
+                return
+            if action.get("malformed") is not None:
+                self._queue_completion(now, read, self._malformed_cas(tlp, action["malformed"]))
                 return
             try:
                 old = self.mem.cas32(tlp.addr, compare, swap, source=f"engine-cas:{tlp.req_id:#x}")
@@ -401,6 +427,22 @@ class Fabric:
             read.completed = now
         self._queue_completion(now, read, cpl)
 
+    def _malformed_cas(self, tlp, variant):
+        """A broken completion to a CAS that was never applied to memory."""
+        old = self.mem.load32(tlp.addr)
+        if variant == "no_data":
+            cpl = self._cpl(tlp, SC, 4, tlp.addr, b"")
+        elif variant == "length":
+            cpl = self._cpl(tlp, SC, 4, tlp.addr, struct.pack("<II", old, 0))
+        else:
+            cpl = self._cpl(tlp, SC, 4, tlp.addr, struct.pack("<I", old))
+            if variant == "byte_count":
+                cpl.byte_count = 8
+            else:
+                cpl.lower_addr ^= 0x04
+        cpl.fault = variant
+        return cpl
+
     def _cpl(self, tlp, status, byte_count, addr, data):
         return StreamTlp(ttype=CPLD if data else CPL, len_dw=len(data) // 4, tag=tlp.tag, req_id=tlp.req_id,
                          cpl_id=HOST_ID, ro=tlp.ro, ido=tlp.ido, cpl_status=status,
@@ -416,6 +458,7 @@ class Fabric:
     def next_for_engine(self, credits):
         """Oldest receive-stream TLP that may go now, or None."""
         k = self.k
+        self._drop_expired()
         for position, (seq, tlp, read) in enumerate(self.rx_queue):
             if tlp.ttype == MWR and (credits["ph"] < 1 or credits["pd"] < tlp.data_credits()):
                 continue
@@ -433,12 +476,27 @@ class Fabric:
             return tlp, read
         return None
 
+    def _drop_expired(self):
+        """Drop the completions that could no longer reach the engine within twice the timeout."""
+        now = self.now
+        kept = []
+        for item in self.rx_queue:
+            read = item[2]
+            if read is not None and read.limit is not None and now + DELIVERY_MARGIN > read.limit:
+                self.expired.append((now, item[1]))
+                continue
+            kept.append(item)
+        self.rx_queue = kept
+
     def delivered(self, tlp, read, now):
         """Called when the last beat of a TLP has been accepted by the engine."""
         if read is None:
             return
         k = self.k
         request = read.tlp
+        if read.limit is not None and now > read.limit:
+            self.problems.append(f"{now}: {tlp!r} delivered after {read.limit}, twice the timeout after its "
+                                 f"request was sent")
         if read.ended is not None:
             if now < read.ended + TIMEOUT_GUARD and read.ended == read.sent + self.cpl_timeout:
                 self.problems.append(f"{now}: late completion {tlp!r} came within {TIMEOUT_GUARD} cycles of the "
@@ -446,6 +504,11 @@ class Fabric:
             self.stale += 1
             self.stale_times.append(now)
             read.stale += 1
+        elif getattr(tlp, "fault", None) is not None and request.ttype == CAS:
+            read.ended = now
+            swap = struct.unpack("<I", request.payload[4:8])[0]
+            self.failures.append(FailedRead(k.ERR_CAS_STATUS, request.addr, swap, "cas", read.sent, now, request,
+                                            malformed=True))
         elif getattr(tlp, "fault", None) is not None:
             read.ended = now
             self.failures.append(FailedRead(k.ERR_CPL_MALFORMED, request.addr, request.tag, read.kind, read.sent,

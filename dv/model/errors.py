@@ -13,6 +13,8 @@ BUCKET_READ_DW = 16
 DETECT_SLACK = 4
 # A lease this close to its end may or may not have expired when a read fails
 LEASE_GUARD = 64
+# The engine acts on a timeout up to this many cycles after it expires
+TIMEOUT_ACTION = 260
 
 
 @dataclass
@@ -60,9 +62,11 @@ class ErrorModel:
     Every failed read or CAS comes from the fabric's list of failures. A
     failure belongs to the open requests whose bucket or object it addresses.
     When exactly one request can own it, the model gives that request's
-    status (ERROR once its failed reads exceed the error budget, never ERROR
-    while they do not), checks where it restarts, and counts it under
-    ERR_RECOVERED or ERR_FAILED.
+    status, checks where it restarts, and counts it under ERR_RECOVERED or
+    ERR_FAILED. Failed reads of one attempt cost one error restart, so the
+    request answers ERROR once its attempts with a failed read exceed the
+    error budget, or when the lease has expired before a failed read under
+    the lock could be sent again.
     """
 
     def __init__(self, tb):
@@ -130,6 +134,41 @@ class ErrorModel:
         return own, unsure
 
     # status of one request
+    def attempts(self, failures):
+        """Failed reads grouped by attempt, or None when the grouping is unclear.
+
+        A read sent before an earlier failure was seen belongs to the same attempt, and one sent after the
+        engine has seen it belongs to a restart.
+        """
+        groups = []
+        for failure in sorted(failures, key=lambda f: (f.sent, f.detected)):
+            if groups:
+                seen = max(f.detected for f in groups[-1])
+                if failure.sent < seen:
+                    groups[-1].append(failure)
+                    continue
+                if failure.sent < seen + DETECT_SLACK:
+                    return None
+            groups.append([failure])
+        return groups
+
+    def _lease_expired(self, record, group):
+        """True or False when the lease had or had not expired at the resend of a failed locked read."""
+        lease = self.regs.at(self.k.REG_LEASE, record.accepted)
+        start = self._lease_start(record, group[0])
+        if start is None:
+            return None
+        seen = max(f.detected for f in group)
+        fabric = getattr(self.tb.fabric, "cfg", None)
+        # The resend waits for the other reads of the attempt and for the engine to act on a timeout
+        wait = TIMEOUT_ACTION + (fabric.read_latency + fabric.read_jitter + 16 * fabric.line_gap[1]
+                                 if fabric is not None else 0)
+        if seen >= start + lease + LEASE_GUARD:
+            return True
+        if seen + wait < start + lease - LEASE_GUARD:
+            return False
+        return None
+
     def verdict(self, record, now):
         """'error', 'recover' or None when either status may follow."""
         own, unsure = self.failures_of(record, now)
@@ -137,20 +176,20 @@ class ErrorModel:
             return None
         if any(f.kind == "cas" for f in own):
             return "error"
+        groups = self.attempts(own)
+        if groups is None:
+            return None
         budget = self.regs.at(self.k.REG_ERROR_BUDGET, record.accepted)
-        if len(own) <= budget:
-            lease = self.regs.at(self.k.REG_LEASE, record.accepted)
-            for failure in own:
-                if failure.kind == "locked":
-                    start = self._lease_start(record, failure)
-                    if start is None or failure.detected >= start + lease - LEASE_GUARD:
-                        return None
-            return "recover"
-        # Failed reads that overlap may cost a single restart, so only separate ones decide an ERROR
-        for earlier, later in zip(own, own[1:]):
-            if later.sent < earlier.detected:
-                return None
-        return "error"
+        for index, group in enumerate(groups):
+            if index >= budget:
+                return "error"
+            if any(f.kind == "locked" for f in group):
+                expired = self._lease_expired(record, group)
+                if expired is None:
+                    return None
+                if expired:
+                    return "error"
+        return "recover"
 
     def _lease_start(self, record, failure):
         for tlp in self.tb.fabric.sent:
@@ -167,12 +206,12 @@ class ErrorModel:
         names = {"STAT_CPL_ERROR": 0, "STAT_CPL_TIMEOUT": 0, "STAT_CPL_MALFORMED": 0,
                  "STAT_ERR_RECOVERED": 0, "STAT_ERR_FAILED": 0}
         for failure in self.failures(now):
-            if failure.code in (k.ERR_CPL_STATUS, k.ERR_CAS_STATUS):
+            if failure.malformed or failure.code == k.ERR_CPL_MALFORMED:
+                names["STAT_CPL_MALFORMED"] += 1
+            elif failure.code in (k.ERR_CPL_STATUS, k.ERR_CAS_STATUS):
                 names["STAT_CPL_ERROR"] += 1
             elif failure.code in (k.ERR_CPL_TIMEOUT, k.ERR_CAS_TIMEOUT):
                 names["STAT_CPL_TIMEOUT"] += 1
-            elif failure.code == k.ERR_CPL_MALFORMED:
-                names["STAT_CPL_MALFORMED"] += 1
         names["STAT_CPL_STALE"] = self.tb.fabric.stale - self.stale_base
         for record in self.tb.model.records.values():
             if record.response is None or record.answered is None or record.answered < self.epoch_start:
@@ -182,9 +221,11 @@ class ErrorModel:
             if unsure:
                 names["STAT_ERR_RECOVERED"] = names["STAT_ERR_FAILED"] = None
                 break
-            if reads:
-                name = "STAT_ERR_FAILED" if record.response.status == k.ST_ERROR else "STAT_ERR_RECOVERED"
-                names[name] += 1
+            # A request that answers ERROR because of its CAS counts in neither
+            if not reads or len(reads) < len(own) and record.response.status == k.ST_ERROR:
+                continue
+            name = "STAT_ERR_FAILED" if record.response.status == k.ST_ERROR else "STAT_ERR_RECOVERED"
+            names[name] += 1
         return names
 
     # error log and MSI
@@ -255,36 +296,60 @@ class ErrorModel:
         base = self.regs.at(k.REG_BACKOFF_BASE, record.accepted)
         budget = self.regs.at(k.REG_ERROR_BUDGET, record.accepted)
         verdict = getattr(record, "verdict", None)
+        groups = self.attempts([f for f in own if f.kind != "cas"]) or []
+        put = request.opcode != OP_GET
+        first = 16 if put else min(entry.lines, 4) * 16 if entry is not None else 0
         problems = []
-        for index, failure in enumerate(f for f in own if f.kind != "cas"):
-            after = [t for t in reads if t.time > failure.detected]
+        for index, group in enumerate(groups):
+            failure = group[0]
+            seen = max(f.detected for f in group)
+            after = [t for t in reads if t.time > seen]
             what = f"{where}: after the failed {failure.kind} read {failure.tlp!r} at {failure.detected}"
-            if verdict == "error" and index >= budget:
+            locked = failure.kind == "locked"
+            if verdict == "error" and (index >= budget or locked and self._lease_expired(record, group)):
                 if after:
                     problems.append(f"{what} with no error restart left, read {after[0]!r} at {after[0].time}")
                 break
+            targets = {self._restart_target(f, put) for f in group}
+            if len(targets) > 1:
+                continue
             if not after:
                 problems.append(f"{what}, no read followed")
                 continue
             following = after[0]
-            if failure.kind == "bucket":
+            target = targets.pop()
+            if target == "bucket":
                 good = following.addr == bucket and following.len_dw == BUCKET_READ_DW
                 wanted = f"the bucket read at {bucket:#x}"
-            elif failure.kind == "locked":
-                between = [t for t in traffic if failure.detected < t.time < following.time
+            elif target == "locked":
+                between = [t for t in traffic if seen < t.time < following.time
                            and (t.ttype == CAS or (t.ttype == MWR and t.addr == entry.addr))]
-                good = following.addr == failure.tlp.addr and following.len_dw == failure.tlp.len_dw and not between
-                wanted = f"the same read again under the lock, without a CAS or release between ({between[:2]})"
+                good = following.addr == entry.addr and following.len_dw == first and not between
+                wanted = (f"the whole locked read at {entry.addr:#x} of {first} DW again, without a CAS or release "
+                          f"between ({between[:2]})")
+            elif target == "line":
+                good = following.addr == entry.addr and following.len_dw == 16
+                wanted = f"the first-line read at {entry.addr:#x}"
             else:
-                first = 16 if request.opcode != OP_GET else min(entry.lines, 4) * 16
                 good = following.addr == entry.addr and following.len_dw == first
                 wanted = f"the object read at {entry.addr:#x} of {first} DW"
             if not good:
                 problems.append(f"{what}, the next read was {following!r} at {following.time}, expected {wanted}")
-            elif failure.kind != "locked" and following.time < failure.detected + base - DETECT_SLACK:
+            elif target != "locked" and following.time < seen + base - DETECT_SLACK:
                 problems.append(f"{what}, the restart read left at {following.time}, before the backoff of at "
                                 f"least {base} cycles")
         return problems
+
+    @staticmethod
+    def _restart_target(failure, put):
+        """Where the attempt restarts after a failed read of this kind."""
+        if failure.kind == "locked":
+            return "locked"
+        if failure.kind == "bucket" or put:
+            return "bucket"
+        if failure.kind == "line":
+            return "line"
+        return "object"
 
 
 def failure_name(code):

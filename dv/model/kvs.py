@@ -206,14 +206,14 @@ class KvsModel:
                 problems.append(f"{where}: status {status}, expected {record.detail}")
         elif record.verdict == "error":
             if status != k.ST_ERROR:
-                problems.append(f"{where}: status {status}, expected ERROR because its failed reads exceed the "
-                                f"error budget")
+                problems.append(f"{where}: status {status}, expected ERROR because a failed read left it no "
+                                f"error restart, or its CAS failed")
         elif request.opcode == OP_GET:
             problems += self._check_get(record, where)
         else:
             problems += self._check_put(record, where)
         if record.verdict == "recover" and status == k.ST_ERROR:
-            problems.append(f"{where}: ERROR although its failed reads are within the error budget")
+            problems.append(f"{where}: ERROR although every failed read had an error restart left")
         self.problems += [f"{now}: {p}" for p in problems]
         return record
 

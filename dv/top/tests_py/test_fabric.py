@@ -243,3 +243,40 @@ def test_malformed_variants():
     assert index == 3 and bad.byte_count == 64 and len(bad.payload) == 128 and stale == 0
     bad, index, count, stale = seen["short"]
     assert index == 1 and len(bad.payload) == 32 and bad.byte_count == 192 and count == 5 and stale == 3
+
+
+def test_late_read_arrives_within_twice_the_timeout():
+    fabric, host, clock = make_fabric(read_jitter=0, split_probability=1.0)
+    fabric.cpl_timeout = 1000
+    fabric.classify = lambda tlp: "object"
+    fabric.add_fault(ReadFault("object", fault="timeout", late=5000))
+    fabric.from_engine(mrd(BASE, 48, tag=0x170), 10)
+    out = run_until(fabric, clock, 6000)
+    assert len(out) == 3 and all(1010 < time <= 2010 for time, _ in out)
+    assert fabric.stale == 3 and not fabric.problems
+
+
+def test_completion_held_past_twice_the_timeout_is_never_delivered():
+    fabric, host, clock = make_fabric(read_jitter=0, split_probability=1.0)
+    fabric.cpl_timeout = 300
+    fabric.classify = lambda tlp: "object"
+    fabric.add_fault(ReadFault("object", fault="timeout", late=350))
+    fabric.from_engine(mrd(BASE, 32, tag=0x171), 0)
+    assert run_until(fabric, clock, 700, credits={"ph": 8, "pd": 8, "nph": 8, "npd": 8}, deliver=False) == []
+    assert run_until(fabric, clock, 800) == [] and len(fabric.expired) == 2 and fabric.stale == 0
+
+
+def test_malformed_cas_completions_are_cas_errors():
+    for variant in ("no_data", "length", "byte_count", "lower_addr"):
+        fabric, host, clock = make_fabric(read_jitter=0)
+        host.mem.store32(BASE + 0x48, 6)
+        fabric.add_fault(ReadFault("cas", fault="malformed", variant=variant))
+        cas = StreamTlp(CAS, addr=BASE + 0x48, len_dw=2, tag=0x3A2, req_id=0x200, payload=struct.pack("<II", 6, 7))
+        fabric.from_engine(cas, 0)
+        (time, cpl), = run_until(fabric, clock, 500)
+        failure, = fabric.failures
+        assert (failure.code, failure.kind, failure.info, failure.malformed) == (4, "cas", 7, True)
+        assert host.mem.load32(BASE + 0x48) == 6 and not fabric.pending
+        shape = (cpl.ttype, len(cpl.payload), cpl.byte_count, cpl.lower_addr)
+        assert shape == {"no_data": (CPL, 0, 4, 0x48), "length": (CPLD, 8, 4, 0x48),
+                         "byte_count": (CPLD, 4, 8, 0x48), "lower_addr": (CPLD, 4, 4, 0x4C)}[variant]

@@ -199,7 +199,7 @@ def test_error_verdict_follows_the_budget():
     tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "object", 30, 40))
     assert errors.verdict(record, 100) == "recover"
     _respond(tb.model, record, clock, k.ST_ERROR, at=100)
-    assert any("within the error budget" in p for p in tb.model.problems)
+    assert any("error restart left" in p for p in tb.model.problems)
     tb.fabric.failures.append(_failure(k.ERR_CPL_TIMEOUT, entry.addr, "version", 50, 90))
     assert errors.verdict(record, 100) == "error"
     errors.register_written(0, k.REG_ERROR_BUDGET, 7)
@@ -280,3 +280,79 @@ def test_restart_must_wait_the_backoff_and_stop_after_the_budget():
     problems = errors.restart_problems()
     assert len(problems) == 2
     assert "before the backoff" in problems[0] and "no error restart left" in problems[1]
+
+
+def test_failed_reads_of_one_attempt_cost_one_restart():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", bytes(472), version=4)
+    errors.register_written(0, k.REG_ERROR_BUDGET, 1)
+    record = _submit(tb.model, 1, b"alpha", at=0)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "chunk0", 400, 900))
+    tb.fabric.failures.append(_failure(k.ERR_CPL_TIMEOUT, entry.addr + 256, "chunk1", 500, 1200))
+    assert [len(group) for group in errors.attempts(tb.fabric.failures)] == [2]
+    assert errors.verdict(record, 2000) == "recover"
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "chunk0", 1203, 1700))
+    assert errors.verdict(record, 2000) is None
+    tb.fabric.failures[-1] = _failure(k.ERR_CPL_STATUS, entry.addr, "chunk0", 1500, 1700)
+    assert errors.verdict(record, 2000) == "error"
+
+
+def test_locked_read_failing_after_the_lease_answers_error():
+    from types import SimpleNamespace
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    tb.fabric.cfg = SimpleNamespace(read_latency=400, read_jitter=40, line_gap=(1, 6))
+    entry = image.insert(b"alpha", b"one", version=4)
+    errors.register_written(0, k.REG_LEASE, 3000)
+    record = _submit(tb.model, 1, b"alpha", at=0)
+    _sent(tb, CAS, entry.addr, 2, 100)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "locked", 500, 900))
+    assert errors.verdict(record, 4000) == "recover"
+    tb.fabric.failures[-1] = _failure(k.ERR_CPL_STATUS, entry.addr, "locked", 2900, 3200)
+    assert errors.verdict(record, 4000) == "error"
+    tb.fabric.failures[-1] = _failure(k.ERR_CPL_STATUS, entry.addr, "locked", 2200, 2600)
+    assert errors.verdict(record, 4000) is None
+
+
+def test_cas_error_counts_in_neither_recovery_counter():
+    from dv.common.fabric import FailedRead
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", b"one", version=4)
+    record = _submit(tb.model, 2, b"alpha", b"two", at=0)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "line", 10, 400))
+    cas = StreamTlp(CAS, addr=entry.addr, len_dw=2, tag=0x305, payload=struct.pack("<II", 4, 5))
+    tb.fabric.failures.append(FailedRead(k.ERR_CAS_STATUS, entry.addr, 5, "cas", 900, 1300, cas, malformed=True))
+    _respond(tb.model, record, clock, k.ST_ERROR, at=1400)
+    assert record.verdict == "error" and not tb.model.problems
+    counted = errors.expected_counters(1500)
+    assert (counted["STAT_ERR_RECOVERED"], counted["STAT_ERR_FAILED"]) == (0, 0)
+    assert (counted["STAT_CPL_ERROR"], counted["STAT_CPL_MALFORMED"]) == (1, 1)
+
+
+def test_put_line_failure_restarts_at_the_bucket_and_locked_failure_resends_the_whole_read():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    errors.register_written(0, k.REG_BACKOFF_BASE, 100)
+    entry = image.insert(b"alpha", bytes(100), version=4)
+    put = _submit(tb.model, 2, b"alpha", b"two", at=0)
+    _sent(tb, MRD, entry.bucket_addr, 16, 10)
+    failed = _sent(tb, MRD, entry.addr, 16, 420)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "line", 420, 830, tag=failed.tag))
+    _sent(tb, MRD, entry.addr, 16, 1000)
+    _respond(tb.model, put, clock, k.ST_OK, version=6, at=2000)
+    problems = errors.restart_problems()
+    assert len(problems) == 1 and "expected the bucket read" in problems[0]
+
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", bytes(472), version=4)
+    get = _submit(tb.model, 1, b"alpha", at=0)
+    _sent(tb, CAS, entry.addr, 2, 300)
+    _sent(tb, MRD, entry.addr, 64, 720)
+    failed = _sent(tb, MRD, entry.addr + 256, 64, 730)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, failed.addr, "locked", 730, 1150, tag=failed.tag))
+    _sent(tb, MRD, entry.addr + 256, 64, 1160)
+    _respond(tb.model, get, clock, k.ST_OK, bytes(472), 4, at=2000)
+    problems = errors.restart_problems()
+    assert len(problems) == 1 and "whole locked read" in problems[0]
