@@ -841,6 +841,60 @@ class TransientErrorLocked(UkvBase):
 
 
 @pyuvm.test()
+class TransientErrorPutLine0(UkvBase):
+    """A PUT whose first-line read before the lock fails once starts again at the bucket read and answers OK."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        backoff = 256
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=100), 3)
+        await tb.configure(**recovery_config(tb, backoff=backoff, RETRY_BUDGET=1))
+        entry = entries[0]
+        check(entry.lines > 1, f"object of {entry.lines} line, the first-line read needs more")
+        old = tb.tables[0].read_object(entry.key)
+        fault = tb.fabric.add_fault(ReadFault("line", status=CA, where=object_range(entry)))
+        value = random_bytes(tb.rng, 120)
+        version = (old["version"] + 2) & 0xFFFFFFFF
+        self.logger.info("PUT of %d bytes whose first-line read fails once", len(value))
+        record = put(tb, entry.key, value, expect={"status": k.ST_OK, "version": version})
+        await tb.drain()
+        report_model(tb)
+        check(len(fault.hits) == 1, f"{len(fault.hits)} first-line reads hit, expected one")
+        check(record.verdict == "recover", f"model verdict {record.verdict}, expected recover")
+
+        # Check the restart point and its backoff
+        failure, = tb.errors.failures()
+        following = [t for t in tb.fabric.sent if t.ttype == MRD and t.time > failure.detected]
+        check(following and following[0].addr == entry.bucket_addr and following[0].len_dw == 16,
+              f"read after the failed first-line read: {following[:1]}, expected the bucket read at "
+              f"{entry.bucket_addr:#x}")
+        check(following[0].time >= failure.detected + backoff - 4,
+              f"bucket read at {following[0].time}, {following[0].time - failure.detected} cycles after the "
+              f"failure, before the backoff of {backoff}")
+        problems = tb.errors.restart_problems()
+        check(not problems, "restart points differ from the model:\n" + "\n".join(problems))
+
+        # Compare the stored object byte for byte
+        stored = tb.host.mem.load(entry.addr, entry.lines * 64)
+        expected = struct.pack("<I", version) + put_image(entry.key, value, lines_for(len(value)))
+        differ = [i for i in range(len(expected)) if stored[i] != expected[i]]
+        check(not differ, f"stored object differs from the PUT image at {len(differ)} bytes, first at offset "
+                          f"{differ[0] if differ else 0}")
+        self.logger.info("object holds version %#x and the %d-byte image", version, len(expected))
+
+        get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": version})
+        for other in entries[1:]:
+            get(tb, other.key, expect=expect_current(tb, other.key))
+        await tb.drain()
+        expect_model(tb, CPL_ERROR=1, CPL_TIMEOUT=0, CPL_MALFORMED=0, CPL_STALE=0, ERR_RECOVERED=1, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH"])
+        check(counted == {"STAT_RESP_OK": 4, "STAT_RESP_ERROR": 0, "STAT_ATTEMPT_FAIL": 0, "STAT_LOCKED_PATH": 0},
+              f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
 class PersistentErrorBudget(UkvBase):
     """Reads that keep failing answer ERROR after ERROR_BUDGET restarts, or at once with a budget of 0."""
 
@@ -1037,6 +1091,124 @@ class NonPostedCreditsWithheld(UkvBase):
 
 
 @pyuvm.test()
+class CasCreditsWithheld(UkvBase):
+    """A PUT's CAS waits for non-posted credits for more than twice the completion timeout.
+
+    The timeout of a CAS counts from the cycle it is sent, so the wait is no timeout: the PUT answers OK and
+    the object ends even.
+    """
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, nph=1, npd=1)
+        cfg.fabric.credit_withhold_probability = 0.0
+        cfg.progress_window = 20000
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        timeout = 1500
+        hold = 2 * timeout + 600
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=64), 3)
+        await tb.configure(**recovery_config(tb, timeout=timeout, lease=16384))
+        entry = entries[0]
+        link = tb.env.pcie
+        held = {}
+
+        # Withhold non-posted credits from the PUT's first-line read on
+        def hold_credits(tlp, now):
+            if tlp.ttype == MRD and tlp.addr == entry.addr and not held:
+                held["from"] = now
+                link.held_classes = {"nph", "npd"}
+            return None
+
+        def give_back(now):
+            if "from" in held and "until" not in held and now >= held["from"] + hold:
+                held["until"] = now
+                link.held_classes = set()
+        tb.fabric.add_read_hook(hold_credits)
+        tb.cycle_hooks.append(give_back)
+
+        version = tb.host.mem.load32(entry.addr)
+        value = random_bytes(tb.rng, 60)
+        self.logger.info("PUT whose CAS waits %d cycles for non-posted credits, timeout %d", hold, timeout)
+        record = put(tb, entry.key, value, expect={"status": k.ST_OK, "version": (version + 2) & 0xFFFFFFFF})
+        await tb.wait_for(lambda: record.response is not None, 4 * hold, "response to the PUT")
+        await tb.drain()
+        report_model(tb)
+        check("until" in held, "non-posted credits were never withheld")
+        line = [t for t in tb.fabric.sent if t.ttype == MRD and t.addr == entry.addr]
+        cas = [t for t in tb.fabric.sent if t.ttype == CAS and t.addr == entry.addr]
+        check(len(cas) == 1 and cas[0].time >= held["until"],
+              f"CAS sent at {[t.time for t in cas]}, expected one CAS after the credits came back at "
+              f"{held['until']}")
+        served = line[0].time + tb.cfg.fabric.read_latency + tb.cfg.fabric.read_jitter + 16 * 6
+        check(cas[0].time - served > timeout, f"CAS left {cas[0].time - served} cycles after the first-line read "
+                                              f"was served, not beyond the timeout of {timeout}")
+        self.logger.info("first-line read at %d, CAS at %d, answered at %d", line[0].time, cas[0].time,
+                         record.answered)
+        final = tb.host.mem.load32(entry.addr)
+        check(final == (version + 2) & 0xFFFFFFFF, f"object version {final:#x}, expected {version + 2:#x} "
+                                                   f"(even, after the PUT's release)")
+        for other in entries[1:]:
+            get(tb, other.key, expect=expect_current(tb, other.key))
+        await tb.drain()
+        expect_model(tb, CPL_ERROR=0, CPL_TIMEOUT=0, CPL_MALFORMED=0, CPL_STALE=0, ERR_RECOVERED=0, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR", "STAT_CPL_TIMEOUT", "STAT_CAS_ISSUED"])
+        check(counted == {"STAT_RESP_OK": 3, "STAT_RESP_ERROR": 0, "STAT_CPL_TIMEOUT": 0, "STAT_CAS_ISSUED": 1},
+              f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class MalformedCasCompletion(UkvBase):
+    """A malformed completion to a PUT's CAS is a CAS error: ERROR without a release, counted in
+    CPL_MALFORMED and in neither recovery counter, with the object logged for repair."""
+
+    variants = ("no_data", "length", "byte_count", "lower_addr")
+
+    async def scenario(self, tb):
+        k = tb.k
+        timeout = 1500
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 12, value_len=64), len(self.variants) + 1)
+        await tb.configure(**recovery_config(tb, timeout=timeout))
+        for entry, variant in zip(entries, self.variants):
+            version = tb.host.mem.load32(entry.addr)
+            sent_before = len(tb.fabric.sent)
+            fault = tb.fabric.add_fault(ReadFault("cas", fault="malformed", variant=variant,
+                                                  where=object_range(entry)))
+            self.logger.info("PUT whose CAS completion is malformed (%s)", variant)
+            record = put(tb, entry.key, random_bytes(tb.rng, 50), expect={"status": k.ST_ERROR})
+            await tb.drain()
+            report_model(tb)
+            check(len(fault.hits) == 1, f"{variant}: {len(fault.hits)} CAS hit, expected one")
+            check(record.verdict == "error", f"{variant}: model verdict {record.verdict}, expected error")
+            writes = [t for t in tb.fabric.sent[sent_before:]
+                      if t.ttype == MWR and entry.addr <= t.addr < entry.addr + 64 * entry.lines]
+            check(not writes, f"{variant}: {len(writes)} writes to the object after a malformed CAS completion")
+            check(tb.host.mem.load32(entry.addr) == version, f"{variant}: object version changed")
+        expect_model(tb, CPL_ERROR=0, CPL_TIMEOUT=0, CPL_MALFORMED=len(self.variants), CPL_STALE=0,
+                     ERR_RECOVERED=0, ERR_FAILED=0)
+        log, _ = tb.errors.expected_log(tb.now)
+        check(log.get("ERR_CODE") == k.ERR_CAS_STATUS and log.get("ERR_ADDR") == entries[0].addr,
+              f"model predicts the error log {log}, expected CAS_STATUS at {entries[0].addr:#x}")
+        await tb.check_errors()
+        counted = await tb.read_stats(["STAT_RESP_ERROR", "STAT_CAS_ISSUED"])
+        check(counted == {"STAT_RESP_ERROR": len(self.variants), "STAT_CAS_ISSUED": len(self.variants)},
+              f"statistics {counted}")
+
+        # Let the lock slots leave quarantine, then lock every object again
+        await tb.cycles(3 * timeout)
+        for entry in entries:
+            version = tb.host.mem.load32(entry.addr)
+            put(tb, entry.key, random_bytes(tb.rng, 50),
+                expect={"status": k.ST_OK, "version": (version + 2) & 0xFFFFFFFF})
+        await tb.drain()
+
+
+@pyuvm.test()
 class HostReadAmongWrites(UkvBase):
     """Host register writes offered on every cycle with a host read among them.
 
@@ -1106,6 +1278,109 @@ class HostReadAmongWrites(UkvBase):
                                          f"{self.bound}")
             check(any(t <= departures[0][0] for t in following),
                   f"round {round_}: no write reached the engine while the read waited")
+        for entry in entries:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+
+
+@pyuvm.test()
+class HostReadsBackToBack(UkvBase):
+    """Eight host reads back to back among host writes offered on every cycle, with pcie_tx_ready random.
+
+    Each read returns the last write to its register before the group, and each completion leaves within the
+    bound of the interface specification from the cycle its read was taken, not counting cycles with
+    pcie_tx_ready low.
+    """
+
+    bound = 32
+
+    def config(self):
+        cfg = super().config()
+        cfg.pcie_rx_gap = 0.0
+        cfg.pcie_tx_ready = 0.6
+        cfg.fabric.credit_withhold_probability = 0.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 4)
+        await tb.configure()
+        offsets = [k.REG_MSI_DATA, k.REG_MSI_ADDR_HI] + [
+            k.REG_TABLE_BASE + table * k.REG_TABLE_STRIDE + k.REG_TBL_BASE_HI for table in range(2, 8)]
+        arrivals = []
+        departures = {}
+        stalled = set()
+        delivered = tb.fabric.delivered
+        on_engine_tlp = tb.checker.on_engine_tlp
+
+        def watch_delivery(tlp, read, now):
+            if read is None:
+                arrivals.append((now, tlp))
+            delivered(tlp, read, now)
+
+        def watch_departure(tlp, now):
+            if tlp.ttype in (CPL, CPLD):
+                departures[tlp.tag] = now
+            on_engine_tlp(tlp, now)
+
+        def watch_ready(now):
+            if not tb.env.pcie.tx_ready.value:
+                stalled.add(now)
+        tb.fabric.delivered = watch_delivery
+        tb.checker.on_engine_tlp = watch_departure
+        tb.cycle_hooks.append(watch_ready)
+
+        last = {offset: 0 for offset in offsets}
+        for round_, (before, after) in enumerate([(24, 150), (3, 300), (80, 60), (1, 400)]):
+            await tb.cycles(100)
+            arrivals.clear()
+            departures.clear()
+            expected_values = dict(last)
+            for _ in range(before):
+                offset = tb.rng.choice(offsets)
+                expected_values[offset] = last[offset] = tb.rng.getrandbits(32)
+                await tb.write_reg(offset, last[offset])
+
+            # Queue the eight reads, then keep writes coming behind them
+            order = list(offsets)
+            tb.rng.shuffle(order)
+            reads = []
+            for offset in order:
+                reads.append(cocotb.start_soon(tb.mmio_read(offset)))
+                await NullTrigger()
+            for _ in range(after):
+                offset = tb.rng.choice(offsets)
+                last[offset] = tb.rng.getrandbits(32)
+                await tb.write_reg(offset, last[offset])
+            values = [await read for read in reads]
+            await tb.wait_for(lambda: len(arrivals) == before + after + len(order), 4000,
+                              "every host request delivered")
+
+            positions = [i for i, (_, t) in enumerate(arrivals) if t.ttype == MRD]
+            times = [arrivals[i][0] for i in positions]
+            check(positions == list(range(before, before + len(order))) and times == list(range(times[0],
+                                                                                                times[0] + 8)),
+                  f"round {round_}: reads taken at {times}, positions {positions}, expected back to back")
+            latencies = []
+            for index, position in enumerate(positions):
+                taken, tlp = arrivals[position]
+                left = departures.get(tlp.tag)
+                check(left is not None, f"round {round_}: no completion for the read of {order[index]:#x}")
+                latencies.append(left - taken - sum(1 for cycle in range(taken + 1, left + 1) if cycle in stalled))
+                value, status = values[index]
+                expected = expected_values[order[index]]
+                check(status == 0 and value == expected,
+                      f"round {round_}: read {index} of register {order[index]:#x} returned {value} status "
+                      f"{status}, expected {expected:#x} from the last write before it")
+            following = sum(1 for time, t in arrivals[before + len(order):] if t.ttype == MWR
+                            and time <= max(departures.values()))
+            self.logger.info("round %d: %d writes before, %d after (%d before the last completion), latencies in "
+                             "ready cycles %s", round_, before, after, following, latencies)
+            check(following > 0, f"round {round_}: no write reached the engine while the reads waited")
+            late = [(index, latency) for index, latency in enumerate(latencies) if latency > self.bound]
+            check(not late, f"round {round_}: reads (index, ready cycles to the completion) {late} exceed the "
+                            f"bound of {self.bound}; all {latencies}")
         for entry in entries:
             get(tb, entry.key, expect=expect_current(tb, entry.key))
         await tb.drain()
@@ -1781,7 +2056,7 @@ class RandomTraffic(UkvBase):
                 tb.send(request, faults=rng.choice([{"bad_udp_csum": True}, {"dport": 9}, {"truncate": 70}]),
                         not_before=delay)
             elif roll < 0.25:
-                get(tb, make_key(5000 + index, rng.randint(1, 32)), table=table, not_before=delay)
+                get(tb, make_key(5000 + index, rng.randint(1, 32)), table=table, allowed=allowed, not_before=delay)
             else:
                 get(tb, entry.key, table=table, allowed=allowed, not_before=delay)
             if index % 50 == 0:
@@ -1789,8 +2064,16 @@ class RandomTraffic(UkvBase):
             if index % 20 == 0:
                 await tb.cycles(rng.randint(0, 150))
         await tb.drain(60000)
-        errors = sum(1 for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR)
-        check(errors <= len(injected), f"{errors} ERROR responses for {len(injected)} injected errors")
+        errors = [r for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR]
+        check(len(errors) <= len(injected), f"{len(errors)} ERROR responses for {len(injected)} injected errors")
+
+        # ERROR needs more failed attempts than the error budget, or a failed read under the lock after the lease
+        budget = k.ERROR_BUDGET_RESET
+        for record in errors:
+            failures = tb.errors.candidates(record)
+            check(len(failures) > budget or any(f.kind == "locked" for f in failures),
+                  f"request {record.request.request_id} answered ERROR with {len(failures)} failed reads that "
+                  f"could be its own ({[(f.kind, f.sent) for f in failures]}), error budget {budget}")
         self.logger.info("%d requests, %d errors injected, %d writer updates", self.count, len(injected),
                          stats.updates)
 

@@ -167,6 +167,10 @@ def test_transient_error_locked():
     run_cocotb("TransientErrorLocked", seed=45)
 
 
+def test_transient_error_put_line0():
+    run_cocotb("TransientErrorPutLine0", seed=56)
+
+
 def test_persistent_error_budget():
     run_cocotb("PersistentErrorBudget", seed=46)
 
@@ -199,8 +203,20 @@ def test_non_posted_credits_withheld():
     run_cocotb("NonPostedCreditsWithheld", seed=49)
 
 
+def test_cas_credits_withheld():
+    run_cocotb("CasCreditsWithheld", seed=57)
+
+
+def test_malformed_cas_completion():
+    run_cocotb("MalformedCasCompletion", seed=58)
+
+
 def test_host_read_among_writes():
     run_cocotb("HostReadAmongWrites", seed=50)
+
+
+def test_host_reads_back_to_back():
+    run_cocotb("HostReadsBackToBack", seed=59)
 
 
 def test_cas_timeout():
