@@ -121,6 +121,10 @@ class ErrorModel:
         return [r for r in self.tb.model.records.values()
                 if self._open(r, failure.sent) and self._open(r, failure.detected) and self._touches(r, failure)]
 
+    def candidates(self, record):
+        """Every failure that record may own, alone or with other requests, across resets."""
+        return [f for f in self.tb.fabric.failures if record in self.owners(f)]
+
     def failures_of(self, record, until=None):
         """(failures owned by record alone, True when another failure might be its own)."""
         own, unsure = [], False

@@ -734,6 +734,15 @@ def expect_model(tb, **wanted):
                                                   f"was built for {value}; predictions {predicted}")
 
 
+def check_resend_without_backoff(tb, entry, backoff):
+    """The read after the latest failure on the object leaves before a backoff could have ended."""
+    failure = [f for f in tb.errors.failures() if entry.addr <= f.addr < entry.addr + 64 * entry.lines][-1]
+    resend = [t for t in tb.fabric.sent if t.ttype == MRD and t.addr == entry.addr and t.time > failure.detected]
+    check(resend and resend[0].time - failure.detected < backoff,
+          f"read under the lock sent again {resend[0].time - failure.detected if resend else None} cycles after "
+          f"the failure at {failure.detected}, expected no backoff (base {backoff})")
+
+
 class TransientReadError(UkvBase):
     """One GET whose read of the given kind fails once recovers to the current value.
 
@@ -816,6 +825,7 @@ class TransientErrorLocked(UkvBase):
         put(tb, entry.key, value, expect={"status": k.ST_OK, "version": version})
         await tb.drain()
         check(len(fault.hits) == 1, f"{len(fault.hits)} reads under the PUT's lock hit, expected one")
+        check_resend_without_backoff(tb, entry, 256)
         get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": version})
         await tb.drain()
 
@@ -831,6 +841,7 @@ class TransientErrorLocked(UkvBase):
         release_lock(tb, entry, held)
         await tb.drain()
         check(len(fault.hits) == 1, f"{len(fault.hits)} reads under the GET's lock hit, expected one")
+        check_resend_without_backoff(tb, entry, 256)
         check(record.verdict == "recover", f"model verdict {record.verdict}, expected recover")
         get(tb, entries[2].key, expect=expect_current(tb, entries[2].key))
         await tb.drain()
