@@ -195,6 +195,18 @@ class ErrorModel:
                     return "error"
         return "recover"
 
+    def busy_after_restart(self, record):
+        """True when an error restart on the locked path may have fallen due after the lease expired."""
+        own, _ = self.failures_of(record, record.answered)
+        lease = self.regs.at(self.k.REG_LEASE, record.accepted)
+        for failure in own:
+            if failure.kind in ("cas", "locked"):
+                continue
+            start = self._lease_start(record, failure)
+            if start is not None and record.answered >= start + lease - LEASE_GUARD:
+                return True
+        return False
+
     def _lease_start(self, record, failure):
         for tlp in self.tb.fabric.sent:
             if tlp.ttype == CAS and record.accepted <= tlp.time <= failure.detected:

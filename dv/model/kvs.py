@@ -141,6 +141,7 @@ class KvsModel:
         self.responses = 0
         self.lost = {}
         self.verdict = None
+        self.busy_after_restart = None
 
     @staticmethod
     def ident(client_ip, client_port, request_id):
@@ -219,6 +220,8 @@ class KvsModel:
 
     def _allowed(self, record, status):
         if record.expect and record.expect.get("status") == status:
+            return True
+        if status == self.k.ST_BUSY and self.busy_after_restart is not None and self.busy_after_restart(record):
             return True
         return record.allowed is not None and status in record.allowed
 

@@ -469,6 +469,7 @@ class Testbench:
         self.checker = StreamChecker(self)
         self.errors = ErrorModel(self)
         self.model.verdict = self.errors.verdict
+        self.model.busy_after_restart = self.errors.busy_after_restart
         self.fabric.classify = self.read_kind
         self.next_request_id = 1
         self.clients = [Endpoint(f"02:00:00:00:01:{i:02x}", f"10.0.1.{i + 10}", 40000 + i) for i in range(8)]

@@ -356,3 +356,19 @@ def test_put_line_failure_restarts_at_the_bucket_and_locked_failure_resends_the_
     _respond(tb.model, get, clock, k.ST_OK, bytes(472), 4, at=2000)
     problems = errors.restart_problems()
     assert len(problems) == 1 and "whole locked read" in problems[0]
+
+
+def test_busy_allowed_after_a_restart_past_the_lease():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    tb.model.busy_after_restart = errors.busy_after_restart
+    entry = image.insert(b"alpha", bytes(100), version=4)
+    errors.register_written(0, k.REG_LEASE, 1000)
+    early = _submit(tb.model, 1, b"alpha", at=0)
+    _sent(tb, CAS, entry.addr, 2, 100)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "line", 600, 900))
+    _respond(tb.model, early, clock, k.ST_BUSY, at=1200)
+    assert not tb.model.problems
+    late = _submit(tb.model, 1, b"alpha", at=2000)
+    _respond(tb.model, late, clock, k.ST_BUSY, at=2500)
+    assert any("status 2 not expected" in p for p in tb.model.problems)
