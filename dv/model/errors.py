@@ -319,9 +319,13 @@ class ErrorModel:
         for index, group in enumerate(groups):
             failure = group[0]
             seen = max(f.detected for f in group)
-            after = [t for t in reads if t.time > seen]
             what = f"{where}: after the failed {failure.kind} read {failure.tlp!r} at {failure.detected}"
             locked = failure.kind == "locked"
+            # A later chunk or version read that the attempt had queued may still leave after the failure.
+            # Skip such reads while no restart can be due yet (the backoff, or under the lock the return of
+            # the reads still in flight).
+            window = seen + (self._read_latency() if locked else base - DETECT_SLACK)
+            after = [t for t in reads if t.time > seen and not (t.time < window and self._continues(t, entry))]
             if verdict == "error" and (index >= budget or locked and self._lease_expired(record, group)):
                 if after:
                     problems.append(f"{what} with no error restart left, read {after[0]!r} at {after[0].time}")
@@ -355,6 +359,17 @@ class ErrorModel:
                 problems.append(f"{what}, the restart read left at {following.time}, before the backoff of at "
                                 f"least {base} cycles")
         return problems
+
+    def _read_latency(self):
+        fabric = getattr(self.tb.fabric, "cfg", None)
+        return fabric.read_latency if fabric is not None else 0
+
+    @staticmethod
+    def _continues(tlp, entry):
+        """True for a read that only continues an attempt (a later chunk or the version re-read)."""
+        if entry is None or not entry.addr <= tlp.addr < entry.addr + entry.lines * LINE:
+            return False
+        return tlp.addr != entry.addr or tlp.len_dw == 1
 
     @staticmethod
     def _restart_target(failure, put):

@@ -372,3 +372,24 @@ def test_busy_allowed_after_a_restart_past_the_lease():
     late = _submit(tb.model, 1, b"alpha", at=2000)
     _respond(tb.model, late, clock, k.ST_BUSY, at=2500)
     assert any("status 2 not expected" in p for p in tb.model.problems)
+
+
+def test_queued_chunk_leaving_after_the_failure_is_no_restart():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", bytes(472), version=4)
+    errors.register_written(0, k.REG_BACKOFF_BASE, 100)
+    record = _submit(tb.model, 1, b"alpha", at=0)
+    _sent(tb, MRD, entry.bucket_addr, 16, 10)
+    failed = _sent(tb, MRD, entry.addr, 64, 420)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.addr, "chunk0", 420, 850, tag=failed.tag))
+    _sent(tb, MRD, entry.addr + 256, 64, 856)
+    _sent(tb, MRD, entry.addr, 64, 1400)
+    _sent(tb, MRD, entry.addr + 256, 64, 1810)
+    _sent(tb, MRD, entry.addr, 1, 2250)
+    _respond(tb.model, record, clock, k.ST_OK, bytes(472), 4, at=2700)
+    assert errors.restart_problems() == []
+    tb.fabric.sent[2].time = 1000
+    tb.fabric.sent.sort(key=lambda t: t.time)
+    problems = errors.restart_problems()
+    assert len(problems) == 1 and "expected the object read" in problems[0]
