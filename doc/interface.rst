@@ -1114,7 +1114,7 @@ the counter increments. Counters wrap and are cleared only by reset.
      - Requests that answered other than ERROR after an error restart
    * - 38
      - ERR_FAILED
-     - Requests that answered ERROR after a failed read
+     - Requests whose ERROR a failed read decided
 
 Error log
 ~~~~~~~~~

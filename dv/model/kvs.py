@@ -142,6 +142,7 @@ class KvsModel:
         self.lost = {}
         self.open = {}
         self.verdict = None
+        self.busy_after_restart = None
 
     @staticmethod
     def ident(client_ip, client_port, request_id):
@@ -209,19 +210,21 @@ class KvsModel:
                 problems.append(f"{where}: status {status}, expected {record.detail}")
         elif record.verdict == "error":
             if status != k.ST_ERROR:
-                problems.append(f"{where}: status {status}, expected ERROR because its failed reads exceed the "
-                                f"error budget")
+                problems.append(f"{where}: status {status}, expected ERROR because a failed read left it no "
+                                f"error restart, or its CAS failed")
         elif request.opcode == OP_GET:
             problems += self._check_get(record, where)
         else:
             problems += self._check_put(record, where)
         if record.verdict == "recover" and status == k.ST_ERROR:
-            problems.append(f"{where}: ERROR although its failed reads are within the error budget")
+            problems.append(f"{where}: ERROR although every failed read had an error restart left")
         self.problems += [f"{now}: {p}" for p in problems]
         return record
 
     def _allowed(self, record, status):
         if record.expect and record.expect.get("status") == status:
+            return True
+        if status == self.k.ST_BUSY and self.busy_after_restart is not None and self.busy_after_restart(record):
             return True
         return record.allowed is not None and status in record.allowed
 
