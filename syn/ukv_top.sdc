@@ -18,6 +18,3 @@ set_input_delay -clock clk_port -max [expr {0.4 * $clock_period}] $input_ports
 set_input_delay -clock clk_port -min 20 $input_ports
 set_output_delay -clock clk_port -max [expr {0.4 * $clock_period}] [all_outputs]
 set_output_delay -clock clk_port -min 0 [all_outputs]
-
-# Reset is distributed as a data net before placement
-set_false_path -hold -from [get_ports rst_n]
