@@ -80,11 +80,16 @@ module ukv_top_tb
 
   assign core_clk = clk & started;
 
+  // The gate netlist is synthesized from the default build and has no parameters
+`ifdef UKV_GATES
+  ukv_top u_top (
+`else
   ukv_top #(
       .PUT_EN(PUT_EN),
       .IDO_EN(IDO_EN),
       .TABLES(TABLES)
   ) u_top (
+`endif
       .clk(core_clk),
       .rst_n(rst_n),
       .mac_rx_tdata(mac_rx_tdata),
