@@ -62,11 +62,22 @@ synth-unit:
 	@test -f rtl/$(UNIT)/$(UNIT).f || { echo "synth-unit: rtl/$(UNIT)/$(UNIT).f is missing"; exit 1; }
 	@mkdir -p $(SYN_DIR)/$(UNIT)
 	@echo "synth: ukv_$(UNIT)"
+	@rm -rf $(SYN_DIR)/$(UNIT)/stages
 	set -o pipefail; gatesyn $(SYN_ARGS) -top ukv_$(UNIT) -out $(SYN_DIR)/$(UNIT) \
+	  -stages $(SYN_DIR)/$(UNIT)/stages \
 	  $(foreach source,$(UKV_SHARED_SOURCES),-source $(source)) \
 	  $(foreach list,$(UKV_SHARED_LISTS),-f $(list)) -f rtl/$(UNIT)/$(UNIT).f \
 	  2>&1 | tee $(SYN_DIR)/$(UNIT)/synth.log
+	@echo "synth: writing the reference of ukv_$(UNIT)"
+	gatesyn ref --top ukv_$(UNIT) $(REF_BOXES) -o $(SYN_DIR)/$(UNIT)/ukv_$(UNIT)_ref.v \
+	  --findings $(SYN_DIR)/$(UNIT)/ukv_$(UNIT)_ref.findings $(UKV_SHARED_SOURCES) $(MACRO_MODELS) \
+	  $(foreach list,$(UKV_SHARED_LISTS),-f $(list)) -f rtl/$(UNIT)/$(UNIT).f > $(SYN_DIR)/$(UNIT)/ref.log 2>&1 \
+	  || { cat $(SYN_DIR)/$(UNIT)/ref.log; exit 1; }
 	@grep -h -e FLOW-04 $(SYN_DIR)/$(UNIT)/synth.log
+
+# Write the RTL of a unit as the golden design of the equivalence check, with the
+# macro models as black boxes so that the macros are compared at their pins
+REF_BOXES := $(foreach macro,$(MACROS),--blackbox $(macro))
 
 # Synthesize every unit whose file list exists
 synth-units:
@@ -95,3 +106,96 @@ pnr:
 	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl \
 	  $(PNR_TARGET) 2>&1 | tee $(PNR_DIR)/$(UNIT)/pnr.log
 	@if [ "$(PNR_TARGET)" = finish ]; then tclsh tools/pnr_check.tcl $(PNR_DIR)/$(UNIT) ukv_$(UNIT); fi
+
+# Prove a unit netlist equal to its RTL, the synthesized one or the routed one
+EQ_DIR := build/eq
+EQ_WALL ?= 3600
+EQ_LIBS := $(SYN_LIBS)
+PNR_NETLIST = $(PNR_DIR)/$(UNIT)/results/asap7/ukv_$(UNIT)/base/6_final.v
+
+.PHONY: eqcheck-syn eqcheck-pnr signoff-units signoff-table gates-top gates-reset sva-top
+
+eqcheck-syn:
+	@test -n "$(UNIT)" || { echo "eqcheck: give UNIT, one of $(UNITS)"; exit 1; }
+	@test -f $(SYN_DIR)/$(UNIT)/ukv_$(UNIT).v || { echo "eqcheck: no netlist, run make synth-unit UNIT=$(UNIT)"; exit 1; }
+	tools/equiv.sh ukv_$(UNIT) $(SYN_DIR)/$(UNIT)/ukv_$(UNIT).v $(SYN_DIR)/$(UNIT) $(EQ_DIR)/$(UNIT)/syn $(EQ_WALL) $(EQ_LIBS)
+
+eqcheck-pnr:
+	@test -n "$(UNIT)" || { echo "eqcheck: give UNIT, one of $(UNITS)"; exit 1; }
+	@test -f $(PNR_NETLIST) || { echo "eqcheck: no routed netlist, run make pnr UNIT=$(UNIT)"; exit 1; }
+	tools/equiv.sh ukv_$(UNIT) $(PNR_NETLIST) $(SYN_DIR)/$(UNIT) $(EQ_DIR)/$(UNIT)/pnr $(EQ_WALL) $(EQ_LIBS)
+
+# Synthesize, lay out and prove every unit in turn, one layout at a time, then
+# print the figures of all; a unit's later steps are skipped once one fails
+SIGNOFF_UNITS ?= $(UNITS)
+SIGNOFF_DIR := build/signoff
+
+signoff-units:
+	@mkdir -p $(SIGNOFF_DIR)
+	@for unit in $(SIGNOFF_UNITS); do \
+	  rm -f $(SIGNOFF_DIR)/$$unit.*; \
+	  for step in synth-unit pnr eqcheck-syn eqcheck-pnr; do \
+	    echo "signoff: $$unit: $$step"; \
+	    if $(MAKE) --no-print-directory $$step UNIT=$$unit > $(SIGNOFF_DIR)/$$unit.$$step.log 2>&1; then \
+	      echo "$$step pass" >> $(SIGNOFF_DIR)/$$unit.steps; \
+	    else \
+	      echo "$$step fail" >> $(SIGNOFF_DIR)/$$unit.steps; \
+	      tail -5 $(SIGNOFF_DIR)/$$unit.$$step.log; \
+	      break; \
+	    fi; \
+	  done; \
+	done
+	python3 tools/signoff_table.py --pnr $(PNR_DIR) --steps $(SIGNOFF_DIR) $(SIGNOFF_UNITS)
+
+# Print the table again from the last runs
+signoff-table:
+	python3 tools/signoff_table.py --pnr $(PNR_DIR) --steps $(SIGNOFF_DIR) $(SIGNOFF_UNITS)
+
+# Gate-level runs of the full netlist of make synth, with the cell and macro models
+CELL_MODELS := $(sort $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*_RVT_*.v)) $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
+GATES_NETLIST := $(SYN_DIR)/ukv_top/ukv_top.v
+SIM_DIR := build/sim
+GATES_TEST ?= PutThenGet
+GATES_TIMEOUT ?= 7200
+GATES_THREADS ?= 2
+RESET_X_TIMEOUT ?= 1800
+
+# Seeds of the top-level tests, as the test runner gives them
+SEED_GetBasic := 13
+SEED_PutThenGet := 15
+
+gates-top:
+	@test -f $(GATES_NETLIST) || { echo "gates-top: no netlist, run make synth"; exit 1; }
+	@test -n "$(CELL_MODELS)" || { echo "gates-top: no cell models in $(ASAP7_PLATFORM)"; exit 1; }
+	@mkdir -p $(SIM_DIR)/gates_top
+	@printf '%s\n' rtl/ukv_pkg.sv $(CELL_MODELS) $(MACRO_MODELS) $(GATES_NETLIST) dv/top/ukv_top_tb.sv \
+	  > $(SIM_DIR)/gates_top/files.f
+	python3 tools/poppy_cocotb.py --files $(SIM_DIR)/gates_top/files.f --top ukv_top_tb --module dv.top.tb_top \
+	  --test $(GATES_TEST) --seed $(or $(SEED_$(GATES_TEST)),1) --out $(SIM_DIR)/gates_top --timeout $(GATES_TIMEOUT) \
+	  -- -nospecify -DUKV_GATES --threads $(GATES_THREADS)
+
+gates-reset:
+	@test -f $(GATES_NETLIST) || { echo "gates-reset: no netlist, run make synth"; exit 1; }
+	@test -n "$(CELL_MODELS)" || { echo "gates-reset: no cell models in $(ASAP7_PLATFORM)"; exit 1; }
+	@mkdir -p $(SIM_DIR)/gates_reset
+	@printf '%s\n' rtl/ukv_pkg.sv $(CELL_MODELS) $(MACRO_MODELS) $(GATES_NETLIST) dv/gates/ukv_reset_x_tb.sv \
+	  > $(SIM_DIR)/gates_reset/files.f
+	@echo "gates-reset: log in $(SIM_DIR)/gates_reset/sim.log"
+	set -o pipefail; timeout $(RESET_X_TIMEOUT) poppy sim -f $(SIM_DIR)/gates_reset/files.f --top ukv_reset_x_tb \
+	  --timescale 1ns/1ps -nospecify $(if $(RESET_CYCLES),-G RESET_CYCLES=$(RESET_CYCLES)) \
+	  2>&1 | tee $(SIM_DIR)/gates_reset/sim.log
+	@grep -q "reset_x: PASS" $(SIM_DIR)/gates_reset/sim.log || { echo "gates-reset: no pass line in the log"; exit 1; }
+
+# The concurrent assertions of the bound checkers on RTL top-level tests
+SVA_TESTS ?= GetBasic PutThenGet
+SVA_TIMEOUT ?= 1800
+
+sva-top:
+	@mkdir -p $(SIM_DIR)/sva_top
+	python3 dv/top/sources.py > $(SIM_DIR)/sva_top/files.f
+	@echo dv/top/ukv_top_tb.sv >> $(SIM_DIR)/sva_top/files.f
+	@failed=""; \
+	$(foreach test,$(SVA_TESTS),python3 tools/poppy_cocotb.py --files $(SIM_DIR)/sva_top/files.f --top ukv_top_tb \
+	  --module dv.top.tb_top --test $(test) --seed $(or $(SEED_$(test)),1) --out $(SIM_DIR)/sva_top \
+	  --timeout $(SVA_TIMEOUT) || failed="$$failed $(test)";) \
+	test -z "$$failed" || { echo "sva-top: failed:$$failed"; exit 1; }

@@ -9,6 +9,7 @@ array set option {
   -mem_max_bits 4096
   -paths 20
   -groups 12
+  -stages ""
 }
 set libraries {}
 set macro_libraries {}
@@ -94,7 +95,11 @@ read_sdc $option(-sdc)
 
 # Build the netlist
 puts "synth: synthesizing $top"
-synthesize
+if {$option(-stages) ne ""} {
+  synthesize -stages $option(-stages)
+} else {
+  synthesize
+}
 write_netlist $option(-out)/$top.v
 
 # Write the reports
