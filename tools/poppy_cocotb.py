@@ -6,6 +6,7 @@ import os
 import subprocess
 import sys
 import time
+from collections import Counter
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -93,11 +94,16 @@ def main():
     print(f"poppy: {args.test} ended with status {status} after {time.time() - started:.0f} s", flush=True)
 
     # Report failed assertions, then judge by the results file, since a failed test still exits 0
-    assertions = [line.strip() for line in log.read_text(errors="replace").splitlines() if "AssertFail" in line]
-    for line in assertions[:10]:
-        print(f"poppy: {line}")
-    if assertions:
-        print(f"poppy: {len(assertions)} assertion failures", flush=True)
+    lines = log.read_text(errors="replace").splitlines()
+    assertions = Counter()
+    for index, line in enumerate(lines):
+        if "AssertFail" in line:
+            where = line.split(": [")[0].removeprefix("ERROR: ")
+            following = lines[index + 1] if index + 1 < len(lines) else ""
+            scope = following.split("Scope:")[-1].strip() if "Scope:" in following else "unknown scope"
+            assertions[f"{scope} ({where})"] += 1
+    for name, count in assertions.most_common():
+        print(f"poppy: assertion {name} failed {count} times")
     if not results.exists():
         fail(f"{args.test} wrote no results; see {log}")
     total, failed, skipped = read_results(results)
