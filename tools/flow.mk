@@ -97,6 +97,7 @@ pnr:
 	@test -n "$(UNIT)" || { echo "pnr: give UNIT, one of $(UNITS)"; exit 1; }
 	@test -f $(SYN_DIR)/$(UNIT)/ukv_$(UNIT).v || { echo "pnr: no netlist, run make synth-unit UNIT=$(UNIT)"; exit 1; }
 	@test -x "$(PNR_EXE)" || { echo "pnr: the router is not installed"; exit 1; }
+	@rm -rf $(PNR_DIR)/$(UNIT)
 	@mkdir -p $(PNR_DIR)/$(UNIT)
 	@echo "pnr: ukv_$(UNIT)"
 	set -o pipefail; $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
