@@ -24,5 +24,10 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Pins on two layers each way, because the lock and receive queue units have
+# more ports than one layer of their die edge can hold
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 export HOLD_SLACK_MARGIN ?= 0
 export SETUP_SLACK_MARGIN ?= 0
