@@ -25,9 +25,13 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Pins on two layers each way, because the lock and receive queue units have
-# more ports than one layer of their die edge can hold
+# Pins on two layers each way for the lock and receive queue units, which have
+# more ports than one layer of their die edge can hold. The other units keep
+# one layer, because txq with pins on two layers needed more hold buffers than
+# the repair may insert.
+ifneq ($(filter ukv_lock ukv_rxq,$(DESIGN_NAME)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+endif
 export HOLD_SLACK_MARGIN ?= 0
 export SETUP_SLACK_MARGIN ?= 0
