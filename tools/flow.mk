@@ -114,14 +114,14 @@ EQ_WALL ?= 3600
 EQ_LIBS := $(SYN_LIBS)
 PNR_NETLIST = $(PNR_DIR)/$(UNIT)/results/asap7/ukv_$(UNIT)/base/6_final.v
 
-.PHONY: eqcheck-syn eqcheck-pnr signoff-units signoff-table gates-top gates-reset sva-top
+.PHONY: equiv-syn equiv-pnr signoff-units signoff-table gates-top gates-reset sva-top
 
-eqcheck-syn:
+equiv-syn:
 	@test -n "$(UNIT)" || { echo "eqcheck: give UNIT, one of $(UNITS)"; exit 1; }
 	@test -f $(SYN_DIR)/$(UNIT)/ukv_$(UNIT).v || { echo "eqcheck: no netlist, run make synth-unit UNIT=$(UNIT)"; exit 1; }
 	tools/equiv.sh ukv_$(UNIT) $(SYN_DIR)/$(UNIT)/ukv_$(UNIT).v $(SYN_DIR)/$(UNIT) $(EQ_DIR)/$(UNIT)/syn $(EQ_WALL) $(EQ_LIBS)
 
-eqcheck-pnr:
+equiv-pnr:
 	@test -n "$(UNIT)" || { echo "eqcheck: give UNIT, one of $(UNITS)"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "eqcheck: no routed netlist, run make pnr UNIT=$(UNIT)"; exit 1; }
 	tools/equiv.sh ukv_$(UNIT) $(PNR_NETLIST) $(SYN_DIR)/$(UNIT) $(EQ_DIR)/$(UNIT)/pnr $(EQ_WALL) $(EQ_LIBS)
@@ -135,7 +135,7 @@ signoff-units:
 	@mkdir -p $(SIGNOFF_DIR)
 	@for unit in $(SIGNOFF_UNITS); do \
 	  rm -f $(SIGNOFF_DIR)/$$unit.*; \
-	  for step in synth-unit pnr eqcheck-syn eqcheck-pnr; do \
+	  for step in synth-unit pnr equiv-syn equiv-pnr; do \
 	    echo "signoff: $$unit: $$step"; \
 	    if $(MAKE) --no-print-directory $$step UNIT=$$unit > $(SIGNOFF_DIR)/$$unit.$$step.log 2>&1; then \
 	      echo "$$step pass" >> $(SIGNOFF_DIR)/$$unit.steps; \

@@ -6,7 +6,7 @@ import json
 import sys
 from pathlib import Path
 
-STEPS = ("synth-unit", "pnr", "eqcheck-syn", "eqcheck-pnr")
+STEPS = ("synth-unit", "pnr", "equiv-syn", "equiv-pnr")
 COLUMNS = ("Unit", "Cells", "Macros", "Setup WC", "Setup BC", "Hold WC", "Hold BC", "DRC", "Equivalence", "Result")
 
 
@@ -69,7 +69,7 @@ def unit_row(unit, pnr_dir, steps_dir):
     except (OSError, KeyError, ValueError) as error:
         problems.append(f"no router violation count ({error})")
 
-    proofs = [steps.get(step, "not run") for step in ("eqcheck-syn", "eqcheck-pnr")]
+    proofs = [steps.get(step, "not run") for step in ("equiv-syn", "equiv-pnr")]
     row["Equivalence"] = "/".join(proofs)
     row["Result"] = "pass" if not problems else "FAIL"
     return row, problems
