@@ -45,6 +45,14 @@ module ukv_ctx_chk
     input logic [NUM_CTX-1:0] pend_expire,
     input logic [NUM_CTX-1:0] pend_wake,
 
+    // Pick and arrival queue
+    input logic               pick_take,
+    input logic [  CTX_W-1:0] pick_ctx,
+    input source_e            pick_source,
+    input logic               order_valid,
+    input logic [  CTX_W-1:0] order_ctx,
+    input logic [    CTX_W:0] order_count,
+
     // Pipeline, of whose update records only some fields are checked
     input logic                     s0_go,
     input logic    [CONFLICT_W-1:0] s0_entry,
@@ -332,6 +340,24 @@ module ukv_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) pend_many == '0)
   else $error("context with two pending events: %h", pend_many);
 
+  // Arrival queue
+  a_order_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_count == (CTX_W + 1)'($countones(pend_admit | pend_verdict)))
+  else $error("arrival queue holds %0d contexts, %0d admissions and verdicts pending", order_count,
+              $countones(pend_admit | pend_verdict));
+
+  a_order_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_valid |-> pend_admit[order_ctx] || pend_verdict[order_ctx])
+  else $error("arrival queue head %0d has no pending admission or verdict", order_ctx);
+
+  a_order_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_take && order_valid && (pick_source == SRC_ADMIT || pick_source == SRC_VERDICT) |->
+          pick_ctx == order_ctx)
+  else $error("context %0d taken ahead of the arrival queue head %0d", pick_ctx, order_ctx);
+
   // Interlock
   a_interlock_s0 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -471,6 +497,12 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .pend_done     (pend_done),
     .pend_expire   (pend_expire),
     .pend_wake     (pend_wake),
+    .pick_take     (pick_take),
+    .pick_ctx      (pick_ctx),
+    .pick_source   (pick_source),
+    .order_valid   (u_events.order_valid),
+    .order_ctx     (u_events.order_ctx),
+    .order_count   (u_events.u_order.count),
     .s0_go         (s0_go),
     .s0_entry      (s0_entry),
     .s1_valid      (s1_valid),

@@ -94,6 +94,16 @@ module ukv_ctx_events
   logic    [   NUM_CTX-1:0] pend_wake_next;
   logic    [   NUM_CTX-1:0] pend_other_next;
 
+  // Arrival queue of admissions and verdicts
+  logic                     order_push_admit;
+  logic                     order_push_verdict;
+  logic                     order_valid;
+  logic    [     CTX_W-1:0] order_ctx;
+  logic                     order_pick;
+  logic                     order_turn_q;
+  logic    [   NUM_CTX-1:0] order_clear;
+  logic                     rotate_pick_valid;
+
   logic                     direct_valid;
   logic                     pick_direct;
   logic    [     CTX_W-1:0] direct_ctx;
@@ -151,7 +161,9 @@ module ukv_ctx_events
     return below;
   endfunction
 
-  assign pend_other = pend_admit | pend_verdict | pend_lock | pend_done | pend_expire;
+  // Admissions and verdicts wait in the arrival queue, so only lock events,
+  // dones and expiries rotate
+  assign pend_other = pend_lock | pend_done | pend_expire;
 
   // Pick within every group: the lowest wake-up, and the other sources in
   // turn from the place after the group's last grant. A context has at most
@@ -184,11 +196,7 @@ module ukv_ctx_events
           local_entry[group] = local_entry[group] | ctx_entry[group*GROUP_SIZE+index];
         end
       end
-      if ((local_other[group] & pend_admit[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
-        local_source[group] = SRC_ADMIT;
-      end else if ((local_other[group] & pend_verdict[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
-        local_source[group] = SRC_VERDICT;
-      end else if ((local_other[group] & pend_lock[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
+      if ((local_other[group] & pend_lock[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
         local_source[group] = SRC_LOCK;
       end else if ((local_other[group] & pend_done[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
         local_source[group] = SRC_DONE;
@@ -226,7 +234,28 @@ module ukv_ctx_events
     queued_source = wake_pick_valid ? SRC_WAKE : source_e'(source_bits);
   end
 
-  assign queued_ctx_valid = wake_pick_valid || other_pick_valid;
+  // Keep admissions and verdicts in arrival order, so that requests that meet
+  // on a conflict entry are decided in the order they came
+  assign order_push_admit   = admit_valid && !(direct_take && direct_source == SRC_ADMIT);
+  assign order_push_verdict = verdict_valid && !(direct_take && direct_source == SRC_VERDICT);
+
+  ukv_ctx_order u_order (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (order_push_admit),
+      .first_ctx   (admit_ctx),
+      .second_valid(order_push_verdict),
+      .second_ctx  (verdict.ctx),
+      .head_valid  (order_valid),
+      .head_ctx    (order_ctx),
+      .pop         (take && order_pick)
+  );
+
+  // Share the cycles between the queue and the rotation when both wait,
+  // after any wake-up
+  assign order_pick = !wake_pick_valid && order_valid && (!other_pick_valid || order_turn_q);
+  assign rotate_pick_valid = wake_pick_valid || (other_pick_valid && !order_pick);
+  assign queued_ctx_valid = wake_pick_valid || other_pick_valid || order_valid;
 
   // Choose an arriving event, in the order of one context's events
   always_comb begin
@@ -257,20 +286,39 @@ module ukv_ctx_events
   assign pick_direct = !queued_ctx_valid && direct_valid;
   assign direct_take = take && pick_direct;
 
-  assign pick_valid  = queued_ctx_valid || direct_valid;
-  assign pick_ctx    = queued_ctx_valid ? queued_ctx : direct_ctx;
-  assign pick_source = queued_ctx_valid ? queued_source : direct_source;
+  assign pick_valid = queued_ctx_valid || direct_valid;
 
   // Take the entry of a direct admission from the port, because its conflict
   // index is written in this cycle
-  assign pick_entry = queued_ctx_valid ? queued_entry :
-      (direct_source == SRC_ADMIT) ? admit_entry : ctx_entry[direct_ctx];
+  always_comb begin
+    if (order_pick) begin
+      pick_ctx    = order_ctx;
+      pick_source = pend_admit[order_ctx] ? SRC_ADMIT : SRC_VERDICT;
+      pick_entry  = ctx_entry[order_ctx];
+    end else if (rotate_pick_valid) begin
+      pick_ctx    = queued_ctx;
+      pick_source = queued_source;
+      pick_entry  = queued_entry;
+    end else begin
+      pick_ctx    = direct_ctx;
+      pick_source = direct_source;
+      pick_entry  = (direct_source == SRC_ADMIT) ? admit_entry : ctx_entry[direct_ctx];
+    end
+  end
 
   // Clear the pending bit of a taken pick, in every source because a context
   // has one pending event
+  always_comb begin
+    order_clear = '0;
+    if (take && order_pick) begin
+      order_clear[order_ctx] = 1'b1;
+    end
+  end
+
   for (genvar group = 0; group < GROUPS; group++) begin : g_clear
     assign clear[group*GROUP_SIZE+:GROUP_SIZE] =
-        (take && group_grant[group]) ? local_grant[group] : '0;
+        ((take && rotate_pick_valid && group_grant[group]) ? local_grant[group] : '0) |
+        order_clear[group*GROUP_SIZE+:GROUP_SIZE];
   end
 
   // Set the pending bit of an arriving event that is not taken directly
@@ -281,10 +329,10 @@ module ukv_ctx_events
     pend_done_next    = pend_done & ~clear;
     pend_expire_next  = pend_expire & ~clear;
     pend_wake_next    = pend_wake & ~clear;
-    if (admit_valid && !(direct_take && direct_source == SRC_ADMIT)) begin
+    if (order_push_admit) begin
       pend_admit_next[admit_ctx] = 1'b1;
     end
-    if (verdict_valid && !(direct_take && direct_source == SRC_VERDICT)) begin
+    if (order_push_verdict) begin
       pend_verdict_next[verdict.ctx] = 1'b1;
     end
     if (lock_valid && !(direct_take && direct_source == SRC_LOCK)) begin
@@ -299,8 +347,7 @@ module ukv_ctx_events
     if (wake_valid) begin
       pend_wake_next[wake_ctx] = 1'b1;
     end
-    pend_other_next = pend_admit_next | pend_verdict_next | pend_lock_next | pend_done_next |
-        pend_expire_next;
+    pend_other_next = pend_lock_next | pend_done_next | pend_expire_next;
   end
 
   // Keep the pending bits, the pending groups and the places after the last
@@ -316,6 +363,7 @@ module ukv_ctx_events
       group_other_q <= '0;
       group_wake_q  <= '0;
       group_above_q <= '1;
+      order_turn_q  <= 1'b1;
       for (int group = 0; group < GROUPS; group++) begin
         local_above_q[group] <= '1;
       end
@@ -330,7 +378,10 @@ module ukv_ctx_events
         group_other_q[group] <= pend_other_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
         group_wake_q[group]  <= pend_wake_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
       end
-      if (take && !wake_pick_valid && other_pick_valid) begin
+      if (take && order_pick) begin
+        order_turn_q <= 1'b0;
+      end else if (take && !wake_pick_valid && other_pick_valid) begin
+        order_turn_q  <= 1'b1;
         group_above_q <= group_other_below;
         for (int group = 0; group < GROUPS; group++) begin
           if (group_other_grant[group]) begin

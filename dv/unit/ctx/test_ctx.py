@@ -22,9 +22,7 @@ TESTS = [
     "test_case_pipe_wake_lost",
     "test_case_pipe_wake_owner",
     "test_case_pipe_wake_twice",
-    pytest.param("test_random_arrival_order", marks=pytest.mark.xfail(
-        strict=True, reason="the event picker rotates over contexts, so a PUT can be decided before an "
-                            "earlier PUT on its entry whose admit waits for its turn")),
+    "test_random_arrival_order",
 ]
 RECOVERY_TESTS = [
     "test_recover_get",
