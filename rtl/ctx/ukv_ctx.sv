@@ -25,6 +25,8 @@ module ukv_ctx
     $error("ukv_ctx: TABLES must be 1 or %0d", NUM_TABLES);
   end
 
+  localparam int unsigned BASE_HIGH_W = ADDR_W - LINE_SHIFT - GEOM_MAX;
+
   // Per-context storage. The admission fields and the candidate are in RAMs
   // read in S0; the control state, which reset clears, the chain links and
   // the conflict index of each context, which the event pick needs every
@@ -84,8 +86,11 @@ module ukv_ctx
   verdict_t                     s2_verdict;
   lock_evt_t                    s2_lock;
   logic      [      ADDR_W-1:0] s2_bucket_addr;
-  logic      [ADDR_W-LINE_SHIFT-1:0] s2_table_base;
-  logic      [      GEOM_MAX-1:0] s2_index_mask;
+  logic      [      GEOM_MAX:0] s2_index_sum;
+  logic      [ BASE_HIGH_W-1:0] s2_base_high;
+  logic      [ BASE_HIGH_W-1:0] s2_base_high_inc;
+  logic      [      SPAN_W-1:0] s2_span;
+  logic      [      SPAN_W-1:0] s2_jitter_mask;
   update_t                      s2_update;
 
   logic                         s3_valid;
@@ -352,7 +357,7 @@ module ukv_ctx
     s1_entry  <= s0_entry;
   end
 
-  // Select the table descriptor in S1 and add the bucket index in S2
+  // Select the table descriptor
   logic [ADDR_W-LINE_SHIFT-1:0] s1_table_base;
   logic [        GEOM_MAX-1:0] s1_index_mask;
 
@@ -364,6 +369,34 @@ module ukv_ctx
     assign s1_index_mask = tbl_mask_q[s1_info.table_id];
   end
 
+  // Add the bucket index to the low base bits and increment the high base
+  // bits in S1. S2 only selects the high bits by the carry, so no carry
+  // chain lies in front of the decision.
+  logic [     GEOM_MAX:0] s1_index_sum;
+  logic [BASE_HIGH_W-1:0] s1_base_high;
+  logic [BASE_HIGH_W-1:0] s1_base_high_inc;
+
+  assign s1_index_sum = {1'b0, s1_table_base[GEOM_MAX-1:0]} +
+      {1'b0, s1_info.hash[GEOM_MAX-1:0] & s1_index_mask};
+  assign s1_base_high = s1_table_base[ADDR_W-LINE_SHIFT-1:GEOM_MAX];
+  assign s1_base_high_inc = s1_base_high + 1'b1;
+
+  // Scale the backoff span by the verdict's attempt count. The span and the
+  // jitter mask are registered, so S2 only adds the jitter.
+  logic [ATTEMPT_W-1:0] s1_attempt;
+  logic [ATTEMPT_W-1:0] s1_shift;
+  logic [   SPAN_W-1:0] s1_span;
+  logic [   SPAN_W-1:0] s1_jitter_mask;
+
+  always_comb begin
+    s1_attempt = (verdict_data.attempt == '0) ? ATTEMPT_W'(1) : verdict_data.attempt;
+    s1_shift   = s1_attempt - 1'b1;
+    if ({1'b0, s1_shift} > backoff_max_q) begin
+      s1_shift = backoff_max_q[ATTEMPT_W-1:0];
+    end
+    s1_span        = SPAN_W'(backoff_base_q) << s1_shift;
+    s1_jitter_mask = (s1_span == '0) ? '0 : s1_span - 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -384,13 +417,17 @@ module ukv_ctx
     s2_entry_data  <= s1_entry_data;
     s2_verdict     <= verdict_data;
     s2_lock        <= lock_data;
-    s2_table_base  <= s1_table_base;
-    s2_index_mask  <= s1_index_mask;
+    s2_index_sum   <= s1_index_sum;
+    s2_base_high   <= s1_base_high;
+    s2_base_high_inc <= s1_base_high_inc;
+    s2_span        <= s1_span;
+    s2_jitter_mask <= s1_jitter_mask;
   end
 
   // Bucket address, table base plus (hash AND (2^geometry - 1)) lines
   assign s2_bucket_addr = {
-    s2_table_base + (ADDR_W - LINE_SHIFT)'(s2_info.hash[GEOM_MAX-1:0] & s2_index_mask),
+    s2_index_sum[GEOM_MAX] ? s2_base_high_inc : s2_base_high,
+    s2_index_sum[GEOM_MAX-1:0],
     LINE_SHIFT'(0)
   };
 
@@ -417,8 +454,8 @@ module ukv_ctx
       .verdict     (s2_verdict),
       .lock_evt    (s2_lock),
       .bucket_addr (s2_bucket_addr),
-      .backoff_base(backoff_base_q),
-      .backoff_max (backoff_max_q),
+      .span        (s2_span),
+      .jitter_mask (s2_jitter_mask),
       .error_budget(error_budget_q),
       .lfsr        (lfsr),
       .update      (s2_update)

@@ -16,8 +16,8 @@ module ukv_ctx_decide
     input verdict_t                     verdict,
     input lock_evt_t                    lock_evt,
     input logic      [      ADDR_W-1:0] bucket_addr,
-    input logic      [            15:0] backoff_base,
-    input logic      [             3:0] backoff_max,
+    input logic      [      SPAN_W-1:0] span,
+    input logic      [      SPAN_W-1:0] jitter_mask,
     input logic      [ERR_BUDGET_W-1:0] error_budget,
     input logic      [      LFSR_W-1:0] lfsr,
 
@@ -29,30 +29,17 @@ module ukv_ctx_decide
   logic                   is_put;
   logic [OBJ_LINES_W-1:0] new_lines;
   logic                   restart_left;
-  logic [  ATTEMPT_W-1:0] attempt;
-  logic [  ATTEMPT_W-1:0] shift;
-  logic [     SPAN_W-1:0] span;
-  logic [     SPAN_W-1:0] jitter;
   logic [    DELAY_W-1:0] delay;
 
-  // The payloads carry their context again, and the jitter needs only the
-  // span's width
+  // The payloads carry their context again, the attempt count has scaled the
+  // span in S1, and the jitter needs only the span's width
   /* verilator lint_off UNUSEDSIGNAL */
   logic                 unused_fields;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_fields = ^{verdict.ctx, lock_evt.ctx, lfsr[LFSR_W-1:SPAN_W]};
+  assign unused_fields = ^{verdict.ctx, verdict.attempt, lock_evt.ctx, lfsr[LFSR_W-1:SPAN_W]};
 
-  // Compute the backoff delay
-  always_comb begin
-    attempt = (verdict.attempt == '0) ? ATTEMPT_W'(1) : verdict.attempt;
-    shift   = attempt - 1'b1;
-    if ({1'b0, shift} > backoff_max) begin
-      shift = backoff_max[ATTEMPT_W-1:0];
-    end
-    span   = SPAN_W'(backoff_base) << shift;
-    jitter = (span == '0) ? '0 : (lfsr[SPAN_W-1:0] & (span - 1'b1));
-    delay  = DELAY_W'(span) + DELAY_W'(jitter);
-  end
+  // Add the jitter to the backoff span
+  assign delay = DELAY_W'(span) + DELAY_W'(lfsr[SPAN_W-1:0] & jitter_mask);
 
   // A build without PUT has no PUT request past admission, so every PUT branch
   // below folds away

@@ -240,15 +240,17 @@ module ukv_ctx_events
   assign order_push_verdict = verdict_valid && !(direct_take && direct_source == SRC_VERDICT);
 
   ukv_ctx_order u_order (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .first_valid (order_push_admit),
-      .first_ctx   (admit_ctx),
-      .second_valid(order_push_verdict),
-      .second_ctx  (verdict.ctx),
-      .head_valid  (order_valid),
-      .head_ctx    (order_ctx),
-      .pop         (take && order_pick)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .first_arrive (admit_valid),
+      .first_push   (order_push_admit),
+      .first_ctx    (admit_ctx),
+      .second_arrive(verdict_valid),
+      .second_push  (order_push_verdict),
+      .second_ctx   (verdict.ctx),
+      .head_valid   (order_valid),
+      .head_ctx     (order_ctx),
+      .pop          (take && order_pick)
   );
 
   // Share the cycles between the queue and the rotation when both wait,

@@ -6,10 +6,13 @@ module ukv_ctx_order
     input logic clk,
     input logic rst_n,
 
-    // Arrivals of one cycle, the first queued ahead of the second
-    input logic             first_valid,
+    // Arrivals of one cycle, the first ahead of the second, and whether each
+    // is queued or was taken past the queue
+    input logic             first_arrive,
+    input logic             first_push,
     input logic [CTX_W-1:0] first_ctx,
-    input logic             second_valid,
+    input logic             second_arrive,
+    input logic             second_push,
     input logic [CTX_W-1:0] second_ctx,
 
     // Oldest arrival
@@ -20,35 +23,31 @@ module ukv_ctx_order
 
   // A context waits here at most once, so the queue is a list linked
   // through the contexts
-  logic [CTX_W-1:0] next_q[NUM_CTX];
+  logic [CTX_W-1:0] next_q   [NUM_CTX];
   logic [CTX_W-1:0] tail_q;
   logic [  CTX_W:0] count;
-  logic             lead_valid;
-  logic [CTX_W-1:0] lead_ctx;
-  logic [CTX_W-1:0] last_ctx;
-  logic             pair;
   logic             keep;
-
-  // Order the arrivals of this cycle
-  assign lead_valid = first_valid || second_valid;
-  assign lead_ctx   = first_valid ? first_ctx : second_ctx;
-  assign last_ctx   = second_valid ? second_ctx : first_ctx;
-  assign pair       = first_valid && second_valid;
-
-  // Whether an older entry stays after the pop
-  assign keep       = (count != '0) && !(pop && count == (CTX_W + 1)'(1));
+  logic [CTX_W-1:0] lead_ctx;
 
   assign head_valid = count != '0;
 
-  // Link the arrivals behind the tail
+  // Whether an older entry stays after the pop
+  assign keep = (count != '0) && !(pop && count == (CTX_W + 1)'(1));
+
+  // Link every arrival behind the tail, whether or not it is queued, to keep
+  // the pick out of the link decode. An arrival is taken past the queue only
+  // while the queue is empty, and then the old tail and the arrival's own
+  // link are not read before they are written again.
   always_ff @(posedge clk) begin
-    if (pair) begin
+    if (first_arrive && second_arrive) begin
       next_q[first_ctx] <= second_ctx;
     end
-    if (lead_valid && keep) begin
-      next_q[tail_q] <= lead_ctx;
+    if (first_arrive || second_arrive) begin
+      next_q[tail_q] <= first_arrive ? first_ctx : second_ctx;
     end
   end
+
+  assign lead_ctx = first_push ? first_ctx : second_ctx;
 
   // Advance the head, the tail and the count
   always_ff @(posedge clk) begin
@@ -58,16 +57,16 @@ module ukv_ctx_order
       count    <= '0;
     end else begin
       if (!keep) begin
-        if (lead_valid) begin
+        if (first_push || second_push) begin
           head_ctx <= lead_ctx;
         end
       end else if (pop) begin
         head_ctx <= next_q[head_ctx];
       end
-      if (lead_valid) begin
-        tail_q <= last_ctx;
+      if (first_arrive || second_arrive) begin
+        tail_q <= second_arrive ? second_ctx : first_ctx;
       end
-      count <= count + (CTX_W + 1)'(lead_valid) + (CTX_W + 1)'(pair) - (CTX_W + 1)'(pop);
+      count <= count + (CTX_W + 1)'(first_push) + (CTX_W + 1)'(second_push) - (CTX_W + 1)'(pop);
     end
   end
 

@@ -31,12 +31,16 @@ module ukv_ctx_wheel
   logic                    head_expires;
   logic                    head_requeue;
   logic                    pop;
+  logic [WHEEL_SLOT_W-1:0] insert_slot;
+  logic [WHEEL_SLOT_W-1:0] requeue_slot;
   logic                    put_valid;
   logic [       CTX_W-1:0] put_ctx;
   logic [WHEEL_SLOT_W-1:0] put_slot;
   logic [    ROUNDS_W-1:0] put_rounds;
   logic                    put_due;
   logic                    put_list;
+  logic                    put_busy;
+  logic [       CTX_W-1:0] put_tail;
   logic                    take;
   logic [       CTX_W-1:0] take_head;
   logic [       CTX_W-1:0] take_tail;
@@ -53,15 +57,23 @@ module ukv_ctx_wheel
   assign expire_ctx   = due_head;
 
   // Choose the insertion, a new backoff wins over a requeue
+  assign insert_slot  = now + insert_delay[WHEEL_SLOT_W-1:0];
+  assign requeue_slot = home[due_head];
   assign put_valid    = insert_valid || head_requeue;
   assign put_ctx      = insert_valid ? insert_ctx : due_head;
-  assign put_slot     = insert_valid ? now + insert_delay[WHEEL_SLOT_W-1:0] : home[due_head];
+  assign put_slot     = insert_valid ? insert_slot : requeue_slot;
   assign put_rounds   = insert_valid ? insert_delay[DELAY_W-1:WHEEL_SLOT_W] : head_rounds - 1'b1;
 
   // An insertion into the slot being taken joins the due list, because this
   // visit of the slot already counts for it
-  assign put_due      = put_valid && (put_slot == now);
+  assign put_due      = insert_valid ? (insert_delay[WHEEL_SLOT_W-1:0] == '0) :
+      (head_requeue && requeue_slot == now);
   assign put_list     = put_valid && !put_due;
+
+  // Read the list state of both candidate slots and choose afterwards, which
+  // keeps the choice out of the slot reads that the link write waits for
+  assign put_busy     = insert_valid ? slot_busy[insert_slot] : slot_busy[requeue_slot];
+  assign put_tail     = insert_valid ? slot_tail[insert_slot] : slot_tail[requeue_slot];
 
   // Take the current slot
   assign take         = slot_busy[now];
@@ -109,8 +121,8 @@ module ukv_ctx_wheel
 
     // Append the insertion to its slot list
     if (put_list) begin
-      if (slot_busy[put_slot]) begin
-        link[slot_tail[put_slot]] <= put_ctx;
+      if (put_busy) begin
+        link[put_tail] <= put_ctx;
       end else begin
         slot_head[put_slot] <= put_ctx;
       end
