@@ -355,8 +355,8 @@ models in ``rtl/ram/models/`` are shapes the wrappers can select and are not
 used by the current sizes.
 
 The large flop arrays are the per-context control state of ``ukv_ctx``
-(phase, flags and error restart count, chain link, conflict index, six
-pending bitmaps), the conflict flags (3 x 256), the backoff wheel (two 256 x 7
+(phase, flags and error restart count, chain link, arrival queue link,
+conflict index, six pending bitmaps), the conflict flags (3 x 256), the backoff wheel (two 256 x 7
 slot lists and per-context link, rounds and home slot), the per-context
 decision state of ``ukv_val``, the 16 lock slots, the 256-slot tag table and
 per-context command state of ``ukv_rd``, the 32 x 32 dependency and age
@@ -451,11 +451,12 @@ command outstanding.
    * - Stage
      - Work
    * - pick
-     - Takes a wake-up first (lowest context), otherwise rotates over the
-       contexts with a pending admit, verdict, lock event, done or expiry. A
-       context has one pending event at most. When no pending bit is set, an
-       event arriving in this cycle is taken directly and its pending bit is
-       not set. The conflict index of the pick comes from per-context flops
+     - Takes a wake-up first (lowest context). Otherwise it alternates between
+       the head of the arrival queue, which holds the pending admits and
+       verdicts, and a rotation over the contexts with a pending lock event,
+       done or expiry. A context has one pending event at most. When nothing
+       is pending, an event arriving in this cycle is taken directly and is
+       not queued. The conflict index of the pick comes from per-context flops
    * - S0
      - Holds the event while an older event on the same conflict entry (hash
        bits 7:0) is in S1, S2 or S3. Events of one context share its entry,
@@ -463,12 +464,13 @@ command outstanding.
        payload RAMs, the admission fields and the candidate as the event
        leaves
    * - S1
-     - Takes the admission fields and the candidate from their RAMs and
-       selects the table's base and index mask
+     - Takes the admission fields and the candidate from their RAMs, selects
+       the table's base and index mask and forms the bucket address, table
+       base plus (hash AND (2^geometry - 1)) times 64. Scales the backoff
+       span by the verdict's attempt count
    * - S2
-     - Reads phase, flags and chain link, forms the bucket address, table
-       base plus (hash AND (2^geometry - 1)) times 64, and computes the
-       update in ``ukv_ctx_decide``
+     - Reads phase, flags and chain link, adds the jitter to the backoff span
+       and computes the update in ``ukv_ctx_decide``
    * - S3
      - Writes the context and the conflict entry, and emits the read, lock
        and response commands, a backoff, a wake-up and a free
@@ -482,15 +484,24 @@ younger event instead of forwarding the older one's result, so the candidate
 RAM, written in S3, is read in S0 only after every older event of the context
 has written it.
 
-The pick works on 16 groups of 8 contexts. Flops keep, for each group,
-whether it has a pending wake-up and whether it has another pending event;
-they are written from the next state of the pending bits. Within every group a
-context is picked at once (the lowest wake-up, or the next other event after
-the group's last grant), and a group is picked among the pending groups (the
-lowest for a wake-up, otherwise the next after the last group granted). Each
-group also selects the conflict index and source of its pick, so that no
-priority chain or select spans all 128 contexts. The grant clears the
-pending bit of the context in every source.
+Admissions and verdicts are decided in the order they arrive, so that
+requests that meet on a conflict entry are decided in arrival order. Those
+that are not taken directly wait in the arrival queue, a list linked through
+the contexts (a next pointer per context, a head and a tail), which takes the
+admission ahead of a verdict of the same cycle. When both the queue and the
+rotation have an event, they take turns. The checker asserts that the queue
+holds exactly the contexts with a pending admit or verdict and that no admit
+or verdict is taken ahead of its head.
+
+The rotation works on 16 groups of 8 contexts. Flops keep, for each group,
+whether it has a pending wake-up and whether it has a pending lock event, done
+or expiry. They are written from the next state of the pending bits. Within
+every group a context is picked at once (the lowest wake-up, or the next
+rotating event after the group's last grant), and a group is picked among the
+pending groups (the lowest for a wake-up, otherwise the next after the last
+group granted). Each group also selects the conflict index and source of its
+pick, so that no priority chain or select spans all 128 contexts. The grant
+clears the pending bit of the context in every source.
 
 The settings the pipeline uses (table bases and index masks, backoff,
 ``ERROR_BUDGET``) are registered at the unit's edge, so a change reaches
@@ -660,9 +671,12 @@ cycle. An insertion goes to slot now + delay mod 256 with delay div 256 rounds
 left. A visited slot moves its list onto a due list, whose head expires when
 its rounds are zero and otherwise goes back to its home slot with one round
 less. One context expires per cycle, and a new insertion wins over a requeue.
-The delay is span plus jitter, where span is ``BACKOFF_BASE`` shifted left by
-min(attempt - 1, ``BACKOFF_MAX``) and the jitter is a 32-bit Galois LFSR ANDed
-with span - 1. The LFSR steps once per backoff.
+The slot lists of both candidates are read side by side and the insertion is
+chosen afterwards, to keep that choice out of the slot reads in front of the
+link write. The delay is span plus jitter, where span is ``BACKOFF_BASE``
+shifted left by min(attempt - 1, ``BACKOFF_MAX``) and the jitter is a 32-bit
+Galois LFSR ANDed with span - 1. Span and span - 1 are formed in S1 and the
+jitter is added in S2. The LFSR steps once per backoff.
 
 ``ukv_ctx`` counts ``RESP_*`` when it issues a response, ``LOCKED_PATH`` at
 ``VD_FALLBACK`` and ``CONFLICT_WAIT`` at each append. With the response it
