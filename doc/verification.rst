@@ -348,7 +348,7 @@ before an earlier writer of its full hash. Wake-ups are checked against the
 model's chain, which is then in arrival order. The check runs in every
 directed ``ukv_ctx`` test and in ``test_random_arrival_order``. The other
 random tests and the reset test run without it, so that they keep checking
-exactly what they checked before.
+what they checked before.
 
 Cover points
 ------------
