@@ -290,8 +290,9 @@ module ukv_ctx_events
 
   assign pick_valid = queued_ctx_valid || direct_valid;
 
-  // Take the entry of a direct admission from the port, because its conflict
-  // index is written in this cycle
+  // Pick the queue head, the rotation or an arriving event. A direct
+  // admission takes its entry from the port, because its conflict index is
+  // written in this cycle.
   always_comb begin
     if (order_pick) begin
       pick_ctx    = order_ctx;
