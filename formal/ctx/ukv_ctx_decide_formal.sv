@@ -1,0 +1,85 @@
+// Conflict entry ownership formal harness
+
+module ukv_ctx_decide_formal
+  import ukv_pkg::*;
+  import ukv_ctx_pkg::*;
+(
+    input source_e                source,
+    input logic      [CTX_W-1:0]  ctx,
+    input ctx_info_t              info,
+    input ctx_ctrl_t              ctrl,
+    input ctx_data_t              data,
+    input logic      [CTX_W-1:0]  next,
+    input entry_t                 entry,
+    input verdict_t               verdict,
+    input lock_evt_t              lock_evt,
+    input logic      [ADDR_W-1:0] bucket_addr,
+    input logic      [      15:0] backoff_base,
+    input logic      [       3:0] backoff_max,
+    input logic      [LFSR_W-1:0] lfsr
+);
+
+  update_t update;
+  entry_t  entry_after;
+  logic    entry_mine;
+
+  ukv_ctx_decide u_decide (
+      .source      (source),
+      .ctx         (ctx),
+      .info        (info),
+      .ctrl        (ctrl),
+      .data        (data),
+      .next        (next),
+      .entry       (entry),
+      .verdict     (verdict),
+      .lock_evt    (lock_evt),
+      .bucket_addr (bucket_addr),
+      .backoff_base(backoff_base),
+      .backoff_max (backoff_max),
+      .lfsr        (lfsr),
+      .update      (update)
+  );
+
+  assign entry_after = update.entry_we ? update.entry : entry;
+  assign entry_mine = entry.flags.owned && entry.fields.owner == ctx;
+
+  // Environment: the invariants that the context table keeps between events, checked there in
+  // simulation. An owner is the recorded owner of its entry, owned and handoff exclude each
+  // other, and only the head of a chain on an unowned entry is woken. The decision treats an
+  // undefined source code as a wake-up, so the source is held to the defined codes.
+  always_comb begin
+    assume (source <= SRC_WAKE);
+    if (ctrl.owner) begin
+      assume (entry_mine);
+    end
+    assume (!(entry.flags.owned && entry.flags.handoff));
+    if (source == SRC_WAKE) begin
+      assume (entry.flags.chain && !entry.flags.owned && entry.fields.head == ctx);
+    end
+  end
+
+  // Properties
+  always_comb begin
+    // An owned entry is never taken over by another context
+    if (update.entry_we && update.entry.flags.owned && entry.flags.owned) begin
+      assert (update.entry.fields.owner == entry.fields.owner);
+    end
+
+    // A context carries the owner flag only while the entry records it as owner
+    if (update.ctrl.owner) begin
+      assert (entry_after.flags.owned && entry_after.fields.owner == ctx);
+    end
+
+    // Ownership never ends on the entry alone
+    if (entry_mine && !entry_after.flags.owned) begin
+      assert (!update.ctrl.owner);
+    end
+  end
+
+  // Reachability
+  always_comb begin
+    cover (source == SRC_WAKE && update.ctrl.owner);
+    cover (source == SRC_LOCK && ctrl.owner && !update.ctrl.owner && update.wake);
+  end
+
+endmodule

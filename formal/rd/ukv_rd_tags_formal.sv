@@ -1,0 +1,138 @@
+// Read tag slot formal harness
+
+module ukv_rd_tags_formal
+  import ukv_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   alloc_valid,
+    input logic                   end_valid,
+    input logic [READ_SLOT_W-1:0] end_slot,
+    input logic                   timeout_valid,
+    input logic [READ_SLOT_W-1:0] timeout_slot,
+    input logic                   release_valid,
+    input logic [READ_SLOT_W-1:0] release_slot,
+    input logic [READ_SLOT_W-1:0] watch_in
+);
+
+  logic                   pick_valid;
+  logic [READ_SLOT_W-1:0] pick_slot;
+  logic [READ_SLOT_W-1:0] watch;
+  logic                   watch_pending;
+  logic                   watch_quarantined;
+
+  // Look up the watched slot on the sweep port
+  ukv_rd_tags u_tags (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pick_valid       (pick_valid),
+      .pick_slot        (pick_slot),
+      .pick_gen_bits    (),
+      .alloc_valid      (alloc_valid),
+      .alloc_slot       (pick_slot),
+      .alloc_ctx        ('0),
+      .alloc_first      (1'b0),
+      .alloc_end_line   ('0),
+      .alloc_to_buffer  (1'b0),
+      .cpl_slot         (watch),
+      .cpl_pending      (),
+      .cpl_gen_bits     (),
+      .cpl_ctx          (),
+      .cpl_first        (),
+      .cpl_end_line     (),
+      .cpl_to_buffer    (),
+      .sweep_slot       (watch),
+      .sweep_pending    (watch_pending),
+      .sweep_quarantined(watch_quarantined),
+      .sweep_gen_bits   (),
+      .sweep_ctx        (),
+      .sweep_first      (),
+      .end_valid        (end_valid),
+      .end_slot         (end_slot),
+      .timeout_valid    (timeout_valid),
+      .timeout_slot     (timeout_slot),
+      .release_valid    (release_valid),
+      .release_slot     (release_slot)
+  );
+
+  // Start in reset
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // Pick the watched slot during reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch <= watch_in;
+    end
+  end
+
+  // Follow the watched slot: out from allocation until its end or release
+  logic watch_alloc;
+  logic watch_end;
+  logic watch_timeout;
+  logic watch_release;
+  logic watch_out;
+  logic watch_expired;
+
+  assign watch_alloc = alloc_valid && pick_slot == watch;
+  assign watch_end = end_valid && end_slot == watch;
+  assign watch_timeout = timeout_valid && timeout_slot == watch;
+  assign watch_release = release_valid && release_slot == watch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_out <= 1'b0;
+      watch_expired <= 1'b0;
+    end else if (watch_alloc) begin
+      watch_out <= 1'b1;
+      watch_expired <= 1'b0;
+    end else if (watch_timeout) begin
+      watch_expired <= 1'b1;
+    end else if (watch_end || watch_release) begin
+      watch_out <= 1'b0;
+      watch_expired <= 1'b0;
+    end
+  end
+
+  // Environment: the issue stage takes only the offered slot, a read ends or times out only
+  // while pending, and the sweep releases only a quarantined slot
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+    if (alloc_valid) begin
+      assume (pick_valid);
+    end
+    if (watch_end || watch_timeout) begin
+      assume (watch_out && !watch_expired && !(watch_end && watch_timeout));
+    end
+    if (watch_release) begin
+      assume (watch_out && watch_expired);
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (started && rst_n) begin
+      // A slot is handed out only while free
+      if (watch_alloc) begin
+        assert (!watch_out);
+      end
+
+      // The table agrees on which slots are out
+      assert ((watch_pending || watch_quarantined) == watch_out);
+      assert (watch_quarantined == watch_expired);
+    end
+  end
+
+  // Reachability
+  always_comb begin
+    if (started && rst_n) begin
+      cover (watch_alloc && watch == READ_SLOT_W'(17));
+    end
+  end
+
+endmodule
