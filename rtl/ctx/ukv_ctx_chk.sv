@@ -95,6 +95,8 @@ module ukv_ctx_chk
   logic [NUM_CTX-1:0] owner_bad;
   logic [NUM_CTX-1:0] lost;
   logic [7:0] wait_count[NUM_CONFLICT];
+  logic [7:0] owner_count[NUM_CONFLICT];
+  logic [NUM_CONFLICT-1:0] owners_many;
   logic [NUM_CONFLICT-1:0] chain_bad;
   logic [NUM_CONFLICT-1:0] flags_bad;
 
@@ -162,7 +164,8 @@ module ukv_ctx_chk
   // Evaluate the per-context and per-entry invariants
   always_comb begin
     for (int entry = 0; entry < NUM_CONFLICT; entry++) begin
-      wait_count[entry] = '0;
+      wait_count[entry]  = '0;
+      owner_count[entry] = '0;
     end
     for (int index = 0; index < NUM_CTX; index++) begin
       logic [CONFLICT_W-1:0] entry;
@@ -185,8 +188,12 @@ module ukv_ctx_chk
       if (ctrl[index].phase == PH_WAIT) begin
         wait_count[entry] = wait_count[entry] + 1'b1;
       end
+      if (ctrl[index].owner) begin
+        owner_count[entry] = owner_count[entry] + 1'b1;
+      end
     end
     for (int entry = 0; entry < NUM_CONFLICT; entry++) begin
+      owners_many[entry] = owner_count[entry] > 8'd1;
       chain_bad[entry] = (wait_count[entry] != '0) != entry_chain[entry];
       flags_bad[entry] = (entry_chain[entry] && !(entry_owned[entry] || entry_handoff[entry])) ||
           (entry_owned[entry] && entry_handoff[entry]) ||
@@ -275,6 +282,30 @@ module ukv_ctx_chk
       s3_valid && s3_update.entry_we && s3_update.entry.flags.owned && shadow_owned[s3_entry]
       |-> s3_update.entry.fields.owner == shadow_owner[s3_entry])
   else $error("entry %0d taken over while owned", s3_entry);
+
+  a_one_owner_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) owners_many == '0)
+  else $error("two contexts own one conflict entry: %h", owners_many);
+
+  // Each decision keeps the owner of an owned entry and moves the owner flag with the entry
+  a_decide_no_takeover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.entry_we && s2_update.entry.flags.owned && s2_entry_data.flags.owned
+      |-> s2_update.entry.fields.owner == s2_entry_data.fields.owner)
+  else $error("decision hands owned entry %0d to context %0d", s2_entry, s2_ctx);
+
+  a_decide_owner_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.ctrl.owner |->
+      (s2_update.entry_we ? s2_update.entry.flags.owned && s2_update.entry.fields.owner == s2_ctx
+                          : s2_entry_data.flags.owned && s2_entry_data.fields.owner == s2_ctx))
+  else $error("context %0d keeps the owner flag without owning entry %0d", s2_ctx, s2_entry);
+
+  a_decide_owner_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.entry_we && s2_entry_data.flags.owned &&
+      s2_entry_data.fields.owner == s2_ctx && !s2_update.entry.flags.owned |-> !s2_update.ctrl.owner)
+  else $error("entry %0d freed while context %0d keeps the owner flag", s2_entry, s2_ctx);
 
   a_owner_recorded :
   assert property (@(posedge clk) disable iff (!rst_n) owner_bad == '0)

@@ -15,6 +15,8 @@ module ukv_lock_chk
     input logic      [ $clog2(NUM_CTX):0]            queue_count,
     input logic      [NUM_LOCK_SLOTS-1:0]            slot_owned,
     input logic      [NUM_LOCK_SLOTS-1:0][CTX_W-1:0] slot_owner,
+    input logic      [NUM_LOCK_SLOTS-1:0][LINE_ADDR_W-1:0] slot_line_addr,
+    input logic      [NUM_LOCK_SLOTS-1:0][TABLE_W-1:0] slot_table,
     input logic      [NUM_LOCK_SLOTS-1:0]            slot_wr_done,
     input logic                                      wr_done_valid,
     input logic                                      tx_valid,
@@ -44,6 +46,31 @@ module ukv_lock_chk
 
   a_one_slot_per_ctx :
   assert property (@(posedge clk) disable iff (!rst_n) !owner_twice);
+
+  // Find two slots that hold or wait for one object; a slot kept after a restart holds none
+  logic [NUM_LOCK_SLOTS-1:0] holding;
+  logic object_twice;
+
+  assign holding = slot_owned & ~(slot_cmd_ready & ~slot_held);
+
+  always_comb begin
+    object_twice = 1'b0;
+    for (int first = 0; first < NUM_LOCK_SLOTS; first++) begin
+      for (int second = first + 1; second < NUM_LOCK_SLOTS; second++) begin
+        if (holding[first] && holding[second] && slot_line_addr[first] == slot_line_addr[second] &&
+            slot_table[first] == slot_table[second]) begin
+          object_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_slot_per_object :
+  assert property (@(posedge clk) disable iff (!rst_n) !object_twice);
+
+  // A command reaches at most one slot
+  a_cmd_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_cmd_valid));
 
   // Only a first acquire may arrive for a context without a slot
   a_cmd_has_slot :
@@ -104,6 +131,8 @@ bind ukv_lock ukv_lock_chk u_lock_chk (
     .queue_count   (queue_count),
     .slot_owned    (slot_owned),
     .slot_owner    (slot_owner),
+    .slot_line_addr(slot_cas_line_addr),
+    .slot_table    (slot_table),
     .slot_wr_done  (slot_wr_done),
     .wr_done_valid (wrcmd.done_valid),
     .tx_valid      (txreq.valid),

@@ -10,6 +10,7 @@ module ukv_txq_chk
     parameter  int unsigned HCNT_W     = CRED_H_W + 4,
     parameter  int unsigned DCNT_W     = CRED_D_W + 4,
     parameter  int unsigned LIVE_BOUND = 320,
+    parameter  int unsigned START_BOUND = 24,
     localparam int unsigned ENTRIES    = NUM_P + NUM_NP + NUM_CPL,
     localparam int unsigned IDX_W      = $clog2(ENTRIES),
     localparam int unsigned DNEED_W    = 9,
@@ -82,6 +83,7 @@ module ukv_txq_chk
   typedef struct packed {
     tlp_hdr_t          hdr;
     logic [BEAT_W-1:0] beats;
+    logic [IDX_W-1:0]  idx;
   } order_t;
 
   function automatic tlp_class_e class_of(input logic [IDX_W-1:0] idx);
@@ -234,7 +236,7 @@ module ukv_txq_chk
         ref_ido[commit_idx] <= accept_hdr_q.ido;
         ref_id[commit_idx] <= order_id(accept_hdr_q);
         ref_need[commit_idx] <= data_need(accept_hdr_q);
-        ref_order[commit_idx] <= '{hdr: accept_hdr_q, beats: accept_beats_q};
+        ref_order[commit_idx] <= '{hdr: accept_hdr_q, beats: accept_beats_q, idx: commit_idx};
       end
     end
   end
@@ -389,6 +391,64 @@ module ukv_txq_chk
       end
     end
   end
+
+  // Count TLPs accepted and not yet sent to their last beat
+  logic [ORDER_PTR_W+1:0] open_count_q;
+  logic [ORDER_PTR_W+1:0] open_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_count_q <= '0;
+    end else begin
+      open_count_q <= open_count_q + (ORDER_PTR_W + 2)'(accept) -
+          (ORDER_PTR_W + 2)'(out_fire && pcie_tx_eop);
+    end
+  end
+
+  always_comb begin
+    open_expected = (ORDER_PTR_W + 2)'(accept_q) + (ORDER_PTR_W + 2)'(order_count_q);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      open_expected = open_expected + (ORDER_PTR_W + 2)'(ref_waiting[entry]);
+    end
+  end
+
+  // Time the oldest waiting TLP to its first beat while it has credits and the link is ready
+  logic [ENTRIES-1:0] ref_sending;
+  logic [ENTRIES-1:0] start_due;
+  logic [$clog2(START_BOUND+1)-1:0] start_count[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_sending <= '0;
+    end else begin
+      ref_sending <= (ref_sending & ~(out_start ? (ENTRIES'(1) << order_head.idx) : '0)) | pick_vec;
+    end
+  end
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_start
+    assign start_due[entry] = pcie_tx_ready &&
+        ((ref_waiting[entry] && (ref_older[entry] & ref_waiting) == '0 && ref_credit[entry]) ||
+         ref_sending[entry]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !start_due[entry] || (out_start && order_head.idx == IDX_W'(entry))) begin
+        start_count[entry] <= '0;
+      end else if (start_count[entry] != $bits(start_count[entry])'(START_BOUND)) begin
+        start_count[entry] <= start_count[entry] + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start_count[entry] != $bits(start_count[entry])'(START_BOUND))
+    else $error("txq: oldest TLP in entry %0d not started within %0d cycles", entry, START_BOUND);
+  end
+
+  // Every accepted TLP is committed, waits, is picked and leaves exactly once
+  assert property (@(posedge clk) disable iff (!rst_n) out_fire && pcie_tx_eop |-> open_count_q != '0)
+  else $error("txq: TLP sent that was not accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) open_count_q == open_expected)
+  else $error("txq: %0d TLPs open, %0d accounted for", open_count_q, open_expected);
 
   // Pass and blocked events per cell
   logic [2:0][ 2:0] pass_event;
