@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 6
 cover: mode cover
 cover: depth 8
 

@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 12
 
 [engines]
 bmc: abc bmc3

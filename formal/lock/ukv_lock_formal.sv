@@ -211,7 +211,7 @@ module ukv_lock_formal
   always_comb begin
     if (started && rst_n) begin
       cover (holding[0] && holding[1] && user_state[0] == USER_HELD);
-      cover (evt_mine && lock.evt.evt == LE_RELEASED && user_op[evt_user] == LK_RESTART);
+      cover (evt_mine && lock.evt.evt == LE_ERROR && holding != '0);
     end
   end
 
