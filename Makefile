@@ -8,7 +8,7 @@ LINT_WAIVERS := rtl/lint/verilator.vlt
 PYTEST := $(PYTHON) -m pytest -p no:cacheprovider
 export PYTHONPATH := $(CURDIR)/dv:$(PYTHONPATH)
 
-.PHONY: ci lint lint-verilator lint-slang test test-unit test-top tables elab model formal synth pnr clean
+.PHONY: ci lint lint-verilator lint-slang test test-unit test-top tables elab model formal formal-faults synth pnr clean
 
 # Run what CI runs
 ci: lint elab test coverage formal mutants
@@ -48,10 +48,24 @@ test-top: tables
 # Protocol models, outside CI
 include model/model.mk
 
-# Bounded ordering check and cover of the transmit queue, depth in formal/txq/txq.sby
+# Formal proofs and covers, each with its engine and depth in its .sby file
+FORMAL_RUNS := txq/txq:bmc txq/txq:cover txq/txq_flow:delivery txq/txq_flow:progress txq/txq_flow:cover \
+  ctx/ctx_free:prove ctx/ctx_free:cover ctx/ctx_decide:prove ctx/ctx_decide:cover \
+  rd/rd_tags:prove rd/rd_tags:cover lock/lock:bmc lock/lock:cover
+
 formal:
-	sby -f -d build/formal/txq/bmc formal/txq/txq.sby bmc
-	sby -f -d build/formal/txq/cover formal/txq/txq.sby cover
+	@for run in $(FORMAL_RUNS); do \
+	  proof=$${run%%:*}; task=$${run##*:}; \
+	  echo "formal: $$proof $$task"; \
+	  sby -f -d build/formal/$$proof/$$task formal/$$proof.sby $$task > /dev/null || \
+	    { tail -n 20 build/formal/$$proof/$$task/logfile.txt; exit 1; }; \
+	  grep -h "summary: \(engine\|successful\|reached\)" build/formal/$$proof/$$task/logfile.txt | \
+	    sed 's/^SBY [0-9:]* //'; \
+	done
+
+# Plant each fault of formal/faults.csv in a copy of the tree and expect its proof to fail
+formal-faults:
+	$(PYTHON) scripts/formal_faults.py
 
 clean:
 	rm -rf build
