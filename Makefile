@@ -53,15 +53,10 @@ FORMAL_RUNS := txq/txq:bmc txq/txq:cover txq/txq_flow:delivery txq/txq_flow:prog
   ctx/ctx_free:prove ctx/ctx_free:cover ctx/ctx_decide:prove ctx/ctx_decide:cover \
   rd/rd_tags:prove rd/rd_tags:cover lock/lock:bmc lock/lock:cover
 
+FORMAL_JOBS ?= 2
+
 formal:
-	@for run in $(FORMAL_RUNS); do \
-	  proof=$${run%%:*}; task=$${run##*:}; \
-	  echo "formal: $$proof $$task"; \
-	  sby -f -d build/formal/$$proof/$$task formal/$$proof.sby $$task > /dev/null || \
-	    { tail -n 20 build/formal/$$proof/$$task/logfile.txt; exit 1; }; \
-	  grep -h "summary: \(engine\|successful\|reached\)" build/formal/$$proof/$$task/logfile.txt | \
-	    sed 's/^SBY [0-9:]* //'; \
-	done
+	@printf '%s\n' $(FORMAL_RUNS) | xargs -n 1 -P $(FORMAL_JOBS) bash scripts/formal_run.sh
 
 # Plant each fault of formal/faults.csv in a copy of the tree and expect its proof to fail
 formal-faults:
