@@ -187,6 +187,12 @@ in request order, and the response is always taken.
      - txq
      - valid/ready
      - One Cpl or CplD answering a host read
+   * - ``sent_bus`` (``ukv_sent_if``)
+     - top
+     - rd, lock
+     - valid only
+     - Tag of one MRd or CAS whose header the link core takes on the PCIe
+       transmit stream
    * - ``rd_cpl_bus`` (``ukv_cpl_if``)
      - rxq
      - rd
@@ -256,6 +262,17 @@ writer must bound the occupancy.
      - 128 x 144
      - 1R1W
      - 3 x ``fakeregfile_128x64``
+   * - ctx
+     - Admission fields (PUT flag, table, hash, new lines, early status),
+       38 bits without PUT
+     - 128 x 43
+     - 1R1W
+     - 1 x ``fakeregfile_128x64``
+   * - ctx
+     - Candidate and result (line address, lines, version, value length)
+     - 128 x 89
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
    * - ctx
      - Pending verdict payloads
      - 128 x 103
@@ -338,7 +355,7 @@ models in ``rtl/ram/models/`` are shapes the wrappers can select and are not
 used by the current sizes.
 
 The large flop arrays are the per-context control state of ``ukv_ctx``
-(admission fields, phase and flags, candidate and version, chain link, six
+(phase, flags and error restart count, chain link, conflict index, six
 pending bitmaps), the conflict flags (3 x 256), the backoff wheel (two 256 x 7
 slot lists and per-context link, rounds and home slot), the per-context
 decision state of ``ukv_val``, the 16 lock slots, the 256-slot tag table and
@@ -398,7 +415,8 @@ length, key bytes past the key length are zeroed, and bytes past the image are
 zeroed. One line leaves per beat after the first, plus one more after the last
 beat when the image runs past it. The request is held in the admission FIFO
 until the write counter has passed the count taken at its last beat, so
-``ukv_ctx`` never reads or writes a region that is still being staged.
+``ukv_ctx`` never reads or writes a region that is still being staged. A build
+without PUT leaves out ``ukv_rx_stage``, the image sizing at D4 and this wait.
 
 The staging FIFO keeps room for the two lines a beat can add and throttles
 ``mac_rx_tready``. The admission FIFO cannot overflow because a context is
@@ -434,21 +452,23 @@ command outstanding.
      - Work
    * - pick
      - Takes a wake-up first (lowest context), otherwise rotates over the
-       contexts with a pending admit, verdict, lock event, done or expiry. For
-       one context the order is admit, verdict, lock, done, expiry. When no
-       pending bit is set, an event arriving in this cycle is taken directly
-       and its pending bit is not set
+       contexts with a pending admit, verdict, lock event, done or expiry. A
+       context has one pending event at most. When no pending bit is set, an
+       event arriving in this cycle is taken directly and its pending bit is
+       not set. The conflict index of the pick comes from per-context flops
    * - S0
      - Holds the event while an older event on the same conflict entry (hash
        bits 7:0) is in S1, S2 or S3. Events of one context share its entry,
-       so this also serializes the context. Reads the conflict entry and the
-       payload RAMs as the event leaves
+       so this also serializes the context. Reads the conflict entry, the
+       payload RAMs, the admission fields and the candidate as the event
+       leaves
    * - S1
-     - Reads the admission fields and forms the bucket address, table base
-       plus (hash AND (2^geometry - 1)) times 64
+     - Takes the admission fields and the candidate from their RAMs and
+       selects the table's base and index mask
    * - S2
-     - Reads phase, flags, candidate and chain link, and computes the update
-       in ``ukv_ctx_decide``
+     - Reads phase, flags and chain link, forms the bucket address, table
+       base plus (hash AND (2^geometry - 1)) times 64, and computes the
+       update in ``ukv_ctx_decide``
    * - S3
      - Writes the context and the conflict entry, and emits the read, lock
        and response commands, a backoff, a wake-up and a free
@@ -456,8 +476,25 @@ command outstanding.
 An event leaves the pipeline every cycle unless it is held, and a hold lasts at
 most three cycles. An uncontended event therefore reaches S3 four cycles after
 it arrives. A directly taken verdict or lock event has its payload written in
-its arrival cycle, so the payload RAM read in S0 finds it. The interlock holds the younger event instead of forwarding
-the older one's result.
+its arrival cycle, so the payload RAM read in S0 finds it, and so does the
+admission field read of a directly taken admission. The interlock holds the
+younger event instead of forwarding the older one's result, so the candidate
+RAM, written in S3, is read in S0 only after every older event of the context
+has written it.
+
+The pick works on 16 groups of 8 contexts. Flops keep, for each group,
+whether it has a pending wake-up and whether it has another pending event;
+they are written from the next state of the pending bits. Within every group a
+context is picked at once (the lowest wake-up, or the next other event after
+the group's last grant), and a group is picked among the pending groups (the
+lowest for a wake-up, otherwise the next after the last group granted). Each
+group also selects the conflict index and source of its pick, so that no
+priority chain or select spans all 128 contexts. The grant clears the
+pending bit of the context in every source.
+
+The settings the pipeline uses (table bases and index masks, backoff,
+``ERROR_BUDGET``) are registered at the unit's edge, so a change reaches
+requests in flight one cycle later.
 
 .. list-table:: Context phases
    :header-rows: 1
@@ -478,7 +515,11 @@ the older one's result.
    * - ``PH_VERSION``
      - The verdict on the version re-read
    * - ``PH_BACKOFF``
-     - Expiry on the backoff wheel
+     - Expiry on the backoff wheel, then the bucket read
+   * - ``PH_ERR_WAIT``
+     - Expiry on the backoff wheel after a failed read of the object, the
+       version or line 0, then the object read (line 0 for a PUT or on the
+       locked path) of the same candidate
    * - ``PH_ACQUIRE``
      - A lock event after ``LK_ACQUIRE``
    * - ``PH_CHECK``
@@ -487,13 +528,17 @@ the older one's result.
      - ``LE_RELEASED`` after the final release
    * - ``PH_RESTART``
      - ``LE_RELEASED`` after a restart release
+   * - ``PH_RETRY``
+     - A lock event after ``LK_RETRY``
    * - ``PH_RESPOND``
      - The done of its response frame
 
 Besides the phase, a context keeps ``writer`` (a PUT or a GET that reached the
 locked path), ``owner`` (it owns its conflict entry), ``lock_path``, ``held``
-(a lock is held), ``fresh`` (no bucket read yet) and the final status to
-answer after a release.
+(a lock is held), ``fresh`` (no bucket read yet), the final status to
+answer after a release, ``err_count`` (error restarts so far) and
+``err_seen`` (a read of the request failed). The phase and flags are flops
+that reset clears. The admission fields and the candidate are in RAMs.
 
 .. list-table:: Decisions of ``ukv_ctx_decide``
    :header-rows: 1
@@ -516,12 +561,23 @@ answer after a release.
      -
      - Record the candidate. ``RD_LINE0`` for a PUT or on the locked path,
        ``RD_OBJECT`` otherwise
+   * - ``VD_ERROR``
+     - restart left, lock held
+     - Count the restart, ``LK_RETRY``, final status ERROR
+   * - ``VD_ERROR``
+     - restart left, phase ``PH_BUCKET``
+     - Count the restart, backoff of the verdict's attempt count,
+       ``RD_BUCKET`` at expiry
+   * - ``VD_ERROR``
+     - restart left, otherwise
+     - Count the restart, backoff of the verdict's attempt count, the object
+       read of the candidate at expiry
    * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_ERROR``
-     - lock held
+     - lock held (``VD_ERROR``: no restart left)
      - ``LK_RELEASE`` without image, then answer NOT_FOUND, TOO_LARGE or
        ERROR
    * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_ERROR``
-     - no lock held
+     - no lock held (``VD_ERROR``: no restart left)
      - Respond. On the locked path send ``LK_FINISH`` as well
    * - ``VD_OBJECT_OK``
      - phase ``PH_LINE0``
@@ -550,14 +606,16 @@ answer after a release.
      - ``LK_RESTART``
    * - ``LE_GRANTED``
      -
-     - Held. ``RD_LINE0`` for a PUT or ``RD_OBJECT`` for a GET, marked locked
+     - Held. ``RD_LINE0`` for a PUT or ``RD_OBJECT`` for a GET, marked
+       locked, after ``LK_ACQUIRE`` and ``LK_RETRY`` alike
    * - ``LE_RELEASED``
      - phase ``PH_RESTART``
      - ``RD_BUCKET``
    * - ``LE_RELEASED``
      - otherwise
-     - Respond with the final status. OK carries v+2 for a PUT, and v and the
-       value length for a GET
+     - Respond with the final status (ERROR after ``LK_RETRY``, whose lease
+       expired). OK carries v+2 for a PUT, and v and the value length for a
+       GET
    * - ``LE_BUSY``, ``LE_ERROR``
      -
      - Respond BUSY or ERROR
@@ -565,7 +623,11 @@ answer after a release.
      -
      - Free the context, decrement the table's in-flight count
    * - expiry
-     -
+     - phase ``PH_ERR_WAIT``
+     - ``RD_LINE0`` for a PUT or on the locked path, ``RD_OBJECT``
+       otherwise, on the recorded candidate
+   * - expiry
+     - otherwise
      - ``RD_BUCKET``
    * - wake
      - PUT
@@ -577,6 +639,12 @@ answer after a release.
    * - wake
      - plain GET
      - ``RD_BUCKET``, and wake the next context of the chain
+
+A request has restarts left while ``err_count`` is below ``ERROR_BUDGET``. The
+validator's ``VD_ERROR`` carries the request's failed attempts, so the
+backoff is that of the latest failed attempt, or of the first when none
+failed. An error restart is not a failed attempt: the bucket read after it is
+not fresh, so the validator keeps the attempt count.
 
 A context that owns its entry gives it up with every response from the
 locked path (final ``LE_RELEASED``, ``LE_BUSY``, ``LE_ERROR``, or an answer
@@ -597,7 +665,10 @@ min(attempt - 1, ``BACKOFF_MAX``) and the jitter is a 32-bit Galois LFSR ANDed
 with span - 1. The LFSR steps once per backoff.
 
 ``ukv_ctx`` counts ``RESP_*`` when it issues a response, ``LOCKED_PATH`` at
-``VD_FALLBACK`` and ``CONFLICT_WAIT`` at each append. It raises the in-flight
+``VD_FALLBACK`` and ``CONFLICT_WAIT`` at each append. With the response it
+counts ``ERR_RECOVERED`` when the request made an error restart and answers
+another status than ERROR, and ``ERR_FAILED`` when a read of the request
+failed and it answers ERROR, whatever failed last. It raises the in-flight
 increment one cycle after an admission and the decrement when the context is
 freed.
 
@@ -613,6 +684,16 @@ Note these points when you test it:
   event for a context before the first is picked would overwrite it. The
   checker asserts that a context has one command out and one pending event at
   a time.
+- The checker counts per request the failed optimistic attempts (``VD_RETRY``
+  and ``VD_FALLBACK``), which may not exceed the largest ``RETRY_BUDGET``
+  seen since admission, the entries to the locked path (a GET's fallback or a
+  PUT's first acquire; acquires after a restart belong to the same entry), of
+  which there is one at most, and the error restarts, which may not exceed
+  ``ERROR_BUDGET`` and must match ``err_count``.
+- ``PUT_EN`` = 0 leaves the PUT flag and new lines out of the admission RAM
+  and ties them to zero in ``ukv_ctx_decide``, so the PUT branches fold
+  away. ``TABLES`` = 1 keeps one table descriptor and names table 0 in every
+  command; the table of a request is still kept for the in-flight count.
 
 ukv_val
 -------
@@ -761,7 +842,23 @@ requester ID and IDO enable, compare value v in lanes 0 to 3 and swap value
 v+1 in lanes 4 to 7. Its completion is registered, matched to a slot in
 ``SLOT_CAS_WAIT`` with the same generation, and the value in lanes 0 to 3 is
 compared with v. A completion that does not match is counted as
-``CPL_STALE``.
+``CPL_STALE``. Only the first beat of a completion is read.
+
+A matched completion with status SC is malformed unless it is a CplD with
+``len`` 1, ``byte_count`` 4 and ``lower_addr`` equal to {line address bit 0,
+000000}. The check runs on the registered header, and the lower address bit
+is selected from the matched slot. A malformed completion is passed to the
+slot as an error status and is counted as ``CPL_MALFORMED`` instead of
+``CPL_ERROR``. The status is tested first because an error completion is
+normally a Cpl without data.
+
+The completion timer of a slot starts from the send notice on ``sent``, not
+from ``ukv_txq``, so a CAS held back for non-posted credits never times out.
+The notice is registered on entry. A notice with bits 9:8 equal to 11 whose
+slot waits in ``SLOT_CAS_WAIT`` with the same generation and no notice yet
+sets the slot's sent flag and loads the timer with ``CPL_TIMEOUT``. The slot
+times out only with the flag set, and leaves ``SLOT_CAS_WAIT`` two cycles
+more than ``CPL_TIMEOUT`` after the link core took the CAS.
 
 .. list-table:: Lock slot states
    :header-rows: 1
@@ -774,15 +871,17 @@ compared with v. A completion that does not match is counted as
    * - ``SLOT_CAS_REQ``
      - Requests the CAS register. At lease expiry sends ``LE_BUSY``
    * - ``SLOT_CAS_OUT``
-     - Waits for ``ukv_txq`` to take the CAS, then loads the completion timer.
-       The first accepted CAS starts the lease
+     - Waits for ``ukv_txq`` to take the CAS and clears the sent flag. The
+       first accepted CAS starts the lease
    * - ``SLOT_CAS_WAIT``
      - Old value equal to v sets the lock record (valid only for a GET) and
        sends ``LE_GRANTED``, or after lease expiry writes a release and sends
        ``LE_BUSY``. An even old value r retries at once with v = r. An odd r
        backs off and retries with v = r + 1, unless the lease has expired
-       (``LE_BUSY``). An error status or a timeout sends ``LE_ERROR``, logs
-       ``CAS_STATUS`` or ``CAS_TIMEOUT`` and never releases
+       (``LE_BUSY``). An error status, a malformed completion or a timeout
+       after the send notice changes the generation, sends ``LE_ERROR``, logs
+       ``CAS_STATUS`` (error status or malformed) or ``CAS_TIMEOUT`` and never
+       releases
    * - ``SLOT_BACKOFF_CALC``, ``SLOT_BACKOFF``
      - Waits for the two-stage backoff computation and then for the delay.
        Lease expiry sends ``LE_BUSY``
@@ -825,7 +924,9 @@ and the release use table 0. Without IDO, the CAS is sent with IDO clear.
 
 ``ukv_lock`` counts ``CAS_ISSUED`` when ``ukv_txq`` takes a CAS,
 ``CAS_FAILED`` for a completion that did not take the lock,
-``LEASE_EXPIRED`` for every ``LE_BUSY`` and ``CPL_STALE``. It drives the
+``LEASE_EXPIRED`` for every ``LE_BUSY`` and ``CPL_STALE``. ``CPL_ERROR`` and
+``CPL_MALFORMED`` are counted when the matched completion is registered, and
+``CPL_TIMEOUT`` when the error report leaves. It drives the
 stamp counter that ``ukv_val`` compares with the record release stamps.
 
 The acquire queue holds one entry per context, so it cannot fill. The release
@@ -854,19 +955,22 @@ end of each command to ``ukv_val``.
        is free, and holds up to two requests for ``ukv_txq``. A request
        issued while none is held is offered in its issue cycle
    * - ``ukv_rd_tags``
-     - 256 tag slots (free, pending, quarantine) with a generation bit,
-       owner context, first-request flag, end line and destination
+     - 256 tag slots (free, pending, quarantine) with a generation bit, a
+       sent flag, owner context, first-request flag, end line, destination,
+       a 1-DW flag, and the region line and address bits 6:0 of the next byte
+       expected
    * - ``ukv_rd_pick``
      - Free-slot picker in two pipelined levels of 16, so a slot taken in one
        cycle is hidden from the next pick
    * - ``ukv_rd_sweep``
-     - Visits one slot per cycle, reads its issue stamp and times it out
+     - Visits one slot per cycle, reads its send stamp and times it out
    * - ``ukv_rd_cmdstate``
      - Per context the outstanding requests, the first error, the follow-ups
        left and their next line, and the done request
    * - ``ukv_rd_place``
-     - Tag lookup on the beat from ``ukv_rxq``, placement and the validator
-       channel
+     - Entry register for the beat from ``ukv_rxq``, tag lookup, the check
+       of each piece against the bytes still expected, placement and the
+       validator channel
    * - ``ukv_rd_buf``
      - Four banks and their per-bank arbiter
 
@@ -878,25 +982,55 @@ that are armed only when line 0 of the first request has arrived. With the
 layout rule an object needs at most two requests. A misplaced object can need
 three, which still works. The tag is {generation, slot}, generation 01 or 10.
 
-A completion is looked up on its first beat. It is valid when bits 9:8 are a
-read generation, the slot is pending with that generation and the slot is not
-ending in the placement stage. The first beat's region line is the request's
-end line minus the lines still to come by ``byte_count``, and later beats
-follow. ``lower_addr`` is not used, because every read is line aligned. A beat
-is written to the buffer when the slot's destination is the buffer, and line 0
-is sent to ``ukv_val`` whatever the destination. A completion ends its tag when
-it carries all remaining bytes or has an error status. An error status also
-cancels the follow-ups not yet issued when line 0 has not arrived, and the
-command's status becomes ``RS_CPL_ERROR``.
+Each completion beat is registered on entry, and the tag is looked up on the
+first beat in the next cycle. A completion is valid when bits 9:8 are a read
+generation, the slot is pending with that generation and the slot is not
+ending in the placement stage. Each slot keeps the region line and address
+bits 6:0 of the next byte expected, set from the request at allocation and
+moved past every good piece that leaves bytes to come. The first beat is
+placed at that line and later beats follow. A beat is written to the buffer
+when the slot's destination is the buffer, and line 0 is sent to ``ukv_val``
+whatever the destination. A completion ends its tag when it carries all
+remaining bytes or has an error status. An error status also cancels the
+follow-ups not yet issued when line 0 has not arrived, and the command's
+status becomes ``RS_CPL_ERROR``.
 
-The sweep compares the age of every pending slot with ``CPL_TIMEOUT``. A
-timed-out slot flips its generation, enters quarantine and is reported to the
-command state as a lost request with status ``RS_TIMEOUT``. It is freed at the
-first visit past twice ``CPL_TIMEOUT`` from its issue. Each slot is visited
-every 256 cycles, so a timeout is reported 1 to 259 cycles past the limit. A
-slot that the completion path holds in that cycle, or any slot in a cycle
-when a completion error is being logged, is skipped and found on the next
-round.
+A successful completion is malformed when any of these holds:
+
+* ``lower_addr`` differs from the expected address bits 6:0.
+* ``byte_count`` differs from the bytes still expected (4 for a 1-DW read,
+  otherwise 64 per line from the next line to the end line).
+* It is a Cpl without data.
+* Its length exceeds ``byte_count``, or is shorter and does not end on a
+  64-byte boundary. A length of 0 counts as 1024 DW.
+
+A malformed completion writes neither the buffer nor a line message, and the
+rest of its beats are dropped. In the placement stage its slot flips
+generation and enters quarantine as after a timeout, so later pieces of the
+read are stale. The command state counts the request as ended, cancels
+follow-ups as for an error status, and keeps ``RS_MALFORMED`` as the status
+when it is the command's first error.
+
+The completion timeout counts from the send notice on ``sent``, which
+``ukv_top`` raises when the link core takes an MRd or CAS header. The notice
+is registered on entry. A notice with a lock tag (bits 9:8 equal to 11) never
+matches, because a read slot's generation bits are 01 or 10. A notice that
+names a pending slot of its generation sets the slot's sent flag and writes ``now`` into the stamp RAM, and
+allocation clears the flag. The sweep compares the age of every pending and
+sent slot with ``CPL_TIMEOUT``, so a read still waiting in the engine or in
+``ukv_txq`` never times out. The age and both compares are computed in 16-bit
+halves over two stages to fit the clock. A timed-out slot flips its
+generation and enters quarantine in the cycle of the decision, and the
+command state counts it as a lost request with status ``RS_TIMEOUT`` one
+cycle later. The register keeps the 256-way tag lookup off the per-context
+update. The delay is safe because the slot was not held by the completion
+path when it timed out and cannot be matched afterwards, so no completion
+of it reaches the command state in between. A quarantined slot, after a timeout or a
+malformed completion, is freed at the first visit past twice ``CPL_TIMEOUT``
+from its send. Each slot is visited every 256 cycles, so a timeout is
+reported at most 260 cycles past the limit. A slot that the completion path
+holds in that cycle, or any slot in a cycle when a completion error is being
+logged, is skipped and found on the next round.
 
 The done message of a command is sent when its last request ends. When that
 last request ends with line 0, the line message carries the done flag.
@@ -904,13 +1038,19 @@ Otherwise a done picker sends it in a cycle without a line message.
 
 The buffer arbiter gives each bank, in order, to the completion write, the
 staging write from ``ukv_rx`` and the two readers (``ukv_tx`` and ``ukv_wr``)
-in alternating priority. Completion writes are never held. Staging and each
-reader hold one request, and read data returns two cycles after the grant.
+in alternating priority. Completion writes are never held, and their bank is
+decoded a cycle ahead so that the other grants do not wait for it. Staging
+and each reader hold one request, and read data returns two cycles after the
+grant.
 
-``ukv_rd`` counts ``CPL_ERROR`` and ``CPL_STALE`` at the placement stage and
-``CPL_TIMEOUT`` at the sweep. It logs ``CPL_STATUS`` with the tag and
-``CPL_TIMEOUT`` with the tag, both with the request address from the address
-RAM, one per cycle with completion errors first.
+``ukv_rd`` counts ``CPL_ERROR``, ``CPL_MALFORMED`` and ``CPL_STALE`` at the
+placement stage and ``CPL_TIMEOUT`` at the sweep. It logs ``CPL_STATUS``,
+``CPL_MALFORMED`` and ``CPL_TIMEOUT``, each with the tag and the request
+address from the address RAM, one per cycle with completion errors first.
+
+With ``PUT_EN`` 0 the staging write and the image reader are left out, and
+their ready and response outputs are tied low. With ``TABLES`` 1 the
+requester ID and IDO enable of table 0 are used without a table select.
 
 The command queue holds one command per context and cannot fill. Issue stalls
 when no tag is free or ``ukv_txq`` has not taken the two held requests. The
@@ -936,6 +1076,11 @@ release.
 One cycle after ``ukv_txq`` takes the release beat, ``ukv_wr`` reports done
 for the context. ``ukv_lock`` turns it into ``LE_RELEASED`` or ``LE_BUSY``, so
 a response never leaves before its release has entered the transmit queue.
+
+The image reads, line buffer and TLP split are in ``ukv_wr_image``, which a
+build without PUT leaves out. Such a build sends only releases and MSI
+writes. With one table the requester ID and IDO come from descriptor 0, and
+without IDO the IDO bit of every write is clear.
 
 ukv_txq
 -------
@@ -1014,29 +1159,41 @@ type is unsupported.
      - Every MRd and CAS, with completion fields, data credits and the count
        of host writes received before it
    * - pending
-     - 4
-     - Completions whose read has gone to ``ukv_csr``
+     - 8
+     - Completions whose request has left the non-posted buffer
    * - read data
-     - 4
+     - 8
      - Register values returned by ``ukv_csr``
 
-An MWr of more than one DW or outside BAR 0 is dropped at once and its credits
-released. A non-posted request leaves its buffer only after every earlier
-host write has been taken by ``ukv_csr``. A supported MRd then goes to
-``ukv_csr``, and its completion is sent when the data has returned. An
-unsupported one (another BAR, more than one DW, or a CAS) goes straight to
-the pending buffer and is answered with a UR completion. Writes have priority
-at ``mmio_bus``, but a read already offered is kept until taken. Credits are
-released as entries leave the posted and non-posted buffers, and the initial
-8 of each kind are announced in the third cycle after reset ends. The two
-buffers cannot overflow because the link core sends a host request only with
-credits. The pending and read data buffers hold a read back while the pending
-buffer is full.
+``mmio_bus`` serves host requests in the order they arrived. The request at
+the head of the non-posted buffer leaves once every host write received
+before it has been taken by ``ukv_csr``, and a supported MRd then goes ahead
+of every write received after it. Its completion is sent when the data has
+returned. An unsupported request (another BAR, more than one DW, or a CAS)
+goes straight to the pending buffer without using ``mmio_bus`` and is
+answered with a UR completion. An MWr of more than one DW or outside BAR 0 is
+dropped at once and its credits released.
+
+A posted credit is released when its write is taken by ``ukv_csr``. A
+non-posted credit is held until the completion has been taken by
+``ukv_txq``, so the non-posted and pending buffers together never hold more
+than 8 requests, and the head of the non-posted buffer always finds room in
+the pending buffer. A read therefore never waits for the transmit side, and
+``ukv_csr`` takes one request per cycle. Every request is offered in the cycle
+after it arrives, and a read waits behind at most the 8 writes of the posted
+buffer. The initial 8 credits of each kind are announced in the third cycle
+after reset ends. The buffers cannot overflow because the link core sends a
+host request only with credits.
 
 Completions to the engine pass a 4-entry hold FIFO. A beat waits there until
 ``ukv_csr`` has applied every host write received before it, and once a beat
-waits, later beats queue behind it. ``ukv_csr`` takes a request in every cycle,
-so a beat waits for at most two cycles.
+waits, later beats queue behind it. A host request uses one cycle of
+``mmio_bus`` and takes at least one beat of the receive stream, so host writes
+drain as fast as they arrive and a beat waits for at most two cycles.
+
+The checker of ``ukv_rxq`` asserts the arrival order at ``mmio_bus``, the room
+in the pending buffer, the wait of the head request and the count of every
+credit against what was announced.
 
 ``ukv_rxq`` counts ``CPL_STALE`` (tag bits 00) and ``MMIO_UNSUPP``, and logs
 ``MMIO`` for unsupported requests with the request address and
@@ -1252,9 +1409,12 @@ and ``ukv_ctx`` never waits on an output.
      - the bank is taken by a completion or staging write
      - One cycle per conflict
    * - MMIO reads
-     - the pending buffer is full, or an earlier host write has not been
-       taken
+     - an earlier host write has not been taken
      - The host's non-posted requests wait in the receive buffer
+   * - MMIO completions
+     - ``ukv_txq`` has not taken the completion
+     - The non-posted credit is held, and the host sends no further
+       non-posted request once its credits are spent
    * - MAC transmit stream
      - ``mac_tx_tready`` low
      - Frames wait in ``ukv_tx``
@@ -1263,7 +1423,7 @@ The return path is ``ukv_rxq``, ``ukv_rd`` placement, ``ukv_val`` and the
 ``ukv_ctx`` pending bitmaps. It has no ready anywhere. ``pcie_rx_ready`` is
 high out of reset, completion writes win every bank, the validator takes a
 message every cycle, and verdicts and lock events only set pending bits. The
-only wait on it is the hold behind host writes in ``ukv_rxq``, and host writes
+only wait on it is the hold behind host writes in ``ukv_rxq``, and host requests
 drain into ``ukv_csr`` at one per cycle whatever the transmit side does. A
 stall on the transmit side therefore cannot stop a completion, and tags, lock
 slots and contexts are always returned.
@@ -1307,21 +1467,28 @@ Build options
      - Reaches
      - Effect
    * - ``PUT_EN``
-     - ``ukv_rx``, ``ukv_csr``
-     - 0 makes every PUT answer UNSUPPORTED at admission, turns off staging,
-       forces the PUT enable bits of the descriptors to zero and clears
-       ``BUILD`` bit 0. The PUT logic of ``ukv_ctx``, ``ukv_val``,
-       ``ukv_lock`` and ``ukv_wr`` stays in the RTL and is unreachable
+     - ``ukv_rx``, ``ukv_ctx``, ``ukv_val``, ``ukv_lock``, ``ukv_rd``,
+       ``ukv_wr``, ``ukv_csr``
+     - 0 makes every PUT answer UNSUPPORTED at admission and removes the PUT
+       logic by generate: the staging block and image sizing of ``ukv_rx``,
+       the PUT fields and branches of ``ukv_ctx``, the PUT first-line checks
+       of ``ukv_val``, the image release of ``ukv_lock``, the staging writes
+       and image reads of ``ukv_rd`` and the image reads and value writes of
+       ``ukv_wr``. The PUT enable bits of the descriptors read as zero and
+       ``BUILD`` bit 0 is clear
    * - ``IDO_EN``
-     - ``ukv_txq``, ``ukv_rxq``, ``ukv_csr``
+     - ``ukv_txq``, ``ukv_rxq``, ``ukv_wr``, ``ukv_csr``
      - 0 forces the IDO enable bits of the descriptors to zero, clears the IDO
-       bit of host completions and of every committed entry, removes the
-       ordering ID compare from the dependency rows and clears ``BUILD`` bit 1
+       bit of host completions, engine writes and every committed entry,
+       removes the ordering IDs and their compare from the dependency rows and
+       clears ``BUILD`` bit 1
    * - ``TABLES``
-     - ``ukv_rx``, ``ukv_csr``
+     - ``ukv_rx``, ``ukv_ctx``, ``ukv_lock``, ``ukv_rd``, ``ukv_wr``,
+       ``ukv_csr``
      - 1 answers requests for tables 1 to 7 with BAD_TABLE (UNSUPPORTED for a
-       PUT), ties their descriptors in ``cfg_t`` to zero and sets ``BUILD``
-       bits 7:4 to 1. Other values than 1 and 8 are rejected at elaboration
+       PUT), ties their descriptors in ``cfg_t`` to zero, reduces the table
+       selects of the units to descriptor 0 and sets ``BUILD`` bits 7:4 to 1.
+       Other values than 1 and 8 are rejected at elaboration
 
 The four shipped builds are listed in ``rtl/build_full.f``,
 ``rtl/build_noput.f``, ``rtl/build_noido.f`` and ``rtl/build_onetable.f``.

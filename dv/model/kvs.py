@@ -124,6 +124,7 @@ class Record:
     answered: int = None
     allowed: set = None
     expect: dict = None
+    verdict: str = None
 
 
 class KvsModel:
@@ -139,6 +140,9 @@ class KvsModel:
         self.deferred = []
         self.responses = 0
         self.lost = {}
+        self.open = {}
+        self.verdict = None
+        self.busy_after_restart = None
 
     @staticmethod
     def ident(client_ip, client_port, request_id):
@@ -152,6 +156,7 @@ class KvsModel:
             if ident in self.records:
                 raise ValueError(f"request id {request.request_id} used twice")
             self.records[ident] = record
+            self.open[ident] = record
         return record
 
     def entry(self, table, key):
@@ -177,6 +182,7 @@ class KvsModel:
             self.problems.append(f"{now}: second response to request {response.request_id}")
             return record
         record.response = response
+        self.open.pop(ident, None)
         record.answered = now
         request = record.request
         where = f"request {request.request_id} ({'GET' if request.opcode == OP_GET else 'PUT'} key {request.key!r})"
@@ -197,18 +203,28 @@ class KvsModel:
         if status != k.ST_OK and (response.value_len or response.version):
             problems.append(f"{where}: status {status} with value length {response.value_len} version {response.version}")
 
+        if record.fate == "serve" and self.verdict is not None:
+            record.verdict = self.verdict(record, now)
         if record.fate == "answer":
             if status != record.detail:
                 problems.append(f"{where}: status {status}, expected {record.detail}")
+        elif record.verdict == "error":
+            if status != k.ST_ERROR:
+                problems.append(f"{where}: status {status}, expected ERROR because a failed read left it no "
+                                f"error restart, or its CAS failed")
         elif request.opcode == OP_GET:
             problems += self._check_get(record, where)
         else:
             problems += self._check_put(record, where)
+        if record.verdict == "recover" and status == k.ST_ERROR:
+            problems.append(f"{where}: ERROR although every failed read had an error restart left")
         self.problems += [f"{now}: {p}" for p in problems]
         return record
 
     def _allowed(self, record, status):
         if record.expect and record.expect.get("status") == status:
+            return True
+        if status == self.k.ST_BUSY and self.busy_after_restart is not None and self.busy_after_restart(record):
             return True
         return record.allowed is not None and status in record.allowed
 
@@ -306,4 +322,4 @@ class KvsModel:
         return problems
 
     def outstanding(self):
-        return [r for r in self.records.values() if r.response is None]
+        return list(self.open.values())

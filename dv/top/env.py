@@ -7,6 +7,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
 from cocotbext.pcie.core import RootComplex
 from cocotbext.pcie.core.tlp import Tlp, TlpAttr, TlpType
 from pyuvm import ConfigDB, uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber
@@ -17,6 +18,7 @@ from dv.common.frames import Endpoint, Request, build_frame, frame_to_beats, ip_
 from dv.common.hostmem import HostMemory, TableImage, run_now
 from dv.common.tlp import MRD, MWR, StreamTlp, expected_beats, from_rc, pack_beats, to_rc, unpack_payload
 from dv.common.writers import SeqlockStats, WriterPool
+from dv.model.errors import ErrorModel
 from dv.model.kvs import EngineConfig, KvsModel, TableConfig
 from dv.model.ordering import StreamChecker
 
@@ -116,13 +118,13 @@ class MacRxDriver(uvm_component):
             self.current = None
             self.index = 0
 
-    def drive(self, now):
+    def drive(self, now, force=False):
         if self.holding:
             return
         if self.current is None and self.queue and self.queue[0]["not_before"] <= now:
             self.current = self.queue.popleft()
             self.index = 0
-        if self.current is None or self.tb.rng.random() < self.tb.cfg.mac_rx_gap:
+        if self.current is None or (not force and self.tb.rng.random() < self.tb.cfg.mac_rx_gap):
             self.tvalid.set(0)
             return
         data, keep, last = self.current["beats"][self.index]
@@ -275,6 +277,7 @@ class PcieLink(uvm_component):
         self.rx_low = 0
         self.tx_ready_override = None
         self.held_classes = set()
+        self.last_credit_release = {}
 
     # engine to host
     def sample(self, now):
@@ -345,17 +348,18 @@ class PcieLink(uvm_component):
             self.tb.fabric.delivered(tlp, read, now)
             self.rx_current = None
 
-    def drive(self, now):
+    def drive(self, now, force=False):
         self.tx_ready.set(self.tx_ready_override if self.tx_ready_override is not None
                           else int(self.tb.rng.random() < self.tb.cfg.pcie_tx_ready))
         released = self.tb.fabric.take_credit_release(CREDIT_LIMITS, self.held_classes)
         for name, signal in self.cred_in.items():
             signal.set(released[name])
+        self.last_credit_release = released
         if self.rx_holding:
             return
         if self.rx_current is None:
             picked = None
-            if self.tb.rng.random() >= self.tb.cfg.pcie_rx_gap:
+            if force or self.tb.rng.random() >= self.tb.cfg.pcie_rx_gap:
                 picked = self.tb.fabric.next_for_engine(self.engine_credit)
             if picked is None:
                 self.rx["valid"].set(0)
@@ -466,12 +470,17 @@ class Testbench:
         self.tables = {}
         self.model = KvsModel(cfg.engine, self.host.mem, self.tables)
         self.checker = StreamChecker(self)
+        self.errors = ErrorModel(self)
+        self.model.verdict = self.errors.verdict
+        self.model.busy_after_restart = self.errors.busy_after_restart
+        self.fabric.classify = self.read_kind
         self.next_request_id = 1
         self.clients = [Endpoint(f"02:00:00:00:01:{i:02x}", f"10.0.1.{i + 10}", 40000 + i) for i in range(8)]
         self.rst_n = Signal(dut.rst_n, 0)
         self.completer = Signal(dut.pcie_completer_id, COMPLETER_ID)
         self.env = None
         self.stopped = False
+        self.release_time = None
 
     def new_writer_stats(self):
         stats = SeqlockStats()
@@ -495,7 +504,7 @@ class Testbench:
             self.now += 1
             now = self.now
             self._reset_outputs_check(now)
-            if self.in_reset:
+            if self.in_reset or get_sim_time() == self.release_time:
                 continue
             env.mac_rx.sample(now)
             env.mac_tx.sample(now)
@@ -540,8 +549,14 @@ class Testbench:
                 read.deadline = None
                 self.problem(now, f"{read.tlp!r} sent at {read.sent} still pending: completions not taken")
 
-    async def reset(self, cycles=8, first=False):
-        """Hold rst_n low; the MAC and link core restart at a boundary."""
+    async def reset(self, cycles=8, first=False, drive_at_release=False):
+        """Hold rst_n low; the MAC and link core restart at a boundary.
+
+        With drive_at_release the MAC, the link core and the credit inputs are
+        driven in the same step that raises rst_n, so the engine sees them in
+        the first cycle after reset. The cycle loop then skips the edge of the
+        release, which would otherwise drive a second time before that cycle.
+        """
         self.rst_n.set(0)
         self.in_reset = True
         self.reset_window = cycles + 1
@@ -556,6 +571,8 @@ class Testbench:
                 if record.fate != "lost":
                     record.fate = "lost"
         env.pcie.on_reset(self.now)
+        self.fabric.cpl_timeout = self.k.CPL_TIMEOUT_RESET
+        self.errors.reset(self.now)
         self.checker.reset()
         env.mac_tx.tready.set(0)
         env.pcie.tx_ready.set(0)
@@ -564,12 +581,37 @@ class Testbench:
         self.rst_n.set(1)
         self.in_reset = False
         self.last_progress = self.now + cycles
+        if drive_at_release:
+            self.release_time = get_sim_time()
+            env.mac_rx.drive(self.now, force=True)
+            env.mac_tx.drive(self.now)
+            env.pcie.drive(self.now, force=True)
 
     def expect_no_response_for_lost(self):
         for ident, record in list(self.model.records.items()):
             if record.fate == "lost" and record.response is None:
                 self.model.lost[ident] = (record, self.now)
                 del self.model.records[ident]
+                self.model.open.pop(ident, None)
+
+    def read_kind(self, tlp):
+        """Kind of an engine read: bucket, object, line, chunk0, chunk1, version or locked."""
+        for image in self.tables.values():
+            if image.base <= tlp.addr < image.base + (64 << image.geom):
+                return "bucket"
+        entry = self.checker._object_at(tlp.addr)
+        if entry is None:
+            return "other"
+        grant = self.checker.grants.get(entry.addr)
+        if grant is not None and not grant["released"]:
+            return "locked"
+        if tlp.len_dw == 1:
+            return "version"
+        if tlp.len_dw == 16 and entry.lines > 1:
+            return "line"
+        if entry.lines > 4:
+            return "chunk0" if tlp.addr == entry.addr else "chunk1"
+        return "object"
 
     # host memory and tables
     def add_table(self, table_id, geom, object_blocks, req_id=0x0200, put=True, ido=False, enable=True, base=None,
@@ -636,6 +678,10 @@ class Testbench:
         tlp.last_be = 0xF if len_dw > 1 else 0
         tlp.data = bytearray(data if data is not None else struct.pack("<I", value & 0xFFFFFFFF))
         tlp.bar_hit = 1 << bar
+        if bar == 0 and len_dw == 1 and first_be == 0xF:
+            self.errors.register_written(self.now, offset, value)
+            if offset == self.k.REG_CPL_TIMEOUT:
+                self.fabric.cpl_timeout = value
         await self.host.rc.perform_posted_operation(tlp)
 
     async def read_stat(self, index):
@@ -695,9 +741,48 @@ class Testbench:
         await self.wait_for(lambda: not self.fabric.posted_in_flight(), limit, "every engine write landed")
         await self.cycles(50)
 
+    async def check_errors(self, counters=True, log=True, msi=True):
+        """Compare the error counters, the error log and the MSI writes with the error model."""
+        k = self.k
+        problems = []
+        if counters:
+            expected = self.errors.expected_counters(self.now)
+            names = [name for name in expected if name != "STAT_CPL_STALE"] + ["STAT_CPL_STALE"]
+            seen = await self.read_stats(names)
+            for name in names:
+                if expected[name] is None:
+                    problems.append(f"{name}: the model cannot tell which request owns every failed read")
+                elif seen[name] != expected[name]:
+                    problems.append(f"{name} {seen[name]}, expected {expected[name]}")
+        expected_log, msis = self.errors.expected_log(self.now)
+        if log:
+            seen = {"ERR_STATUS": await self.read_reg(k.REG_ERR_STATUS),
+                    "ERR_COUNT": await self.read_reg(k.REG_ERR_COUNT)}
+            if "ERR_CODE" in expected_log:
+                seen["ERR_CODE"] = await self.read_reg(k.REG_ERR_CODE)
+                seen["ERR_ADDR"] = await self.read_reg(k.REG_ERR_ADDR_LO) | await self.read_reg(k.REG_ERR_ADDR_HI) << 32
+                seen["ERR_INFO"] = await self.read_reg(k.REG_ERR_INFO)
+            for name, value in expected_log.items():
+                if seen[name] != value:
+                    problems.append(f"{name} {seen[name]:#x}, expected {value:#x}")
+        if msi:
+            sent = [(time, struct.unpack("<I", tlp.payload[:4])[0]) for time, tlp in self.checker.msi]
+            if [data for _, data in sent] != [data for _, data in msis]:
+                problems.append(f"MSI writes {sent}, expected data {[data for _, data in msis]} "
+                                f"for the errors captured at {[time for time, _ in msis]}")
+            for (time, data), (captured, _) in zip(sent, msis):
+                if time < captured:
+                    problems.append(f"MSI at {time} before the error it reports was captured at {captured}")
+        for text in problems:
+            self.problem(self.now, text)
+        self.log.info("error state checked: log %s, %d MSI writes%s", expected_log, len(msis),
+                      f", {len(problems)} differences" if problems else "")
+        return problems
+
     def final_checks(self, credits=True):
         problems = list(self.problems)
         problems += self.fabric.problems
+        problems += self.errors.restart_problems()
         problems += self.checker.final()
         problems += self.model.final_checks(self.now)
         problems += [p for p in self.model.problems if p not in problems]

@@ -8,15 +8,18 @@ import struct
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import Timer
+from cocotb.triggers import NullTrigger, RisingEdge, Timer
 from pyuvm import ConfigDB, uvm_test
 
+from dv.common import pkg
 from dv.common.crc32c import colliding_key, key_hash
-from dv.common.fabric import FabricConfig
+from dv.common.fabric import FabricConfig, ReadFault
 from dv.common.frames import OP_GET, OP_PUT, build_frame
-from dv.common.hostmem import decode_object, lines_for, put_image
-from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR
+from dv.common.hostmem import Entry, decode_object, lines_for, object_bytes, put_image, slot_word
+from dv.common.tlp import CA, CAS, CPL, CPLD, MRD, MWR, UR
+from dv.common.pkg import CLASS_CPL, CLASS_P
 from dv.common.writers import Zipf, poisson_writers, seqlock_writer
+from dv.model.attempts import AttemptTracer, failure_bound, odd_intervals
 from dv.model.kvs import EngineConfig
 from dv.top.env import CLOCK_NS, COMPLETER_ID, HOST_BASE, TbConfig, Testbench, TestbenchError, UkvEnv
 
@@ -135,7 +138,7 @@ class MmioRegisters(UkvBase):
                   k.REG_BUILD: (tables << k.BUILD_TABLES_LSB) | (ido_built << k.BUILD_IDO) | (put_built << k.BUILD_PUT),
                   k.REG_UDP_PORT: k.UDP_PORT_RESET, k.REG_CPL_TIMEOUT: k.CPL_TIMEOUT_RESET, k.REG_LEASE: k.LEASE_RESET,
                   k.REG_BACKOFF_BASE: k.BACKOFF_BASE_RESET, k.REG_BACKOFF_MAX: k.BACKOFF_MAX_RESET,
-                  k.REG_RETRY_BUDGET: k.RETRY_BUDGET_RESET, k.REG_MAC_LO: 0, k.REG_MAC_HI: 0, k.REG_IP_ADDR: 0,
+                  k.REG_RETRY_BUDGET: k.RETRY_BUDGET_RESET, k.REG_ERROR_BUDGET: k.ERROR_BUDGET_RESET, k.REG_MAC_LO: 0, k.REG_MAC_HI: 0, k.REG_IP_ADDR: 0,
                   k.REG_ERR_STATUS: 0, k.REG_ERR_COUNT: 0, k.REG_MSI_CTRL: 0}
         for table in range(8):
             base = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table
@@ -154,13 +157,15 @@ class MmioRegisters(UkvBase):
                   (k.REG_IP_ADDR, 0x0A000001, 0x0A000001), (k.REG_UDP_PORT, 0x12345, 0x2345),
                   (k.REG_CPL_TIMEOUT, 0x89ABCDEF, 0x89ABCDEF), (k.REG_LEASE, 0x1234, 0x1234),
                   (k.REG_BACKOFF_BASE, 0xFFFF0040, 0x0040), (k.REG_BACKOFF_MAX, 0xFF, 0xF),
-                  (k.REG_RETRY_BUDGET, 0xFF, 0x7), (k.REG_MSI_ADDR_LO, 0x11223347, 0x11223344),
+                  (k.REG_RETRY_BUDGET, 0xFF, 0x7), (k.REG_ERROR_BUDGET, 0xFF, 0x7), (k.REG_ERROR_BUDGET, 0, 0),
+                  (k.REG_MSI_ADDR_LO, 0x11223347, 0x11223344),
                   (k.REG_MSI_ADDR_HI, 0x55667788, 0x55667788), (k.REG_MSI_DATA, 0xCAFEF00D, 0xCAFEF00D),
                   (k.REG_TABLE_BASE + k.REG_TBL_BASE_LO, 0x12345678, 0x12345640),
                   (k.REG_TABLE_BASE + k.REG_TBL_BASE_HI, 0x9ABCDEF0, 0x9ABCDEF0),
                   (k.REG_TABLE_BASE + k.REG_TBL_GEOMETRY, 24, 24),
                   (k.REG_TABLE_BASE + k.REG_TBL_REQ_ID, 0xABCDEF01, 0xEF01),
-                  (k.REG_TABLE_BASE + k.REG_TBL_CTRL, 0xFF, 0x7)]
+                  (k.REG_TABLE_BASE + k.REG_TBL_CTRL, 0xFF,
+                   (1 << k.TBL_CTRL_ENABLE) | (put_built << k.TBL_CTRL_PUT) | (ido_built << k.TBL_CTRL_IDO))]
         if tables > 1:
             writes.append((table1 + k.REG_TBL_GEOMETRY, 30, 24))
         else:
@@ -577,7 +582,9 @@ class Dr2ExitsWithWaiters(UkvBase):
         errors = [r for r in [first] + waiters if r.response.status == k.ST_ERROR]
         check(len(errors) == 1, f"{len(errors)} ERROR responses for one CAS error")
 
-        self.logger.info("PUT ending ERROR on its first-line read")
+        self.logger.info("PUT ending ERROR on its first-line read, no error restart allowed")
+        await tb.write_reg(k.REG_ERROR_BUDGET, 0)
+        check(await tb.read_reg(k.REG_ERROR_BUDGET) == 0, "ERROR_BUDGET did not take 0")
         entry = entries[3]
         hit = []
 
@@ -624,7 +631,8 @@ class VersionWrap(UkvBase):
 
 @pyuvm.test()
 class AllTagsPendingTimeout(UkvBase):
-    """All 256 read tags pending, one times out, then its late completion arrives and is dropped."""
+    """All 256 read tags pending, one times out and its GET recovers, then its late completion arrives and is
+    dropped."""
 
     def config(self):
         cfg = super().config()
@@ -657,19 +665,22 @@ class AllTagsPendingTimeout(UkvBase):
                 self.logger.info("cycle %d: %d read tags pending", now, len(tb.fabric.pending))
         tb.fabric.add_read_hook(shape)
         tb.cycle_hooks.append(watch)
-        for entry in entries[:128]:
-            get(tb, entry.key, allowed={k.ST_ERROR})
+        records = [get(tb, entry.key) for entry in entries[:128]]
         await tb.drain(40000)
         self.logger.info("peak of %d read tags pending, victim %s", peak[0], victim)
         check(peak[0] == 256, f"peak of {peak[0]} read tags pending, expected all 256")
         check(victim, "no victim read was chosen")
-        errors = [r for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR]
-        check(len(errors) == 1, f"{len(errors)} ERROR responses, expected one for the timed-out read")
-        stats = await tb.read_stats(["STAT_CPL_TIMEOUT", "STAT_CPL_STALE", "STAT_RESP_ERROR"])
+        owner = [r for r in records if r.verdict == "recover"]
+        check(len(owner) == 1, f"{len(owner)} requests own the timed-out read, expected one")
+        errors = [r for r in records if r.response and r.response.status == k.ST_ERROR]
+        check(not errors, f"{len(errors)} ERROR responses, expected the timed-out read to recover")
+        stats = await tb.read_stats(["STAT_CPL_TIMEOUT", "STAT_CPL_STALE", "STAT_RESP_ERROR", "STAT_ERR_RECOVERED"])
         pieces = 4 * victim["len_dw"] // 64
-        check(stats == {"STAT_CPL_TIMEOUT": 1, "STAT_CPL_STALE": pieces, "STAT_RESP_ERROR": 1},
-              f"statistics {stats}, expected one timeout, {pieces} stale completions (the late read's pieces) "
-              f"and one ERROR")
+        check(stats == {"STAT_CPL_TIMEOUT": 1, "STAT_CPL_STALE": pieces, "STAT_RESP_ERROR": 0,
+                        "STAT_ERR_RECOVERED": 1},
+              f"statistics {stats}, expected one timeout, {pieces} stale completions (the late read's pieces), "
+              f"no ERROR and one recovered request")
+        await tb.check_errors()
         code = await tb.read_reg(k.REG_ERR_CODE)
         addr = await tb.read_reg(k.REG_ERR_ADDR_LO) | await tb.read_reg(k.REG_ERR_ADDR_HI) << 32
         info = await tb.read_reg(k.REG_ERR_INFO)
@@ -680,44 +691,760 @@ class AllTagsPendingTimeout(UkvBase):
         await tb.drain(20000)
 
 
+# completion-error recovery
+
+MSI_ADDRESS = HOST_BASE + 0x8000
+
+
+def recovery_config(tb, timeout=1500, lease=8000, backoff=256, **registers):
+    """Short timeouts and leases for error tests, and MSI on for the error log."""
+    tb.msi_address = MSI_ADDRESS
+    return {"CPL_TIMEOUT": timeout, "LEASE": lease, "BACKOFF_BASE": backoff, "BACKOFF_MAX": 2,
+            "MSI_ADDR_LO": MSI_ADDRESS & 0xFFFFFFFF, "MSI_ADDR_HI": MSI_ADDRESS >> 32,
+            "MSI_DATA": 0x5A5A0000 | tb.cfg.seed, "MSI_CTRL": 1, **registers}
+
+
+def object_range(entry):
+    return (entry.addr, entry.addr + 64 * entry.lines)
+
+
+def bucket_range(entry):
+    return (entry.bucket_addr, entry.bucket_addr + 64)
+
+
+def distinct_buckets(entries, count):
+    """The first count entries that share no bucket with each other."""
+    chosen = []
+    for entry in entries:
+        if all(entry.bucket_addr != other.bucket_addr for other in chosen):
+            chosen.append(entry)
+        if len(chosen) == count:
+            return chosen
+    raise TestbenchError(f"fewer than {count} entries in distinct buckets")
+
+
+def report_model(tb):
+    """Stop on the first wrong responses, so a test fails for the reason the model saw."""
+    if tb.model.problems:
+        raise TestbenchError("responses differ from the model:\n" + "\n".join(tb.model.problems[:10]))
+
+
+def expect_model(tb, **wanted):
+    """The model must predict the counters the test was built to produce."""
+    report_model(tb)
+    predicted = tb.errors.expected_counters(tb.now)
+    for name, value in wanted.items():
+        check(predicted["STAT_" + name] == value, f"model predicts {name} {predicted['STAT_' + name]}, the test "
+                                                  f"was built for {value}; predictions {predicted}")
+
+
+def check_resend_without_backoff(tb, entry, backoff):
+    """The read after the latest failure on the object leaves before a backoff could have ended."""
+    failure = [f for f in tb.errors.failures() if entry.addr <= f.addr < entry.addr + 64 * entry.lines][-1]
+    resend = [t for t in tb.fabric.sent if t.ttype == MRD and t.addr == entry.addr and t.time > failure.detected]
+    check(resend and resend[0].time - failure.detected < backoff,
+          f"read under the lock sent again {resend[0].time - failure.detected if resend else None} cycles after "
+          f"the failure at {failure.detected}, expected no backoff (base {backoff})")
+
+
+class TransientReadError(UkvBase):
+    """One GET whose read of the given kind fails once recovers to the current value.
+
+    RETRY_BUDGET is 1, so an error restart counted as a failed attempt would send the GET to the locked path.
+    """
+
+    kind = "bucket"
+    value_len = 64
+    status = CA
+    piece = 0
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=self.value_len), 4)
+        await tb.configure(**recovery_config(tb, RETRY_BUDGET=1))
+        entry = entries[0]
+        where = bucket_range(entry) if self.kind == "bucket" else object_range(entry)
+        fault = tb.fabric.add_fault(ReadFault(self.kind, status=self.status, piece=self.piece, where=where))
+        self.logger.info("GET with a %s read failing once (status %d, piece %d)", self.kind, self.status, self.piece)
+        record = get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+        report_model(tb)
+        check(len(fault.hits) == 1, f"{len(fault.hits)} {self.kind} reads hit, expected one")
+        check(record.verdict == "recover", f"model verdict {record.verdict}, expected recover")
+        for other in entries[1:]:
+            get(tb, other.key, expect=expect_current(tb, other.key))
+        await tb.drain()
+        expect_model(tb, CPL_ERROR=1, CPL_TIMEOUT=0, CPL_MALFORMED=0, CPL_STALE=0, ERR_RECOVERED=1, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH",
+                                       "STAT_CAS_ISSUED"])
+        check(counted == {"STAT_RESP_OK": 4, "STAT_RESP_ERROR": 0, "STAT_ATTEMPT_FAIL": 0, "STAT_LOCKED_PATH": 0,
+                          "STAT_CAS_ISSUED": 0}, f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class TransientErrorBucket(TransientReadError):
+    kind = "bucket"
+
+
+@pyuvm.test()
+class TransientErrorFirstChunk(TransientReadError):
+    kind = "chunk0"
+    value_len = 472
+    status = UR
+    piece = 2
+
+
+@pyuvm.test()
+class TransientErrorSecondChunk(TransientReadError):
+    kind = "chunk1"
+    value_len = 472
+    piece = 1
+
+
+@pyuvm.test()
+class TransientErrorVersion(TransientReadError):
+    kind = "version"
+    value_len = 100
+    status = UR
+
+
+@pyuvm.test()
+class TransientErrorLocked(UkvBase):
+    """A read under the held lock fails once, for a PUT and for a locked GET: sent again under the lock."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=100), 3)
+        await tb.configure(**recovery_config(tb, RETRY_BUDGET=1))
+
+        self.logger.info("PUT whose first-line read under the lock fails once")
+        entry = entries[0]
+        old = tb.tables[0].read_object(entry.key)
+        fault = tb.fabric.add_fault(ReadFault("locked", status=CA, where=object_range(entry)))
+        value = random_bytes(tb.rng, 60)
+        version = (old["version"] + 2) & 0xFFFFFFFF
+        put(tb, entry.key, value, expect={"status": k.ST_OK, "version": version})
+        await tb.drain()
+        check(len(fault.hits) == 1, f"{len(fault.hits)} reads under the PUT's lock hit, expected one")
+        check_resend_without_backoff(tb, entry, 256)
+        get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": version})
+        await tb.drain()
+
+        self.logger.info("locked GET whose read under the lock fails once")
+        entry = entries[1]
+        fault = tb.fabric.add_fault(ReadFault("locked", status=UR, where=object_range(entry)))
+        held = hold_lock(tb, entry)
+        current = expect_current(tb, entry.key)
+        record = get(tb, entry.key, expect=dict(current, version=(held + 2) & 0xFFFFFFFF))
+        await tb.wait_for(lambda: any(t.ttype == CAS and t.addr == entry.addr for t in tb.fabric.sent), 8000,
+                          "CAS of the locked GET")
+        await tb.cycles(300)
+        release_lock(tb, entry, held)
+        await tb.drain()
+        check(len(fault.hits) == 1, f"{len(fault.hits)} reads under the GET's lock hit, expected one")
+        check_resend_without_backoff(tb, entry, 256)
+        check(record.verdict == "recover", f"model verdict {record.verdict}, expected recover")
+        get(tb, entries[2].key, expect=expect_current(tb, entries[2].key))
+        await tb.drain()
+        expect_model(tb, CPL_ERROR=2, CPL_TIMEOUT=0, CPL_MALFORMED=0, ERR_RECOVERED=2, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR", "STAT_LOCKED_PATH"])
+        check(counted == {"STAT_RESP_OK": 4, "STAT_RESP_ERROR": 0, "STAT_LOCKED_PATH": 1}, f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class TransientErrorPutLine0(UkvBase):
+    """A PUT whose first-line read before the lock fails once starts again at the bucket read and answers OK."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        backoff = 256
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=100), 3)
+        await tb.configure(**recovery_config(tb, backoff=backoff, RETRY_BUDGET=1))
+        entry = entries[0]
+        check(entry.lines > 1, f"object of {entry.lines} line, the first-line read needs more")
+        old = tb.tables[0].read_object(entry.key)
+        fault = tb.fabric.add_fault(ReadFault("line", status=CA, where=object_range(entry)))
+        value = random_bytes(tb.rng, 120)
+        version = (old["version"] + 2) & 0xFFFFFFFF
+        self.logger.info("PUT of %d bytes whose first-line read fails once", len(value))
+        record = put(tb, entry.key, value, expect={"status": k.ST_OK, "version": version})
+        await tb.drain()
+        report_model(tb)
+        check(len(fault.hits) == 1, f"{len(fault.hits)} first-line reads hit, expected one")
+        check(record.verdict == "recover", f"model verdict {record.verdict}, expected recover")
+
+        # Check the restart point and its backoff
+        failure, = tb.errors.failures()
+        following = [t for t in tb.fabric.sent if t.ttype == MRD and t.time > failure.detected]
+        check(following and following[0].addr == entry.bucket_addr and following[0].len_dw == 16,
+              f"read after the failed first-line read: {following[:1]}, expected the bucket read at "
+              f"{entry.bucket_addr:#x}")
+        check(following[0].time >= failure.detected + backoff - 4,
+              f"bucket read at {following[0].time}, {following[0].time - failure.detected} cycles after the "
+              f"failure, before the backoff of {backoff}")
+        problems = tb.errors.restart_problems()
+        check(not problems, "restart points differ from the model:\n" + "\n".join(problems))
+
+        # Compare the stored object byte for byte
+        stored = tb.host.mem.load(entry.addr, entry.lines * 64)
+        expected = struct.pack("<I", version) + put_image(entry.key, value, lines_for(len(value)))
+        differ = [i for i in range(len(expected)) if stored[i] != expected[i]]
+        check(not differ, f"stored object differs from the PUT image at {len(differ)} bytes, first at offset "
+                          f"{differ[0] if differ else 0}")
+        self.logger.info("object holds version %#x and the %d-byte image", version, len(expected))
+
+        get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": version})
+        for other in entries[1:]:
+            get(tb, other.key, expect=expect_current(tb, other.key))
+        await tb.drain()
+        expect_model(tb, CPL_ERROR=1, CPL_TIMEOUT=0, CPL_MALFORMED=0, CPL_STALE=0, ERR_RECOVERED=1, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH"])
+        check(counted == {"STAT_RESP_OK": 4, "STAT_RESP_ERROR": 0, "STAT_ATTEMPT_FAIL": 0, "STAT_LOCKED_PATH": 0},
+              f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class PersistentErrorBudget(UkvBase):
+    """Reads that keep failing answer ERROR after ERROR_BUDGET restarts, or at once with a budget of 0."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 10, value_len=100), 4)
+        await tb.configure(**recovery_config(tb))
+
+        self.logger.info("GET whose object read always fails, default budget of %d", k.ERROR_BUDGET_RESET)
+        entry = entries[0]
+        fault = tb.fabric.add_fault(ReadFault("object", status=UR, persistent=True, where=object_range(entry)))
+        record = get(tb, entry.key, expect={"status": k.ST_ERROR})
+        await tb.drain()
+        fault.active = False
+        report_model(tb)
+        check(len(fault.hits) == k.ERROR_BUDGET_RESET + 1,
+              f"{len(fault.hits)} object reads sent, expected {k.ERROR_BUDGET_RESET + 1}")
+        check(record.verdict == "error", f"model verdict {record.verdict}, expected error")
+        first = fault.hits[0][1]
+        log, msis = tb.errors.expected_log(tb.now)
+        check(log == {"ERR_STATUS": 3, "ERR_COUNT": 3, "ERR_CODE": k.ERR_CPL_STATUS, "ERR_ADDR": first.addr,
+                      "ERR_INFO": first.tag} and len(msis) == 1, f"model predicts log {log} and MSI {msis}")
+        await tb.check_errors()
+
+        self.logger.info("PUT whose read under the lock always fails: release, then ERROR")
+        await tb.write_reg(k.REG_ERR_STATUS, 3)
+        entry = entries[1]
+        version = tb.host.mem.load32(entry.addr)
+        fault = tb.fabric.add_fault(ReadFault("locked", status=CA, persistent=True, where=object_range(entry)))
+        record = put(tb, entry.key, random_bytes(tb.rng, 50), expect={"status": k.ST_ERROR})
+        await tb.drain()
+        fault.active = False
+        check(len(fault.hits) == k.ERROR_BUDGET_RESET + 1,
+              f"{len(fault.hits)} reads under the lock, expected {k.ERROR_BUDGET_RESET + 1}")
+        final = tb.host.mem.load32(entry.addr)
+        check(final == (version + 2) & 0xFFFFFFFF, f"object version {final:#x}, expected the release {version + 2:#x}")
+        await tb.check_errors()
+
+        self.logger.info("ERROR_BUDGET 0: the first failed bucket read answers ERROR")
+        await tb.write_reg(k.REG_ERR_STATUS, 3)
+        await tb.write_reg(k.REG_ERROR_BUDGET, 0)
+        check(await tb.read_reg(k.REG_ERROR_BUDGET) == 0, "ERROR_BUDGET did not take 0")
+        entry = entries[2]
+        fault = tb.fabric.add_fault(ReadFault("bucket", status=CA, persistent=True, where=bucket_range(entry)))
+        record = get(tb, entry.key, expect={"status": k.ST_ERROR})
+        await tb.drain()
+        fault.active = False
+        check(len(fault.hits) == 1, f"{len(fault.hits)} bucket reads with a budget of 0, expected one")
+        expect_model(tb, CPL_ERROR=7, CPL_TIMEOUT=0, ERR_RECOVERED=0, ERR_FAILED=3)
+        await tb.check_errors()
+
+        await tb.write_reg(k.REG_ERROR_BUDGET, k.ERROR_BUDGET_RESET)
+        for entry in entries:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+        counted = await tb.read_stats(["STAT_RESP_ERROR", "STAT_RESP_OK"])
+        check(counted == {"STAT_RESP_ERROR": 3, "STAT_RESP_OK": 4}, f"statistics {counted}")
+        check(len(tb.checker.msi) == 3, f"{len(tb.checker.msi)} MSI writes, expected one per captured error")
+        check(tb.host.mem.load32(MSI_ADDRESS) == 0x5A5A0000 | tb.cfg.seed, "MSI data not in host memory")
+
+
+@pyuvm.test()
+class TimeoutLateCompletion(UkvBase):
+    """A read times out and its late completion arrives while the GET recovers: dropped, counted as stale."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        timeout = 1500
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=150), 3)
+        await tb.configure(**recovery_config(tb, timeout=timeout))
+
+        entry = entries[0]
+        fault = tb.fabric.add_fault(ReadFault("object", fault="timeout", late=timeout + 150,
+                                              where=object_range(entry)))
+        record = get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+        report_model(tb)
+        check(len(fault.hits) == 1, f"{len(fault.hits)} object reads hit, expected one")
+        failure = tb.errors.failures()[0]
+        late = tb.fabric.stale_times
+        check(late and failure.detected < late[0] and late[-1] < record.answered,
+              f"late pieces at {late}, expected after the timeout at {failure.detected} and before the response "
+              f"at {record.answered}")
+        self.logger.info("timeout at %d, %d late pieces at %s, answered at %d", failure.detected, len(late), late,
+                         record.answered)
+
+        self.logger.info("bucket read dropped outright")
+        entry = entries[1]
+        fault = tb.fabric.add_fault(ReadFault("bucket", fault="timeout", where=bucket_range(entry)))
+        get(tb, entry.key, expect=expect_current(tb, entry.key))
+        get(tb, entries[2].key, expect=expect_current(tb, entries[2].key))
+        await tb.drain()
+        check(len(fault.hits) == 1, f"{len(fault.hits)} bucket reads hit, expected one")
+        expect_model(tb, CPL_ERROR=0, CPL_TIMEOUT=2, CPL_MALFORMED=0, CPL_STALE=len(late), ERR_RECOVERED=2,
+                     ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR"])
+        check(counted == {"STAT_RESP_OK": 3, "STAT_RESP_ERROR": 0}, f"statistics {counted}")
+        await tb.check_errors()
+
+
+class MalformedCompletion(UkvBase):
+    """A malformed completion in an object read is logged, counted and recovered. Later pieces of its read
+    are stale."""
+
+    variant = None
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=200), 3)
+        await tb.configure(**recovery_config(tb))
+        entry = entries[0]
+        fault = tb.fabric.add_fault(ReadFault("object", fault="malformed", variant=self.variant, piece=1,
+                                              where=object_range(entry)))
+        self.logger.info("GET whose object read has a malformed completion (%s)", self.variant)
+        record = get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+        report_model(tb)
+        check(len(fault.hits) == 1, f"{len(fault.hits)} object reads hit, expected one")
+        check(record.verdict == "recover", f"model verdict {record.verdict}, expected recover")
+        for other in entries[1:]:
+            get(tb, other.key, expect=expect_current(tb, other.key))
+        await tb.drain()
+        stale = {"beyond": 0, "short": 3}.get(self.variant, 2)
+        expect_model(tb, CPL_ERROR=0, CPL_TIMEOUT=0, CPL_MALFORMED=1, CPL_STALE=stale, ERR_RECOVERED=1, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR"])
+        check(counted == {"STAT_RESP_OK": 3, "STAT_RESP_ERROR": 0}, f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class MalformedLowerAddress(MalformedCompletion):
+    variant = "lower_addr"
+
+
+@pyuvm.test()
+class MalformedByteCount(MalformedCompletion):
+    variant = "byte_count"
+
+
+@pyuvm.test()
+class MalformedNoData(MalformedCompletion):
+    variant = "no_data"
+
+
+@pyuvm.test()
+class MalformedBeyondByteCount(MalformedCompletion):
+    variant = "beyond"
+
+
+@pyuvm.test()
+class MalformedShort(MalformedCompletion):
+    variant = "short"
+
+
+@pyuvm.test()
+class NonPostedCreditsWithheld(UkvBase):
+    """Non-posted credits withheld for three completion timeouts: reads wait unsent, so nothing times out."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, nph=2, npd=2)
+        cfg.progress_window = 20000
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        timeout = 1500
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 12, value_len=64)
+        await tb.configure(**recovery_config(tb, timeout=timeout))
+        link = tb.env.pcie
+        link.held_classes = {"nph", "npd"}
+        records = [get(tb, entry.key, expect=expect_current(tb, entry.key)) for entry in entries]
+        await tb.cycles(3 * timeout)
+        reads = sum(1 for t in tb.fabric.sent if t.ttype == MRD)
+        answered = sum(1 for r in records if r.response is not None)
+        inflight = await tb.read_reg(k.REG_TABLE_BASE + k.REG_TBL_INFLIGHT)
+        self.logger.info("after %d cycles without non-posted credits: %d reads sent, %d answered, INFLIGHT %d",
+                         3 * timeout, reads, answered, inflight)
+        report_model(tb)
+        statuses = [r.response.status for r in records if r.response is not None]
+        check(reads <= 2 and not statuses and inflight == len(records),
+              f"{reads} reads sent, responses {statuses} and INFLIGHT {inflight} while credits were withheld, "
+              f"expected at most 2 reads, no response and INFLIGHT {len(records)}")
+        link.held_classes = set()
+        await tb.drain()
+        expect_model(tb, CPL_ERROR=0, CPL_TIMEOUT=0, CPL_MALFORMED=0, CPL_STALE=0, ERR_RECOVERED=0, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR"])
+        check(counted == {"STAT_RESP_OK": len(entries), "STAT_RESP_ERROR": 0}, f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class CasCreditsWithheld(UkvBase):
+    """A PUT's CAS waits for non-posted credits for more than twice the completion timeout.
+
+    The timeout of a CAS counts from the cycle it is sent, so the wait is no timeout: the PUT answers OK and
+    the object ends even.
+    """
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, nph=1, npd=1)
+        cfg.fabric.credit_withhold_probability = 0.0
+        cfg.progress_window = 20000
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        timeout = 1500
+        hold = 2 * timeout + 600
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 8, value_len=64), 3)
+        await tb.configure(**recovery_config(tb, timeout=timeout, lease=16384))
+        entry = entries[0]
+        link = tb.env.pcie
+        held = {}
+
+        # Withhold non-posted credits from the PUT's first-line read on
+        def hold_credits(tlp, now):
+            if tlp.ttype == MRD and tlp.addr == entry.addr and not held:
+                held["from"] = now
+                link.held_classes = {"nph", "npd"}
+            return None
+
+        def give_back(now):
+            if "from" in held and "until" not in held and now >= held["from"] + hold:
+                held["until"] = now
+                link.held_classes = set()
+        tb.fabric.add_read_hook(hold_credits)
+        tb.cycle_hooks.append(give_back)
+
+        version = tb.host.mem.load32(entry.addr)
+        value = random_bytes(tb.rng, 60)
+        self.logger.info("PUT whose CAS waits %d cycles for non-posted credits, timeout %d", hold, timeout)
+        record = put(tb, entry.key, value, expect={"status": k.ST_OK, "version": (version + 2) & 0xFFFFFFFF})
+        await tb.wait_for(lambda: record.response is not None, 4 * hold, "response to the PUT")
+        await tb.drain()
+        report_model(tb)
+        check("until" in held, "non-posted credits were never withheld")
+        line = [t for t in tb.fabric.sent if t.ttype == MRD and t.addr == entry.addr]
+        cas = [t for t in tb.fabric.sent if t.ttype == CAS and t.addr == entry.addr]
+        check(len(cas) == 1 and cas[0].time >= held["until"],
+              f"CAS sent at {[t.time for t in cas]}, expected one CAS after the credits came back at "
+              f"{held['until']}")
+        served = line[0].time + tb.cfg.fabric.read_latency + tb.cfg.fabric.read_jitter + 16 * 6
+        check(cas[0].time - served > timeout, f"CAS left {cas[0].time - served} cycles after the first-line read "
+                                              f"was served, not beyond the timeout of {timeout}")
+        self.logger.info("first-line read at %d, CAS at %d, answered at %d", line[0].time, cas[0].time,
+                         record.answered)
+        final = tb.host.mem.load32(entry.addr)
+        check(final == (version + 2) & 0xFFFFFFFF, f"object version {final:#x}, expected {version + 2:#x} "
+                                                   f"(even, after the PUT's release)")
+        for other in entries[1:]:
+            get(tb, other.key, expect=expect_current(tb, other.key))
+        await tb.drain()
+        expect_model(tb, CPL_ERROR=0, CPL_TIMEOUT=0, CPL_MALFORMED=0, CPL_STALE=0, ERR_RECOVERED=0, ERR_FAILED=0)
+        counted = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_ERROR", "STAT_CPL_TIMEOUT", "STAT_CAS_ISSUED"])
+        check(counted == {"STAT_RESP_OK": 3, "STAT_RESP_ERROR": 0, "STAT_CPL_TIMEOUT": 0, "STAT_CAS_ISSUED": 1},
+              f"statistics {counted}")
+        await tb.check_errors()
+
+
+@pyuvm.test()
+class MalformedCasCompletion(UkvBase):
+    """A malformed completion to a PUT's CAS is a CAS error: ERROR without a release, counted in
+    CPL_MALFORMED and in neither recovery counter, with the object logged for repair."""
+
+    variants = ("no_data", "length", "byte_count", "lower_addr")
+
+    async def scenario(self, tb):
+        k = tb.k
+        timeout = 1500
+        image = tb.add_table(0, self.geom, 64)
+        entries = distinct_buckets(populate(tb, image, 12, value_len=64), len(self.variants) + 1)
+        await tb.configure(**recovery_config(tb, timeout=timeout))
+        for entry, variant in zip(entries, self.variants):
+            version = tb.host.mem.load32(entry.addr)
+            sent_before = len(tb.fabric.sent)
+            fault = tb.fabric.add_fault(ReadFault("cas", fault="malformed", variant=variant,
+                                                  where=object_range(entry)))
+            self.logger.info("PUT whose CAS completion is malformed (%s)", variant)
+            record = put(tb, entry.key, random_bytes(tb.rng, 50), expect={"status": k.ST_ERROR})
+            await tb.drain()
+            report_model(tb)
+            check(len(fault.hits) == 1, f"{variant}: {len(fault.hits)} CAS hit, expected one")
+            check(record.verdict == "error", f"{variant}: model verdict {record.verdict}, expected error")
+            writes = [t for t in tb.fabric.sent[sent_before:]
+                      if t.ttype == MWR and entry.addr <= t.addr < entry.addr + 64 * entry.lines]
+            check(not writes, f"{variant}: {len(writes)} writes to the object after a malformed CAS completion")
+            check(tb.host.mem.load32(entry.addr) == version, f"{variant}: object version changed")
+        expect_model(tb, CPL_ERROR=0, CPL_TIMEOUT=0, CPL_MALFORMED=len(self.variants), CPL_STALE=0,
+                     ERR_RECOVERED=0, ERR_FAILED=0)
+        log, _ = tb.errors.expected_log(tb.now)
+        check(log.get("ERR_CODE") == k.ERR_CAS_STATUS and log.get("ERR_ADDR") == entries[0].addr,
+              f"model predicts the error log {log}, expected CAS_STATUS at {entries[0].addr:#x}")
+        await tb.check_errors()
+        counted = await tb.read_stats(["STAT_RESP_ERROR", "STAT_CAS_ISSUED"])
+        check(counted == {"STAT_RESP_ERROR": len(self.variants), "STAT_CAS_ISSUED": len(self.variants)},
+              f"statistics {counted}")
+
+        # Let the lock slots leave quarantine, then lock every object again
+        await tb.cycles(3 * timeout)
+        for entry in entries:
+            version = tb.host.mem.load32(entry.addr)
+            put(tb, entry.key, random_bytes(tb.rng, 50),
+                expect={"status": k.ST_OK, "version": (version + 2) & 0xFFFFFFFF})
+        await tb.drain()
+
+
+@pyuvm.test()
+class HostReadAmongWrites(UkvBase):
+    """Host register writes offered on every cycle with a host read among them.
+
+    The read must return the value of the last write received before it, and its completion must leave
+    within the bound of the interface specification, whatever number of writes follow it.
+    """
+
+    bound = 32
+
+    def config(self):
+        cfg = super().config()
+        cfg.pcie_rx_gap = 0.0
+        cfg.pcie_tx_ready = 1.0
+        cfg.fabric.credit_withhold_probability = 0.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 4)
+        await tb.configure()
+        arrivals = []
+        departures = []
+        delivered = tb.fabric.delivered
+        on_engine_tlp = tb.checker.on_engine_tlp
+
+        def watch_delivery(tlp, read, now):
+            if read is None:
+                arrivals.append((now, tlp))
+            delivered(tlp, read, now)
+
+        def watch_departure(tlp, now):
+            if tlp.ttype in (CPL, CPLD):
+                departures.append((now, tlp))
+            on_engine_tlp(tlp, now)
+        tb.fabric.delivered = watch_delivery
+        tb.checker.on_engine_tlp = watch_departure
+
+        for round_, (offset, before, after) in enumerate([(k.REG_MSI_DATA, 40, 120), (k.REG_MSI_ADDR_HI, 5, 200),
+                                                          (k.REG_MSI_DATA, 90, 60), (k.REG_LEASE, 1, 150)]):
+            arrivals.clear()
+            departures.clear()
+            for _ in range(before):
+                await tb.write_reg(offset, tb.rng.getrandbits(20) + 0x100000)
+            read = cocotb.start_soon(tb.mmio_read(offset))
+            await NullTrigger()
+            for _ in range(after):
+                await tb.write_reg(offset, tb.rng.getrandbits(20) + 0x100000)
+            value, status = await read
+            await tb.wait_for(lambda: len(arrivals) == before + after + 1, 4000, "every host request delivered")
+            position = next(i for i, (_, t) in enumerate(arrivals) if t.ttype == MRD)
+            read_time = arrivals[position][0]
+            writes = [t for _, t in arrivals[:position]]
+            expected = struct.unpack("<I", writes[-1].payload[:4])[0] if writes else None
+            following = [time for time, t in arrivals[position + 1:] if t.ttype == MWR]
+            span = (arrivals[-1][0] - arrivals[0][0] + 1) / len(arrivals)
+            check(status == 0 and len(departures) == 1, f"round {round_}: status {status}, "
+                                                        f"{len(departures)} completions")
+            latency = departures[0][0] - read_time
+            self.logger.info("round %d: read after %d writes, %d writes followed it (%d before its completion), "
+                             "%.2f cycles per host request, completion %d cycles after the read", round_,
+                             len(writes), len(following), sum(1 for t in following if t <= departures[0][0]), span,
+                             latency)
+            check(value == expected, f"round {round_}: read {value:#x} of register {offset:#x}, expected "
+                                     f"{expected:#x} from the last of the {len(writes)} writes before it")
+            check(latency <= self.bound, f"round {round_}: completion {latency} cycles after the read, bound "
+                                         f"{self.bound}")
+            check(any(t <= departures[0][0] for t in following),
+                  f"round {round_}: no write reached the engine while the read waited")
+        for entry in entries:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+
+
+@pyuvm.test()
+class HostReadsBackToBack(UkvBase):
+    """Eight host reads back to back among host writes offered on every cycle, with pcie_tx_ready random.
+
+    Each read returns the last write to its register before the group, and each completion leaves within the
+    bound of the interface specification from the cycle its read was taken, not counting cycles with
+    pcie_tx_ready low.
+    """
+
+    bound = 32
+
+    def config(self):
+        cfg = super().config()
+        cfg.pcie_rx_gap = 0.0
+        cfg.pcie_tx_ready = 0.6
+        cfg.fabric.credit_withhold_probability = 0.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        entries = populate(tb, image, 4)
+        await tb.configure()
+        offsets = [k.REG_MSI_DATA, k.REG_MSI_ADDR_HI] + [
+            k.REG_TABLE_BASE + table * k.REG_TABLE_STRIDE + k.REG_TBL_BASE_HI for table in range(2, 8)]
+        arrivals = []
+        departures = {}
+        stalled = set()
+        delivered = tb.fabric.delivered
+        on_engine_tlp = tb.checker.on_engine_tlp
+
+        def watch_delivery(tlp, read, now):
+            if read is None:
+                arrivals.append((now, tlp))
+            delivered(tlp, read, now)
+
+        def watch_departure(tlp, now):
+            if tlp.ttype in (CPL, CPLD):
+                departures[tlp.tag] = now
+            on_engine_tlp(tlp, now)
+
+        def watch_ready(now):
+            if not tb.env.pcie.tx_ready.value:
+                stalled.add(now)
+        tb.fabric.delivered = watch_delivery
+        tb.checker.on_engine_tlp = watch_departure
+        tb.cycle_hooks.append(watch_ready)
+
+        last = {offset: 0 for offset in offsets}
+        for round_, (before, after) in enumerate([(24, 150), (3, 300), (80, 60), (1, 400)]):
+            await tb.cycles(100)
+            arrivals.clear()
+            departures.clear()
+            expected_values = dict(last)
+            for _ in range(before):
+                offset = tb.rng.choice(offsets)
+                expected_values[offset] = last[offset] = tb.rng.getrandbits(32)
+                await tb.write_reg(offset, last[offset])
+
+            # Queue the eight reads, then keep writes coming behind them
+            order = list(offsets)
+            tb.rng.shuffle(order)
+            reads = []
+            for offset in order:
+                reads.append(cocotb.start_soon(tb.mmio_read(offset)))
+                await NullTrigger()
+            for _ in range(after):
+                offset = tb.rng.choice(offsets)
+                last[offset] = tb.rng.getrandbits(32)
+                await tb.write_reg(offset, last[offset])
+            values = [await read for read in reads]
+            await tb.wait_for(lambda: len(arrivals) == before + after + len(order), 4000,
+                              "every host request delivered")
+
+            positions = [i for i, (_, t) in enumerate(arrivals) if t.ttype == MRD]
+            times = [arrivals[i][0] for i in positions]
+            check(positions == list(range(before, before + len(order))) and times == list(range(times[0],
+                                                                                                times[0] + 8)),
+                  f"round {round_}: reads taken at {times}, positions {positions}, expected back to back")
+            latencies = []
+            for index, position in enumerate(positions):
+                taken, tlp = arrivals[position]
+                left = departures.get(tlp.tag)
+                check(left is not None, f"round {round_}: no completion for the read of {order[index]:#x}")
+                latencies.append(left - taken - sum(1 for cycle in range(taken + 1, left + 1) if cycle in stalled))
+                value, status = values[index]
+                expected = expected_values[order[index]]
+                check(status == 0 and value == expected,
+                      f"round {round_}: read {index} of register {order[index]:#x} returned {value} status "
+                      f"{status}, expected {expected:#x} from the last write before it")
+            following = sum(1 for time, t in arrivals[before + len(order):] if t.ttype == MWR
+                            and time <= max(departures.values()))
+            self.logger.info("round %d: %d writes before, %d after (%d before the last completion), latencies in "
+                             "ready cycles %s", round_, before, after, following, latencies)
+            check(following > 0, f"round {round_}: no write reached the engine while the reads waited")
+            late = [(index, latency) for index, latency in enumerate(latencies) if latency > self.bound]
+            check(not late, f"round {round_}: reads (index, ready cycles to the completion) {late} exceed the "
+                            f"bound of {self.bound}; all {latencies}")
+        for entry in entries:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+
+
 @pyuvm.test()
 class ErrorMidObject(UkvBase):
-    """An error-status completion in the middle of an object read, with a writer racing it."""
+    """Error-status completions in the middle of object reads recover while a writer races the object.
+
+    Each key has one GET open at a time, so every failed read has one owner and the model checks where it
+    restarts. A recovery that read the failed chunk again alone would show up as a restart read other than
+    the first chunk.
+    """
 
     async def scenario(self, tb):
         k = tb.k
         image = tb.add_table(0, self.geom, 128)
-        entries = populate(tb, image, 6, value_len=lambda i: [472, 100, 300][i % 3])
-        await tb.configure(**locked_config(tb, lease=16384))
+        entries = distinct_buckets(populate(tb, image, 12, value_len=lambda i: [472, 100, 300][i % 3]), 3)
+        await tb.configure(**recovery_config(tb, lease=16384))
         stats = tb.new_writer_stats()
-        until = tb.now + 8000
-        racer = entries[0]
+        until = tb.now + 12000
+        racer, small, mid = entries
         tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: racer, tb.rng, (20, 200), (100, 300),
                                         lambda e: random_bytes(tb.rng, 472), stats, until, lambda: tb.now), tb.now)
-        injected = []
+        faults = [tb.fabric.add_fault(ReadFault("chunk1", status=CA, piece=1, where=object_range(racer))),
+                  tb.fabric.add_fault(ReadFault("chunk0", status=UR, piece=2, skip=8, where=object_range(racer))),
+                  tb.fabric.add_fault(ReadFault("object", status=CA, piece=1, where=object_range(small))),
+                  tb.fabric.add_fault(ReadFault("chunk1", status=CA, piece=1, skip=3, where=object_range(mid)))]
 
-        def inject(tlp, now):
-            if tlp.ttype != MRD or tlp.len_dw < 32 or len(injected) >= 3:
-                return None
-            if tlp.addr in [i["addr"] for i in injected]:
-                return None
-            injected.append({"addr": tlp.addr, "tag": tlp.tag, "time": now})
-            return {"error_piece": 1, "status": CA}
-        tb.fabric.add_read_hook(inject)
-        for index in range(60):
-            entry = entries[index % 3]
-            get(tb, entry.key, allowed={k.ST_ERROR}, not_before=tb.now + index * 60)
+        async def reader(entry, count):
+            for _ in range(count):
+                record = get(tb, entry.key)
+                await tb.wait_for(lambda: record.response is not None, 40000, f"GET of {entry.key!r} answered")
+        tasks = [cocotb.start_soon(reader(entry, 20)) for entry in entries]
+        for task in tasks:
+            await task
         await tb.drain(40000)
-        errors = [r for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR]
-        check(len(injected) == 3, f"{len(injected)} errors injected")
-        check(len(errors) == len(injected), f"{len(errors)} ERROR responses for {len(injected)} error completions")
-        counted = await tb.read_stats(["STAT_CPL_ERROR", "STAT_RESP_ERROR"])
-        check(counted == {"STAT_CPL_ERROR": 3, "STAT_RESP_ERROR": 3}, f"statistics {counted}")
-        code = await tb.read_reg(k.REG_ERR_CODE)
-        addr = await tb.read_reg(k.REG_ERR_ADDR_LO) | await tb.read_reg(k.REG_ERR_ADDR_HI) << 32
-        info = await tb.read_reg(k.REG_ERR_INFO)
-        check(code == k.ERR_CPL_STATUS and (addr, info) in [(i["addr"], i["tag"]) for i in injected],
-              f"error log {code}/{addr:#x}/{info:#x}, expected one of {injected}")
+        report_model(tb)
+        hits = [len(fault.hits) for fault in faults]
+        check(hits == [1, 1, 1, 1], f"fault hits {hits}, expected one each")
+        owned = [r for r in tb.model.records.values() if r.verdict is not None]
+        check(len(owned) >= 3 and all(r.verdict == "recover" for r in owned),
+              f"verdicts {[r.verdict for r in owned]}, expected every hit request to recover")
+        predicted = tb.errors.expected_counters(tb.now)
+        check(predicted["STAT_CPL_ERROR"] == 4 and predicted["STAT_ERR_RECOVERED"] == len(owned),
+              f"model predicts {predicted}")
+        counted = await tb.read_stats(["STAT_RESP_ERROR", "STAT_RESP_OK"])
+        check(counted == {"STAT_RESP_ERROR": 0, "STAT_RESP_OK": 60}, f"statistics {counted}")
+        await tb.check_errors()
         self.logger.info("writer made %d updates during the test", stats.updates)
 
 
@@ -1084,6 +1811,456 @@ class PostedStarvationAndIdo(UkvBase):
         check(tb.host.mem.load32(tb.msi_address) == 0x5A5A0001, "MSI data not written to its address")
 
 
+def record_departures(tb, hook=None):
+    """Log every engine TLP as it leaves, with an optional hook called on each."""
+    departures = []
+    original = tb.checker.on_engine_tlp
+
+    def record(tlp, now):
+        departures.append((now, tlp))
+        original(tlp, now)
+        if hook:
+            hook(tlp, now)
+    tb.checker.on_engine_tlp = record
+    return departures
+
+
+@pyuvm.test()
+class CompletionBehindPostedWrites(UkvBase):
+    """Host reads need completions that wait behind posted writes stuck without credits. A completion
+    leaves only as the ordering table allows: plain ones wait, RO ones and IDO ones of another ID pass."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, ph=4, pd=64)
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        _, ido_built, _ = build_options()
+        writer_id = 0x0200
+        image = tb.add_table(0, self.geom, 256, req_id=writer_id)
+        entries = populate(tb, image, 24, value_len=20)
+        await tb.configure()
+        link = tb.env.pcie
+        departures = record_departures(tb)
+
+        # Stall the PUT image writes on posted credits
+        link.held_classes = {"ph", "pd"}
+        for entry in entries[:10]:
+            put(tb, entry.key, random_bytes(tb.rng, 20), expect={"status": k.ST_OK})
+        await tb.cycles(2500)
+        stuck = [addr for addr, grant in tb.checker.grants.items()
+                 if grant["images"] == 0 and tb.now - grant["granted"] > 300]
+        check(stuck, "no PUT holds a lock with its image unsent, so no posted write is stuck")
+        held_since = tb.now
+
+        # Issue host reads in turn. A completion that waits also holds every later one, because
+        # completions keep their order among themselves.
+        variants = {"RO": dict(ro=1, ido=0), "IDO": dict(ro=0, ido=1), "plain": dict(ro=0, ido=0)}
+        reads = {}
+        blocked = False
+        for name, attrs in variants.items():
+            reads[name] = cocotb.start_soon(tb.mmio_read(k.REG_ID, **attrs))
+            await tb.cycles(1500)
+            waits = blocked or k.must_wait(CLASS_CPL, attrs["ro"], attrs["ido"], COMPLETER_ID, CLASS_P, writer_id,
+                                           ido_built=bool(ido_built))
+            done = reads[name].done()
+            self.logger.info("%s MMIO read with posted credits held: %s (expected %s)", name,
+                             "answered" if done else "waiting", "wait" if waits else "pass")
+            check(done != waits, f"{name} MMIO completion {'left' if done else 'stayed'} against the table, "
+                                 f"which says {'wait' if waits else 'pass'}")
+            blocked = waits
+
+        # Return the credits and expect the waiting completion behind a posted write
+        link.held_classes = set()
+        for name, task in reads.items():
+            check(await task == (k.ID_VALUE, 0), f"{name} MMIO read value")
+        await tb.drain()
+        after = [(when, t) for when, t in departures if when > held_since]
+        kinds = [t.ttype for _, t in after]
+        first_write = kinds.index(MWR)
+        completions = [index for index, kind in enumerate(kinds) if kind in (CPL, CPLD)]
+        waited = [index for index in completions if index > first_write]
+        check(waited, "no completion left after the stuck posted writes")
+
+
+@pyuvm.test()
+class ReleasePassesStuckReads(UkvBase):
+    """Non-posted credits sit at zero while GET reads wait and a PUT holds its lock. The PUT's image
+    writes and release pass the stuck reads, and the PUT answers before any of those reads leaves."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credits = dict(cfg.fabric.credits, nph=4, npd=4)
+        cfg.fabric.credit_withhold_probability = 0.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 128)
+        entries = populate(tb, image, 16, value_len=40)
+        await tb.configure(**locked_config(tb, lease=16384))
+        link = tb.env.pcie
+        target = entries[0]
+        state = {}
+
+        # Hold non-posted credits once the PUT has sent its read under the lock
+        def hold_np(tlp, now):
+            grant = tb.checker.grants.get(target.addr)
+            if "held" not in state and grant and tlp.ttype == MRD and tlp.addr == target.addr:
+                link.held_classes = {"nph", "npd"}
+                state["held"] = now
+        departures = record_departures(tb, hold_np)
+        value = random_bytes(tb.rng, 40)
+        old = tb.tables[0].read_object(target.key)
+        record = put(tb, target.key, value, expect={"status": k.ST_OK, "version": (old["version"] + 2) & 0xFFFFFFFF})
+        await tb.wait_for(lambda: "held" in state, 20000, "read of the PUT under its lock")
+
+        # Send GETs whose reads must wait for non-posted credits
+        for entry in entries[4:12]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.wait_for(lambda: record.response is not None, 20000, "PUT answer with non-posted credits held")
+        answered = tb.now
+        await tb.cycles(200)
+        buckets = {tb.tables[0].bucket_addr(e.key) for e in entries[4:12]}
+        sent_reads = {t.addr for when, t in departures if when > state["held"] and t.ttype == MRD}
+        stuck = buckets - sent_reads
+        releases = [when for when, t in tb.checker.releases if t.addr == target.addr]
+        self.logger.info("PUT answered at %d with %d of %d GET bucket reads still waiting", answered, len(stuck),
+                         len(buckets))
+        check(stuck, "every GET read left, so non-posted credits never reached zero")
+        check(releases and releases[-1] > state["held"], "release did not leave while reads were stuck")
+
+        # Return the credits and expect the stuck reads after the release
+        link.held_classes = set()
+        await tb.drain()
+        late = [when for when, t in departures if t.ttype == MRD and t.addr in stuck]
+        check(min(late) > releases[-1], "a stuck read left before the release")
+
+
+@pyuvm.test()
+class CaseReleaseRo(UkvBase):
+    """Protocol model case model_release_ro: the fabric holds a PUT's data writes and offers the release
+    first. The release has RO clear, so it lands after both data writes and a GET returns the PUT value."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.ro_extra_delay = (300, 300)
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        value_v1 = random_bytes(tb.rng, 80)
+        target = image.insert(make_key(1), value_v1, version=0)
+        check(target.lines == 2, "object of the case must have two lines")
+        await tb.configure()
+        departures = record_departures(tb)
+        value = random_bytes(tb.rng, 80)
+        record = put(tb, target.key, value, expect={"status": k.ST_OK, "version": 2})
+        await tb.wait_for(lambda: record.response is not None, 20000, "PUT answer")
+        await tb.wait_for(lambda: tb.host.mem.load32(target.addr) == 2, 20000, "release in memory")
+        await tb.drain()
+
+        writes = [t for _, t in departures if t.ttype == MWR and target.addr <= t.addr < target.addr + 128]
+        data = [t for t in writes if t.addr != target.addr]
+        release = [t for t in writes if t.addr == target.addr]
+        check(len(release) == 1 and not release[0].ro, f"release {release} must be one write with RO clear")
+        check(data and all(t.ro for t in data), "data writes must carry RO")
+        landed = [(when, t) for when, t in tb.fabric.landed if target.addr <= t.addr < target.addr + 128]
+        release_land = [when for when, t in landed if t.addr == target.addr][0]
+        data_land = [when for when, t in landed if t.addr != target.addr]
+        check(max(data_land) < release_land, f"release landed at {release_land} before data at {data_land}")
+        self.logger.info("data writes landed at %s, release at %d", data_land, release_land)
+        got = get(tb, target.key, expect={"status": k.ST_OK, "value": value, "version": 2})
+        await tb.drain()
+        check(got.response is not None, "GET after the PUT not answered")
+
+
+@pyuvm.test()
+class CaseLeaseRelease(UkvBase):
+    """Protocol model case model_lease_release: a PUT holds its confirmed lock while its image writes
+    cannot leave and the lease expires. The PUT keeps the lock, writes both lines, then releases, and
+    answers OK."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credit_withhold_probability = 0.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        lease = 1500
+        image = tb.add_table(0, self.geom, 64)
+        target = image.insert(make_key(1), random_bytes(tb.rng, 80), version=0)
+        check(target.lines == 2, "object of the case must have two lines")
+        await tb.configure(**locked_config(tb, lease=lease))
+        link = tb.env.pcie
+        state = {}
+
+        # Note the read under the lock, whose completion starts the image writes
+        def watch(tlp, now):
+            if "check" not in state and tlp.ttype == MRD and tlp.addr == target.addr and \
+                    target.addr in tb.checker.grants:
+                state["check"] = now
+        departures = record_departures(tb, watch)
+        value = random_bytes(tb.rng, 80)
+        record = put(tb, target.key, value, expect={"status": k.ST_OK, "version": 2})
+
+        # Stop the transmit stream before the image writes can leave, past the lease
+        await tb.wait_for(lambda: "check" in state, 20000, "read of the PUT under its lock")
+        await tb.wait_for(lambda: tb.now >= state["check"] + tb.cfg.fabric.read_latency - 20, 2000,
+                          "completion time of the read under the lock")
+        link.tx_ready_override = 0
+        await tb.cycles(2 * lease)
+        link.tx_ready_override = None
+
+        # Wait for the release itself, because the PUT may answer while its writes are still queued
+        await tb.wait_for(lambda: record.response is not None, 20000, "PUT answer")
+        await tb.wait_for(lambda: any(t.addr == target.addr for _, t in tb.checker.releases), 20000,
+                          "release of the PUT")
+        await tb.drain()
+
+        # Check both lines written before the one release
+        writes = [t for _, t in departures if t.ttype == MWR and target.addr <= t.addr < target.addr + 128]
+        release = [index for index, t in enumerate(writes) if t.addr == target.addr]
+        check(release == [len(writes) - 1], f"release is not the last and only one of {writes}")
+        covered = set()
+        for tlp in writes[:-1]:
+            covered |= {(addr - target.addr) // 64 for addr in range(tlp.addr, tlp.addr + 4 * tlp.len_dw)}
+        self.logger.info("%d image writes cover lines %s before the release", len(writes) - 1, sorted(covered))
+        check(covered == {0, 1}, f"image writes before the release cover lines {sorted(covered)}")
+        version = tb.host.mem.load32(target.addr)
+        check(version == 2, f"object version {version} after the PUT, expected 2")
+        get(tb, target.key, expect={"status": k.ST_OK, "value": value, "version": 2})
+        await tb.drain()
+        stats = await tb.read_stats(["STAT_RESP_OK", "STAT_RESP_BUSY", "STAT_LEASE_EXPIRED"])
+        check(stats["STAT_RESP_OK"] == 2 and stats["STAT_RESP_BUSY"] == 0, f"statistics {stats}")
+
+
+@pyuvm.test()
+class CaseMoveLocked(UkvBase):
+    """Protocol model case model_move_unlocked: the host moves an object under its lock while a PUT's
+    CAS is in flight. The CAS finds the lock held, the PUT later finds the old object not live, restarts
+    and writes its value into the new object, and a GET after it returns that value."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        key = make_key(1)
+        value_v1 = random_bytes(tb.rng, 20)
+        object_a = image.insert(key, value_v1, version=0)
+        mem = tb.host.mem
+        b_addr = image._allocate(object_a.lines)
+        mem.store(b_addr, object_bytes(key, b"", 0, object_a.lines, live=False), source="init")
+        mem.watch(b_addr, object_a.lines * 64)
+        await tb.configure(**locked_config(tb, lease=16384))
+        state = {}
+
+        # Lock object A as the PUT's CAS leaves, copy it to B, then move the slot after the CAS is served
+        def move(tlp, now):
+            if tlp.ttype != CAS or tlp.addr != object_a.addr or state:
+                return None
+            state["cas"] = now
+            mem.cas32(object_a.addr, 0, 1, source="writer")
+            mem.store(b_addr, object_bytes(key, value_v1, 0, object_a.lines), source="writer")
+            finish = now + tb.cfg.fabric.read_latency + tb.cfg.fabric.read_jitter + 200
+
+            def finish_move(cycle):
+                if cycle < finish or "moved" in state:
+                    return
+                state["moved"] = cycle
+                word = slot_word(key_hash(key) >> 16, object_a.lines, b_addr)
+                mem.store(object_a.bucket_addr + 8 * object_a.slot, struct.pack("<Q", word), source="writer")
+                # Keep A known to the stream checker under another name, since the PUT still locks it
+                image.entries[key] = Entry(key, b_addr, object_a.lines, 0, object_a.bucket_addr, object_a.slot)
+                image.entries[key + b"/moved"] = object_a
+                flags = mem.load(object_a.addr + 5, 1)[0] & 0xFE
+                mem.store(object_a.addr + 5, bytes([flags]), source="writer")
+                release_lock(tb, object_a, 0)
+            tb.cycle_hooks.append(finish_move)
+            return None
+        tb.fabric.add_read_hook(move)
+        value = random_bytes(tb.rng, 24)
+        record = put(tb, key, value, expect={"status": k.ST_OK})
+        await tb.wait_for(lambda: record.response is not None, 40000, "PUT answer")
+        await tb.wait_for(lambda: mem.load32(b_addr) % 2 == 0 and mem.load32(b_addr) != 0, 20000,
+                          "release of B in memory")
+        await tb.drain()
+        check("moved" in state, "the host move never ran")
+        cas_a = [tlp for tlp in tb.fabric.sent if tlp.ttype == CAS and tlp.addr == object_a.addr]
+        cas_b = [tlp for tlp in tb.fabric.sent if tlp.ttype == CAS and tlp.addr == b_addr]
+        check(len(cas_a) >= 2 and cas_b, f"{len(cas_a)} CAS on A and {len(cas_b)} on B, expected a retry on A "
+                                         f"and then the lock of B")
+
+        # Check the PUT value in B and the old value in A, not live
+        new = decode_object(mem.load(b_addr, 64 * object_a.lines))
+        old = decode_object(mem.load(object_a.addr, 64 * object_a.lines))
+        self.logger.info("after the PUT: A version %d live %s, B version %d live %s", old["version"], old["live"],
+                         new["version"], new["live"])
+        check(new["live"] and new["value"] == value and new["version"] % 2 == 0, f"object B {new}")
+        check(not old["live"] and old["value"] == value_v1 and old["version"] % 2 == 0, f"object A {old}")
+        get(tb, key, expect={"status": k.ST_OK, "value": value, "version": new["version"]})
+        await tb.drain()
+
+
+@pyuvm.test()
+class CaseReuseEarly(UkvBase):
+    """Protocol model case model_reuse_early: the host deletes an object while a PUT's CAS is in flight,
+    the retried CAS takes the lock after the lease and its release waits on a stopped transmit stream.
+    The PUT answers BUSY, and the host reuses the object only after that release has reached memory."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.credit_withhold_probability = 0.0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        lease = 2000
+        image = tb.add_table(0, self.geom, 64)
+        key = make_key(1)
+        target = image.insert(key, random_bytes(tb.rng, 20), version=0)
+        mem = tb.host.mem
+        await tb.configure(**locked_config(tb, lease=lease))
+        link = tb.env.pcie
+        cas = []
+        state = {}
+
+        # Delete under the host lock before the first CAS is served, then hold the retry past the lease
+        def on_cas(tlp, now):
+            if tlp.ttype != CAS or tlp.addr != target.addr:
+                return None
+            cas.append(now)
+            if len(cas) == 1:
+                mem.cas32(target.addr, 0, 1, source="writer")
+                mem.store(target.bucket_addr + 8 * target.slot, bytes(8), source="writer")
+                flags = mem.load(target.addr + 5, 1)[0] & 0xFE
+                mem.store(target.addr + 5, bytes([flags]), source="writer")
+                release_lock(tb, target, 0)
+                return None
+            if len(cas) == 2:
+                state["served"] = now + lease + 300
+                return {"delay": lease + 300 - tb.cfg.fabric.read_latency}
+            return None
+        tb.fabric.add_read_hook(on_cas)
+        record = put(tb, key, random_bytes(tb.rng, 20), expect={"status": k.ST_BUSY})
+
+        # Stop the transmit stream just before the retried CAS is served, so the release waits
+        await tb.wait_for(lambda: "served" in state, 20000, "retried CAS")
+        await tb.wait_for(lambda: tb.now >= state["served"] - 20, 5000, "serve time of the retried CAS")
+        link.tx_ready_override = 0
+        await tb.wait_for(lambda: record.response is not None, 5000, "BUSY answer")
+        answered = tb.now
+        await tb.cycles(300)
+        check(mem.load32(target.addr) == 3, f"version {mem.load32(target.addr)} while the release waits, "
+                                            f"expected 3 from the retried CAS")
+
+        # Reuse the object only after the release has landed
+        link.tx_ready_override = None
+        await tb.wait_for(lambda: mem.load32(target.addr) == 4, 5000, "release of 4 in memory")
+        landed = tb.now
+        check(len(cas) == 2, f"{len(cas)} CAS sent, expected the first and its retry")
+        mem.cas32(target.addr, 4, 5, source="writer")
+        value = random_bytes(tb.rng, 20)
+        mem.store(target.addr, object_bytes(key, value, 5, target.lines), source="writer")
+        word = slot_word(key_hash(key) >> 16, target.lines, target.addr)
+        mem.store(target.bucket_addr + 8 * target.slot, struct.pack("<Q", word), source="writer")
+        release_lock(tb, target, 4)
+        self.logger.info("BUSY at %d, release landed at %d, object reused after it", answered, landed)
+        await tb.cycles(500)
+        final = decode_object(mem.load(target.addr, 64 * target.lines))
+        check(final["version"] == 6 and final["live"] and final["value"] == value, f"reused object {final}")
+        get(tb, key, expect={"status": k.ST_OK, "value": value, "version": 6})
+        await tb.drain()
+
+
+@pyuvm.test()
+class CaseRecordReuse(UkvBase):
+    """Protocol model case model_record_reuse: a locked GET leaves a read-only lock record on an object
+    that the host deletes and later reuses at the record's version. A GET that waited behind it samples
+    line 0 under a new host lock and line 1 before the host writes it, and must not return the mix."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 64)
+        key = make_key(1)
+        value_v1, value_v2, value_v3 = (random_bytes(tb.rng, 80) for _ in range(3))
+        target = image.insert(key, value_v1, version=0)
+        check(target.lines == 2, "object of the case must have two lines")
+        mem = tb.host.mem
+        lines = 64 * target.lines
+        latest = tb.cfg.fabric.read_latency + tb.cfg.fabric.read_jitter
+        await tb.configure(**locked_config(tb, lease=16384, budget=1))
+        state = {}
+        slot = target.bucket_addr + 8 * target.slot
+
+        def at(cycle, action):
+            def hook(now):
+                if now >= cycle and action not in state.setdefault("done", []):
+                    state["done"].append(action)
+                    action()
+            tb.cycle_hooks.append(hook)
+
+        # Delete the object while the first GET reads it
+        def delete():
+            mem.store(slot, bytes(8), source="writer")
+            flags = mem.load(target.addr + 5, 1)[0] & 0xFE
+            mem.store(target.addr + 5, bytes([flags]), source="writer")
+            release_lock(tb, target, 0)
+
+        # Write line 1 of the new value and release
+        def finish_line1():
+            mem.store(target.addr, object_bytes(key, value_v3, 3, target.lines), source="writer")
+            release_lock(tb, target, 2)
+
+        # Lock the object as each GET reads it, writing line 0 of a new value for the second
+        def on_read(tlp, now):
+            if tlp.ttype != MRD or tlp.addr != target.addr or tlp.len_dw < 32:
+                return None
+            if "first" not in state:
+                state["first"] = now
+                mem.cas32(target.addr, 0, 1, source="writer")
+                at(now + latest + 100, delete)
+            elif "reused" in state and "second" not in state:
+                state["second"] = now
+                mem.cas32(target.addr, 2, 3, source="writer")
+                new = object_bytes(key, value_v3, 3, target.lines)
+                mem.store(target.addr + 4, new[4:64], source="writer")
+                at(now + latest + 300, finish_line1)
+            return None
+        tb.fabric.add_read_hook(on_read)
+
+        g1 = get(tb, key, expect={"status": k.ST_NOT_FOUND})
+        await tb.wait_for(lambda: target.addr in tb.checker.grants, 30000, "lock of the first GET")
+        g2 = get(tb, key, expect={"status": k.ST_OK})
+
+        # Reuse at the record's version once the first GET has answered and its last write has landed
+        def reuse(now):
+            if "reused" in state or g1.response is None or mem.load32(target.addr) != 4:
+                return
+            state["reused"] = now
+            mem.store(target.addr, object_bytes(key, value_v2, 2, target.lines), source="writer")
+            mem.store(slot, struct.pack("<Q", slot_word(key_hash(key) >> 16, target.lines, target.addr)),
+                      source="writer")
+        tb.cycle_hooks.append(reuse)
+        await tb.wait_for(lambda: g2.response is not None, 60000, "answer of the second GET")
+        await tb.drain()
+        check("second" in state, "the second GET never read the reused object")
+        reads = [tlp.time for tlp in tb.fabric.sent if tlp.ttype == MRD and tlp.addr == target.addr and
+                 tlp.time >= state["second"]]
+        locks = [tlp.time for tlp in tb.fabric.sent if tlp.ttype == CAS and tlp.addr == target.addr and
+                 tlp.time < state["reused"]]
+        self.logger.info("lock CAS of the first GET at %s, reads of the reused object at %s", locks, reads)
+        check(locks, "the first GET never locked the object, so no lock record was made")
+        check(len(reads) >= 2, "the second GET did not read the reused object again after the mixed sample")
+        got = g2.response.value
+        self.logger.info("first GET %d, second GET returned %s", g1.response.status,
+                         "V2" if got == value_v2 else "V3" if got == value_v3 else "neither value")
+        check(got in (value_v2, value_v3), "second GET returned neither V2 nor V3 whole")
+
+
 @pyuvm.test()
 class Dr6SignatureCollision(UkvBase):
     """GETs of key A while a host writer hammers key B, which shares A's bucket and signature."""
@@ -1281,6 +2458,141 @@ class TargetContentionDr8(TargetBase):
         check(share <= 0.03, f"{100 * share:.2f}% of GETs took the locked path, target at most 3%")
 
 
+class TargetContentionPerGet(TargetBase):
+    """Target 3 per GET: each GET's failed attempts and locked-path entries, read from its own TLPs."""
+
+    count = 5000
+
+    def config(self):
+        cfg = super().config()
+        # A GET of a hot key can wait behind a chain of locked GETs, so use the specification's maximum
+        # request lifetime instead of the testbench default
+        k = pkg.load()
+        largest_backoff = 2 * (k.BACKOFF_BASE_RESET << k.BACKOFF_MAX_RESET)
+        cfg.lifetime_limit = k.LEASE_RESET + k.RETRY_BUDGET_RESET * (3 * k.CPL_TIMEOUT_RESET + largest_backoff)
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, 10, 256)
+        entries = populate(tb, image, 64)
+        await tb.configure()
+        budget, base, most = k.RETRY_BUDGET_RESET, k.BACKOFF_BASE_RESET, k.BACKOFF_MAX_RESET
+        tracer = AttemptTracer(budget, base, most)
+
+        # Feed the tracer from the transmit stream, the completions taken and the responses
+        original_tlp = tb.checker.on_engine_tlp
+
+        def on_tlp(tlp, now):
+            tracer.engine_tlp(tlp, now)
+            original_tlp(tlp, now)
+        tb.checker.on_engine_tlp = on_tlp
+        original_delivered = tb.fabric.delivered
+
+        def delivered(tlp, read, now):
+            if read is not None:
+                tracer.completion(read.tlp, tlp, now)
+            original_delivered(tlp, read, now)
+        tb.fabric.delivered = delivered
+        tb.response_listeners.append(lambda record, response: tracer.answer(record, record.first_response_beat))
+
+        zipf = Zipf(64, 0.99, random.Random(self.seed))
+        order = list(range(64))
+        random.Random(self.seed + 1).shuffle(order)
+        pick = lambda: entries[order[zipf.sample()]]
+        stats = tb.new_writer_stats()
+        start = tb.now + 20
+        until = start + 13 * self.count
+        tb.writers.spawn(poisson_writers(tb.writers, tb.host.mem, pick, tb.rng, (20, 200), 13 * 9,
+                                         lambda e: random_bytes(tb.rng, 64), stats, until, lambda: tb.now), tb.now)
+        records = []
+        for index in range(self.count):
+            entry = pick()
+            records.append((get(tb, entry.key, not_before=start + 13 * index), entry))
+        await tb.wait_for(lambda: tb.env.mac_rx.idle(), 60 * self.count, "every GET received")
+        await tb.drain(60000)
+        for record, entry in records:
+            tracer.add_get(record, entry.key, entry.bucket_addr, entry.addr)
+        traces = tracer.run()
+
+        counted = await tb.read_stats(["STAT_GET_REQUESTS", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH",
+                                       "STAT_CAS_ISSUED", "STAT_RESP_OK"])
+        gets = len(traces)
+        locked = sum(1 for t in traces if t.locked)
+        share = locked / gets
+
+        # Check the totals without attribution: every optimistic attempt begins with a bucket read, and the
+        # last attempt of a GET fails exactly when the GET goes on to the locked path
+        buckets = sum(1 for tlp in tb.fabric.sent if tlp.ttype == MRD and tlp.len_dw == 16
+                      and image.base <= tlp.addr < image.base + (64 << image.geom))
+        cas_sent = sum(1 for tlp in tb.fabric.sent if tlp.ttype == CAS)
+        releases = sum(1 for tlp in tb.fabric.sent if tlp.ttype == MWR and tlp.len_dw == 1 and not tlp.ro)
+        expected_failed = buckets - gets + counted["STAT_LOCKED_PATH"]
+        traced = {"failed": sum(t.failed for t in traces), "locked": locked, "cas": sum(len(t.cas) for t in traces),
+                  "skipped rereads": sum(t.skipped_rereads for t in traces)}
+
+        # Bound each GET's failed attempts by the odd intervals of its object while it was open. Its first
+        # object read samples after two read latencies, and each attempt samples at least the smallest
+        # backoff and two read latencies after the previous one.
+        gap = base + 2 * tb.cfg.fabric.read_latency
+        intervals = {entry.addr: odd_intervals(tb.host.mem.history[entry.addr]) for entry in entries}
+        bounded, over, refuted, troubled = 0, [], 0, 0
+        for trace in traces:
+            record = trace.record
+            bound = failure_bound(intervals[trace.obj], record.accepted, record.answered, gap,
+                                  first=2 * tb.cfg.fabric.read_latency)
+            beyond = trace.failed > budget or trace.locked > 1
+            if bound is not None and bound <= budget and trace.locked <= 1:
+                bounded += 1
+                refuted += beyond
+                continue
+            troubled += trace.troubled
+            if beyond:
+                over.append((record.request.request_id, trace.failed, trace.locked, bound))
+        worst = max(traces, key=lambda t: (t.failed + t.locked, len(t.cas)))
+        self.logger.info("bucket reads %d, CAS %d, traced %s, %d trace exchanges, %d TLPs or answers that fit no "
+                         "GET, %d early retries; counters %s", buckets, cas_sent, traced, tracer.swaps,
+                         len(tracer.problems), tracer.early_retries, counted)
+        self.logger.info("shortest step latencies used for attribution: %s", tracer.floors)
+        self.logger.info("%d GETs within the retry budget by the odd intervals of their object; %d decided by "
+                         "attribution, %d of them near a TLP or answer that fits no GET; %d attributed beyond the "
+                         "budget but refuted by the bound", bounded, gets - bounded, troubled, refuted)
+        waits = sorted(t.start - t.record.sent for t in traces if t.start is not None)
+        lifetimes = sorted(t.record.answered - t.record.accepted for t in traces)
+        received = sorted(t.record.accepted for t in traces)
+        self.logger.info("GETs received over %d cycles for %d offered; admission to first bucket read median %d, "
+                         "longest %d cycles; lifetime median %d, longest %d cycles", received[-1] - received[0],
+                         13 * (gets - 1), waits[len(waits) // 2], waits[-1], lifetimes[len(lifetimes) // 2],
+                         lifetimes[-1])
+        self.logger.info("TARGET contention per GET (%s): worst GET %d failed attempts and %d locked-path entries "
+                         "with %d CAS (limit %d and 1); %.2f%% of %d GETs took the locked path (target at most 3%%); "
+                         "%d host writes", type(self).__name__, worst.failed, worst.locked, len(worst.cas), budget,
+                         100 * share, gets, stats.updates)
+        for text in tracer.problems[:10]:
+            self.logger.info("not attributed: %s", text)
+        check(counted["STAT_GET_REQUESTS"] == gets and counted["STAT_RESP_OK"] == gets, f"statistics {counted}")
+        check(counted["STAT_ATTEMPT_FAIL"] == expected_failed,
+              f"ATTEMPT_FAIL {counted['STAT_ATTEMPT_FAIL']}, expected {expected_failed} from {buckets} bucket reads, "
+              f"{gets} GETs and {counted['STAT_LOCKED_PATH']} locked GETs")
+        check(counted["STAT_CAS_ISSUED"] == cas_sent, f"CAS_ISSUED {counted['STAT_CAS_ISSUED']}, {cas_sent} sent")
+        check(releases == counted["STAT_LOCKED_PATH"],
+              f"{releases} releases for LOCKED_PATH {counted['STAT_LOCKED_PATH']}, so a locked GET released twice "
+              f"or not at all")
+        check(not tracer.violations, f"CAS retries against the locked path rule: {tracer.violations[:4]}")
+        check(not over, f"{len(over)} GETs beyond the retry bound (request, failed, locked, bound): {over[:6]}")
+        check(share <= 0.03, f"{100 * share:.2f}% of GETs took the locked path, target at most 3%")
+
+
+@pyuvm.test()
+class TargetContentionPerGetSeed1(TargetContentionPerGet):
+    seed = 61
+
+
+@pyuvm.test()
+class TargetContentionPerGetSeed2(TargetContentionPerGet):
+    seed = 62
+
+
 # random traffic
 
 class RandomTraffic(UkvBase):
@@ -1344,7 +2656,7 @@ class RandomTraffic(UkvBase):
                 tb.send(request, faults=rng.choice([{"bad_udp_csum": True}, {"dport": 9}, {"truncate": 70}]),
                         not_before=delay)
             elif roll < 0.25:
-                get(tb, make_key(5000 + index, rng.randint(1, 32)), table=table, not_before=delay)
+                get(tb, make_key(5000 + index, rng.randint(1, 32)), table=table, allowed=allowed, not_before=delay)
             else:
                 get(tb, entry.key, table=table, allowed=allowed, not_before=delay)
             if index % 50 == 0:
@@ -1352,8 +2664,16 @@ class RandomTraffic(UkvBase):
             if index % 20 == 0:
                 await tb.cycles(rng.randint(0, 150))
         await tb.drain(60000)
-        errors = sum(1 for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR)
-        check(errors <= len(injected), f"{errors} ERROR responses for {len(injected)} injected errors")
+        errors = [r for r in tb.model.records.values() if r.response and r.response.status == k.ST_ERROR]
+        check(len(errors) <= len(injected), f"{len(errors)} ERROR responses for {len(injected)} injected errors")
+
+        # ERROR needs more failed attempts than the error budget, or a failed read under the lock after the lease
+        budget = k.ERROR_BUDGET_RESET
+        for record in errors:
+            failures = tb.errors.candidates(record)
+            check(len(failures) > budget or any(f.kind == "locked" for f in failures),
+                  f"request {record.request.request_id} answered ERROR with {len(failures)} failed reads that "
+                  f"could be its own ({[(f.kind, f.sent) for f in failures]}), error budget {budget}")
         self.logger.info("%d requests, %d errors injected, %d writer updates", self.count, len(injected),
                          stats.updates)
 
@@ -1391,4 +2711,587 @@ class MinimalBuild(UkvBase):
         for entry in entries[2:]:
             get(tb, entry.key, expect=expect_current(tb, entry.key))
         check(await tb.read_reg(k.REG_ID, ido=1) == k.ID_VALUE, "ID read with IDO")
+        await tb.drain()
+
+
+# leave-out builds
+
+def engine_tlps(tb):
+    """Record every TLP the engine sends, with its cycle."""
+    seen = []
+    original = tb.checker.on_engine_tlp
+
+    def record(tlp, now):
+        seen.append((now, tlp))
+        original(tlp, now)
+    tb.checker.on_engine_tlp = record
+    return seen
+
+
+def table_register(k, table, field):
+    return k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table + getattr(k, "REG_TBL_" + field)
+
+
+async def check_build_register(tb):
+    k = tb.k
+    put_built, ido_built, tables = build_options()
+    build = await tb.read_reg(k.REG_BUILD)
+    expected = (tables << k.BUILD_TABLES_LSB) | (ido_built << k.BUILD_IDO) | (put_built << k.BUILD_PUT)
+    check(build == expected, f"BUILD {build:#x}, expected {expected:#x}")
+    tb.log.info("BUILD reads %#x", build)
+
+
+@pyuvm.test()
+class NoPutLockedGet(UkvBase):
+    """Build without the PUT path: PUTs answer UNSUPPORTED and GETs still take the locked path."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        put_built, _, _ = build_options()
+        check(not put_built, "NoPutLockedGet runs in the build without PUT")
+        image = tb.add_table(0, self.geom, 128, put=True)
+        entries = populate(tb, image, 16)
+        await tb.configure(**locked_config(tb, lease=16384, budget=1))
+        await check_build_register(tb)
+        sent = engine_tlps(tb)
+
+        # Send PUTs to a table whose PUT enable is set
+        before = {entry.addr: tb.host.mem.load(entry.addr, 64) for entry in entries[:4]}
+        for entry in entries[:4]:
+            put(tb, entry.key, random_bytes(tb.rng, 24), expect={"status": k.ST_UNSUPPORTED})
+        await tb.drain()
+        for entry in entries[:4]:
+            check(tb.host.mem.load(entry.addr, 64) == before[entry.addr], f"object {entry.addr:#x} changed by a PUT")
+        self.logger.info("4 PUTs answered UNSUPPORTED, objects unchanged")
+
+        # Hold the lock so one GET exhausts its budget and waits on the locked path
+        entry = entries[4]
+        version = hold_lock(tb, entry)
+        value = tb.tables[0].read_object(entry.key)["value"]
+        record = get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": (version + 2) & 0xFFFFFFFF})
+        await tb.wait_for(lambda: sum(1 for _, t in sent if t.ttype == CAS and t.addr == entry.addr) >= 2, 20000,
+                          "two CAS on the held object")
+        release_lock(tb, entry, version)
+        await tb.wait_for(lambda: record.response is not None, 20000, "locked GET answered")
+        await tb.drain()
+        final = tb.host.mem.load32(entry.addr)
+        check(final == (version + 4) & 0xFFFFFFFF, f"version {final:#x} after the locked GET, expected "
+                                                   f"{version + 4:#x} (host release, then the engine's CAS and release)")
+        self.logger.info("locked GET answered OK after %d CAS", sum(1 for _, t in sent if t.ttype == CAS))
+
+        # Run GETs against host writers with a retry budget of one
+        stats = tb.new_writer_stats()
+        hot = entries[8:12]
+        until = tb.now + 8000
+        for _ in range(2):
+            tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: tb.rng.choice(hot), tb.rng, (20, 200), (5, 30),
+                                            lambda e: random_bytes(tb.rng, 64), stats, until, lambda: tb.now), tb.now)
+        records = [get(tb, entries[8 + index % 8].key, not_before=tb.now + 25 * index) for index in range(300)]
+        await tb.drain(60000)
+        statuses = {r.response.status for r in records}
+        check(statuses == {k.ST_OK}, f"GET statuses {statuses} under writers, expected OK only")
+        counted = await tb.read_stats(["STAT_LOCKED_PATH", "STAT_CAS_ISSUED", "STAT_RESP_UNSUPP", "STAT_RESP_OK"])
+        check(counted["STAT_LOCKED_PATH"] > 1 and counted["STAT_CAS_ISSUED"] > 1, f"statistics {counted}")
+        check(counted["STAT_RESP_UNSUPP"] == 4 and counted["STAT_RESP_OK"] == 301, f"statistics {counted}")
+        images = [t for _, t in sent if t.ttype == MWR and t.ro]
+        check(not images, f"{len(images)} image writes in a build without PUT")
+        releases = sum(1 for _, t in sent if t.ttype == MWR and not t.ro)
+        self.logger.info("%d writer updates, %d locked GETs, %d releases, no image write", stats.updates,
+                         counted["STAT_LOCKED_PATH"], releases)
+
+
+@pyuvm.test()
+class NoIdoAttributes(UkvBase):
+    """Build without IDO: no TLP carries IDO although every table asks for it."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        _, ido_built, _ = build_options()
+        check(not ido_built, "NoIdoAttributes runs in the build without IDO")
+        entries = []
+        for table in range(8):
+            image = tb.add_table(table, 4 + table % 3, 64, req_id=0x0300 + 0x11 * table, ido=True, put=True)
+            entries += populate(tb, image, 6, start=100 * table, value_len=lambda i: [20, 64, 300][i % 3])
+        tb.msi_address = HOST_BASE + 0x8000
+        await tb.configure(MSI_ADDR_LO=tb.msi_address & 0xFFFFFFFF, MSI_ADDR_HI=tb.msi_address >> 32,
+                           MSI_DATA=0x1D0, MSI_CTRL=1, **locked_config(tb, lease=16384, budget=1))
+        await check_build_register(tb)
+        for table in range(8):
+            ctrl = await tb.read_reg(table_register(k, table, "CTRL"))
+            check(ctrl & 0x3 == 0x3, f"table {table} CTRL reads {ctrl:#x}")
+        sent = engine_tlps(tb)
+
+        # Force an MSI with one error completion
+        failed = []
+
+        def inject(tlp, now):
+            if tlp.ttype == MRD and tlp.len_dw == 16 and not failed:
+                failed.append(tlp.addr)
+                return {"error_piece": 0, "status": CA}
+            return None
+        tb.fabric.add_read_hook(inject)
+        stats = tb.new_writer_stats()
+        hot = [entries[6 * table] for table in range(8)]
+        until = tb.now + 6000
+        tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: tb.rng.choice(hot), tb.rng, (20, 200), (5, 30),
+                                        lambda e: None, stats, until, lambda: tb.now), tb.now)
+        for index in range(240):
+            entry = entries[index % len(entries)] if index % 3 else hot[index % 8]
+            if index % 5 == 2:
+                size = tb.rng.randint(0, 64 * entry.lines - 40)
+                put(tb, entry.key, random_bytes(tb.rng, size), table=entry.table, allowed={k.ST_ERROR},
+                    not_before=tb.now + 20 * index)
+            else:
+                get(tb, entry.key, table=entry.table, allowed={k.ST_ERROR}, not_before=tb.now + 20 * index)
+        for ido in (1, 1, 0, 1):
+            check(await tb.read_reg(k.REG_ID, ido=ido, ro=ido) == k.ID_VALUE, "ID read with IDO")
+        await tb.drain(60000)
+
+        kinds = {}
+        for _, tlp in sent:
+            kind = "msi" if tlp.ttype == MWR and tlp.addr == tb.msi_address else \
+                ("release" if tlp.ttype == MWR and not tlp.ro else tlp.name)
+            kinds.setdefault(kind, [0, 0])
+            kinds[kind][0] += 1
+            kinds[kind][1] += tlp.ido
+        self.logger.info("TLPs sent by kind (count, with IDO): %s", kinds)
+        check(all(with_ido == 0 for _, with_ido in kinds.values()), f"TLPs with IDO in a build without IDO: {kinds}")
+        for kind in ("MRd", "CAS", "MWr", "release", "CplD", "msi"):
+            check(kinds.get(kind, [0])[0] > 0, f"no {kind} sent, so its IDO bit went unchecked")
+        tables = {tlp.req_id for _, tlp in sent if tlp.ttype in (MRD, CAS)}
+        check(tables == {0x0300 + 0x11 * table for table in range(8)}, f"requester IDs seen {sorted(tables)}")
+
+
+@pyuvm.test()
+class OneTableAbsent(UkvBase):
+    """Build with one table: tables 1 to 7 are absent, table 0 serves GET and PUT."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        _, _, tables = build_options()
+        check(tables == 1, "OneTableAbsent runs in the build with one table")
+        image = tb.add_table(0, 6, 128, put=True)
+        entries = populate(tb, image, 16)
+        await tb.configure()
+        await check_build_register(tb)
+
+        # Write every descriptor field of the absent tables
+        fields = {"BASE_LO": 0x12345640, "BASE_HI": 0x2, "GEOMETRY": 6, "REQ_ID": 0x0500, "CTRL": 0x7}
+        for table in range(1, 8):
+            for name, value in fields.items():
+                await tb.write_reg(table_register(k, table, name), value + table)
+        for table in range(1, 8):
+            for name in list(fields) + ["INFLIGHT"]:
+                got = await tb.read_reg(table_register(k, table, name))
+                check(got == 0, f"table {table} {name} reads {got:#x} in the build with one table, expected 0")
+        self.logger.info("descriptors of tables 1 to 7 read zero after writes")
+
+        # Mix requests to the absent tables with GETs and PUTs on table 0
+        expected = []
+        for index in range(56):
+            entry = entries[index % len(entries)]
+            absent = 1 + index % 7
+            expected.append(get(tb, entry.key, table=absent, expect={"status": k.ST_BAD_TABLE}))
+            if index % 4 == 0:
+                record = tb.send(tb.request(OP_PUT, entry.key, absent, b"absent"))
+                check(record.fate == "answer", f"model serves a PUT to absent table {absent}")
+                record.expect = {"status": record.detail}
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        target = entries[3]
+        old = tb.tables[0].read_object(target.key)
+        value = random_bytes(tb.rng, 50)
+        put(tb, target.key, value, expect={"status": k.ST_OK, "version": (old["version"] + 2) & 0xFFFFFFFF})
+        get(tb, target.key, expect={"status": k.ST_OK, "value": value, "version": (old["version"] + 2) & 0xFFFFFFFF},
+            not_before=tb.now + 3000)
+        await tb.drain()
+        counted = await tb.read_stats(["STAT_RESP_BAD_TABLE", "STAT_RESP_UNSUPP", "STAT_RESP_OK"])
+        check(counted == {"STAT_RESP_BAD_TABLE": 56, "STAT_RESP_UNSUPP": 14, "STAT_RESP_OK": 58},
+              f"statistics {counted}, expected 56 BAD_TABLE, 14 UNSUPPORTED and 58 OK")
+        for table in range(8):
+            inflight = await tb.read_reg(table_register(k, table, "INFLIGHT"))
+            check(inflight == 0, f"table {table} INFLIGHT {inflight} after draining")
+
+
+# eight tables
+
+def inflight_bound(tb, table, issued, returned):
+    """Requests to a table that may be counted by an INFLIGHT read issued and returned at these cycles."""
+    count = 0
+    for record in tb.model.records.values():
+        if record.request.table != table or record.fate == "drop" or record.accepted is None:
+            continue
+        if record.accepted <= returned and (record.answered is None or record.answered >= issued):
+            count += 1
+    return count
+
+
+async def read_inflight(tb, table):
+    issued = tb.now
+    value = await tb.read_reg(table_register(tb.k, table, "INFLIGHT"))
+    return value, inflight_bound(tb, table, issued, tb.now)
+
+
+@pyuvm.test()
+class EightTables(UkvBase):
+    """All eight tables live with their own base, geometry, requester ID, IDO and PUT enables; one is
+    disabled and drained while the others keep running."""
+
+    tables = 8
+    disabled = 3
+
+    def config(self):
+        cfg = super().config()
+        cfg.lifetime_limit = 80000
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        rng = tb.rng
+        entries = {}
+        for table in range(self.tables):
+            geom = 3 + table
+            image = tb.add_table(table, geom, 96, req_id=0x0210 + 0x101 * table, ido=bool(table % 2),
+                                 put=table % 3 != 2)
+            entries[table] = populate(tb, image, 12, start=1000 * table,
+                                      key_len=lambda i: 1 + i % 32, value_len=lambda i: [8, 64, 200, 400][i % 4])
+        await tb.configure(**locked_config(tb, lease=16384, budget=2))
+        sent = engine_tlps(tb)
+        base = {table: (0x0210 + 0x101 * table, int(table % 2)) for table in range(self.tables)}
+
+        self.logger.info("holding one key per table: INFLIGHT must count the waiting GETs of each table")
+        held = {}
+        waiting = {}
+        for table in range(self.tables):
+            entry = entries[table][0]
+            held[table] = (entry, hold_lock(tb, entry))
+            value = tb.tables[table].read_object(entry.key)["value"]
+            waiting[table] = [get(tb, entry.key, table=table, expect={"status": k.ST_OK, "value": value})
+                              for _ in range(1 + table % 3)]
+        everything = [r for records in waiting.values() for r in records]
+        await tb.wait_for(lambda: all(r.sent is not None for r in everything), 5000, "waiting GETs received")
+        await tb.cycles(400)
+        for table in range(self.tables):
+            value = await tb.read_reg(table_register(k, table, "INFLIGHT"))
+            check(value == len(waiting[table]), f"table {table} INFLIGHT {value} with {len(waiting[table])} "
+                                                f"GETs waiting on a held lock")
+        check(all(r.response is None for r in everything), "a GET was answered while its lock was held")
+        for entry, version in held.values():
+            release_lock(tb, entry, version)
+        await tb.drain(40000)
+        for table in range(self.tables):
+            value = await tb.read_reg(table_register(k, table, "INFLIGHT"))
+            check(value == 0, f"table {table} INFLIGHT {value} after its GETs were answered")
+
+        self.logger.info("mixed traffic on every table with host writers")
+        stats = tb.new_writer_stats()
+        hot = [entries[table][index] for table in range(self.tables) for index in (1, 2)]
+        until = tb.now + 20000
+        for _ in range(3):
+            tb.writers.spawn(seqlock_writer(tb.host.mem, lambda: rng.choice(hot), rng, (20, 200), (20, 120),
+                                            lambda e: random_bytes(rng, decode_object(
+                                                tb.host.mem.load(e.addr, 8))["value_len"]),
+                                            stats, until, lambda: tb.now), tb.now)
+        samples = []
+        disabled_at = None
+        after_disable = []
+        drained_at = None
+        for index in range(640):
+            if index == 320:
+                disabled_at = await self.disable(tb, self.disabled)
+            table = index % self.tables if index % 5 else rng.randrange(self.tables)
+            entry = rng.choice(entries[table][:6]) if rng.random() < 0.5 else rng.choice(entries[table])
+            delay = tb.now + rng.randint(0, 20)
+            if rng.random() < 0.25:
+                size = rng.randint(0, 64 * entry.lines - 40)
+                record = put(tb, entry.key, random_bytes(rng, size), table=table, not_before=delay)
+            else:
+                record = get(tb, entry.key, table=table, not_before=delay)
+            if disabled_at is not None and table == self.disabled:
+                after_disable.append(record)
+            if index % 16 == 0:
+                sampled = index // 16 % self.tables
+                value, bound = await read_inflight(tb, sampled)
+                samples.append((sampled, value, bound))
+                check(value <= bound, f"table {sampled} INFLIGHT {value} exceeds the {bound} requests that may be "
+                                      f"in flight")
+            if disabled_at is not None and drained_at is None and index % 8 == 0:
+                value, bound = await read_inflight(tb, self.disabled)
+                self.logger.info("disabled table INFLIGHT %d at cycle %d, at most %d in flight", value, tb.now, bound)
+                check(value <= bound, f"disabled table INFLIGHT {value} exceeds {bound}")
+                if value == 0:
+                    drained_at = tb.now
+            await tb.cycles(rng.randint(0, 12))
+        await tb.drain(60000)
+        if drained_at is None:
+            value, _ = await read_inflight(tb, self.disabled)
+            check(value == 0, f"disabled table INFLIGHT {value} after draining")
+            drained_at = tb.now
+        self.logger.info("table %d disabled at cycle %d, INFLIGHT zero by cycle %d while the others ran",
+                         self.disabled, disabled_at, drained_at)
+        check(max(value for _, value, _ in samples) > 0, "INFLIGHT never read above zero during traffic")
+
+        statuses = [r.response.status for r in after_disable]
+        check(len(statuses) >= 20 and all(s == k.ST_BAD_TABLE for s in statuses),
+              f"{len(statuses)} requests to the disabled table after the disable, statuses {sorted(set(statuses))}")
+        others = [r for r in tb.model.records.values() if r.request.table != self.disabled
+                  and r.accepted is not None and r.accepted > disabled_at]
+        check(others and all(r.response.status not in (k.ST_BAD_TABLE,) for r in others),
+              "a live table answered BAD_TABLE after another table was disabled")
+        for table in range(self.tables):
+            value = await tb.read_reg(table_register(k, table, "INFLIGHT"))
+            check(value == 0, f"table {table} INFLIGHT {value} after draining")
+        await self.check_statistics(tb)
+
+        by_table = {}
+        for _, tlp in sent:
+            if tlp.ttype in (MRD, CAS) or (tlp.ttype == MWR and tlp.addr != getattr(tb, "msi_address", None)):
+                table = tb.checker._table_of(tlp.addr)
+                by_table.setdefault(table, set()).add((tlp.req_id, tlp.ido))
+        for table in range(self.tables):
+            check(by_table.get(table) == {base[table]}, f"table {table} TLPs carry (requester ID, IDO) "
+                                                        f"{by_table.get(table)}, expected {base[table]}")
+        self.logger.info("requester ID and IDO per table: %s; %d writer updates", by_table, stats.updates)
+
+    async def disable(self, tb, table):
+        """Clear a table's ENABLE and switch the model once a read shows the write applied."""
+        k = tb.k
+        cfg = tb.cfg.engine.tables[table]
+        written = tb.now
+        ctrl = (cfg.put << k.TBL_CTRL_PUT) | (cfg.ido << k.TBL_CTRL_IDO)
+        await tb.write_reg(table_register(k, table, "CTRL"), ctrl)
+        check(await tb.read_reg(table_register(k, table, "CTRL")) == ctrl, "TBL_CTRL after the disable")
+        cfg.enable = False
+        # Requests received shortly before the write may be admitted on either side of it
+        for record in tb.model.outstanding():
+            if record.request.table == table and (record.sent is None or record.sent > written - 100):
+                record.allowed = (record.allowed or set()) | {k.ST_BAD_TABLE}
+        tb.log.info("table %d disabled at cycle %d", table, tb.now)
+        return tb.now
+
+    async def check_statistics(self, tb):
+        k = tb.k
+        records = list(tb.model.records.values())
+        names = {"OK": k.ST_OK, "NOT_FOUND": k.ST_NOT_FOUND, "BUSY": k.ST_BUSY, "ERROR": k.ST_ERROR,
+                 "TOO_LARGE": k.ST_TOO_LARGE, "UNSUPP": k.ST_UNSUPPORTED, "BAD_TABLE": k.ST_BAD_TABLE}
+        expected = {f"STAT_RESP_{name}": sum(1 for r in records if r.response.status == status)
+                    for name, status in names.items()}
+        expected["STAT_TX_FRAMES"] = len(records)
+        expected["STAT_RX_FRAMES"] = tb.env.mac_rx.accepted_frames
+        counted = await tb.read_stats(list(expected))
+        check(counted == expected, f"statistics {counted}, expected {expected}")
+        for opcode, name in ((OP_GET, "STAT_GET_REQUESTS"), (OP_PUT, "STAT_PUT_REQUESTS")):
+            served = sum(1 for r in records if r.request.opcode == opcode and r.fate == "serve"
+                         and r.response.status != k.ST_BAD_TABLE)
+            total = sum(1 for r in records if r.request.opcode == opcode)
+            got = await tb.read_stat(getattr(k, name))
+            check(served <= got <= total, f"{name} {got}, expected between {served} served and {total} received")
+        per_table = {}
+        for record in records:
+            per_table.setdefault(record.request.table, {}).setdefault(record.response.status, 0)
+            per_table[record.request.table][record.response.status] += 1
+        tb.log.info("responses per table by status: %s", per_table)
+
+
+# first cycle after reset
+
+async def watch_release(tb, probe, window=64):
+    """Record the engine's inputs and readies in each of the first cycles after rst_n rises."""
+    dut = tb.dut
+    edge = RisingEdge(dut.clk)
+    while int(dut.rst_n.value) == 1:
+        await edge
+    while int(dut.rst_n.value) == 0:
+        await edge
+    for cycle in range(1, window + 1):
+        probe[cycle] = {
+            "mac_valid": int(dut.mac_rx_tvalid.value), "mac_ready": int(dut.mac_rx_tready.value),
+            "rx_valid": int(dut.pcie_rx_valid.value), "rx_sop": int(dut.pcie_rx_sop.value),
+            "rx_type": int(dut.pcie_rx_type.value), "rx_ready": int(dut.pcie_rx_ready.value),
+            "credits": {name: int(getattr(dut, "pcie_tx_cred_" + name).value) for name in CREDIT_NAMES},
+            "engine_nph": int(dut.pcie_rx_cred_nph.value)}
+        await edge
+
+
+CREDIT_NAMES = ("ph", "pd", "nph", "npd", "cplh", "cpld")
+
+
+async def reset_with_first_cycle(tb, queue_requests, cycles=10):
+    """Reset with a request frame, a host register read and the link's credits waiting at the release.
+
+    The frame and the credits are on the ports in the first cycle after reset. The host read is
+    on the receive stream in the cycle after the engine first releases a non-posted header credit,
+    which is the earliest cycle the link core may send it.
+    """
+    k = tb.k
+    probe = {}
+    watcher = cocotb.start_soon(watch_release(tb, probe))
+    resetting = cocotb.start_soon(tb.reset(cycles=cycles, drive_at_release=True))
+    await tb.cycles(3)
+    records = queue_requests()
+    host_read = cocotb.start_soon(tb.mmio_read(k.REG_CPL_TIMEOUT))
+    await resetting
+    await watcher
+    first = probe[1]
+    check(first["mac_valid"] == 1, "no request beat on the MAC receive stream in the first cycle after reset")
+    # Every initial credit is released in the first cycle, so the engine has no other credits to use
+    check(first["credits"] == tb.cfg.fabric.credits,
+          f"credit inputs in the first cycle after reset {first['credits']}, expected {tb.cfg.fabric.credits}")
+    check(first["mac_ready"] == 0 and first["rx_ready"] == 0, f"ready high in the first cycle after reset: {first}")
+    announced = next((cycle for cycle in sorted(probe) if probe[cycle]["engine_nph"]), None)
+    check(announced is not None, "engine released no non-posted header credit within 64 cycles of reset")
+    row = probe[announced + 1]
+    check(row["rx_valid"] and row["rx_sop"] and row["rx_type"] == MRD,
+          f"host read not on the receive stream in cycle {announced + 1}, the cycle after the engine's "
+          f"first non-posted credit: {row}")
+    tb.log.info("first cycle after reset: request beat and credits %s on the ports; engine released its first "
+                "non-posted credit in cycle %d and the host read was presented in cycle %d", first["credits"],
+                announced, announced + 1)
+    return records, host_read
+
+
+class ResetFirstCycleBase(UkvBase):
+    check_credits = True
+
+    def config(self):
+        cfg = super().config()
+        cfg.pcie_rx_gap = 0.0
+        return cfg
+
+    async def after_reset(self, tb, records, host_read):
+        k = tb.k
+        tb.expect_no_response_for_lost()
+
+        # A PUT is answered once its release is queued, so a reset can drop the writes of a PUT already
+        # answered OK. Its object is then left odd for host repair and its image is not required.
+        odd = {entry.addr for image in tb.tables.values() for entry in image.entries.values()
+               if tb.host.mem.load32(entry.addr) % 2}
+        dropped = [(record, entry) for record, entry in tb.model.deferred if entry.addr in odd]
+        for item in dropped:
+            tb.model.deferred.remove(item)
+            self.logger.info("PUT request %d was answered OK before the reset, which dropped its writes; object "
+                             "%#x left odd", item[0].request.request_id, item[1].addr)
+        await repair_odd_versions(tb)
+        for record, entry in records:
+            if record.request.opcode == OP_GET:
+                record.expect = expect_current(tb, entry.key)
+            else:
+                old = tb.tables[0].read_object(entry.key)
+                record.expect = {"status": k.ST_OK, "version": (old["version"] + 2) & 0xFFFFFFFF}
+        await tb.configure()
+        value, status = await host_read
+        check(status == 0 and value == k.CPL_TIMEOUT_RESET,
+              f"host read after reset returned {value} status {status}, expected CPL_TIMEOUT {k.CPL_TIMEOUT_RESET}")
+        for record, _ in records:
+            await tb.wait_for(lambda: record.response is not None, 20000, "answer to the first request after reset")
+            check(record.response.status == record.expect["status"], f"first request after reset answered "
+                                                                      f"{record.response.status}")
+        self.logger.info("first requests after reset answered %s", [r.response.status for r, _ in records])
+
+
+@pyuvm.test()
+class ResetWithGetReads(ResetFirstCycleBase):
+    """Reset while GET reads are outstanding; a GET and a host read in the first cycles after it."""
+
+    async def scenario(self, tb):
+        image = tb.add_table(0, self.geom, 256)
+        entries = populate(tb, image, 64, value_len=lambda i: [64, 300][i % 2])
+        await tb.configure()
+        tb.fabric.add_read_hook(lambda tlp, now: {"delay": 3000} if tlp.ttype == MRD else None)
+        for entry in entries[:48]:
+            get(tb, entry.key)
+        await tb.wait_for(lambda: len(tb.fabric.pending) >= 40, 8000, "40 reads outstanding")
+        pending = list(tb.fabric.pending.values())
+        check(all(read.tlp.ttype == MRD for read in pending), "a pending request that is not a read")
+        self.logger.info("reset with %d GET reads outstanding", len(pending))
+        tb.fabric.read_hooks.clear()
+        target = entries[50]
+        records, host_read = await reset_with_first_cycle(tb, lambda: [(get(tb, target.key), target)])
+        await self.after_reset(tb, records, host_read)
+        for entry in entries[:8]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+
+
+@pyuvm.test()
+class ResetWithPutWrites(ResetFirstCycleBase):
+    """Reset while a PUT image write is half sent on the PCIe transmit stream; a PUT to the same
+    object in the first cycle after it."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 256)
+        entries = populate(tb, image, 16, value_len=400)
+        await tb.configure()
+        link = tb.env.pcie
+        caught = {}
+
+        def stall_image(now):
+            header = link.tx_header
+            if not caught and header is not None and header.ttype == MWR and header.len_dw > 16:
+                caught.update(addr=header.addr, len_dw=header.len_dw, beats=len(link.tx_beats), cycle=now)
+                link.tx_ready_override = 0
+        tb.cycle_hooks.append(stall_image)
+        for entry in entries[:10]:
+            put(tb, entry.key, random_bytes(tb.rng, 400))
+        await tb.wait_for(lambda: caught, 10000, "an image write on the stream")
+        await tb.cycles(20)
+        check(link.tx_header is not None and int(cocotb.top.pcie_tx_valid.value) == 1,
+              "image write no longer held on the stream")
+        tb.cycle_hooks.remove(stall_image)
+        victim = next(e for e in entries if e.addr <= caught["addr"] < e.addr + 64 * e.lines)
+        self.logger.info("reset with an image write of %d DW to %#x held after %d beats", caught["len_dw"],
+                         caught["addr"], caught["beats"])
+        link.tx_ready_override = None
+        value = random_bytes(tb.rng, 200)
+        records, host_read = await reset_with_first_cycle(
+            tb, lambda: [(put(tb, victim.key, value), victim)])
+        check(tb.host.mem.load32(victim.addr) % 2 == 1, "engine lock on the written object not left odd by reset")
+        await self.after_reset(tb, records, host_read)
+        version = records[0][0].response.version
+        get(tb, victim.key, expect={"status": k.ST_OK, "value": value, "version": version})
+        for entry in entries[10:14]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+        await tb.drain()
+
+
+@pyuvm.test()
+class ResetWithHostReadWaiting(ResetFirstCycleBase):
+    """Reset while host register reads wait in the engine for completion credits; a GET and a host read
+    in the first cycles after it."""
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, self.geom, 128)
+        entries = populate(tb, image, 16)
+        await tb.configure()
+        link = tb.env.pcie
+        link.held_classes = {"cplh", "cpld"}
+        reads = [cocotb.start_soon(tb.mmio_read(k.REG_ID, timeout=6000)) for _ in range(14)]
+        for entry in entries[:6]:
+            get(tb, entry.key, expect=expect_current(tb, entry.key))
+
+        def waiting():
+            queued = {tlp.tag for _, tlp, _ in tb.fabric.rx_queue if tlp.ttype == MRD}
+            return [tag for tag in tb.host.mmio_requests if tag not in queued]
+        await tb.wait_for(lambda: len(waiting()) >= 2 and all(task.done() for task in reads[:2]), 6000,
+                          "host reads taken by the engine and waiting for completion credits")
+        await tb.cycles(300)
+        stuck = waiting()
+        check(stuck, "no host read waiting in the engine")
+        self.logger.info("reset with %d host reads waiting in the engine", len(stuck))
+        link.held_classes = set()
+        target = entries[8]
+        records, host_read = await reset_with_first_cycle(tb, lambda: [(get(tb, target.key), target)])
+        await self.after_reset(tb, records, host_read)
+        answered = 0
+        for task in reads:
+            try:
+                value, status = await task
+                check(status == 0 and value == k.ID_VALUE, f"host read before reset returned {value}")
+                answered += 1
+            except TestbenchError:
+                pass
+        self.logger.info("%d of %d host reads before reset were answered", answered, len(reads))
+        check(answered <= len(reads) - len(stuck), f"{answered} host reads answered, but {len(stuck)} were "
+                                                   f"waiting at the reset")
         await tb.drain()

@@ -11,6 +11,7 @@ import pytest
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
+import cocotb_tools.runner as runner_module  # noqa: E402
 from cocotb_tools.runner import get_results, get_runner  # noqa: E402
 
 from dv.top.sources import lint_control_files, top_sources  # noqa: E402
@@ -18,8 +19,15 @@ from dv.top.sources import lint_control_files, top_sources  # noqa: E402
 HARNESS = ROOT / "dv" / "top" / "ukv_top_tb.sv"
 FULL = {"PUT_EN": 1, "IDO_EN": 1, "TABLES": 8}
 MINIMAL = {"PUT_EN": 0, "IDO_EN": 0, "TABLES": 1}
+NO_PUT = {"PUT_EN": 0, "IDO_EN": 1, "TABLES": 8}
+NO_IDO = {"PUT_EN": 1, "IDO_EN": 0, "TABLES": 8}
+ONE_TABLE = {"PUT_EN": 1, "IDO_EN": 1, "TABLES": 1}
+BUILDS = {"sim": FULL, "sim_minimal": MINIMAL, "sim_noput": NO_PUT, "sim_noido": NO_IDO, "sim_onetable": ONE_TABLE}
 # Warnings are left to the lint target, so a style warning does not stop the simulation build
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal"]
+
+# Keep each C++ compile to two jobs, because the machine is shared
+runner_module.MAX_PARALLEL_BUILD_JOBS = 2
 
 _built = {}
 _background = {}
@@ -29,6 +37,17 @@ _selected = set()
 @pytest.fixture(autouse=True, scope="session")
 def _selected_tests(request):
     _selected.update(item.name for item in request.session.items)
+
+
+def _builds_selected():
+    """Builds other than the default one that the selected tests need, in the order of BUILDS."""
+    needed = set()
+    for name in _selected:
+        function = globals().get(name.split("[")[0])
+        build = getattr(function, "build", None)
+        if build is not None:
+            needed.add(build)
+    return [name for name in BUILDS if name in needed]
 
 
 def _compile(name, parameters):
@@ -43,39 +62,51 @@ def _compile(name, parameters):
     return runner, build_dir, parameters
 
 
-def _compile_in_background(name, parameters):
-    """Start a build in a thread so it overlaps the tests of the first build."""
-    outcome = {}
+def _compile_in_background(names):
+    """Compile the builds one after another in a thread, so they overlap the tests of the default build."""
+    outcomes = {name: {"done": threading.Event()} for name in names}
 
     def work():
-        try:
-            outcome["built"] = _compile(name, parameters)
-        except Exception as error:
-            outcome["error"] = error
+        for name in names:
+            outcome = outcomes[name]
+            try:
+                outcome["built"] = _compile(name, BUILDS[name])
+            except Exception as error:
+                outcome["error"] = error
+            outcome["done"].set()
     thread = threading.Thread(target=work, daemon=True)
     thread.start()
-    _background[name] = (thread, outcome)
+    _background.update(outcomes)
 
 
 def _build(name, parameters):
     if name in _built:
         return _built[name]
     if name in _background:
-        thread, outcome = _background.pop(name)
-        thread.join()
+        outcome = _background.pop(name)
+        outcome["done"].wait()
         if "error" in outcome:
             raise outcome["error"]
         _built[name] = outcome["built"]
     else:
         _built[name] = _compile(name, parameters)
-    if name == "sim" and "test_minimal_build" in _selected and "sim_minimal" not in _built \
-            and "sim_minimal" not in _background:
-        _compile_in_background("sim_minimal", MINIMAL)
+    if name == "sim":
+        waiting = [other for other in _builds_selected() if other not in _built and other not in _background]
+        if waiting:
+            _compile_in_background(waiting)
     return _built[name]
 
 
-def run_cocotb(test_name, seed=1, build="sim", parameters=FULL):
-    runner, build_dir, parameters = _build(build, parameters)
+def in_build(build):
+    """Mark a test function with the build it runs in."""
+    def mark(function):
+        function.build = build
+        return function
+    return mark
+
+
+def run_cocotb(test_name, seed=1, build="sim"):
+    runner, build_dir, parameters = _build(build, BUILDS[build])
     build_env = ",".join(f"{key}={value}" for key, value in parameters.items())
     results = build_dir / f"results_{test_name}.xml"
     log = build_dir / f"{test_name}.log"
@@ -147,6 +178,78 @@ def test_error_mid_object():
     run_cocotb("ErrorMidObject", seed=22)
 
 
+def test_transient_error_bucket():
+    run_cocotb("TransientErrorBucket", seed=41)
+
+
+def test_transient_error_first_chunk():
+    run_cocotb("TransientErrorFirstChunk", seed=42)
+
+
+def test_transient_error_second_chunk():
+    run_cocotb("TransientErrorSecondChunk", seed=43)
+
+
+def test_transient_error_version():
+    run_cocotb("TransientErrorVersion", seed=44)
+
+
+def test_transient_error_locked():
+    run_cocotb("TransientErrorLocked", seed=45)
+
+
+def test_transient_error_put_line0():
+    run_cocotb("TransientErrorPutLine0", seed=56)
+
+
+def test_persistent_error_budget():
+    run_cocotb("PersistentErrorBudget", seed=46)
+
+
+def test_timeout_late_completion():
+    run_cocotb("TimeoutLateCompletion", seed=47)
+
+
+def test_malformed_lower_address():
+    run_cocotb("MalformedLowerAddress", seed=51)
+
+
+def test_malformed_byte_count():
+    run_cocotb("MalformedByteCount", seed=52)
+
+
+def test_malformed_no_data():
+    run_cocotb("MalformedNoData", seed=53)
+
+
+def test_malformed_beyond_byte_count():
+    run_cocotb("MalformedBeyondByteCount", seed=54)
+
+
+def test_malformed_short():
+    run_cocotb("MalformedShort", seed=55)
+
+
+def test_non_posted_credits_withheld():
+    run_cocotb("NonPostedCreditsWithheld", seed=49)
+
+
+def test_cas_credits_withheld():
+    run_cocotb("CasCreditsWithheld", seed=57)
+
+
+def test_malformed_cas_completion():
+    run_cocotb("MalformedCasCompletion", seed=58)
+
+
+def test_host_read_among_writes():
+    run_cocotb("HostReadAmongWrites", seed=50)
+
+
+def test_host_reads_back_to_back():
+    run_cocotb("HostReadsBackToBack", seed=59)
+
+
 def test_cas_timeout():
     run_cocotb("CasTimeout", seed=31)
 
@@ -175,6 +278,34 @@ def test_posted_starvation_and_ido():
     run_cocotb("PostedStarvationAndIdo", seed=25)
 
 
+def test_completion_behind_posted_writes():
+    run_cocotb("CompletionBehindPostedWrites", seed=35)
+
+
+def test_release_passes_stuck_reads():
+    run_cocotb("ReleasePassesStuckReads", seed=36)
+
+
+def test_case_release_ro():
+    run_cocotb("CaseReleaseRo", seed=37)
+
+
+def test_case_lease_release():
+    run_cocotb("CaseLeaseRelease", seed=38)
+
+
+def test_case_move_locked():
+    run_cocotb("CaseMoveLocked", seed=39)
+
+
+def test_case_reuse_early():
+    run_cocotb("CaseReuseEarly", seed=40)
+
+
+def test_case_record_reuse():
+    run_cocotb("CaseRecordReuse", seed=41)
+
+
 def test_dr6_signature_collision():
     run_cocotb("Dr6SignatureCollision", seed=26)
 
@@ -195,6 +326,30 @@ def test_target_contention_dr8():
     run_cocotb("TargetContentionDr8", seed=30)
 
 
+def test_eight_tables():
+    run_cocotb("EightTables", seed=81)
+
+
+def test_reset_with_get_reads():
+    run_cocotb("ResetWithGetReads", seed=82)
+
+
+def test_reset_with_put_writes():
+    run_cocotb("ResetWithPutWrites", seed=83)
+
+
+def test_reset_with_host_read_waiting():
+    run_cocotb("ResetWithHostReadWaiting", seed=84)
+
+
+def test_target_contention_per_get_seed1():
+    run_cocotb("TargetContentionPerGetSeed1", seed=61)
+
+
+def test_target_contention_per_get_seed2():
+    run_cocotb("TargetContentionPerGetSeed2", seed=62)
+
+
 def test_random_seed1():
     run_cocotb("RandomSeed1", seed=101)
 
@@ -203,5 +358,41 @@ def test_random_seed2_reset():
     run_cocotb("RandomSeed2Reset", seed=202)
 
 
+@in_build("sim_minimal")
 def test_minimal_build():
-    run_cocotb("MinimalBuild", seed=31, build="sim_minimal", parameters=MINIMAL)
+    run_cocotb("MinimalBuild", seed=31, build="sim_minimal")
+
+
+@in_build("sim_noput")
+def test_noput_mmio_registers():
+    run_cocotb("MmioRegisters", seed=71, build="sim_noput")
+
+
+@in_build("sim_noput")
+def test_noput_locked_get():
+    run_cocotb("NoPutLockedGet", seed=72, build="sim_noput")
+
+
+@in_build("sim_noido")
+def test_noido_mmio_registers():
+    run_cocotb("MmioRegisters", seed=73, build="sim_noido")
+
+
+@in_build("sim_noido")
+def test_noido_attributes():
+    run_cocotb("NoIdoAttributes", seed=74, build="sim_noido")
+
+
+@in_build("sim_noido")
+def test_noido_posted_starvation():
+    run_cocotb("PostedStarvationAndIdo", seed=75, build="sim_noido")
+
+
+@in_build("sim_onetable")
+def test_onetable_mmio_registers():
+    run_cocotb("MmioRegisters", seed=76, build="sim_onetable")
+
+
+@in_build("sim_onetable")
+def test_onetable_absent_tables():
+    run_cocotb("OneTableAbsent", seed=77, build="sim_onetable")

@@ -20,6 +20,8 @@ module ukv_lock_formal
     input logic     [ OBJ_W-1:0] cmd_object,
     input logic     [       1:0] cmd_version,
     input logic                  tx_ready,
+    input logic                  sent_valid,
+    input logic     [     TAG_W-1:0] sent_tag,
     input logic                  cpl_valid,
     input logic     [     TAG_W-1:0] cpl_tag,
     input cpl_status_e           cpl_status,
@@ -41,6 +43,7 @@ module ukv_lock_formal
   ukv_cfg_if     cfg (.clk(clk), .rst_n(rst_n));
   ukv_lock_if    lock (.clk(clk), .rst_n(rst_n));
   ukv_txreq_if   txreq (.clk(clk), .rst_n(rst_n));
+  ukv_sent_if    sent (.clk(clk), .rst_n(rst_n));
   ukv_cpl_if     cpl (.clk(clk), .rst_n(rst_n));
   ukv_wrcmd_if   wrcmd (.clk(clk), .rst_n(rst_n));
   ukv_lockrec_if lockrec (.clk(clk), .rst_n(rst_n));
@@ -52,6 +55,7 @@ module ukv_lock_formal
       .cfg    (cfg),
       .lock   (lock),
       .txreq  (txreq),
+      .sent   (sent),
       .cpl    (cpl),
       .wrcmd  (wrcmd),
       .lockrec(lockrec),
@@ -82,6 +86,8 @@ module ukv_lock_formal
   assign lock.cmd_valid = cmd_valid;
   assign lock.cmd = cmd;
   assign txreq.ready = tx_ready;
+  assign sent.valid = sent_valid;
+  assign sent.tag = sent_tag;
   assign cpl.valid = cpl_valid;
   assign cpl.sop = 1'b1;
   assign cpl.eop = 1'b1;

@@ -8,6 +8,12 @@ module ukv_rd_tags_formal
     input logic                   alloc_valid,
     input logic                   end_valid,
     input logic [READ_SLOT_W-1:0] end_slot,
+    input logic                   end_malformed,
+    input logic                   sent_valid,
+    input logic [READ_SLOT_W-1:0] sent_slot,
+    input logic [            1:0] sent_gen_bits,
+    input logic                   advance_valid,
+    input logic [READ_SLOT_W-1:0] advance_slot,
     input logic                   timeout_valid,
     input logic [READ_SLOT_W-1:0] timeout_slot,
     input logic                   release_valid,
@@ -33,22 +39,38 @@ module ukv_rd_tags_formal
       .alloc_ctx        ('0),
       .alloc_first      (1'b0),
       .alloc_end_line   ('0),
+      .alloc_start_line ('0),
       .alloc_to_buffer  (1'b0),
+      .alloc_dword      (1'b0),
+      .alloc_low_addr   ('0),
+      .sent_valid       (sent_valid),
+      .sent_slot        (sent_slot),
+      .sent_gen_bits    (sent_gen_bits),
+      .sent_accept      (),
       .cpl_slot         (watch),
       .cpl_pending      (),
       .cpl_gen_bits     (),
       .cpl_ctx          (),
       .cpl_first        (),
       .cpl_end_line     (),
+      .cpl_next_line    (),
       .cpl_to_buffer    (),
+      .cpl_dword        (),
+      .cpl_low_addr     (),
+      .advance_valid    (advance_valid),
+      .advance_slot     (advance_slot),
+      .advance_next_line('0),
+      .advance_low_addr ('0),
       .sweep_slot       (watch),
       .sweep_pending    (watch_pending),
+      .sweep_sent       (),
       .sweep_quarantined(watch_quarantined),
       .sweep_gen_bits   (),
       .sweep_ctx        (),
       .sweep_first      (),
       .end_valid        (end_valid),
       .end_slot         (end_slot),
+      .end_malformed    (end_malformed),
       .timeout_valid    (timeout_valid),
       .timeout_slot     (timeout_slot),
       .release_valid    (release_valid),
@@ -69,16 +91,19 @@ module ukv_rd_tags_formal
     end
   end
 
-  // Follow the watched slot: out from allocation until its end or release
+  // Follow the watched slot: out from allocation until its end or release, and in quarantine
+  // after a timeout or a malformed completion
   logic watch_alloc;
   logic watch_end;
+  logic watch_bad;
   logic watch_timeout;
   logic watch_release;
   logic watch_out;
   logic watch_expired;
 
   assign watch_alloc = alloc_valid && pick_slot == watch;
-  assign watch_end = end_valid && end_slot == watch;
+  assign watch_end = end_valid && !end_malformed && end_slot == watch;
+  assign watch_bad = end_valid && end_malformed && end_slot == watch;
   assign watch_timeout = timeout_valid && timeout_slot == watch;
   assign watch_release = release_valid && release_slot == watch;
 
@@ -89,7 +114,7 @@ module ukv_rd_tags_formal
     end else if (watch_alloc) begin
       watch_out <= 1'b1;
       watch_expired <= 1'b0;
-    end else if (watch_timeout) begin
+    end else if (watch_timeout || watch_bad) begin
       watch_expired <= 1'b1;
     end else if (watch_end || watch_release) begin
       watch_out <= 1'b0;
@@ -106,8 +131,8 @@ module ukv_rd_tags_formal
     if (alloc_valid) begin
       assume (pick_valid);
     end
-    if (watch_end || watch_timeout) begin
-      assume (watch_out && !watch_expired && !(watch_end && watch_timeout));
+    if (watch_end || watch_bad || watch_timeout) begin
+      assume (watch_out && !watch_expired && !((watch_end || watch_bad) && watch_timeout));
     end
     if (watch_release) begin
       assume (watch_out && watch_expired);
