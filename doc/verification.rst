@@ -13,8 +13,10 @@ checkers run in every unit and top-level test that builds their unit. The
 checkers of ``ukv_txq`` and ``ukv_ctx`` also hold the cover points listed at
 the end of this guide.
 
-Outside simulation, ``make formal`` checks the ordering table of ``ukv_txq``
-to a bounded depth at small sizes, ``make model`` checks the lock-elision
+Outside simulation, ``make formal`` proves or checks to a bounded depth the
+ordering, delivery and progress of ``ukv_txq``, the ownership of lock slots
+and conflict entries, and the return of read tags and contexts (see Formal
+proofs below), ``make model`` checks the lock-elision
 protocol and the event pipeline of ``ukv_ctx`` (see the Protocol models
 document), and ``make mutants`` measures whether the tests see deliberate
 one-line faults.
@@ -83,6 +85,87 @@ between its free choices is judged by its new rule.
      - At least one blocked cycle and no pass
    * - Relaxed
      - At least one RO pass, one IDO pass and one blocked cycle
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``formal/``. Each harness
+instantiates the module under proof, constrains its inputs to what the
+neighbouring units send, and states the properties as immediate assertions,
+because Yosys reads no other form. The same properties are written as
+concurrent assertions in the bound checker of the unit, so the unit and
+top-level tests check them too. Every run prints its engine result, and the
+target fails when a proof finds a counterexample, does not finish or reports
+an error.
+
+.. list-table:: Proofs of ``make formal``
+   :header-rows: 1
+   :widths: 26 16 18 22 18
+
+   * - Property
+     - Module
+     - Size
+     - Method
+     - Checker assertion
+   * - A context is free, offered or handed out, never two of these, so it
+       is never handed out twice or lost
+     - ``ukv_ctx_free``
+     - 128 contexts, one watched
+     - k-induction, depth 6
+     - ``a_no_lost_context``, ``a_offer_not_busy``, ``a_free_once``
+   * - A decision never gives an owned conflict entry to a second context,
+       and the owner flag of a context moves with the entry
+     - ``ukv_ctx_decide``
+     - Full
+     - k-induction, one step (combinational)
+     - ``a_decide_no_takeover``, ``a_decide_owner_flag``,
+       ``a_decide_owner_ends``
+   * - A read tag slot is allocated only while free, and the table agrees
+       with the slots handed out and those in quarantine after a timeout or
+       a malformed completion
+     - ``ukv_rd_tags``
+     - 256 slots, one watched
+     - k-induction, depth 8
+     - ``a_alloc_free``, ``a_end_pending``, ``a_release_quarantined``
+   * - A context owns at most one lock slot, and no two slots hold or wait
+       for one object
+     - ``ukv_lock``
+     - 16 slots, three contexts, four line addresses in two tables
+     - Bounded, depth 12
+     - ``a_one_slot_per_ctx``, ``a_one_slot_per_object``, ``a_cmd_one_slot``
+   * - A marked TLP is committed once, starts on the link once, and has left
+       when the queue drains
+     - ``ukv_txq`` ingress, scheduler and sequencer
+     - 2 posted, 1 non-posted, 1 completion entry
+     - Bounded, depth 14
+     - The TLP accounting checks of the ``ukv_txq`` checker
+   * - The oldest waiting TLP, with its credits and a ready link, starts
+       within 16 cycles
+     - Same as above
+     - Same as above
+     - Bounded, depth 26
+     - Start bound of 24 cycles at full size
+   * - Ordering table
+     - ``ukv_txq`` ingress and scheduler
+     - 2 posted, 1 non-posted, 1 completion entry
+     - Bounded, depth 20
+     - Departure order checks
+
+The lock is checked at its full size, because its slot count is a package
+constant, and a slot kept after a restart counts as holding no object. The
+restart and lease paths take more than 12 cycles to reach, so the bounded
+check of the lock does not cover them. The context harnesses assume the
+invariants that ``ukv_ctx`` keeps between events: an owner is the recorded
+owner of its entry, owned and handoff exclude each other, only the head of a
+chain on an unowned entry is woken, and only a context that is out comes back
+to the free list. Because these depend on the event pipeline of ``ukv_ctx``,
+the property that no two contexts own one entry is checked only by
+``a_one_owner_per_entry`` in simulation.
+
+``make formal-faults`` plants each fault of ``formal/faults.csv`` in a copy of
+``rtl/`` and ``formal/`` and runs the proof that guards against it. It passes
+only when every proof reports a counterexample. It stays outside ``make ci``
+because the lock rows take several minutes.
 
 Test plan
 ---------

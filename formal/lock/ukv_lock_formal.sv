@@ -24,6 +24,8 @@ module ukv_lock_formal
     input logic     [     TAG_W-1:0] sent_tag,
     input logic                  cpl_valid,
     input logic     [     TAG_W-1:0] cpl_tag,
+    input logic                  cpl_malformed,
+    input logic                  cpl_lower_high,
     input cpl_status_e           cpl_status,
     input logic     [       1:0] cpl_value,
     input logic                  done_valid,
@@ -94,11 +96,15 @@ module ukv_lock_formal
   assign cpl.be = '0;
   assign cpl.data = DATA_W'(cpl_value);
 
+  // Form a CAS completion of one dword, or a malformed one of none
   always_comb begin
     cpl.hdr = '0;
     cpl.hdr.ttype = TLP_CPLD;
     cpl.hdr.tag = cpl_tag;
     cpl.hdr.cpl_status = cpl_status;
+    cpl.hdr.len_dw = cpl_malformed ? 10'd0 : 10'd1;
+    cpl.hdr.byte_count = 12'd4;
+    cpl.hdr.lower_addr = {cpl_lower_high, 6'd0};
   end
 
   assign wrcmd.done_valid = done_valid;
