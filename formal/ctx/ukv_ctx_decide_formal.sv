@@ -14,8 +14,9 @@ module ukv_ctx_decide_formal
     input verdict_t               verdict,
     input lock_evt_t              lock_evt,
     input logic      [ADDR_W-1:0] bucket_addr,
-    input logic      [      15:0] backoff_base,
-    input logic      [       3:0] backoff_max,
+    input logic      [SPAN_W-1:0] span,
+    input logic      [SPAN_W-1:0] jitter_mask,
+    input logic      [ERR_BUDGET_W-1:0] error_budget,
     input logic      [LFSR_W-1:0] lfsr
 );
 
@@ -34,8 +35,9 @@ module ukv_ctx_decide_formal
       .verdict     (verdict),
       .lock_evt    (lock_evt),
       .bucket_addr (bucket_addr),
-      .backoff_base(backoff_base),
-      .backoff_max (backoff_max),
+      .span        (span),
+      .jitter_mask (jitter_mask),
+      .error_budget(error_budget),
       .lfsr        (lfsr),
       .update      (update)
   );
