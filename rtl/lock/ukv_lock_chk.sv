@@ -30,6 +30,7 @@ module ukv_lock_chk
     input logic        [NUM_LOCK_SLOTS-1:0]                  slot_cas_wait,
     input logic        [NUM_LOCK_SLOTS-1:0][ LOCK_GEN_W-1:0] slot_gen,
     input logic        [NUM_LOCK_SLOTS-1:0][LINE_ADDR_W-1:0] slot_cas_line_addr,
+    input logic        [NUM_LOCK_SLOTS-1:0][    TABLE_W-1:0] slot_table,
     input logic                                              cpl_valid,
     input logic                                              cpl_sop,
     input logic                                              cpl_eop,
@@ -63,6 +64,32 @@ module ukv_lock_chk
 
   a_one_slot_per_ctx :
   assert property (@(posedge clk) disable iff (!rst_n) !owner_twice);
+
+  // Find two slots that hold or wait for one object; a slot kept after a restart holds none
+  logic [NUM_LOCK_SLOTS-1:0] holding;
+  logic object_twice;
+
+  assign holding = slot_owned & ~(slot_cmd_ready & ~slot_held);
+
+  always_comb begin
+    object_twice = 1'b0;
+    for (int first = 0; first < NUM_LOCK_SLOTS; first++) begin
+      for (int second = first + 1; second < NUM_LOCK_SLOTS; second++) begin
+        if (holding[first] && holding[second] &&
+            slot_cas_line_addr[first] == slot_cas_line_addr[second] &&
+            slot_table[first] == slot_table[second]) begin
+          object_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_slot_per_object :
+  assert property (@(posedge clk) disable iff (!rst_n) !object_twice);
+
+  // A command reaches at most one slot
+  a_cmd_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_cmd_valid));
 
   // Only a first acquire may arrive for a context without a slot
   a_cmd_has_slot :
@@ -251,6 +278,7 @@ bind ukv_lock ukv_lock_chk u_lock_chk (
     .slot_cas_wait     (slot_cas_wait),
     .slot_gen          (slot_gen),
     .slot_cas_line_addr(slot_cas_line_addr),
+    .slot_table        (slot_table),
     .cpl_valid         (cpl.valid),
     .cpl_sop           (cpl.sop),
     .cpl_eop           (cpl.eop),
