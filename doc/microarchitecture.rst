@@ -453,8 +453,8 @@ command outstanding.
    * - pick
      - Takes a wake-up first (lowest context). Otherwise it alternates between
        the head of the arrival queue, which holds the pending admits and
-       verdicts, and a rotation over the contexts with a pending lock event,
-       done or expiry. A context has one pending event at most. When nothing
+       ``VD_FALLBACK`` verdicts, and a rotation over the contexts with another
+       pending verdict, a lock event, done or expiry. A context has one pending event at most. When nothing
        is pending, an event arriving in this cycle is taken directly and is
        not queued. The conflict index of the pick comes from per-context flops
    * - S0
@@ -484,18 +484,20 @@ younger event instead of forwarding the older one's result, so the candidate
 RAM, written in S3, is read in S0 only after every older event of the context
 has written it.
 
-Admissions and verdicts are decided in the order they arrive, so that
-requests that meet on a conflict entry are decided in arrival order. Those
-that are not taken directly wait in the arrival queue, a list linked through
-the contexts (a next pointer per context, a head and a tail), which takes the
-admission ahead of a verdict of the same cycle. When both the queue and the
-rotation have an event, they take turns. The checker asserts that the queue
-holds exactly the contexts with a pending admit or verdict and that no admit
-or verdict is taken ahead of its head.
+Admissions and ``VD_FALLBACK`` verdicts are decided in the order they arrive,
+so that requests that meet on a conflict entry are decided in arrival order.
+They are the only events that join a chain or take ownership of an entry, so
+the other verdicts rotate with the lock events and are not held behind an
+admission. Admissions and fallbacks that are not taken directly wait in the
+arrival queue, a list linked through the contexts (a next pointer per context,
+a head and a tail), which takes the admission ahead of a fallback of the same
+cycle. When both the queue and the rotation have an event, they take turns.
+The checker asserts that the queue holds exactly the contexts with a pending
+admit or fallback and that no admit or fallback is taken ahead of its head.
 
 The rotation works on 16 groups of 8 contexts. Flops keep, for each group,
-whether it has a pending wake-up and whether it has a pending lock event, done
-or expiry. They are written from the next state of the pending bits. Within
+whether it has a pending wake-up and whether it has a pending verdict other
+than a fallback, lock event, done or expiry. They are written from the next state of the pending bits. Within
 every group a context is picked at once (the lowest wake-up, or the next
 rotating event after the group's last grant), and a group is picked among the
 pending groups (the lowest for a wake-up, otherwise the next after the last

@@ -52,6 +52,7 @@ module ukv_ctx_chk
     input logic               order_valid,
     input logic [  CTX_W-1:0] order_ctx,
     input logic [    CTX_W:0] order_count,
+    input logic [NUM_CTX-1:0] order_fallback,
 
     // Pipeline, of whose update records only some fields are checked
     input logic                     s0_go,
@@ -343,18 +344,23 @@ module ukv_ctx_chk
   // Arrival queue
   a_order_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      order_count == (CTX_W + 1)'($countones(pend_admit | pend_verdict)))
-  else $error("arrival queue holds %0d contexts, %0d admissions and verdicts pending", order_count,
-              $countones(pend_admit | pend_verdict));
+      order_count == (CTX_W + 1)'($countones(pend_admit | order_fallback)))
+  else $error("arrival queue holds %0d contexts, %0d admissions and fallbacks pending", order_count,
+              $countones(pend_admit | order_fallback));
+
+  a_order_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n) (order_fallback & ~pend_verdict) == '0)
+  else $error("queued fallback without a pending verdict: %h", order_fallback & ~pend_verdict);
 
   a_order_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      order_valid |-> pend_admit[order_ctx] || pend_verdict[order_ctx])
-  else $error("arrival queue head %0d has no pending admission or verdict", order_ctx);
+      order_valid |-> pend_admit[order_ctx] || order_fallback[order_ctx])
+  else $error("arrival queue head %0d has no pending admission or fallback", order_ctx);
 
   a_order_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_take && order_valid && (pick_source == SRC_ADMIT || pick_source == SRC_VERDICT) |->
+      pick_take && order_valid &&
+          (pick_source == SRC_ADMIT || (pick_source == SRC_VERDICT && order_fallback[pick_ctx])) |->
           pick_ctx == order_ctx)
   else $error("context %0d taken ahead of the arrival queue head %0d", pick_ctx, order_ctx);
 
@@ -503,6 +509,7 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .order_valid   (u_events.order_valid),
     .order_ctx     (u_events.order_ctx),
     .order_count   (u_events.u_order.count),
+    .order_fallback(u_events.pend_fallback),
     .s0_go         (s0_go),
     .s0_entry      (s0_entry),
     .s1_valid      (s1_valid),

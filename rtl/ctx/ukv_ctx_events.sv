@@ -87,16 +87,20 @@ module ukv_ctx_events
   source_e                  queued_source;
   logic    [   NUM_CTX-1:0] clear;
   logic    [   NUM_CTX-1:0] pend_admit_next;
-  logic    [   NUM_CTX-1:0] pend_verdict_next;
   logic    [   NUM_CTX-1:0] pend_lock_next;
   logic    [   NUM_CTX-1:0] pend_done_next;
   logic    [   NUM_CTX-1:0] pend_expire_next;
   logic    [   NUM_CTX-1:0] pend_wake_next;
   logic    [   NUM_CTX-1:0] pend_other_next;
 
-  // Arrival queue of admissions and verdicts
+  // Arrival queue of admissions and fallbacks
+  logic                     verdict_fallback;
   logic                     order_push_admit;
   logic                     order_push_verdict;
+  logic    [   NUM_CTX-1:0] pend_fallback;
+  logic    [   NUM_CTX-1:0] pend_fallback_next;
+  logic    [   NUM_CTX-1:0] pend_plain;
+  logic    [   NUM_CTX-1:0] pend_plain_next;
   logic                     order_valid;
   logic    [     CTX_W-1:0] order_ctx;
   logic                     order_pick;
@@ -161,9 +165,10 @@ module ukv_ctx_events
     return below;
   endfunction
 
-  // Admissions and verdicts wait in the arrival queue, so only lock events,
-  // dones and expiries rotate
-  assign pend_other = pend_lock | pend_done | pend_expire;
+  // Admissions and fallbacks wait in the arrival queue, so only the other
+  // verdicts, lock events, dones and expiries rotate
+  assign pend_other   = pend_plain | pend_lock | pend_done | pend_expire;
+  assign pend_verdict = pend_fallback | pend_plain;
 
   // Pick within every group: the lowest wake-up, and the other sources in
   // turn from the place after the group's last grant. A context has at most
@@ -196,7 +201,9 @@ module ukv_ctx_events
           local_entry[group] = local_entry[group] | ctx_entry[group*GROUP_SIZE+index];
         end
       end
-      if ((local_other[group] & pend_lock[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
+      if ((local_other[group] & pend_plain[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
+        local_source[group] = SRC_VERDICT;
+      end else if ((local_other[group] & pend_lock[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
         local_source[group] = SRC_LOCK;
       end else if ((local_other[group] & pend_done[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
         local_source[group] = SRC_DONE;
@@ -234,10 +241,13 @@ module ukv_ctx_events
     queued_source = wake_pick_valid ? SRC_WAKE : source_e'(source_bits);
   end
 
-  // Keep admissions and verdicts in arrival order, so that requests that meet
-  // on a conflict entry are decided in the order they came
+  // Keep admissions and fallbacks in arrival order, so that requests that
+  // meet on a conflict entry are decided in the order they came. No other
+  // verdict joins or takes an entry, so those rotate.
+  assign verdict_fallback   = verdict.verdict == VD_FALLBACK;
   assign order_push_admit   = admit_valid && !(direct_take && direct_source == SRC_ADMIT);
-  assign order_push_verdict = verdict_valid && !(direct_take && direct_source == SRC_VERDICT);
+  assign order_push_verdict = verdict_valid && verdict_fallback &&
+      !(direct_take && direct_source == SRC_VERDICT);
 
   ukv_ctx_order u_order (
       .clk          (clk),
@@ -245,7 +255,7 @@ module ukv_ctx_events
       .first_arrive (admit_valid),
       .first_push   (order_push_admit),
       .first_ctx    (admit_ctx),
-      .second_arrive(verdict_valid),
+      .second_arrive(verdict_valid && verdict_fallback),
       .second_push  (order_push_verdict),
       .second_ctx   (verdict.ctx),
       .head_valid   (order_valid),
@@ -326,17 +336,21 @@ module ukv_ctx_events
 
   // Set the pending bit of an arriving event that is not taken directly
   always_comb begin
-    pend_admit_next   = pend_admit & ~clear;
-    pend_verdict_next = pend_verdict & ~clear;
-    pend_lock_next    = pend_lock & ~clear;
-    pend_done_next    = pend_done & ~clear;
-    pend_expire_next  = pend_expire & ~clear;
-    pend_wake_next    = pend_wake & ~clear;
+    pend_admit_next    = pend_admit & ~clear;
+    pend_lock_next     = pend_lock & ~clear;
+    pend_done_next     = pend_done & ~clear;
+    pend_expire_next   = pend_expire & ~clear;
+    pend_wake_next     = pend_wake & ~clear;
+    pend_fallback_next = pend_fallback & ~clear;
+    pend_plain_next    = pend_plain & ~clear;
     if (order_push_admit) begin
       pend_admit_next[admit_ctx] = 1'b1;
     end
     if (order_push_verdict) begin
-      pend_verdict_next[verdict.ctx] = 1'b1;
+      pend_fallback_next[verdict.ctx] = 1'b1;
+    end
+    if (verdict_valid && !verdict_fallback && !(direct_take && direct_source == SRC_VERDICT)) begin
+      pend_plain_next[verdict.ctx] = 1'b1;
     end
     if (lock_valid && !(direct_take && direct_source == SRC_LOCK)) begin
       pend_lock_next[lock_evt.ctx] = 1'b1;
@@ -350,7 +364,7 @@ module ukv_ctx_events
     if (wake_valid) begin
       pend_wake_next[wake_ctx] = 1'b1;
     end
-    pend_other_next = pend_lock_next | pend_done_next | pend_expire_next;
+    pend_other_next = pend_plain_next | pend_lock_next | pend_done_next | pend_expire_next;
   end
 
   // Keep the pending bits, the pending groups and the places after the last
@@ -358,7 +372,8 @@ module ukv_ctx_events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pend_admit    <= '0;
-      pend_verdict  <= '0;
+      pend_fallback <= '0;
+      pend_plain    <= '0;
       pend_lock     <= '0;
       pend_done     <= '0;
       pend_expire   <= '0;
@@ -371,12 +386,13 @@ module ukv_ctx_events
         local_above_q[group] <= '1;
       end
     end else begin
-      pend_admit   <= pend_admit_next;
-      pend_verdict <= pend_verdict_next;
-      pend_lock    <= pend_lock_next;
-      pend_done    <= pend_done_next;
-      pend_expire  <= pend_expire_next;
-      pend_wake    <= pend_wake_next;
+      pend_admit    <= pend_admit_next;
+      pend_fallback <= pend_fallback_next;
+      pend_plain    <= pend_plain_next;
+      pend_lock     <= pend_lock_next;
+      pend_done     <= pend_done_next;
+      pend_expire   <= pend_expire_next;
+      pend_wake     <= pend_wake_next;
       for (int group = 0; group < GROUPS; group++) begin
         group_other_q[group] <= pend_other_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
         group_wake_q[group]  <= pend_wake_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;

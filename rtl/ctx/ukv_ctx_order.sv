@@ -1,4 +1,4 @@
-// Arrival queue of admissions and verdicts
+// Arrival queue of admissions and fallbacks
 
 module ukv_ctx_order
   import ukv_pkg::*;
