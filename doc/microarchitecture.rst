@@ -1147,7 +1147,9 @@ those marked in ``ORDER_FREE``.
 
 Because of the class skip, one class is picked at most every other cycle. The
 sequencer accepts a new pick only when it is idle or issues the last beat of
-the current TLP.
+the current TLP. Its last-beat flag is registered a cycle ahead of the beat
+it marks, and the scheduler applies the sequencer's ready after the age
+matrix, so the ready costs only a gate at the end of the pick path.
 
 ukv_rxq
 -------

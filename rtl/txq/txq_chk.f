@@ -1,1 +1,2 @@
 rtl/txq/ukv_txq_chk.sv
+rtl/txq/ukv_txq_seq_chk.sv

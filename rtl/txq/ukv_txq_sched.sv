@@ -55,6 +55,7 @@ module ukv_txq_sched
   logic       [ENTRIES-1:0]             credit_ok;
   logic       [ENTRIES-1:0]             elig_q;
   logic       [ENTRIES-1:0]             elig_pick;
+  logic       [ENTRIES-1:0]             oldest_vec;
   logic       [ENTRIES-1:0]             pick_vec;
   logic       [        2:0]             class_block;
   logic       [        2:0][HCNT_W-1:0] avail_h;
@@ -65,6 +66,9 @@ module ukv_txq_sched
   logic       [ENTRIES-1:0]             picked_vec_q;
   tlp_class_e                           picked_class_q;
   logic       [DNEED_W-1:0]             picked_dneed_q;
+  logic       [  IDX_W-1:0]             oldest_idx;
+  tlp_class_e                           oldest_class;
+  logic       [DNEED_W-1:0]             oldest_dneed;
   tlp_class_e                           pick_class;
   logic       [DNEED_W-1:0]             pick_dneed;
 
@@ -131,7 +135,7 @@ module ukv_txq_sched
       .ready_vec   (ready_vec),
       .head_vec    (head_vec),
       .elig_vec    (elig_pick),
-      .pick_vec    (pick_vec)
+      .pick_vec    (oldest_vec)
   );
 
   ukv_txq_credit #(
@@ -179,23 +183,29 @@ module ukv_txq_sched
   end
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_pick
-    assign elig_pick[entry] = elig_q[entry] && !class_block[class_of(entry)] && seq_ready;
+    assign elig_pick[entry] = elig_q[entry] && !class_block[class_of(entry)];
   end
 
-  assign pick_valid = |elig_pick;
-
   always_comb begin
-    pick_idx   = '0;
-    pick_class = CLASS_P;
-    pick_dneed = '0;
+    oldest_idx   = '0;
+    oldest_class = CLASS_P;
+    oldest_dneed = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (pick_vec[entry]) begin
-        pick_idx   = IDX_W'(entry);
-        pick_class = class_of(entry);
-        pick_dneed = dneed_q[entry];
+      if (oldest_vec[entry]) begin
+        oldest_idx   = IDX_W'(entry);
+        oldest_class = class_of(entry);
+        oldest_dneed = dneed_q[entry];
       end
     end
   end
+
+  // Gate the pick with seq_ready after the age matrix. The sequencer's ready
+  // arrives late, and gating every entry alike picks the same entry.
+  assign pick_valid = seq_ready && |elig_pick;
+  assign pick_vec   = seq_ready ? oldest_vec : '0;
+  assign pick_idx   = seq_ready ? oldest_idx : '0;
+  assign pick_class = seq_ready ? oldest_class : CLASS_P;
+  assign pick_dneed = seq_ready ? oldest_dneed : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -78,6 +78,7 @@ module ukv_txq_seq
   logic                      cur_posted_q;
   logic     [    BEAT_W-1:0] cur_last_q;
   logic     [    BEAT_W-1:0] cur_beat_q;
+  logic                      cur_at_last_q;
   logic                      cur_split_q;
   logic     [    LANE_W-1:0] cur_lane_q;
   logic                      issue;
@@ -129,10 +130,12 @@ module ukv_txq_seq
 
   // Issue one beat read per cycle while the queue has room
   assign issue = cur_q && ({1'b0, count_q} + (FIFO_PTR_W + 2)'(read_q)) < (FIFO_PTR_W + 2)'(FIFO_DEPTH);
-  assign issue_last = issue && cur_beat_q == cur_last_q;
+  assign issue_last = issue && cur_at_last_q;
   assign seq_ready = !cur_q || issue_last;
   assign pick_posted = pick_idx < IDX_W'(NUM_P);
 
+  // Flag the last beat a cycle ahead. This keeps the beat compare off the
+  // scheduler's pick and credit paths, which seq_ready feeds.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cur_q <= 1'b0;
@@ -140,6 +143,7 @@ module ukv_txq_seq
       cur_posted_q <= 1'b0;
       cur_last_q <= '0;
       cur_beat_q <= '0;
+      cur_at_last_q <= 1'b1;
       cur_split_q <= 1'b0;
       cur_lane_q <= '0;
     end else if (pick_valid) begin
@@ -148,12 +152,14 @@ module ukv_txq_seq
       cur_posted_q <= pick_posted;
       cur_last_q <= pick_posted ? beats_q[pick_idx[SLOT_W-1:0]] - 1'b1 : '0;
       cur_beat_q <= '0;
+      cur_at_last_q <= !pick_posted || beats_q[pick_idx[SLOT_W-1:0]] == BEAT_W'(1);
       cur_split_q <= pick_posted && beats_q[pick_idx[SLOT_W-1:0]] == BEAT_W'(5);
       cur_lane_q <= lane_q[pick_idx[SLOT_W-1:0]];
     end else if (issue_last) begin
       cur_q <= 1'b0;
     end else if (issue) begin
       cur_beat_q <= cur_beat_q + 1'b1;
+      cur_at_last_q <= BEAT_W'(cur_beat_q + 1'b1) == cur_last_q;
     end
   end
 
@@ -174,7 +180,7 @@ module ukv_txq_seq
   always_ff @(posedge clk) begin
     if (issue) begin
       read_sop_q <= cur_beat_q == '0;
-      read_eop_q <= cur_beat_q == cur_last_q;
+      read_eop_q <= cur_at_last_q;
       read_posted_q <= cur_posted_q;
       read_cut_low_q <= cur_split_q && cur_beat_q == '0;
       read_cut_high_q <= cur_split_q && cur_beat_q == BEAT_W'(4);
