@@ -33,10 +33,5 @@ ifneq ($(filter ukv_lock ukv_rxq,$(DESIGN_NAME)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
-# Repair hold of the transmit queue to a margin, because its fast-corner hold
-# ends a few picoseconds short when repaired to zero
-ifeq ($(DESIGN_NAME),ukv_txq)
-export HOLD_SLACK_MARGIN ?= 20
-endif
 export HOLD_SLACK_MARGIN ?= 0
 export SETUP_SLACK_MARGIN ?= 0
