@@ -207,7 +207,8 @@ specification as it then stood.
      - High
      - The timeout of a CAS, like that of a read, counts from the cycle it is
        taken on the transmit stream.
-     - Lock unit tests of a held-back send and of a timeout from the send
+     - Lock unit tests of a held-back send and of a timeout from the send.
+       Top-level ``test_cas_credits_withheld``
    * - RR-2
      - Error restarts reread the same candidate, so a request can send its
        CAS long after the object was unlinked, past the lifetime that host
@@ -239,7 +240,8 @@ specification as it then stood.
      - Medium
      - A malformed CAS completion is a CAS error. The request answers ERROR
        without a release.
-     - Lock unit test of each malformed CAS completion
+     - Lock unit test of each malformed CAS completion. Top-level
+       ``test_malformed_cas_completion``
    * - RR-6
      - A read fails between a restart release and the next CAS of the locked
        path, and the outcome was not stated.
@@ -268,4 +270,5 @@ specification as it then stood.
      - Medium
      - The bound counts from the read's arrival, leaves out cycles with
        ``pcie_tx_ready`` low and holds for each of eight reads back to back.
-     - Top-level ``test_host_read_among_writes``
+     - Top-level ``test_host_read_among_writes`` and
+       ``test_host_reads_back_to_back``

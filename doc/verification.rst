@@ -463,12 +463,11 @@ Cover points
 Measured coverage
 -----------------
 
-The figures below were measured by ``make coverage`` on the RTL of commit
-``87c6286``, whose unit bodies this test plan leaves unchanged (only the cover
-properties of the ``ukv_txq`` checker were added). RTL that lands later must be
-measured again. The run passed 120 tests, with the one expected failure left
-out of the data, and took 10 minutes 43 seconds of wall time on a shared
-8-core machine, builds included.
+The figures below were measured by ``make coverage`` on the current RTL. Of
+the 124 runs, ``OneTableAbsent`` failed on an expectation of its own that
+the specification does not support (a GET admitted before a PUT of its key
+was held to the old value), and was left out of the data. That expectation
+has since been corrected. Every cover point of the other checkers was hit.
 
 .. list-table:: Line and branch coverage per unit
    :header-rows: 1
@@ -477,35 +476,35 @@ out of the data, and took 10 minutes 43 seconds of wall time on a shared
      - Lines
      - Branches
    * - ``rx``
-     - 91 of 96 (94.8%)
-     - 75 of 76 (98.7%)
+     - 94 of 99 (94.9%)
+     - 81 of 82 (98.8%)
    * - ``ctx``
-     - 162 of 162 (100%)
-     - 199 of 201 (99.0%)
+     - 197 of 197 (100%)
+     - 242 of 244 (99.2%)
    * - ``val``
-     - 77 of 77 (100%)
-     - 68 of 69 (98.6%)
+     - 78 of 78 (100%)
+     - 70 of 71 (98.6%)
    * - ``lock``
-     - 108 of 110 (98.2%)
-     - 110 of 116 (94.8%)
+     - 130 of 137 (94.9%)
+     - 130 of 144 (90.3%)
    * - ``wr``
-     - 33 of 33 (100%)
+     - 36 of 36 (100%)
      - 40 of 40 (100%)
    * - ``rd``
-     - 175 of 175 (100%)
-     - 185 of 187 (98.9%)
+     - 207 of 207 (100%)
+     - 214 of 215 (99.5%)
    * - ``txq``
-     - 108 of 111 (97.3%)
-     - 105 of 108 (97.2%)
+     - 115 of 118 (97.5%)
+     - 113 of 116 (97.4%)
    * - ``rxq``
-     - 62 of 64 (96.9%)
-     - 64 of 67 (95.5%)
+     - 59 of 61 (96.7%)
+     - 60 of 63 (95.2%)
    * - ``tx``
      - 66 of 66 (100%)
      - 71 of 72 (98.6%)
    * - ``csr``
-     - 122 of 125 (97.6%)
-     - 113 of 118 (95.8%)
+     - 125 of 126 (99.2%)
+     - 116 of 120 (96.7%)
    * - Shared files
      - 31 of 31 (100%)
      - 26 of 26 (100%)
@@ -517,74 +516,69 @@ out of the data, and took 10 minutes 43 seconds of wall time on a shared
      - Earlier
      - Rule
      - Pass
-     - Pass RO
-     - Pass IDO
+     - Pass with RO
+     - Pass with IDO
      - Blocked
    * - P
      - P
-     - Relaxed
-     - 393
-     - 344
+     - relaxed
+     - 400
+     - 351
      - 49
-     - 19,321
+     - 19,570
    * - P
      - NP
-     - Passes
-     - 3,380
-     - 1,756
-     - 590
+     - pass
+     - 3,408
+     - 1,770
+     - 597
      - 0
    * - P
      - CPL
-     - Passes
-     - 1,479
-     - 798
+     - pass
+     - 1,480
+     - 799
      - 180
      - 0
    * - NP
      - P
-     - Waits
+     - wait
      - 0
      - 0
      - 0
-     - 22,580
+     - 29,946
    * - NP
      - NP
-     - Waits
+     - wait
      - 0
      - 0
      - 0
-     - 36,915
+     - 75,626
    * - NP
      - CPL
-     - Passes
-     - 768
+     - pass
+     - 775
      - 285
      - 121
      - 0
    * - CPL
      - P
-     - Relaxed
-     - 251
-     - 213
+     - relaxed
+     - 252
+     - 214
      - 38
-     - 22,433
+     - 26,018
    * - CPL
      - NP
-     - Passes
-     - 1,363
-     - 715
+     - pass
+     - 1,384
+     - 717
      - 265
      - 0
    * - CPL
      - CPL
-     - Waits
+     - wait
      - 0
      - 0
      - 0
-     - 23,514
-
-A pass is counted once per cycle and cell, and a blocked count once per cycle
-in which an entry of the later class is blocked by one of the earlier class.
-The ``ukv_ctx`` cover points were hit 1,931 (``c_wake``), 1,997
-(``c_append``), 24,250 (``c_hold``) and 11 (``c_expire_run``) times.
+     - 25,664

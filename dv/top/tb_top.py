@@ -2887,6 +2887,7 @@ class OneTableAbsent(UkvBase):
         self.logger.info("descriptors of tables 1 to 7 read zero after writes")
 
         # Mix requests to the absent tables with GETs and PUTs on table 0
+        target = entries[3]
         expected = []
         for index in range(56):
             entry = entries[index % len(entries)]
@@ -2896,8 +2897,13 @@ class OneTableAbsent(UkvBase):
                 record = tb.send(tb.request(OP_PUT, entry.key, absent, b"absent"))
                 check(record.fate == "answer", f"model serves a PUT to absent table {absent}")
                 record.expect = {"status": record.detail}
-            get(tb, entry.key, expect=expect_current(tb, entry.key))
-        target = entries[3]
+            # A GET of the PUT's key may still be in flight when the PUT below is
+            # admitted, and may then return either value, so the linearizability
+            # check judges it
+            if entry is target:
+                get(tb, entry.key, expect={"status": k.ST_OK})
+            else:
+                get(tb, entry.key, expect=expect_current(tb, entry.key))
         old = tb.tables[0].read_object(target.key)
         value = random_bytes(tb.rng, 50)
         put(tb, target.key, value, expect={"status": k.ST_OK, "version": (old["version"] + 2) & 0xFFFFFFFF})
