@@ -487,14 +487,16 @@ The engine returns correct values only if host software keeps these rules.
 3. An object is updated only while its lock is held.
 4. An object that has been unlinked from its slot is marked not live while its
    lock is held, and is not written again.
-5. The memory of an unlinked object is not reused for another key until the
-   engine's maximum request lifetime has passed and every write of the
+5. The memory of an unlinked object is not reused for another key until
+   ``LIFETIME`` cycles have passed since the unlink and every write of the
    requests alive at the unlink has reached memory. A release written at lease
-   expiry for a CAS that was in flight is such a write. With T the completion
-   timeout, B the largest backoff, R the retry budget and E the error budget,
-   the lifetime is bounded by LEASE + 2T + (R + E)(4T + B), plus the time the
-   link core withholds transmit credits and the time a request waits behind a
-   conflict owner.
+   expiry for a CAS that was in flight is such a write, and so are the image
+   writes and release of a PUT that started its image before its lifetime
+   limit (see `Request lifetime`_). With T the completion timeout, B the
+   largest backoff, R the retry budget and E the error budget, a request that
+   never waits for credits or behind a conflict owner ends within
+   LEASE + 2T + (R + E)(4T + B) cycles, so ``LIFETIME`` should not be set
+   below that sum.
 6. When an object is replaced or moved to another address, its lock is held
    from before its value is copied until it has been unlinked and marked not
    live. Without this rule a PUT that takes the old object's lock between the
@@ -526,6 +528,8 @@ GET
    only after the first completion of the first has arrived, so that the first
    version is sampled before every data line.
 4. After the last data completion, the engine reads the 4-byte version again.
+   When the first version was odd and no read-only lock record excuses it,
+   the attempt has already failed, so no re-read is sent.
 5. The GET is answered OK when both versions are equal and even, the header is
    sane and the key matches. The value returned is the one read in step 2.
 6. Any other outcome is a failed attempt. The request waits for a backoff and
@@ -555,7 +559,10 @@ The locked path works on the candidate whose key matched.
    version it saw on the object, or one more than that version when it was
    odd. A failed CAS returns the current value r.
    An even r is retried at once with v = r, and an odd r is retried after a
-   backoff with v = r + 1.
+   backoff with v = r + 1. A locked GET woken from a conflict chain by the
+   final release of its owner on the same object sends its first CAS with
+   the version that release wrote (v+2 of the owner), because the object
+   holds it unless a host writer took the lock in between.
 2. The lease (``LEASE`` cycles) starts with the first CAS. When it expires, no
    further CAS is sent. A CAS still in flight is waited for. If it took the
    lock, the release is written and the request answers BUSY, otherwise it
@@ -585,8 +592,11 @@ A PUT updates an existing key in place. Inserts and deletes are host
 operations.
 
 1. The engine reads the bucket and the first line of each candidate in turn
-   until the key matches. No match answers NOT_FOUND. A matching object that is
-   not live answers NOT_FOUND.
+   until the key matches. No match answers NOT_FOUND, which linearizes at that
+   bucket read. A matching object that is not live is a failed attempt, as for
+   a GET, because host software may have moved the key under host rule 6: the
+   PUT waits for a backoff and reads the bucket again. After ``RETRY_BUDGET``
+   failed attempts the PUT answers BUSY.
 2. When the new object (40 bytes plus the value) needs more lines than the
    slot's size, the request answers TOO_LARGE.
 3. The engine takes the lock as on the locked path and checks the key and live
@@ -649,6 +659,33 @@ read, because no error restart was left or the lease had expired under the
 lock. A request that answers ERROR because of its CAS is counted in neither.
 ``CPL_ERROR`` and ``CPL_TIMEOUT`` count CAS completions as well as read
 completions.
+
+Request lifetime
+~~~~~~~~~~~~~~~~
+
+A request may start a step that can write host memory, a CAS or the image
+writes of a PUT, only within ``LIFETIME`` cycles of its admission. Past that
+limit it answers ERROR instead of taking its next step, so that no CAS or
+image write of it reaches memory that host software may have reused under
+host rule 5. The limit applies at these points:
+
+* A CAS is not handed to the transmit queue past the limit. A CAS that waits
+  in the engine for non-posted credits when the limit passes is discarded
+  and never sent.
+* The image writes of a PUT do not start past the limit. A PUT that holds the
+  lock at that point releases it with the plain write of v+2 and writes no
+  image. Image writes that have started are all sent and followed by the
+  release, because the held lock keeps host software from unlinking the
+  object.
+* At every other step (a verdict, a lock event, the end of a backoff, a
+  wake-up in a conflict chain) a request past its limit answers ERROR, after
+  releasing the lock when it holds one.
+
+Reads already sent are waited for, because every tag returns exactly once,
+and a lock taken by a CAS sent before the limit is released before the
+answer. Such a request counts ``LIFETIME_EXPIRED``, logs ``LIFETIME`` with
+an MSI as other errors do, and gives up its conflict entry, so its waiters
+are served. It counts in neither ``ERR_RECOVERED`` nor ``ERR_FAILED``.
 
 Requests on one key
 ~~~~~~~~~~~~~~~~~~~
@@ -736,11 +773,20 @@ generation) and its slot number (0 to 255) in bits 7:0. A lock tag has bits
 The completion timeout of a read or a CAS counts from the cycle in which its
 request is taken on the PCIe transmit stream, so time spent waiting in the
 engine for credits does not count. A timeout is acted on within 260 cycles
-after it expires. When a tag times out, or a malformed completion ends
-its read, its slot changes generation and stays out of use for one more
-timeout period, so a late completion for it is recognized as stale, dropped
-and counted. A completion whose tag is not pending, or whose generation
-differs, is stale.
+after it expires. When a tag times out, its slot changes generation and stays
+out of use for one more timeout period. When a malformed completion ends its
+read, the slot changes generation and stays out of use for one timeout
+period from that completion. A late completion for such a slot is therefore
+recognized as stale, dropped and counted. A completion whose tag is not
+pending, or whose generation differs, is stale.
+
+A table whose quarantined read slots number ``QUARANTINE_MAX`` or more sends
+no new read, so that one failing table cannot hold every tag. Its reads are
+refused without being sent and counted in ``READ_REFUSED``, and the request
+recovers as after a failed read of that kind (see `Completion-error
+recovery`_), with no error log entry. Reads already sent can still enter
+quarantine, so a table holds at most ``QUARANTINE_MAX`` quarantined slots plus
+its reads in flight.
 
 Completions to the engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -941,6 +987,19 @@ after every earlier write.
      - RW
      - 2
      - Error restarts of one request after failed reads, bits 2:0, 0 to 7
+   * - 0x038
+     - LIFETIME
+     - RW
+     - 7340032
+     - Request lifetime limit in cycles from admission. The reset value is
+       the sum of host rule 5 for the reset values of the other registers
+       (6,838,266), rounded up to a multiple of 2\ :sup:`20`
+   * - 0x03C
+     - QUARANTINE_MAX
+     - RW
+     - 32
+     - Quarantined read slots of one table at which its reads are refused,
+       bits 7:0, 1 to 255 (a write of 0 stores 1)
    * - 0x040
      - MSI_ADDR_LO
      - RW
@@ -1115,6 +1174,13 @@ the counter increments. Counters wrap and are cleared only by reset.
    * - 38
      - ERR_FAILED
      - Requests whose ERROR a failed read decided
+   * - 39
+     - LIFETIME_EXPIRED
+     - Requests that answered ERROR at their lifetime limit
+   * - 40
+     - READ_REFUSED
+     - Reads refused because their table's quarantined slots were at
+       ``QUARANTINE_MAX``
 
 Error log
 ~~~~~~~~~
@@ -1156,6 +1222,10 @@ captured and ``MSI_CTRL.ENABLE`` is set, the engine sends one MSI.
      - CPL_MALFORMED
      - Read address
      - Tag
+   * - 7
+     - LIFETIME
+     - Object address of the request's candidate, or zero before it has one
+     - Zero
 
 Errors
 ------
@@ -1180,6 +1250,11 @@ Errors
        timeout
      - The request answers ERROR without a release. The error log records the
        object for host repair
+   * - Request past its lifetime limit
+     - ERROR, after releasing a held lock, as the request lifetime section
+       says. The error log records it
+   * - Read of a table at its quarantine bound
+     - Refused and counted, and the request recovers as after a failed read
    * - Stale completion
      - Dropped and counted
    * - Lease expiry before the lock is held
@@ -1212,6 +1287,14 @@ Where requests meet
    * - Engine and host writer on one object
      - Serialized by the object's lock. A GET returns a value the object held
        at one instant within the request's lifetime, never a mix
+   * - PUT on a key that host software moves or deletes
+     - The PUT writes the object it finds live under the lock, or answers
+       BUSY after ``RETRY_BUDGET`` failed attempts. It answers NOT_FOUND only
+       when a bucket read has no candidate whose key matches
+   * - Request that waits for transmit credits or behind a conflict owner
+       past its lifetime limit
+     - ERROR. No CAS and no image write of it is sent after the limit, and
+       its waiters are served
    * - MMIO write to a table's descriptor while its requests are in flight
      - Requests admitted before the write may use either the old or the new
        value of each field. Software must disable the table and wait for

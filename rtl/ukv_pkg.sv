@@ -60,6 +60,7 @@ package ukv_pkg;
   localparam int unsigned ATTEMPT_W = 3;
   localparam int unsigned ERR_BUDGET_W = 3;
   localparam int unsigned STAMP_W = 32;
+  localparam int unsigned QUARANTINE_W = 8;
 
   // Bucket slot, one little-endian 64-bit word
   typedef struct packed {
@@ -229,11 +230,13 @@ package ukv_pkg;
     val_meta_t              meta;
   } rd_cmd_t;
 
-  typedef enum logic [1:0] {
-    RS_OK        = 2'd0,
-    RS_CPL_ERROR = 2'd1,
-    RS_TIMEOUT   = 2'd2,
-    RS_MALFORMED = 2'd3
+  // RS_REFUSED: not sent, the table's quarantined slots are at QUARANTINE_MAX
+  typedef enum logic [2:0] {
+    RS_OK        = 3'd0,
+    RS_CPL_ERROR = 3'd1,
+    RS_TIMEOUT   = 3'd2,
+    RS_MALFORMED = 3'd3,
+    RS_REFUSED   = 3'd4
   } rd_status_e;
 
   typedef struct packed {
@@ -257,7 +260,8 @@ package ukv_pkg;
     VD_CHECK_OK   = 4'd6,
     VD_CHECK_FAIL = 4'd7,
     VD_TOO_LARGE  = 4'd8,
-    VD_ERROR      = 4'd9
+    VD_ERROR      = 4'd9,
+    VD_BUSY       = 4'd10
   } verdict_e;
 
   typedef struct packed {
@@ -288,13 +292,16 @@ package ukv_pkg;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [OBJ_LINES_W-1:0] lines;
     logic [VERSION_W-1:0]   version;
+    logic [STAMP_W-1:0]     deadline;
   } lock_cmd_t;
 
-  typedef enum logic [1:0] {
-    LE_GRANTED  = 2'd0,
-    LE_RELEASED = 2'd1,
-    LE_BUSY     = 2'd2,
-    LE_ERROR    = 2'd3
+  // LE_EXPIRED: lifetime limit reached, any held lock already released
+  typedef enum logic [2:0] {
+    LE_GRANTED  = 3'd0,
+    LE_RELEASED = 3'd1,
+    LE_BUSY     = 3'd2,
+    LE_ERROR    = 3'd3,
+    LE_EXPIRED  = 3'd4
   } lock_evt_e;
 
   typedef struct packed {
@@ -320,6 +327,7 @@ package ukv_pkg;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [OBJ_LINES_W-1:0] lines;
     logic [VERSION_W-1:0]   release_version;
+    logic [STAMP_W-1:0]     deadline;
   } wr_cmd_t;
 
   // Admission
@@ -365,53 +373,57 @@ package ukv_pkg;
     logic [3:0]                  backoff_max;
     logic [ATTEMPT_W-1:0]        retry_budget;
     logic [ERR_BUDGET_W-1:0]     error_budget;
+    logic [31:0]                 lifetime;
+    logic [QUARANTINE_W-1:0]     quarantine_max;
     logic [15:0]                 completer_id;
   } cfg_t;
 
   // Statistics counters
   typedef enum int unsigned {
-    STAT_RX_FRAMES      = 0,
-    STAT_DROP_RUNT      = 1,
-    STAT_DROP_MAC_ERROR = 2,
-    STAT_DROP_ETHERTYPE = 3,
-    STAT_DROP_IP_HEADER = 4,
-    STAT_DROP_FRAGMENT  = 5,
-    STAT_DROP_DST_MAC   = 6,
-    STAT_DROP_DST_IP    = 7,
-    STAT_DROP_PROTOCOL  = 8,
-    STAT_DROP_UDP_PORT  = 9,
-    STAT_DROP_IP_CSUM   = 10,
-    STAT_DROP_UDP_CSUM  = 11,
-    STAT_DROP_LENGTH    = 12,
-    STAT_DROP_MAGIC     = 13,
-    STAT_DROP_KEY_LEN   = 14,
-    STAT_GET_REQUESTS   = 15,
-    STAT_PUT_REQUESTS   = 16,
-    STAT_RESP_OK        = 17,
-    STAT_RESP_NOT_FOUND = 18,
-    STAT_RESP_BUSY      = 19,
-    STAT_RESP_ERROR     = 20,
-    STAT_RESP_TOO_LARGE = 21,
-    STAT_RESP_UNSUPP    = 22,
-    STAT_RESP_BAD_TABLE = 23,
-    STAT_ATTEMPT_FAIL   = 24,
-    STAT_KEY_MISMATCH   = 25,
-    STAT_LOCKED_PATH    = 26,
-    STAT_CAS_ISSUED     = 27,
-    STAT_CAS_FAILED     = 28,
-    STAT_LEASE_EXPIRED  = 29,
-    STAT_CPL_TIMEOUT    = 30,
-    STAT_CPL_ERROR      = 31,
-    STAT_CPL_STALE      = 32,
-    STAT_TX_FRAMES      = 33,
-    STAT_MMIO_UNSUPP    = 34,
-    STAT_CONFLICT_WAIT  = 35,
-    STAT_CPL_MALFORMED  = 36,
-    STAT_ERR_RECOVERED  = 37,
-    STAT_ERR_FAILED     = 38
+    STAT_RX_FRAMES        = 0,
+    STAT_DROP_RUNT        = 1,
+    STAT_DROP_MAC_ERROR   = 2,
+    STAT_DROP_ETHERTYPE   = 3,
+    STAT_DROP_IP_HEADER   = 4,
+    STAT_DROP_FRAGMENT    = 5,
+    STAT_DROP_DST_MAC     = 6,
+    STAT_DROP_DST_IP      = 7,
+    STAT_DROP_PROTOCOL    = 8,
+    STAT_DROP_UDP_PORT    = 9,
+    STAT_DROP_IP_CSUM     = 10,
+    STAT_DROP_UDP_CSUM    = 11,
+    STAT_DROP_LENGTH      = 12,
+    STAT_DROP_MAGIC       = 13,
+    STAT_DROP_KEY_LEN     = 14,
+    STAT_GET_REQUESTS     = 15,
+    STAT_PUT_REQUESTS     = 16,
+    STAT_RESP_OK          = 17,
+    STAT_RESP_NOT_FOUND   = 18,
+    STAT_RESP_BUSY        = 19,
+    STAT_RESP_ERROR       = 20,
+    STAT_RESP_TOO_LARGE   = 21,
+    STAT_RESP_UNSUPP      = 22,
+    STAT_RESP_BAD_TABLE   = 23,
+    STAT_ATTEMPT_FAIL     = 24,
+    STAT_KEY_MISMATCH     = 25,
+    STAT_LOCKED_PATH      = 26,
+    STAT_CAS_ISSUED       = 27,
+    STAT_CAS_FAILED       = 28,
+    STAT_LEASE_EXPIRED    = 29,
+    STAT_CPL_TIMEOUT      = 30,
+    STAT_CPL_ERROR        = 31,
+    STAT_CPL_STALE        = 32,
+    STAT_TX_FRAMES        = 33,
+    STAT_MMIO_UNSUPP      = 34,
+    STAT_CONFLICT_WAIT    = 35,
+    STAT_CPL_MALFORMED    = 36,
+    STAT_ERR_RECOVERED    = 37,
+    STAT_ERR_FAILED       = 38,
+    STAT_LIFETIME_EXPIRED = 39,
+    STAT_READ_REFUSED     = 40
   } stat_e;
 
-  localparam int unsigned NUM_STATS = 39;
+  localparam int unsigned NUM_STATS = 41;
   localparam int unsigned STAT_W = 48;
 
   // Error log
@@ -422,7 +434,8 @@ package ukv_pkg;
     ERR_CAS_TIMEOUT   = 4'd3,
     ERR_CAS_STATUS    = 4'd4,
     ERR_MMIO          = 4'd5,
-    ERR_CPL_MALFORMED = 4'd6
+    ERR_CPL_MALFORMED = 4'd6,
+    ERR_LIFETIME      = 4'd7
   } err_code_e;
 
   typedef struct packed {
@@ -446,6 +459,8 @@ package ukv_pkg;
   localparam logic [15:0] REG_BACKOFF_MAX = 16'h002C;
   localparam logic [15:0] REG_RETRY_BUDGET = 16'h0030;
   localparam logic [15:0] REG_ERROR_BUDGET = 16'h0034;
+  localparam logic [15:0] REG_LIFETIME = 16'h0038;
+  localparam logic [15:0] REG_QUARANTINE_MAX = 16'h003C;
   localparam logic [15:0] REG_MSI_ADDR_LO = 16'h0040;
   localparam logic [15:0] REG_MSI_ADDR_HI = 16'h0044;
   localparam logic [15:0] REG_MSI_DATA = 16'h0048;
@@ -485,6 +500,8 @@ package ukv_pkg;
   localparam logic [3:0] BACKOFF_MAX_RESET = 4'd4;
   localparam logic [ATTEMPT_W-1:0] RETRY_BUDGET_RESET = 3'd4;
   localparam logic [ERR_BUDGET_W-1:0] ERROR_BUDGET_RESET = 3'd2;
+  localparam logic [31:0] LIFETIME_RESET = 32'd7340032;
+  localparam logic [QUARANTINE_W-1:0] QUARANTINE_MAX_RESET = 8'd32;
   localparam logic [15:0] UDP_PORT_RESET = 16'd7000;
 
 endpackage

@@ -150,30 +150,32 @@ module ukv_csr
   end
 
   // Global registers
-  logic                 engine_enable_q;
-  logic [         47:0] mac_q;
-  logic [         31:0] ip_q;
-  logic [         15:0] udp_port_q;
-  logic [         31:0] cpl_timeout_q;
-  logic [         31:0] lease_q;
-  logic [         15:0] backoff_base_q;
-  logic [          3:0] backoff_max_q;
-  logic [ATTEMPT_W-1:0] retry_budget_q;
+  logic                    engine_enable_q;
+  logic [            47:0] mac_q;
+  logic [            31:0] ip_q;
+  logic [            15:0] udp_port_q;
+  logic [            31:0] cpl_timeout_q;
+  logic [            31:0] lease_q;
+  logic [            15:0] backoff_base_q;
+  logic [             3:0] backoff_max_q;
+  logic [   ATTEMPT_W-1:0] retry_budget_q;
   logic [ERR_BUDGET_W-1:0] error_budget_q;
-  logic [         63:2] msi_addr_q;
-  logic [         31:0] msi_data_q;
-  logic                 msi_enable_q;
+  logic [            31:0] lifetime_q;
+  logic [QUARANTINE_W-1:0] quarantine_max_q;
+  logic [            63:2] msi_addr_q;
+  logic [            31:0] msi_data_q;
+  logic                    msi_enable_q;
 
   // Error log contents
-  logic                 log_valid;
-  logic                 log_overflow;
-  err_t                 log_err;
-  logic [         31:0] log_count;
+  logic                    log_valid;
+  logic                    log_overflow;
+  err_t                    log_err;
+  logic [            31:0] log_count;
 
   // Decode the global registers
-  logic                 global_hit;
-  logic                 global_read_only;
-  logic [         31:0] global_word;
+  logic                    global_hit;
+  logic                    global_read_only;
+  logic [            31:0] global_word;
 
   always_comb begin
     global_hit       = 1'b1;
@@ -184,25 +186,27 @@ module ukv_csr
         global_word      = ID_VALUE;
         global_read_only = 1'b1;
       end
-      REG_CTRL:         global_word[CTRL_ENABLE] = engine_enable_q;
+      REG_CTRL:           global_word[CTRL_ENABLE] = engine_enable_q;
       REG_BUILD: begin
         global_word      = BUILD_VALUE;
         global_read_only = 1'b1;
       end
-      REG_MAC_LO:       global_word = mac_q[31:0];
-      REG_MAC_HI:       global_word = 32'(mac_q[47:32]);
-      REG_IP_ADDR:      global_word = ip_q;
-      REG_UDP_PORT:     global_word = 32'(udp_port_q);
-      REG_CPL_TIMEOUT:  global_word = cpl_timeout_q;
-      REG_LEASE:        global_word = lease_q;
-      REG_BACKOFF_BASE: global_word = 32'(backoff_base_q);
-      REG_BACKOFF_MAX:  global_word = 32'(backoff_max_q);
-      REG_RETRY_BUDGET: global_word = 32'(retry_budget_q);
-      REG_ERROR_BUDGET: global_word = 32'(error_budget_q);
-      REG_MSI_ADDR_LO:  global_word = {msi_addr_q[31:2], 2'b00};
-      REG_MSI_ADDR_HI:  global_word = msi_addr_q[63:32];
-      REG_MSI_DATA:     global_word = msi_data_q;
-      REG_MSI_CTRL:     global_word[MSI_CTRL_ENABLE] = msi_enable_q;
+      REG_MAC_LO:         global_word = mac_q[31:0];
+      REG_MAC_HI:         global_word = 32'(mac_q[47:32]);
+      REG_IP_ADDR:        global_word = ip_q;
+      REG_UDP_PORT:       global_word = 32'(udp_port_q);
+      REG_CPL_TIMEOUT:    global_word = cpl_timeout_q;
+      REG_LEASE:          global_word = lease_q;
+      REG_BACKOFF_BASE:   global_word = 32'(backoff_base_q);
+      REG_BACKOFF_MAX:    global_word = 32'(backoff_max_q);
+      REG_RETRY_BUDGET:   global_word = 32'(retry_budget_q);
+      REG_ERROR_BUDGET:   global_word = 32'(error_budget_q);
+      REG_LIFETIME:       global_word = lifetime_q;
+      REG_QUARANTINE_MAX: global_word = 32'(quarantine_max_q);
+      REG_MSI_ADDR_LO:    global_word = {msi_addr_q[31:2], 2'b00};
+      REG_MSI_ADDR_HI:    global_word = msi_addr_q[63:32];
+      REG_MSI_DATA:       global_word = msi_data_q;
+      REG_MSI_CTRL:       global_word[MSI_CTRL_ENABLE] = msi_enable_q;
       REG_ERR_STATUS: begin
         global_word[ERR_STATUS_VALID]    = log_valid;
         global_word[ERR_STATUS_OVERFLOW] = log_overflow;
@@ -227,7 +231,7 @@ module ukv_csr
         global_word      = log_count;
         global_read_only = 1'b1;
       end
-      default:          global_hit = 1'b0;
+      default:            global_hit = 1'b0;
     endcase
   end
 
@@ -289,22 +293,24 @@ module ukv_csr
   assign merged = (current_word & ~write_mask) | (req_wdata_q & write_mask);
 
   // Write the global registers
-  // Retry budget 0 is stored as 1 so that cfg is a plain register.
+  // Retry budget and quarantine bound 0 are stored as 1 so that cfg is a plain register.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      engine_enable_q <= 1'b0;
-      mac_q           <= '0;
-      ip_q            <= '0;
-      udp_port_q      <= UDP_PORT_RESET;
-      cpl_timeout_q   <= CPL_TIMEOUT_RESET;
-      lease_q         <= LEASE_RESET;
-      backoff_base_q  <= BACKOFF_BASE_RESET;
-      backoff_max_q   <= BACKOFF_MAX_RESET;
-      retry_budget_q  <= RETRY_BUDGET_RESET;
-      error_budget_q  <= ERROR_BUDGET_RESET;
-      msi_addr_q      <= '0;
-      msi_data_q      <= '0;
-      msi_enable_q    <= 1'b0;
+      engine_enable_q  <= 1'b0;
+      mac_q            <= '0;
+      ip_q             <= '0;
+      udp_port_q       <= UDP_PORT_RESET;
+      cpl_timeout_q    <= CPL_TIMEOUT_RESET;
+      lease_q          <= LEASE_RESET;
+      backoff_base_q   <= BACKOFF_BASE_RESET;
+      backoff_max_q    <= BACKOFF_MAX_RESET;
+      retry_budget_q   <= RETRY_BUDGET_RESET;
+      error_budget_q   <= ERROR_BUDGET_RESET;
+      lifetime_q       <= LIFETIME_RESET;
+      quarantine_max_q <= QUARANTINE_MAX_RESET;
+      msi_addr_q       <= '0;
+      msi_data_q       <= '0;
+      msi_enable_q     <= 1'b0;
     end else if (write_en && global_hit) begin
       case (req_addr_q)
         REG_CTRL:         engine_enable_q <= merged[CTRL_ENABLE];
@@ -317,6 +323,11 @@ module ukv_csr
         REG_BACKOFF_BASE: backoff_base_q <= merged[15:0];
         REG_BACKOFF_MAX:  backoff_max_q <= merged[3:0];
         REG_ERROR_BUDGET: error_budget_q <= merged[ERR_BUDGET_W-1:0];
+        REG_LIFETIME:     lifetime_q <= merged;
+        REG_QUARANTINE_MAX: begin
+          quarantine_max_q <= (merged[QUARANTINE_W-1:0] == '0) ? QUARANTINE_W'(1) :
+              merged[QUARANTINE_W-1:0];
+        end
         REG_RETRY_BUDGET: begin
           retry_budget_q <= (merged[ATTEMPT_W-1:0] == '0) ? ATTEMPT_W'(1) : merged[ATTEMPT_W-1:0];
         end
@@ -478,6 +489,8 @@ module ukv_csr
           backoff_max: backoff_max_q,
           retry_budget: retry_budget_q,
           error_budget: error_budget_q,
+          lifetime: lifetime_q,
+          quarantine_max: quarantine_max_q,
           completer_id: pcie_completer_id
       };
 

@@ -424,7 +424,8 @@ module ukv_ctx_decide
         table_id: info.table_id,
         line_addr: data_next.line_addr,
         lines: lock_lines,
-        version: data_next.version
+        version: data_next.version,
+        deadline: '0
     };
 
     // Build the response

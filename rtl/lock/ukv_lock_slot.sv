@@ -143,6 +143,7 @@ module ukv_lock_slot
   assign wr_cmd.line_addr = line_addr;
   assign wr_cmd.lines = image_lines;
   assign wr_cmd.release_version = version + VERSION_W'(2);
+  assign wr_cmd.deadline = '0;
 
   assign evt.ctx = ctx;
   assign evt.evt = evt_kind;
