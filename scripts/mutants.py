@@ -300,6 +300,17 @@ def quota(unit):
     return {"control": control, "data": PER_UNIT - control}
 
 
+def added_lines(path, since):
+    """Return the line numbers of a file that were added or changed after a revision."""
+    result = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT, capture_output=True,
+                            text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def draw(args):
     active, retired = read_table()
     comment_lines = [line for line in TABLE.read_text().splitlines() if line.startswith("#")] if TABLE.exists() else []
@@ -312,13 +323,27 @@ def draw(args):
             continue
         have = [row for row in active if row["unit"] == unit]
         candidates = list(candidate_lines(unit))
-        for kind, wanted in quota(unit).items():
-            missing = wanted - sum(1 for row in have if row["kind"] == kind)
+        stream = f"{unit}-{{}}"
+
+        # Draw a further share from the lines added since a revision, on top of the rows there are
+        if args.since:
+            fresh = {file: added_lines(file, args.since) for file in {entry[0] for entry in candidates}}
+            candidates = [entry for entry in candidates if entry[1] in fresh[entry[0]]]
+            have = []
+            stream = f"{unit}-{{}}-since-{args.since}"
+        # A unit whose added lines of one kind run short takes the rest from the other kind
+        shares = list(quota(unit).items())
+        if args.since:
+            shares += [(kind, 0) for kind, _ in shares]
+        carry = 0
+        for kind, wanted in shares:
+            missing = wanted + carry - sum(1 for row in have if row["kind"] == kind)
+            carry = 0
             if missing <= 0:
                 continue
             pool = [f"{file}:{number}" for file, number, line_kind in candidates if line_kind == kind]
             print(f"draw: {unit} {kind}: {len(pool)} lines, {missing} to draw")
-            for entry in shuffled(pool, f"{unit}-{kind}"):
+            for entry in shuffled(pool, stream.format(kind)):
                 if missing == 0:
                     break
                 file, number = entry.rsplit(":", 1)
@@ -338,9 +363,14 @@ def draw(args):
                 taken.add((file, line.strip()))
                 added.append(row)
                 print(f"draw: {row['id']} {entry} {operator}")
-            if missing:
+            if missing and args.since:
+                print(f"draw: {unit} {kind}: {missing} lines short, taken from the other kind")
+                carry = missing
+            elif missing:
                 print(f"draw: {unit} {kind}: {missing} lines short, pool exhausted")
                 return 1
+        if carry:
+            print(f"draw: {unit}: {carry} rows short, every added line with an operator is drawn")
     if not args.dry_run:
         write_table(active + added, comment_lines)
     print(f"draw: {len(added)} rows added, {len(active) + len(added)} in the table")
@@ -542,6 +572,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="add rows for units that have fewer than their share")
     draw_parser.add_argument("--dry-run", action="store_true")
+    draw_parser.add_argument("--since", default="", help="draw a further share from lines added after this revision")
     run_parser = commands.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--units", default=" ".join(UNITS))
     run_parser.add_argument("--only", default="", help="row ids to run, separated by spaces")
