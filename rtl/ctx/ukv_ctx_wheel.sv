@@ -27,8 +27,15 @@ module ukv_ctx_wheel
   logic [       CTX_W-1:0] due_head;
   logic [       CTX_W-1:0] due_tail;
 
-  logic [    ROUNDS_W-1:0] head_rounds;
-  logic                    head_expires;
+  // Context taken off the due list in the last cycle, with its rounds and
+  // home slot
+  logic                    check_valid;
+  logic [       CTX_W-1:0] check_ctx;
+  logic [    ROUNDS_W-1:0] check_rounds;
+  logic [WHEEL_SLOT_W-1:0] check_home;
+  logic                    check_requeue;
+  logic                    check_hold;
+
   logic                    head_requeue;
   logic                    pop;
   logic [WHEEL_SLOT_W-1:0] insert_slot;
@@ -47,22 +54,23 @@ module ukv_ctx_wheel
   logic                    rest_busy;
   logic [       CTX_W-1:0] rest_head;
 
-  // Look at the head of the due list
-  assign head_rounds  = rounds[due_head];
-  assign head_expires = due_busy && (head_rounds == '0);
-  assign head_requeue = due_busy && (head_rounds != '0) && !insert_valid;
-  assign pop          = head_expires || head_requeue;
+  // Expire the checked context or requeue it. A new backoff wins the
+  // insertion, so a requeue then waits and the due list is not popped.
+  assign check_requeue = check_valid && (check_rounds != '0);
+  assign check_hold    = check_requeue && insert_valid;
+  assign head_requeue  = check_requeue && !insert_valid;
+  assign pop           = due_busy && !check_hold;
 
-  assign expire_valid = head_expires;
-  assign expire_ctx   = due_head;
+  assign expire_valid = check_valid && (check_rounds == '0);
+  assign expire_ctx   = check_ctx;
 
-  // Choose the insertion, a new backoff wins over a requeue
+  // Choose the insertion
   assign insert_slot  = now + insert_delay[WHEEL_SLOT_W-1:0];
-  assign requeue_slot = home[due_head];
+  assign requeue_slot = check_home;
   assign put_valid    = insert_valid || head_requeue;
-  assign put_ctx      = insert_valid ? insert_ctx : due_head;
+  assign put_ctx      = insert_valid ? insert_ctx : check_ctx;
   assign put_slot     = insert_valid ? insert_slot : requeue_slot;
-  assign put_rounds   = insert_valid ? insert_delay[DELAY_W-1:WHEEL_SLOT_W] : head_rounds - 1'b1;
+  assign put_rounds   = insert_valid ? insert_delay[DELAY_W-1:WHEEL_SLOT_W] : check_rounds - 1'b1;
 
   // An insertion into the slot being taken joins the due list, because this
   // visit of the slot already counts for it
@@ -84,19 +92,39 @@ module ukv_ctx_wheel
   assign rest_busy    = due_busy && !(pop && (due_head == due_tail));
   assign rest_head    = pop ? link[due_head] : due_head;
 
-  // Update the list pointers
+  // Take the head of the due list and read its rounds and home slot, so that
+  // the expiry and the requeue start from registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+    end else if (!check_hold) begin
+      check_valid <= pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!check_hold) begin
+      check_ctx    <= due_head;
+      check_rounds <= rounds[due_head];
+      check_home   <= home[due_head];
+    end
+  end
+
+  // Update the list pointers. The due list ends are read only behind its
+  // busy bit, which keeps the reset off their paths.
+  always_ff @(posedge clk) begin
+    due_head <= rest_busy ? rest_head : (take ? take_head : put_ctx);
+    due_tail <= put_due ? put_ctx : (take ? take_tail : due_tail);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now       <= '0;
       slot_busy <= '0;
       due_busy  <= 1'b0;
-      due_head  <= '0;
-      due_tail  <= '0;
     end else begin
       now      <= now + 1'b1;
       due_busy <= rest_busy || take || put_due;
-      due_head <= rest_busy ? rest_head : (take ? take_head : put_ctx);
-      due_tail <= put_due ? put_ctx : (take ? take_tail : due_tail);
       if (take) begin
         slot_busy[now] <= 1'b0;
       end
