@@ -238,6 +238,7 @@ module ukv_top
   ) u_ctx (
       .clk    (clk),
       .rst_n  (rst_n),
+      .stamp  (lockrec_bus.stamp),
       .cfg    (cfg_bus.unit),
       .admit  (admit_bus.ctx),
       .key_rd (key_rd_bus.dst),

@@ -17,7 +17,11 @@ module ukv_ctx_decide_formal
     input logic      [SPAN_W-1:0] span,
     input logic      [SPAN_W-1:0] jitter_mask,
     input logic      [ERR_BUDGET_W-1:0] error_budget,
-    input logic      [LFSR_W-1:0] lfsr
+    input logic      [LFSR_W-1:0] lfsr,
+    input logic                   past_deadline,
+    input logic      [STAMP_W-1:0] deadline,
+    input release_rec_t           release_rec,
+    input logic                   release_newer
 );
 
   update_t update;
@@ -37,9 +41,13 @@ module ukv_ctx_decide_formal
       .bucket_addr (bucket_addr),
       .span        (span),
       .jitter_mask (jitter_mask),
-      .error_budget(error_budget),
-      .lfsr        (lfsr),
-      .update      (update)
+      .error_budget (error_budget),
+      .lfsr         (lfsr),
+      .past_deadline(past_deadline),
+      .deadline     (deadline),
+      .release_rec  (release_rec),
+      .release_newer(release_newer),
+      .update       (update)
   );
 
   assign entry_after = update.entry_we ? update.entry : entry;
@@ -76,12 +84,18 @@ module ukv_ctx_decide_formal
     if (entry_mine && !entry_after.flags.owned) begin
       assert (!update.ctrl.owner);
     end
+
+    // An answer at the lifetime limit gives up the entry and wakes its chain
+    if (update.lifetime && update.resp_valid && ctrl.owner) begin
+      assert (!entry_after.flags.owned && update.wake == entry.flags.chain);
+    end
   end
 
   // Reachability
   always_comb begin
     cover (source == SRC_WAKE && update.ctrl.owner);
     cover (source == SRC_LOCK && ctrl.owner && !update.ctrl.owner && update.wake);
+    cover (source == SRC_WAKE && update.lifetime && update.wake);
   end
 
 endmodule

@@ -10,6 +10,9 @@ module ukv_ctx
     input logic clk,
     input logic rst_n,
 
+    // Free-running cycle count of the lock slots, the timebase of deadlines
+    input logic [STAMP_W-1:0] stamp,
+
     ukv_cfg_if.unit    cfg,
     ukv_admit_if.ctx   admit,
     ukv_ctxrd_if.dst   key_rd,
@@ -27,10 +30,10 @@ module ukv_ctx
 
   localparam int unsigned BASE_HIGH_W = ADDR_W - LINE_SHIFT - GEOM_MAX;
 
-  // Per-context storage. The admission fields and the candidate are in RAMs
-  // read in S0; the control state, which reset clears, the chain links and
-  // the conflict index of each context, which the event pick needs every
-  // cycle, are flops.
+  // Per-context storage. The admission fields with the deadline, the candidate
+  // and the release record are in RAMs read in S0. The control state, which
+  // reset clears, the chain links and the conflict index of each context,
+  // which the event pick needs every cycle, are flops.
   ctx_ctrl_t                    ctrl           [NUM_CTX];
   logic      [       CTX_W-1:0] next_ctx       [NUM_CTX];
   logic      [  CONFLICT_W-1:0] ctx_entry      [NUM_CTX];
@@ -70,8 +73,11 @@ module ukv_ctx
   source_e                      s1_source;
   logic      [  CONFLICT_W-1:0] s1_entry;
   ctx_info_t                    s1_info;
+  logic      [     STAMP_W-1:0] s1_deadline;
+  logic                         s1_past_deadline;
   ctx_data_t                    s1_data;
   entry_t                       s1_entry_data;
+  logic                         s1_release_newer;
 
   logic                         s2_valid;
   logic      [       CTX_W-1:0] s2_ctx;
@@ -81,6 +87,9 @@ module ukv_ctx
   ctx_info_t                    s2_info_cmd;
   ctx_ctrl_t                    s2_ctrl;
   ctx_data_t                    s2_data;
+  logic      [     STAMP_W-1:0] s2_deadline;
+  logic                         s2_past_deadline;
+  logic                         s2_release_newer;
   logic      [       CTX_W-1:0] s2_next;
   entry_t                       s2_entry_data;
   verdict_t                     s2_verdict;
@@ -110,18 +119,13 @@ module ukv_ctx
   logic      [              15:0] backoff_base_q;
   logic      [               3:0] backoff_max_q;
   logic      [  ERR_BUDGET_W-1:0] error_budget_q;
+  logic      [       STAMP_W-1:0] stamp_q;
+  logic      [       STAMP_W-1:0] lifetime_ahead_q;
+  logic      [       STAMP_W-1:0] admit_deadline_q;
 
-  localparam ctx_ctrl_t CTRL_RESET = '{
-      phase: PH_IDLE,
-      writer: 1'b0,
-      owner: 1'b0,
-      lock_path: 1'b0,
-      held: 1'b0,
-      fresh: 1'b0,
-      final_status: ST_OK,
-      err_count: '0,
-      err_seen: 1'b0
-  };
+  // Release records of woken contexts
+  release_rec_t s1_release_rec;
+  release_rec_t s2_release_rec;
 
   // Only the admission fields below are kept, the rest travel in the key and
   // reply records or are not needed after the frame checks
@@ -144,6 +148,15 @@ module ukv_ctx
     backoff_base_q <= cfg.cfg.backoff_base;
     backoff_max_q  <= cfg.cfg.backoff_max;
     error_budget_q <= cfg.cfg.error_budget;
+  end
+
+  // Form the deadline of an admission in this cycle, stamp + LIFETIME, from
+  // registers alone. The setting is taken two ahead because the stamp it is
+  // added to is two cycles old.
+  always_ff @(posedge clk) begin
+    stamp_q          <= stamp;
+    lifetime_ahead_q <= cfg.cfg.lifetime + STAMP_W'(2);
+    admit_deadline_q <= stamp_q + lifetime_ahead_q;
   end
 
   // Keep the admission fields, without the PUT fields in a build without PUT
@@ -182,15 +195,15 @@ module ukv_ctx
 
   ukv_ram_1r1w #(
       .DEPTH(NUM_CTX),
-      .WIDTH(INFO_W)
+      .WIDTH(STAMP_W + INFO_W)
   ) u_info_ram (
       .clk  (clk),
       .we   (admit_take),
       .waddr(admit.admit.ctx),
-      .wdata(info_wdata),
+      .wdata({admit_deadline_q, info_wdata}),
       .re   (s0_go),
       .raddr(s0_ctx),
-      .rdata(info_rdata)
+      .rdata({s1_deadline, info_rdata})
   );
 
   // Keep the conflict index of each context for the event pick
@@ -342,6 +355,20 @@ module ukv_ctx
       .rdata(s1_data)
   );
 
+  // Keep the release record that a wake-up hands to its context
+  ukv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH($bits(release_rec_t))
+  ) u_release_ram (
+      .clk  (clk),
+      .we   (s3_valid && s3_update.wake),
+      .waddr(s3_update.wake_ctx),
+      .wdata(s3_update.release_rec),
+      .re   (s0_go),
+      .raddr(s0_ctx),
+      .rdata(s1_release_rec)
+  );
+
   // Stage S1, admission fields and candidate from the RAMs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -398,6 +425,21 @@ module ukv_ctx
     s1_jitter_mask = (s1_span == '0) ? '0 : s1_span - 1'b1;
   end
 
+  // Compare the deadline with the stamp of this cycle, which is stamp_q + 1.
+  // The request is late when stamp_q - deadline is not negative, and the
+  // difference wraps, which allows any LIFETIME below 2^31.
+  logic [STAMP_W-1:0] s1_overtime;
+
+  assign s1_overtime      = stamp_q - s1_deadline;
+  assign s1_past_deadline = !s1_overtime[STAMP_W-1];
+
+  // Check whether the release record names the candidate with a newer version
+  logic [VERSION_W-1:0] s1_version_gap;
+
+  assign s1_version_gap   = s1_data.version - s1_release_rec.version;
+  assign s1_release_newer = s1_release_rec.valid &&
+      (s1_release_rec.line_addr == s1_data.line_addr) && s1_version_gap[VERSION_W-1];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
@@ -413,6 +455,10 @@ module ukv_ctx
     s2_info        <= s1_info;
     s2_ctrl        <= ctrl[s1_ctx];
     s2_data        <= s1_data;
+    s2_deadline    <= s1_deadline;
+    s2_past_deadline <= s1_past_deadline;
+    s2_release_rec <= s1_release_rec;
+    s2_release_newer <= s1_release_newer;
     s2_next        <= next_ctx[s1_ctx];
     s2_entry_data  <= s1_entry_data;
     s2_verdict     <= verdict_data;
@@ -456,9 +502,13 @@ module ukv_ctx
       .bucket_addr (s2_bucket_addr),
       .span        (s2_span),
       .jitter_mask (s2_jitter_mask),
-      .error_budget(error_budget_q),
-      .lfsr        (lfsr),
-      .update      (s2_update)
+      .error_budget (error_budget_q),
+      .lfsr         (lfsr),
+      .past_deadline(s2_past_deadline),
+      .deadline     (s2_deadline),
+      .release_rec  (s2_release_rec),
+      .release_newer(s2_release_newer),
+      .update       (s2_update)
   );
 
   always_ff @(posedge clk) begin
@@ -479,7 +529,7 @@ module ukv_ctx
   // Stage S3, write the context state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctrl <= '{default: CTRL_RESET};
+      ctrl <= '{default: CTRL_IDLE};
     end else if (s3_valid) begin
       ctrl[s3_ctx] <= s3_update.ctrl;
     end
@@ -521,6 +571,10 @@ module ukv_ctx
   assign resp.resp      = s3_update.resp;
 
   // Count responses and conflict events
+  logic lifetime_answer;
+
+  assign lifetime_answer = s3_valid && s3_update.resp_valid && s3_update.lifetime;
+
   always_comb begin
     evt.stat_inc = '0;
     if (s3_valid && s3_update.resp_valid) begin
@@ -534,19 +588,26 @@ module ukv_ctx
         default:        evt.stat_inc[STAT_RESP_BAD_TABLE] = 1'b1;
       endcase
     end
-    evt.stat_inc[STAT_LOCKED_PATH]   = s3_valid && s3_update.locked_path;
-    evt.stat_inc[STAT_CONFLICT_WAIT] = s3_valid && s3_update.append;
+    evt.stat_inc[STAT_LOCKED_PATH]      = s3_valid && s3_update.locked_path;
+    evt.stat_inc[STAT_CONFLICT_WAIT]    = s3_valid && s3_update.append;
+    evt.stat_inc[STAT_LIFETIME_EXPIRED] = lifetime_answer;
 
     // A request with an error restart that answers anything but ERROR has
-    // recovered; one with a failed read that answers ERROR has not
+    // recovered; one with a failed read that answers ERROR has not, unless
+    // its lifetime ended it
     evt.stat_inc[STAT_ERR_RECOVERED] = s3_valid && s3_update.resp_valid &&
         (s3_update.resp.status != ST_ERROR) && (s3_update.ctrl.err_count != '0);
     evt.stat_inc[STAT_ERR_FAILED] = s3_valid && s3_update.resp_valid &&
-        (s3_update.resp.status == ST_ERROR) && s3_update.ctrl.err_seen;
+        (s3_update.resp.status == ST_ERROR) && s3_update.ctrl.err_seen && !s3_update.lifetime;
   end
 
-  assign evt.err_valid = 1'b0;
-  assign evt.err = '0;
+  // Log an answer at the lifetime limit with the candidate's object address
+  assign evt.err_valid = lifetime_answer;
+  assign evt.err = '{
+          code: ERR_LIFETIME,
+          addr: s3_update.ctrl.candidate ? ADDR_W'({s3_update.data.line_addr, LINE_SHIFT'(0)}) : '0,
+          info: '0
+      };
 
   // Track requests in flight per table
   always_ff @(posedge clk) begin

@@ -30,6 +30,7 @@ module ukv_ctx_chk
     input logic                 lock_cmd_valid,
     input logic     [CTX_W-1:0] lock_cmd_ctx,
     input lock_op_e             lock_cmd_op,
+    input logic   [STAMP_W-1:0] lock_cmd_deadline,
     input logic                 lock_evt_valid,
     input logic     [CTX_W-1:0] lock_evt_ctx,
     input logic                 resp_valid,
@@ -93,7 +94,11 @@ module ukv_ctx_chk
 
     // Budgets as the decision uses them
     input logic [   ATTEMPT_W-1:0] retry_budget,
-    input logic [ERR_BUDGET_W-1:0] error_budget
+    input logic [ERR_BUDGET_W-1:0] error_budget,
+
+    // Lifetime limit
+    input logic [STAMP_W-1:0] stamp,
+    input logic [       31:0] lifetime
 );
 
   // Shadow state
@@ -135,6 +140,16 @@ module ukv_ctx_chk
   logic s2_err_restart;
   logic [ATTEMPT_W:0] fail_next;
   logic [ERR_BUDGET_W:0] restart_next;
+
+  // Deadline of each request, stamp + LIFETIME at admission with the setting
+  // of two cycles before, and whether its lifetime has ended it
+  logic [STAMP_W-1:0] deadline[NUM_CTX];
+  logic [31:0] lifetime_q[2];
+  logic [STAMP_W-1:0] stamp_q;
+  logic [STAMP_W-1:0] s2_slack;
+  logic s2_late;
+  logic [NUM_CTX-1:0] lifetime_seen;
+  logic [NUM_CTX-1:0] lifetime_done;
 
   // Classify the decision in S2. A failed optimistic attempt is a retry or
   // the fallback verdict. A request enters the locked path at its fallback
@@ -182,6 +197,36 @@ module ukv_ctx_chk
       if (s2_err_restart) begin
         restart_count[s2_ctx] <= (restart_count[s2_ctx] == '1) ? restart_count[s2_ctx] :
             restart_next;
+      end
+    end
+  end
+
+  // Judge a decision in S2 by the stamp of S1 as the lock does, late when
+  // deadline - stamp is negative
+  assign s2_slack = deadline[s2_ctx] - stamp_q;
+  assign s2_late  = s2_slack[STAMP_W-1];
+
+  always_ff @(posedge clk) begin
+    stamp_q       <= stamp;
+    lifetime_q[0] <= lifetime;
+    lifetime_q[1] <= lifetime_q[0];
+    if (admit_valid && !admit_drop) begin
+      deadline[admit_ctx] <= stamp + lifetime_q[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lifetime_seen <= '0;
+      lifetime_done <= '0;
+    end else begin
+      if (admit_valid && !admit_drop) begin
+        lifetime_seen[admit_ctx] <= 1'b0;
+        lifetime_done[admit_ctx] <= 1'b0;
+      end
+      if (s3_valid && s3_update.lifetime) begin
+        lifetime_seen[s3_ctx] <= 1'b1;
+        lifetime_done[s3_ctx] <= s3_update.resp_valid;
       end
     end
   end
@@ -462,7 +507,7 @@ module ukv_ctx_chk
 
   a_error_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid && s2_source != SRC_ADMIT |->
+      s2_valid && !(s2_source inside {SRC_ADMIT, SRC_DONE}) |->
           {1'b0, s2_update.ctrl.err_count} == restart_count[s2_ctx] + (ERR_BUDGET_W + 1)'(s2_err_restart))
   else $error("context %0d counts %0d error restarts, the checker %0d", s2_ctx,
               s2_update.ctrl.err_count, restart_count[s2_ctx]);
@@ -472,6 +517,53 @@ module ukv_ctx_chk
       s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_RETRY |->
           s2_ctrl.held && s2_source == SRC_VERDICT && s2_verdict.verdict == VD_ERROR)
   else $error("LK_RETRY of context %0d without a held lock and a failed read", s2_ctx);
+
+  // Lifetime limit
+  a_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_cmd_valid |-> lock_cmd_deadline == deadline[lock_cmd_ctx])
+  else $error("lock command of context %0d with deadline %h, admitted with %h", lock_cmd_ctx,
+              lock_cmd_deadline, deadline[lock_cmd_ctx]);
+
+  a_lifetime_no_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_ACQUIRE |-> !s2_late)
+  else $error("LK_ACQUIRE of context %0d past its deadline", s2_ctx);
+
+  a_lifetime_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.rd_valid && s2_source != SRC_ADMIT |-> !s2_late)
+  else $error("read of context %0d past its deadline", s2_ctx);
+
+  a_lifetime_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_late && s2_source inside {SRC_VERDICT, SRC_EXPIRY, SRC_WAKE} |->
+          s2_update.lifetime)
+  else $error("context %0d past its deadline takes another step", s2_ctx);
+
+  a_lifetime_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && lifetime_seen[s2_ctx] && s2_source != SRC_DONE |->
+          s2_update.lifetime && s2_update.resp_valid && !s2_update.rd_valid &&
+          !(s2_update.lock_valid && s2_update.lock.op != LK_FINISH) && !s2_update.backoff)
+  else $error("context %0d released for its lifetime does not answer ERROR next", s2_ctx);
+
+  a_lifetime_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rd_valid && lifetime_done[rd_ctx]) && !(lock_cmd_valid && lifetime_done[lock_cmd_ctx]) &&
+      !(resp_valid && lifetime_done[resp_ctx]))
+  else $error("command of a context after its lifetime ERROR");
+
+  a_lifetime_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_update.lifetime && s3_update.resp_valid |-> s3_update.resp.status == ST_ERROR)
+  else $error("context %0d answers its lifetime with status %0d", s3_ctx, s3_update.resp.status);
+
+  // A failed attempt and the PUT's BUSY come from an unlocked read
+  a_retry_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_decides && s2_verdict.verdict inside {VD_RETRY, VD_BUSY} |-> !s2_ctrl.held)
+  else $error("verdict %0d for context %0d under a held lock", s2_verdict.verdict, s2_ctx);
 
   // Backoff wheel
   a_wheel_single :
@@ -502,6 +594,9 @@ module ukv_ctx_chk
   c_lock_retry :
   cover property (@(posedge clk) disable iff (!rst_n)
       s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_RETRY);
+  c_lifetime :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_update.lifetime && s3_update.resp_valid);
 
 endmodule
 
@@ -522,6 +617,7 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .lock_cmd_valid(lock.cmd_valid),
     .lock_cmd_ctx  (lock.cmd.ctx),
     .lock_cmd_op   (lock.cmd.op),
+    .lock_cmd_deadline(lock.cmd.deadline),
     .lock_evt_valid(lock.evt_valid),
     .lock_evt_ctx  (lock.evt.ctx),
     .resp_valid    (resp.valid),
@@ -567,5 +663,7 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .expire_valid  (expire_valid),
     .expire_ctx    (expire_ctx),
     .retry_budget  (cfg.cfg.retry_budget),
-    .error_budget  (error_budget_q)
+    .error_budget  (error_budget_q),
+    .stamp         (stamp),
+    .lifetime      (cfg.cfg.lifetime)
 );

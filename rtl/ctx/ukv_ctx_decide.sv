@@ -21,6 +21,13 @@ module ukv_ctx_decide
     input logic      [ERR_BUDGET_W-1:0] error_budget,
     input logic      [      LFSR_W-1:0] lfsr,
 
+    // Lifetime limit and the release record of a woken context, whose version
+    // is newer than the candidate's on the same object
+    input logic                       past_deadline,
+    input logic         [STAMP_W-1:0] deadline,
+    input release_rec_t               release_rec,
+    input logic                       release_newer,
+
     output update_t update
 );
 
@@ -30,6 +37,9 @@ module ukv_ctx_decide
   logic [OBJ_LINES_W-1:0] new_lines;
   logic                   restart_left;
   logic [    DELAY_W-1:0] delay;
+  logic                   lifetime_end;
+  logic                   held_after;
+  logic                   owned_after;
 
   // The payloads carry their context again, the attempt count has scaled the
   // span in S1, and the jitter needs only the span's width
@@ -63,6 +73,29 @@ module ukv_ctx_decide
   assign busy = entry.flags.owned || entry.flags.handoff;
   assign same_key = busy && (entry.fields.owner_hash == info.hash);
 
+  // End a request past its deadline at every step after admission. LE_ERROR
+  // keeps its own answer and log entry, and LE_EXPIRED is the lock's side of
+  // the same limit.
+  always_comb begin
+    if (source == SRC_LOCK) begin
+      lifetime_end = (lock_evt.evt == LE_EXPIRED) || (past_deadline && lock_evt.evt != LE_ERROR);
+    end else begin
+      lifetime_end = past_deadline &&
+          (source == SRC_VERDICT || source == SRC_EXPIRY || source == SRC_WAKE);
+    end
+  end
+
+  // Find the lock state after the event. A restart release leaves the slot
+  // owned, and every other lock event frees it.
+  always_comb begin
+    held_after  = ctrl.held;
+    owned_after = ctrl.lock_path && !ctrl.held;
+    if (source == SRC_LOCK) begin
+      held_after  = lock_evt.evt == LE_GRANTED;
+      owned_after = (lock_evt.evt == LE_RELEASED) && (ctrl.phase == PH_RESTART);
+    end
+  end
+
   always_comb begin
     ctx_ctrl_t ctrl_next;
     ctx_data_t data_next;
@@ -80,10 +113,13 @@ module ukv_ctx_decide
     logic [VERSION_W-1:0] resp_version;
     logic exit_now;
     status_e exit_status;
+    logic lifetime_exit;
     logic end_owner;
     logic append;
     logic take_owner;
     logic acquire;
+    logic leave_chain;
+    logic pass_wake;
 
     ctrl_next = ctrl;
     data_next = data;
@@ -100,218 +136,221 @@ module ukv_ctx_decide
     resp_version = '0;
     exit_now = 1'b0;
     exit_status = ST_OK;
+    lifetime_exit = 1'b0;
     end_owner = 1'b0;
     append = 1'b0;
     take_owner = 1'b0;
     acquire = 1'b0;
+    leave_chain = 1'b0;
+    pass_wake = 1'b0;
     update = '0;
 
     // Decide by source
-    case (source)
-      SRC_ADMIT: begin
-        ctrl_next = '{
-            phase: PH_IDLE,
-            writer: is_put,
-            owner: 1'b0,
-            lock_path: 1'b0,
-            held: 1'b0,
-            fresh: 1'b1,
-            final_status: ST_OK,
-            err_count: '0,
-            err_seen: 1'b0
-        };
-        if (info.status != ST_OK) begin
-          respond = 1'b1;
-          resp_status = info.status;
-        end else if (is_put ? busy : same_key) begin
-          append = 1'b1;
-        end else begin
-          take_owner = is_put;
-          issue_rd = 1'b1;
-          rd_kind = RD_BUCKET;
-        end
-      end
-
-      SRC_VERDICT: begin
-        case (verdict.verdict)
-          VD_CANDIDATE: begin
-            data_next.line_addr = verdict.line_addr;
-            data_next.lines = verdict.lines;
-            issue_rd = 1'b1;
-            rd_kind = (is_put || ctrl.lock_path) ? RD_LINE0 : RD_OBJECT;
-          end
-          VD_NOT_FOUND: begin
-            exit_now = 1'b1;
-            exit_status = ST_NOT_FOUND;
-          end
-          VD_OBJECT_OK: begin
-            data_next.version   = verdict.version;
-            data_next.value_len = verdict.value_len;
-            if (ctrl.phase == PH_LINE0) begin
-              acquire = 1'b1;
-            end else begin
-              issue_rd = 1'b1;
-              rd_kind  = RD_VERSION;
-            end
-          end
-          VD_HIT: begin
+    if (lifetime_end) begin
+      // A woken context leaves the chain as a plain GET would
+      lifetime_exit = 1'b1;
+      leave_chain = source == SRC_WAKE;
+      pass_wake = source == SRC_WAKE;
+    end else begin
+      case (source)
+        SRC_ADMIT: begin
+          ctrl_next = '{
+              phase: PH_IDLE,
+              writer: is_put,
+              owner: 1'b0,
+              lock_path: 1'b0,
+              held: 1'b0,
+              fresh: 1'b1,
+              final_status: ST_OK,
+              err_count: '0,
+              err_seen: 1'b0,
+              candidate: 1'b0
+          };
+          if (info.status != ST_OK) begin
             respond = 1'b1;
-            resp_status = ST_OK;
-            resp_value_len = verdict.value_len;
-            resp_version = verdict.version;
+            resp_status = info.status;
+          end else if (is_put ? busy : same_key) begin
+            append = 1'b1;
+          end else begin
+            take_owner = is_put;
+            issue_rd = 1'b1;
+            rd_kind = RD_BUCKET;
           end
-          VD_RETRY: begin
-            update.backoff  = 1'b1;
-            ctrl_next.phase = PH_BACKOFF;
-          end
-          VD_FALLBACK: begin
-            update.locked_path = 1'b1;
-            data_next.line_addr = verdict.line_addr;
-            data_next.lines = verdict.lines;
-            data_next.version = verdict.version;
-            ctrl_next.writer = 1'b1;
-            if (busy) begin
-              append = 1'b1;
-            end else begin
-              take_owner = 1'b1;
-              acquire = 1'b1;
+        end
+
+        SRC_VERDICT: begin
+          case (verdict.verdict)
+            VD_CANDIDATE: begin
+              ctrl_next.candidate = 1'b1;
+              data_next.line_addr = verdict.line_addr;
+              data_next.lines = verdict.lines;
+              issue_rd = 1'b1;
+              rd_kind = (is_put || ctrl.lock_path) ? RD_LINE0 : RD_OBJECT;
             end
-          end
-          VD_CHECK_OK: begin
-            data_next.value_len = verdict.value_len;
-            issue_lock = 1'b1;
-            lock_op = LK_RELEASE;
-            lock_lines = is_put ? new_lines : '0;
-            ctrl_next.final_status = ST_OK;
-            ctrl_next.phase = PH_RELEASE;
-          end
-          VD_CHECK_FAIL: begin
-            issue_lock = 1'b1;
-            lock_op = LK_RESTART;
-            ctrl_next.phase = PH_RESTART;
-          end
-          VD_TOO_LARGE: begin
-            exit_now = 1'b1;
-            exit_status = ST_TOO_LARGE;
-          end
-          VD_ERROR: begin
-            // A failed read: read again under the held lock, or back off and
-            // restart the attempt at its bucket or object read
-            if (restart_left) begin
-              ctrl_next.err_count = ctrl.err_count + 1'b1;
-              if (ctrl.held) begin
-                ctrl_next.err_seen = 1'b1;
-                issue_lock = 1'b1;
-                lock_op = LK_RETRY;
-                ctrl_next.final_status = ST_ERROR;
-                ctrl_next.phase = PH_RETRY;
+            VD_NOT_FOUND: begin
+              exit_now = 1'b1;
+              exit_status = ST_NOT_FOUND;
+            end
+            VD_OBJECT_OK: begin
+              data_next.version   = verdict.version;
+              data_next.value_len = verdict.value_len;
+              if (ctrl.phase == PH_LINE0) begin
+                acquire = 1'b1;
               end else begin
-                // A PUT goes back to the bucket, because its object may have
-                // moved during the backoff
-                update.backoff  = 1'b1;
-                ctrl_next.phase = (ctrl.phase == PH_BUCKET || is_put) ? PH_BACKOFF : PH_ERR_WAIT;
+                issue_rd = 1'b1;
+                rd_kind  = RD_VERSION;
               end
-            end else begin
-              ctrl_next.err_seen = 1'b1;
+            end
+            VD_HIT: begin
+              respond = 1'b1;
+              resp_status = ST_OK;
+              resp_value_len = verdict.value_len;
+              resp_version = verdict.version;
+            end
+            VD_RETRY: begin
+              // A PUT keeps its entry through the backoff and reads the
+              // bucket again, because its key may have moved
+              update.backoff  = 1'b1;
+              ctrl_next.phase = PH_BACKOFF;
+            end
+            VD_FALLBACK: begin
+              update.locked_path = 1'b1;
+              ctrl_next.candidate = 1'b1;
+              data_next.line_addr = verdict.line_addr;
+              data_next.lines = verdict.lines;
+              data_next.version = verdict.version;
+              ctrl_next.writer = 1'b1;
+              if (busy) begin
+                append = 1'b1;
+              end else begin
+                take_owner = 1'b1;
+                acquire = 1'b1;
+              end
+            end
+            VD_CHECK_OK: begin
+              data_next.value_len = verdict.value_len;
+              issue_lock = 1'b1;
+              lock_op = LK_RELEASE;
+              lock_lines = is_put ? new_lines : '0;
+              ctrl_next.final_status = ST_OK;
+              ctrl_next.phase = PH_RELEASE;
+            end
+            VD_CHECK_FAIL: begin
+              issue_lock = 1'b1;
+              lock_op = LK_RESTART;
+              ctrl_next.phase = PH_RESTART;
+            end
+            VD_TOO_LARGE: begin
+              exit_now = 1'b1;
+              exit_status = ST_TOO_LARGE;
+            end
+            VD_BUSY: begin
+              exit_now = 1'b1;
+              exit_status = ST_BUSY;
+            end
+            VD_ERROR: begin
+              // A failed read: read again under the held lock, or back off and
+              // restart the attempt at its bucket or object read
+              if (restart_left) begin
+                ctrl_next.err_count = ctrl.err_count + 1'b1;
+                if (ctrl.held) begin
+                  ctrl_next.err_seen = 1'b1;
+                  issue_lock = 1'b1;
+                  lock_op = LK_RETRY;
+                  ctrl_next.final_status = ST_ERROR;
+                  ctrl_next.phase = PH_RETRY;
+                end else begin
+                  // A PUT goes back to the bucket, because its object may have
+                  // moved during the backoff
+                  update.backoff  = 1'b1;
+                  ctrl_next.phase = (ctrl.phase == PH_BUCKET || is_put) ? PH_BACKOFF : PH_ERR_WAIT;
+                end
+              end else begin
+                ctrl_next.err_seen = 1'b1;
+                exit_now = 1'b1;
+                exit_status = ST_ERROR;
+              end
+            end
+            default: begin
               exit_now = 1'b1;
               exit_status = ST_ERROR;
             end
-          end
-          default: begin
-            exit_now = 1'b1;
-            exit_status = ST_ERROR;
-          end
-        endcase
-      end
+          endcase
+        end
 
-      SRC_LOCK: begin
-        case (lock_evt.evt)
-          LE_GRANTED: begin
+        SRC_LOCK: begin
+          if (lock_evt.evt == LE_GRANTED) begin
             ctrl_next.held = 1'b1;
             ctrl_next.err_seen = 1'b0;
             data_next.version = lock_evt.version;
             issue_rd = 1'b1;
             rd_kind = is_put ? RD_LINE0 : RD_OBJECT;
             rd_locked = 1'b1;
-          end
-          LE_RELEASED: begin
+          end else begin
             ctrl_next.held = 1'b0;
-            if (ctrl.phase == PH_RESTART) begin
+            if (lock_evt.evt == LE_RELEASED && ctrl.phase == PH_RESTART) begin
               issue_rd = 1'b1;
               rd_kind  = RD_BUCKET;
             end else begin
+              // Answer the final release with its status, BUSY or ERROR
               respond = 1'b1;
-              resp_status = ctrl.final_status;
-              if (ctrl.final_status == ST_OK) begin
-                resp_value_len = is_put ? '0 : data.value_len;
-                resp_version   = is_put ? data.version + 32'd2 : data.version;
-              end
+              case (lock_evt.evt)
+                LE_RELEASED: begin
+                  resp_status = ctrl.final_status;
+                  if (ctrl.final_status == ST_OK) begin
+                    resp_value_len = is_put ? '0 : data.value_len;
+                    resp_version   = is_put ? data.version + 32'd2 : data.version;
+                  end
+                end
+                LE_BUSY: resp_status = ST_BUSY;
+                default: resp_status = ST_ERROR;
+              endcase
               end_owner = ctrl.owner;
             end
           end
-          LE_BUSY: begin
-            ctrl_next.held = 1'b0;
-            respond = 1'b1;
-            resp_status = ST_BUSY;
-            end_owner = ctrl.owner;
-          end
-          default: begin
-            ctrl_next.held = 1'b0;
-            respond = 1'b1;
-            resp_status = ST_ERROR;
-            end_owner = ctrl.owner;
-          end
-        endcase
-      end
-
-      SRC_DONE: begin
-        update.free = 1'b1;
-        ctrl_next.phase = PH_IDLE;
-        ctrl_next.owner = 1'b0;
-        ctrl_next.held = 1'b0;
-        ctrl_next.lock_path = 1'b0;
-      end
-
-      SRC_EXPIRY: begin
-        // An error restart reads the same candidate again, the others start
-        // at the bucket
-        issue_rd = 1'b1;
-        if (ctrl.phase == PH_ERR_WAIT) begin
-          rd_kind = (is_put || ctrl.lock_path) ? RD_LINE0 : RD_OBJECT;
-        end else begin
-          rd_kind = RD_BUCKET;
         end
-      end
 
-      default: begin
-        // Wake the head of the chain
-        if (entry.fields.tail == ctx) begin
-          entry_next.flags.chain = 1'b0;
-        end else begin
-          entry_next.fields.head = next;
+        SRC_DONE: begin
+          update.free = 1'b1;
+          ctrl_next   = CTRL_IDLE;
         end
-        if (ctrl.writer) begin
-          entry_next.flags.handoff = 1'b0;
-          take_owner = 1'b1;
-          if (is_put) begin
-            issue_rd = 1'b1;
-            rd_kind  = RD_BUCKET;
-          end else begin
-            acquire = 1'b1;
-          end
-        end else begin
+
+        SRC_EXPIRY: begin
+          // An error restart reads the same candidate again, the others start
+          // at the bucket
           issue_rd = 1'b1;
-          rd_kind  = RD_BUCKET;
-          if (entry.fields.tail == ctx) begin
-            entry_next.flags.handoff = 1'b0;
+          if (ctrl.phase == PH_ERR_WAIT) begin
+            rd_kind = (is_put || ctrl.lock_path) ? RD_LINE0 : RD_OBJECT;
           end else begin
-            update.wake = 1'b1;
-            update.wake_ctx = next;
+            rd_kind = RD_BUCKET;
           end
         end
-        update.entry_we = 1'b1;
-      end
-    endcase
+
+        default: begin
+          // Wake the head of the chain
+          leave_chain = 1'b1;
+          if (ctrl.writer) begin
+            entry_next.flags.handoff = 1'b0;
+            take_owner = 1'b1;
+            if (is_put) begin
+              issue_rd = 1'b1;
+              rd_kind  = RD_BUCKET;
+            end else begin
+              // Take the version of the owner's final release on the same
+              // object, which the object holds unless a host writer took it
+              if (release_newer) begin
+                data_next.version = release_rec.version;
+              end
+              acquire = 1'b1;
+            end
+          end else begin
+            issue_rd  = 1'b1;
+            rd_kind   = RD_BUCKET;
+            pass_wake = 1'b1;
+          end
+        end
+      endcase
+    end
 
     // Answer without a lock held, or release first when it is held
     if (exit_now) begin
@@ -328,6 +367,27 @@ module ukv_ctx_decide
         end
         respond = 1'b1;
         resp_status = exit_status;
+        end_owner = ctrl.owner;
+      end
+    end
+
+    // Answer ERROR at the lifetime limit, after releasing a held lock
+    if (lifetime_exit) begin
+      update.lifetime = 1'b1;
+      ctrl_next.held  = held_after;
+      if (held_after) begin
+        issue_lock = 1'b1;
+        lock_op = LK_RELEASE;
+        lock_lines = '0;
+        ctrl_next.final_status = ST_ERROR;
+        ctrl_next.phase = PH_RELEASE;
+      end else begin
+        if (owned_after) begin
+          issue_lock = 1'b1;
+          lock_op = LK_FINISH;
+        end
+        respond = 1'b1;
+        resp_status = ST_ERROR;
         end_owner = ctrl.owner;
       end
     end
@@ -357,6 +417,27 @@ module ukv_ctx_decide
       update.append   = 1'b1;
     end
 
+    // Leave the chain at its head
+    if (leave_chain) begin
+      if (entry.fields.tail == ctx) begin
+        entry_next.flags.chain = 1'b0;
+      end else begin
+        entry_next.fields.head = next;
+      end
+      update.entry_we = 1'b1;
+    end
+
+    // Wake the next waiter with the release record, or end the hand-off
+    if (pass_wake) begin
+      if (entry.fields.tail == ctx) begin
+        entry_next.flags.handoff = 1'b0;
+      end else begin
+        update.wake = 1'b1;
+        update.wake_ctx = next;
+        update.release_rec = release_rec;
+      end
+    end
+
     if (take_owner) begin
       ctrl_next.owner = 1'b1;
       entry_next.flags.owned = 1'b1;
@@ -365,7 +446,8 @@ module ukv_ctx_decide
       update.entry_we = 1'b1;
     end
 
-    // Hand the entry on when the owner leaves for good
+    // Hand the entry on when the owner leaves for good. Only a release has
+    // written a version the next locked GET can use.
     if (end_owner) begin
       ctrl_next.owner = 1'b0;
       entry_next.flags.owned = 1'b0;
@@ -373,6 +455,11 @@ module ukv_ctx_decide
       if (entry.flags.chain) begin
         update.wake = 1'b1;
         update.wake_ctx = entry.fields.head;
+        update.release_rec = '{
+            valid: source == SRC_LOCK && lock_evt.evt == LE_RELEASED,
+            line_addr: data.line_addr,
+            version: lock_evt.version
+        };
       end
       update.entry_we = 1'b1;
     end
@@ -425,7 +512,7 @@ module ukv_ctx_decide
         line_addr: data_next.line_addr,
         lines: lock_lines,
         version: data_next.version,
-        deadline: '0
+        deadline: deadline
     };
 
     // Build the response

@@ -53,8 +53,9 @@ package ukv_ctx_pkg;
     status_e                status;
   } ctx_info_t;
 
-  // Control state, reset. err_count counts the error restarts of the request
-  // and err_seen marks an ERROR answer that a failed read decided
+  // Control state, reset. err_count counts the error restarts of the request,
+  // err_seen marks an ERROR answer that a failed read decided and candidate
+  // marks a recorded candidate
   typedef struct packed {
     phase_e                  phase;
     logic                    writer;
@@ -65,7 +66,21 @@ package ukv_ctx_pkg;
     status_e                 final_status;
     logic [ERR_BUDGET_W-1:0] err_count;
     logic                    err_seen;
+    logic                    candidate;
   } ctx_ctrl_t;
+
+  localparam ctx_ctrl_t CTRL_IDLE = '{
+      phase: PH_IDLE,
+      writer: 1'b0,
+      owner: 1'b0,
+      lock_path: 1'b0,
+      held: 1'b0,
+      fresh: 1'b0,
+      final_status: ST_OK,
+      err_count: '0,
+      err_seen: 1'b0,
+      candidate: 1'b0
+  };
 
   // Candidate and result fields, kept in a RAM read in S0
   typedef struct packed {
@@ -97,6 +112,14 @@ package ukv_ctx_pkg;
     entry_fields_t fields;
   } entry_t;
 
+  // Object and version that the final release of an entry's last owner wrote,
+  // passed from waiter to waiter along the chain, kept in a RAM per context
+  typedef struct packed {
+    logic                   valid;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [VERSION_W-1:0]   version;
+  } release_rec_t;
+
   // Everything stage S3 writes and emits
   typedef struct packed {
     ctx_ctrl_t          ctrl;
@@ -108,6 +131,7 @@ package ukv_ctx_pkg;
     logic [CTX_W-1:0]   link_next;
     logic               wake;
     logic [CTX_W-1:0]   wake_ctx;
+    release_rec_t       release_rec;
     logic               append;
     logic               free;
     logic               backoff;
@@ -119,6 +143,7 @@ package ukv_ctx_pkg;
     logic               resp_valid;
     resp_t              resp;
     logic               locked_path;
+    logic               lifetime;
   } update_t;
 
 endpackage

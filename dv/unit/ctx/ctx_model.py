@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 NUM_CTX = 128
 CONFLICT_MASK = 0xFF
+STAMP_MASK = 0xFFFF_FFFF
 
 # Read kinds
 RD_BUCKET, RD_OBJECT, RD_VERSION, RD_LINE0 = range(4)
@@ -11,11 +12,11 @@ RD_NAMES = ["BUCKET", "OBJECT", "VERSION", "LINE0"]
 
 # Verdicts
 (VD_CANDIDATE, VD_NOT_FOUND, VD_OBJECT_OK, VD_HIT, VD_RETRY, VD_FALLBACK,
- VD_CHECK_OK, VD_CHECK_FAIL, VD_TOO_LARGE, VD_ERROR) = range(10)
+ VD_CHECK_OK, VD_CHECK_FAIL, VD_TOO_LARGE, VD_ERROR, VD_BUSY) = range(11)
 
 # Lock commands and events
 LK_ACQUIRE, LK_RELEASE, LK_RESTART, LK_FINISH = range(4)
-LE_GRANTED, LE_RELEASED, LE_BUSY, LE_ERROR = range(4)
+LE_GRANTED, LE_RELEASED, LE_BUSY, LE_ERROR, LE_EXPIRED = range(5)
 
 # Response status
 (ST_OK, ST_NOT_FOUND, ST_BUSY, ST_ERROR, ST_TOO_LARGE, ST_UNSUPPORTED,
@@ -30,6 +31,10 @@ STAT_RESP = {ST_OK: 17, ST_NOT_FOUND: 18, ST_BUSY: 19, ST_ERROR: 20,
              ST_TOO_LARGE: 21, ST_UNSUPPORTED: 22, ST_BAD_TABLE: 23}
 STAT_LOCKED_PATH = 26
 STAT_CONFLICT_WAIT = 35
+STAT_LIFETIME_EXPIRED = 39
+
+# Error log code of an answer at the lifetime limit
+ERR_LIFETIME = 7
 
 # Jitter source of the unit
 LFSR_TAPS = 0x80200003
@@ -82,6 +87,9 @@ class Context:
     lines: int = 0
     version: int = 0
     value_len: int = 0
+    deadline: int = 0
+    candidate: bool = False
+    release: dict = None
 
 
 @dataclass
@@ -106,6 +114,8 @@ class Outcome:
     free: bool = False
     backoff: int = None
     stats: set = field(default_factory=set)
+    lifetime: bool = False
+    err: dict = None
 
 
 class SeqModel:
@@ -116,6 +126,8 @@ class SeqModel:
         self.geoms = geoms
         self.backoff_base = backoff_base
         self.backoff_max = backoff_max
+        # Stamp of the cycle in which the unit compares the deadline, set by the bench
+        self.now = 0
         self.reset()
 
     def reset(self):
@@ -123,8 +135,12 @@ class SeqModel:
         self.entries = [Entry() for _ in range(CONFLICT_MASK + 1)]
         self.lfsr = Lfsr()
 
-    def admit(self, ctx, req):
-        self.ctx[ctx] = Context(req=req)
+    def admit(self, ctx, req, deadline=0):
+        self.ctx[ctx] = Context(req=req, deadline=deadline & STAMP_MASK)
+
+    def late(self, ctx):
+        """Past the deadline: deadline - now is negative in 32 bits."""
+        return bool(((self.ctx[ctx].deadline - self.now) & STAMP_MASK) >> 31)
 
     def entry_of(self, ctx):
         return self.entries[self.ctx[ctx].req.hash & CONFLICT_MASK]
@@ -159,7 +175,7 @@ class SeqModel:
         state = self.ctx[ctx]
         out.lock = dict(ctx=ctx, op=op, is_put=state.req.is_put,
                         table=state.req.table, line_addr=state.line_addr,
-                        lines=lines, version=state.version)
+                        lines=lines, version=state.version, deadline=state.deadline)
 
     def _respond(self, out, ctx, status, value_len=0, version=0):
         out.resp = dict(ctx=ctx, status=status, value_len=value_len,
@@ -186,7 +202,8 @@ class SeqModel:
         entry.handoff = False
         self.ctx[ctx].owner = True
 
-    def _end_owner(self, out, ctx):
+    def _end_owner(self, out, ctx, released_version=None):
+        """Hand the entry on, with the version of a final release for a woken locked GET."""
         state = self.ctx[ctx]
         if not state.owner:
             return
@@ -196,6 +213,10 @@ class SeqModel:
         entry.handoff = bool(entry.chain)
         if entry.chain:
             out.wake = entry.chain[0]
+            release = None
+            if released_version is not None:
+                release = dict(line_addr=state.line_addr, version=released_version & 0xFFFFFFFF)
+            self.ctx[out.wake].release = release
 
     def _exit(self, out, ctx, status):
         """Final answer that needs no lock, or a release first if one is held."""
@@ -210,10 +231,56 @@ class SeqModel:
         self._respond(out, ctx, status)
         self._end_owner(out, ctx)
 
+    def lifetime_end(self, source, ctx, payload):
+        """Every step after admission ends a late request, except LE_ERROR."""
+        if source == SRC_LOCK:
+            evt = payload["evt"]
+            return evt == LE_EXPIRED or (self.late(ctx) and evt != LE_ERROR)
+        return source in (SRC_VERDICT, SRC_EXPIRY, SRC_WAKE) and self.late(ctx)
+
+    def _lifetime(self, out, ctx, source, payload):
+        """Answer ERROR at the lifetime limit, after releasing a held lock."""
+        state = self.ctx[ctx]
+        out.lifetime = True
+        if source == SRC_WAKE:
+            entry = self.entry_of(ctx)
+            assert entry.chain and entry.chain[0] == ctx, f"model: wake of ctx {ctx} not at head"
+            entry.chain.pop(0)
+            if entry.chain:
+                out.wake = entry.chain[0]
+                self.ctx[out.wake].release = state.release
+            else:
+                entry.handoff = False
+        if source == SRC_LOCK:
+            evt = payload["evt"]
+            held = evt == LE_GRANTED
+            owned = evt == LE_RELEASED and state.phase == "RESTART"
+        else:
+            held = state.held
+            owned = state.lock_path and not state.held
+        state.held = held
+        if held:
+            state.final_status = ST_ERROR
+            state.phase = "RELEASE"
+            self._lock(out, ctx, LK_RELEASE, lines=0)
+            return
+        if owned:
+            self._lock(out, ctx, LK_FINISH)
+        self._respond(out, ctx, ST_ERROR)
+        out.stats.add(STAT_LIFETIME_EXPIRED)
+        out.err = dict(code=ERR_LIFETIME, addr=state.line_addr << 6 if state.candidate else 0, info=0)
+        released = None
+        if source == SRC_LOCK and payload["evt"] == LE_RELEASED:
+            released = payload["version"]
+        self._end_owner(out, ctx, released)
+
     # Event handlers
     def process(self, source, ctx, payload=None):
         out = Outcome()
         state = self.ctx[ctx]
+        if self.lifetime_end(source, ctx, payload):
+            self._lifetime(out, ctx, source, payload)
+            return out
         if source == SRC_ADMIT:
             self._on_admit(out, ctx)
         elif source == SRC_VERDICT:
@@ -254,6 +321,7 @@ class SeqModel:
         state = self.ctx[ctx]
         kind = v["verdict"]
         if kind == VD_CANDIDATE:
+            state.candidate = True
             state.line_addr = v["line_addr"]
             state.lines = v["lines"]
             use_line0 = state.req.is_put or state.lock_path
@@ -276,6 +344,7 @@ class SeqModel:
             state.phase = "BACKOFF"
         elif kind == VD_FALLBACK:
             out.stats.add(STAT_LOCKED_PATH)
+            state.candidate = True
             state.line_addr = v["line_addr"]
             state.lines = v["lines"]
             state.version = v["version"]
@@ -296,6 +365,8 @@ class SeqModel:
             self._lock(out, ctx, LK_RESTART, lines=0)
         elif kind == VD_TOO_LARGE:
             self._exit(out, ctx, ST_TOO_LARGE)
+        elif kind == VD_BUSY:
+            self._exit(out, ctx, ST_BUSY)
         else:
             self._exit(out, ctx, ST_ERROR)
 
@@ -318,7 +389,7 @@ class SeqModel:
                     self._respond(out, ctx, status, state.value_len, state.version)
                 else:
                     self._respond(out, ctx, status)
-                self._end_owner(out, ctx)
+                self._end_owner(out, ctx, e["version"])
         else:
             state.held = False
             self._respond(out, ctx, ST_BUSY if kind == LE_BUSY else ST_ERROR)
@@ -335,10 +406,16 @@ class SeqModel:
             if state.req.is_put:
                 self._read(out, ctx, RD_BUCKET)
             else:
+                # Take the version of the owner's final release on the same object when newer
+                release = state.release
+                if (release and release["line_addr"] == state.line_addr
+                        and ((state.version - release["version"]) & STAMP_MASK) >> 31):
+                    state.version = release["version"]
                 self._acquire(out, ctx)
         else:
             self._read(out, ctx, RD_BUCKET)
             if entry.chain:
                 out.wake = entry.chain[0]
+                self.ctx[out.wake].release = state.release
             else:
                 entry.handoff = False

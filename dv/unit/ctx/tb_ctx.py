@@ -7,19 +7,21 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from ctx_model import (
-    LE_BUSY, LE_ERROR, LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_FINISH,
+    LE_BUSY, LE_ERROR, LE_EXPIRED, LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_FINISH,
     LK_RELEASE, LK_RESTART, NUM_CTX, CONFLICT_MASK, RD_BUCKET, RD_LINE0, RD_NAMES,
     RD_OBJECT, RD_VERSION, SRC_ADMIT, SRC_DONE, SRC_EXPIRY, SRC_LOCK,
-    SRC_NAMES, SRC_VERDICT, SRC_WAKE, ST_BAD_TABLE, ST_OK, ST_UNSUPPORTED,
-    STAT_CONFLICT_WAIT, STAT_LOCKED_PATH, STAT_RESP, VD_CANDIDATE, VD_CHECK_FAIL,
-    VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND, VD_OBJECT_OK,
-    VD_RETRY, VD_TOO_LARGE, Lfsr, Request, SeqModel, backoff_delay,
+    SRC_NAMES, SRC_VERDICT, SRC_WAKE, STAMP_MASK, ST_BAD_TABLE, ST_OK, ST_UNSUPPORTED,
+    STAT_CONFLICT_WAIT, STAT_LIFETIME_EXPIRED, STAT_LOCKED_PATH, STAT_RESP, VD_BUSY,
+    VD_CANDIDATE, VD_CHECK_FAIL, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND,
+    VD_OBJECT_OK, VD_RETRY, VD_TOO_LARGE, Lfsr, Request, SeqModel, backoff_delay,
 )
 
-CHECKED_STATS = set(STAT_RESP.values()) | {STAT_LOCKED_PATH, STAT_CONFLICT_WAIT}
+CHECKED_STATS = set(STAT_RESP.values()) | {STAT_LOCKED_PATH, STAT_CONFLICT_WAIT,
+                                           STAT_LIFETIME_EXPIRED}
 EXPIRY_LATENCY = 6
 EXPIRY_SLACK = 600
 RETRY_BUDGET = 4
+LIFETIME_RESET = 7340032
 
 
 def sig(handle):
@@ -29,7 +31,8 @@ def sig(handle):
 class Bench:
     """Plays the receive, read and validate, lock and response units."""
 
-    def __init__(self, dut, seed, backoff_base=4, backoff_max=2):
+    def __init__(self, dut, seed, backoff_base=4, backoff_max=2, lifetime=LIFETIME_RESET,
+                 stamp_start=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.log = dut._log
@@ -37,6 +40,8 @@ class Bench:
         self.geoms = [8 + 2 * t for t in range(8)]
         self.backoff_base = backoff_base
         self.backoff_max = backoff_max
+        self.lifetime = lifetime
+        self.stamp_start = stamp_start
         self.model = SeqModel(self.bases, self.geoms, backoff_base, backoff_max)
         self.cycle = 0
         self.in_reset = False
@@ -86,6 +91,7 @@ class Bench:
         self.vattempt = {}
         self.joins = {}
         self.join_log = []
+        self.err_log = []
 
     # Configuration and reset
     def drive_config(self):
@@ -100,6 +106,13 @@ class Bench:
         dut.backoff_base.value = self.backoff_base
         dut.backoff_max.value = self.backoff_max
         dut.error_budget.value = getattr(self, "error_budget", 0)
+        dut.lifetime.value = self.lifetime
+        dut.stamp_start.value = self.stamp_start
+
+    def set_lifetime(self, lifetime):
+        """Change LIFETIME between requests; admissions two cycles on take it."""
+        self.lifetime = lifetime
+        self.dut.lifetime.value = lifetime
 
     def idle_inputs(self):
         dut = self.dut
@@ -228,8 +241,14 @@ class Bench:
         want_stats = out.stats if out else set()
         if got_stats != want_stats:
             raise AssertionError(f"cycle {self.cycle}: statistics {got_stats}, model {want_stats}")
-        if sig(dut.err_valid):
-            raise AssertionError(f"cycle {self.cycle}: error report from the context table")
+        want = out.err if out else None
+        if bool(sig(dut.err_valid)) != (want is not None):
+            raise AssertionError(f"cycle {self.cycle}: error report {sig(dut.err_valid)}, model {want}")
+        if want:
+            got = dict(code=sig(dut.err_code), addr=sig(dut.err_addr), info=sig(dut.err_info))
+            if got != want:
+                raise AssertionError(f"cycle {self.cycle}: error report {got}, model {want}")
+            self.err_log.append((self.cycle, out.resp["ctx"], got))
 
         # Compare the read command
         want = out.rd if out else None
@@ -250,7 +269,8 @@ class Bench:
         if want:
             got = dict(ctx=sig(dut.lock_ctx), op=sig(dut.lock_op), is_put=bool(sig(dut.lock_is_put)),
                        table=sig(dut.lock_table), line_addr=sig(dut.lock_line_addr),
-                       lines=sig(dut.lock_lines), version=sig(dut.lock_version))
+                       lines=sig(dut.lock_lines), version=sig(dut.lock_version),
+                       deadline=sig(dut.lock_deadline))
             if want["op"] == LK_FINISH:
                 got = {k: got[k] for k in ("ctx", "op")}
                 want = {k: want[k] for k in ("ctx", "op")}
@@ -319,6 +339,9 @@ class Bench:
                     f"{start} expects cycle {earliest}")
         if source == SRC_DONE:
             self.freed_table = self.model.ctx[ctx].req.table
+
+        # The unit compared the deadline in S1, one cycle before this decision
+        self.model.now = (sig(dut.stamp) - 1) & STAMP_MASK
         out = self.model.process(source, ctx, self.payload.pop(ctx, None))
         self.trace_log.append((self.cycle, ctx, source))
         if out.wake is not None:
@@ -381,7 +404,8 @@ class Bench:
                 self.verdict_q.append((self.cycle + latency, ctx, base))
         if sig(dut.lock_valid):
             ctx = sig(dut.lock_ctx)
-            cmd = dict(op=sig(dut.lock_op), version=sig(dut.lock_version), lines=sig(dut.lock_lines))
+            cmd = dict(op=sig(dut.lock_op), version=sig(dut.lock_version), lines=sig(dut.lock_lines),
+                       is_put=bool(sig(dut.lock_is_put)))
             self.lock_log.append((self.cycle, ctx, cmd))
             if cmd["op"] != LK_FINISH:
                 decision = self.lock_policy(ctx, cmd)
@@ -447,7 +471,7 @@ class Bench:
             if not drop:
                 if req.status == ST_OK:
                     self.note_join(ctx, req.hash, req.is_put)
-                self.model.admit(ctx, req)
+                self.model.admit(ctx, req, sig(dut.stamp) + self.lifetime)
                 self.pending[ctx] = SRC_ADMIT
                 self.active[ctx] = dict(req=req, responses=0, cycle=self.cycle)
                 self.key_store[ctx] = key_rec

@@ -26,15 +26,16 @@ class RecoveryModel(SeqModel):
         self.error_budget = error_budget
         super().__init__(bases, geoms, backoff_base, backoff_max)
 
-    def admit(self, ctx, req):
-        super().admit(ctx, req)
+    def admit(self, ctx, req, deadline=0):
+        super().admit(ctx, req, deadline)
         self.ctx[ctx].err_count = 0
         self.ctx[ctx].err_seen = False
 
     def _respond(self, out, ctx, status, value_len=0, version=0):
         super()._respond(out, ctx, status, value_len, version)
         state = self.ctx[ctx]
-        if status == ST_ERROR and getattr(state, "err_seen", False):
+        # An answer at the lifetime limit counts in neither
+        if status == ST_ERROR and getattr(state, "err_seen", False) and not out.lifetime:
             out.stats.add(STAT_ERR_FAILED)
         if status != ST_ERROR and getattr(state, "err_count", 0):
             out.stats.add(STAT_ERR_RECOVERED)
@@ -64,6 +65,8 @@ class RecoveryModel(SeqModel):
 
     def process(self, source, ctx, payload=None):
         state = self.ctx[ctx]
+        if self.lifetime_end(source, ctx, payload):
+            return super().process(source, ctx, payload)
         if source == SRC_LOCK and payload["evt"] == LE_GRANTED:
             state.err_seen = False
         if source == SRC_EXPIRY and state.phase == "ERR_WAIT":

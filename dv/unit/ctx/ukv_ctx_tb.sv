@@ -13,6 +13,11 @@ module ukv_ctx_tb
     input logic [                 15:0] backoff_base,
     input logic [                  3:0] backoff_max,
     input logic [     ERR_BUDGET_W-1:0] error_budget,
+    input logic [                 31:0] lifetime,
+
+    // Stamp counter, loaded in reset
+    input  logic [STAMP_W-1:0] stamp_start,
+    output logic [STAMP_W-1:0] stamp,
 
     // Admission
     output logic                   free_valid,
@@ -72,9 +77,10 @@ module ukv_ctx_tb
     output logic [LINE_ADDR_W-1:0] lock_line_addr,
     output logic [OBJ_LINES_W-1:0] lock_lines,
     output logic [  VERSION_W-1:0] lock_version,
+    output logic [    STAMP_W-1:0] lock_deadline,
     input  logic                   lock_evt_valid,
     input  logic [      CTX_W-1:0] lock_evt_ctx,
-    input  logic [            1:0] lock_evt_kind,
+    input  logic [            2:0] lock_evt_kind,
     input  logic [  VERSION_W-1:0] lock_evt_version,
 
     // Responses
@@ -89,6 +95,9 @@ module ukv_ctx_tb
     // Events
     output logic [NUM_STATS-1:0] stat_inc,
     output logic                 err_valid,
+    output logic [          3:0] err_code,
+    output logic [   ADDR_W-1:0] err_addr,
+    output logic [         31:0] err_info,
     output logic                 inflight_inc,
     output logic [  TABLE_W-1:0] inflight_inc_table,
     output logic                 inflight_dec,
@@ -153,6 +162,16 @@ module ukv_ctx_tb
     cfg_bus.cfg.backoff_max  = backoff_max;
     cfg_bus.cfg.retry_budget = RETRY_BUDGET_RESET;
     cfg_bus.cfg.error_budget = error_budget;
+    cfg_bus.cfg.lifetime     = lifetime;
+  end
+
+  // Count cycles as the lock slots do, from a start value of the test
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp <= stamp_start;
+    end else begin
+      stamp <= stamp + 1'b1;
+    end
   end
 
   // Flatten the paths
@@ -213,6 +232,7 @@ module ukv_ctx_tb
   assign lock_line_addr = lock_bus.cmd.line_addr;
   assign lock_lines = lock_bus.cmd.lines;
   assign lock_version = lock_bus.cmd.version;
+  assign lock_deadline = lock_bus.cmd.deadline;
   assign lock_bus.evt_valid = lock_evt_valid;
   assign lock_bus.evt = '{
           ctx: lock_evt_ctx,
@@ -230,6 +250,9 @@ module ukv_ctx_tb
 
   assign stat_inc = evt_bus.stat_inc;
   assign err_valid = evt_bus.err_valid;
+  assign err_code = evt_bus.err.code;
+  assign err_addr = evt_bus.err.addr;
+  assign err_info = evt_bus.err.info;
   assign inflight_inc = evt_bus.inflight_inc;
   assign inflight_inc_table = evt_bus.inflight_inc_table;
   assign inflight_dec = evt_bus.inflight_dec;
@@ -243,6 +266,7 @@ module ukv_ctx_tb
   ukv_ctx u_ctx (
       .clk     (clk),
       .rst_n   (rst_n),
+      .stamp   (stamp),
       .cfg     (cfg_bus.unit),
       .admit   (admit_bus.ctx),
       .key_rd  (key_rd_bus.dst),
