@@ -34,6 +34,16 @@ RECOVERY_TESTS = [
     "test_recovery_random_budget2",
     "test_recovery_random_budget7",
 ]
+LIFETIME_TESTS = [
+    "test_lifetime_lock_held",
+    "test_lifetime_slot_owned",
+    "test_lifetime_plain",
+    "test_lock_expired",
+    "test_put_retry_busy",
+    "test_release_handoff",
+    "test_lifetime_wrap",
+    "test_random_lifetime",
+]
 
 
 def sources():
@@ -60,7 +70,7 @@ def runner():
             "--x-assign", "unique",
             "--x-initial", "unique",
             "-DUKV_CTX_LIVE_BOUND=20000",
-            "-j", "4",
+            "-j", "2",
         ],
         timescale=("1ns", "1ps"),
         always=True,
@@ -86,6 +96,19 @@ def test_ctx_recovery(runner, name):
     runner.test(
         hdl_toplevel="ukv_ctx_tb",
         test_module="tb_ctx_recovery",
+        testcase=name,
+        build_dir=BUILD,
+        test_dir=Path(__file__).parent,
+        seed=1,
+        results_xml=str(BUILD / f"results_{name}.xml"),
+    )
+
+
+@pytest.mark.parametrize("name", LIFETIME_TESTS)
+def test_ctx_lifetime(runner, name):
+    runner.test(
+        hdl_toplevel="ukv_ctx_tb",
+        test_module="tb_ctx_lifetime",
         testcase=name,
         build_dir=BUILD,
         test_dir=Path(__file__).parent,
