@@ -138,9 +138,10 @@ in request order, and the response is always taken.
        ``LE_ERROR`` with a version
    * - ``lockrec_bus`` (``ukv_lockrec_if``)
      - lock
-     - val
+     - val, ctx
      - level
-     - The 16 read-only lock records and the 32-bit stamp counter
+     - The 16 read-only lock records and the 32-bit stamp counter. ``ukv_ctx``
+       takes the stamp alone
    * - ``wrcmd_bus`` commands (``ukv_wrcmd_if``)
      - lock
      - wr
@@ -263,11 +264,11 @@ writer must bound the occupancy.
      - 1R1W
      - 3 x ``fakeregfile_128x64``
    * - ctx
-     - Admission fields (PUT flag, table, hash, new lines, early status),
-       38 bits without PUT
-     - 128 x 43
+     - Admission fields (deadline, PUT flag, table, hash, new lines, early
+       status), 70 bits without PUT
+     - 128 x 75
      - 1R1W
-     - 1 x ``fakeregfile_128x64``
+     - 2 x ``fakeregfile_128x64``
    * - ctx
      - Candidate and result (line address, lines, version, value length)
      - 128 x 89
@@ -286,6 +287,11 @@ writer must bound the occupancy.
    * - ctx
      - Conflict entry fields (owner, owner hash, head, tail)
      - 256 x 53
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - ctx
+     - Release records (valid, line address, version)
+     - 128 x 77
      - 1R1W
      - 2 x ``fakeregfile_128x64``
    * - val
@@ -357,7 +363,7 @@ used by the current sizes.
 The large flop arrays are the per-context control state of ``ukv_ctx``
 (phase, flags and error restart count, chain link, arrival queue link,
 conflict index, six pending bitmaps), the conflict flags (3 x 256), the backoff wheel (two 256 x 7
-slot lists and per-context link, rounds and home slot), the per-context
+slot lists, per-context link, rounds and home slot, and the check register), the per-context
 decision state of ``ukv_val``, the 16 lock slots, the 256-slot tag table and
 per-context command state of ``ukv_rd``, the 32 x 32 dependency and age
 matrices of ``ukv_txq``, the receive FIFOs of ``ukv_rxq``, the 36 counters of
@@ -461,13 +467,14 @@ command outstanding.
      - Holds the event while an older event on the same conflict entry (hash
        bits 7:0) is in S1, S2 or S3. Events of one context share its entry,
        so this also serializes the context. Reads the conflict entry, the
-       payload RAMs, the admission fields and the candidate as the event
-       leaves
+       payload RAMs, the admission fields, the candidate and the release
+       record as the event leaves
    * - S1
      - Takes the admission fields and the candidate from their RAMs, selects
        the table's base and index mask and forms the bucket address, table
        base plus (hash AND (2^geometry - 1)) times 64. Scales the backoff
-       span by the verdict's attempt count
+       span by the verdict's attempt count. Compares the deadline with the
+       stamp, and the release record with the candidate
    * - S2
      - Reads phase, flags and chain link, adds the jitter to the backoff span
        and computes the update in ``ukv_ctx_decide``
@@ -506,8 +513,19 @@ pick, so that no priority chain or select spans all 128 contexts. The grant
 clears the pending bit of the context in every source.
 
 The settings the pipeline uses (table bases and index masks, backoff,
-``ERROR_BUDGET``) are registered at the unit's edge, so a change reaches
-requests in flight one cycle later.
+``ERROR_BUDGET``, ``LIFETIME``) are registered at the unit's edge, so a change
+reaches requests in flight one cycle later, and an admission two cycles later.
+
+The lifetime limit of a request is kept as a deadline, the stamp of
+``ukv_lock`` at admission plus ``LIFETIME``, which is written with the
+admission fields. The stamp and ``LIFETIME`` + 2 are registered at the edge
+and added in the cycle before the admission, so the sum is taken from
+registers. S1 compares the deadline with the stamp of its own cycle by the
+wrapping 32-bit difference and S2 gets the result as a registered late flag.
+The lock unit compares by the same rule (late when deadline - stamp is
+negative), because every lock command carries the deadline. A decision on a
+late request ends it instead of taking its next step, as the table of
+lifetime decisions below shows.
 
 .. list-table:: Context phases
    :header-rows: 1
@@ -549,9 +567,11 @@ requests in flight one cycle later.
 Besides the phase, a context keeps ``writer`` (a PUT or a GET that reached the
 locked path), ``owner`` (it owns its conflict entry), ``lock_path``, ``held``
 (a lock is held), ``fresh`` (no bucket read yet), the final status to
-answer after a release, ``err_count`` (error restarts so far) and
-``err_seen`` (a read of the request failed). The phase and flags are flops
-that reset clears. The admission fields and the candidate are in RAMs.
+answer after a release, ``err_count`` (error restarts so far), ``err_seen``
+(a read of the request failed) and ``candidate`` (a candidate is recorded).
+The phase and flags are flops that reset clears, and the done of the
+response clears them again. The admission fields with the deadline, the
+candidate and the release record are in RAMs.
 
 .. list-table:: Decisions of ``ukv_ctx_decide``
    :header-rows: 1
@@ -585,11 +605,11 @@ that reset clears. The admission fields and the candidate are in RAMs.
      - restart left, otherwise
      - Count the restart, backoff of the verdict's attempt count, the object
        read of the candidate at expiry
-   * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_ERROR``
+   * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_BUSY``, ``VD_ERROR``
      - lock held (``VD_ERROR``: no restart left)
-     - ``LK_RELEASE`` without image, then answer NOT_FOUND, TOO_LARGE or
-       ERROR
-   * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_ERROR``
+     - ``LK_RELEASE`` without image, then answer NOT_FOUND, TOO_LARGE, BUSY
+       or ERROR
+   * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_BUSY``, ``VD_ERROR``
      - no lock held (``VD_ERROR``: no restart left)
      - Respond. On the locked path send ``LK_FINISH`` as well
    * - ``VD_OBJECT_OK``
@@ -603,7 +623,8 @@ that reset clears. The admission fields and the candidate are in RAMs.
      - Respond OK with the verdict's value length and version
    * - ``VD_RETRY``
      -
-     - Backoff on the wheel, ``RD_BUCKET`` at expiry
+     - Backoff on the wheel, ``RD_BUCKET`` at expiry. A PUT keeps its entry
+       and, after a restart, its lock slot through the backoff
    * - ``VD_FALLBACK``
      - entry owned or handing off
      - Become a writer and append, ``LOCKED_PATH`` counted
@@ -628,13 +649,15 @@ that reset clears. The admission fields and the candidate are in RAMs.
      - otherwise
      - Respond with the final status (ERROR after ``LK_RETRY``, whose lease
        expired). OK carries v+2 for a PUT, and v and the value length for a
-       GET
+       GET. The chain head gets the release record (the object and the
+       event's version v+2)
    * - ``LE_BUSY``, ``LE_ERROR``
      -
      - Respond BUSY or ERROR
    * - done
      -
-     - Free the context, decrement the table's in-flight count
+     - Clear the control state, free the context and decrement the table's
+       in-flight count
    * - expiry
      - phase ``PH_ERR_WAIT``
      - ``RD_LINE0`` for a PUT or on the locked path, ``RD_OBJECT``
@@ -647,11 +670,41 @@ that reset clears. The admission fields and the candidate are in RAMs.
      - Become the owner, ``RD_BUCKET``
    * - wake
      - locked GET
-     - Become the owner, ``LK_ACQUIRE`` with the candidate and version of
-       its ``VD_FALLBACK``
+     - Become the owner, ``LK_ACQUIRE`` with the candidate of its
+       ``VD_FALLBACK``. The version is the release record's when the record
+       names the same line address and is newer by the wrapping 32-bit
+       compare, and that of the ``VD_FALLBACK`` otherwise
    * - wake
      - plain GET
-     - ``RD_BUCKET``, and wake the next context of the chain
+     - ``RD_BUCKET``, and wake the next context of the chain with the
+       release record
+
+A late request is decided by the table below instead, at a verdict, a lock
+event other than ``LE_ERROR``, a backoff expiry or a wake-up. ``LE_ERROR``
+keeps its own answer because ``ukv_lock`` has logged the CAS error, and
+``LE_EXPIRED`` is decided here whether or not the unit has seen the
+deadline pass. Admission and done are never late.
+
+.. list-table:: Decisions of a late request
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Lock state after the event
+     - Action
+   * - held (``LE_GRANTED``, or a verdict under the lock)
+     - ``LK_RELEASE`` without image, final status ERROR. The ``LE_RELEASED``
+       that follows is late too and answers
+   * - slot owned without the lock (``LE_RELEASED`` of a restart, or a
+       verdict or expiry after a restart)
+     - ``LK_FINISH`` and answer ERROR
+   * - none (``LE_EXPIRED`` always lands here)
+     - Answer ERROR. A woken context leaves the chain and wakes the next one
+       as a plain GET would
+
+Each such answer counts ``LIFETIME_EXPIRED`` and ``RESP_ERROR``, counts in
+neither ``ERR_RECOVERED`` nor ``ERR_FAILED``, and logs ``ERR_LIFETIME`` with
+the object address of the candidate, or zero before the request has one, and
+info zero. It gives up the conflict entry like the other final answers.
 
 A request has restarts left while ``err_count`` is below ``ERROR_BUDGET``. The
 validator's ``VD_ERROR`` carries the request's failed attempts, so the
@@ -660,22 +713,45 @@ failed. An error restart is not a failed attempt: the bucket read after it is
 not fresh, so the validator keeps the attempt count.
 
 A context that owns its entry gives it up with every response from the
-locked path (final ``LE_RELEASED``, ``LE_BUSY``, ``LE_ERROR``, or an answer
-without a lock held). If the chain is not empty, the entry enters hand-off and
-the chain head is woken. A release followed by a restart keeps ownership.
+locked path (final ``LE_RELEASED``, ``LE_BUSY``, ``LE_ERROR``, an answer at
+the lifetime limit, or an answer without a lock held). If the chain is not
+empty, the entry enters hand-off and the chain head is woken. A release
+followed by a restart keeps ownership.
+
+Locked GETs of one hot key wait in its chain one after another, and each
+would otherwise send its first CAS with a version seen before the previous
+owner's release. The decision that wakes a context therefore writes its
+release record: the owner's line address and the version of its
+``LE_RELEASED`` (v+2) when it ends with a release, and an invalid record
+when it ends otherwise. A plain GET or a late request passes its own record
+on to the next waiter. S1 checks the record of a woken context against its
+candidate, and a woken locked GET takes the record's version for its
+``LK_ACQUIRE`` when the line addresses match and the record is newer. A host
+writer that took the lock in between makes that CAS fail, which
+``ukv_lock`` retries as any failed CAS.
 
 The conflict entry flags (owned, handoff, chain) are flops so that reset
 clears them. The owner, the owner's full hash and the chain head and tail are
-in a register file, and the chain links are per-context flops.
+in a register file, and the chain links are per-context flops. The release
+records are in a register file indexed by context, written in S3 by the
+decision that wakes the context and read in S0. Every wake-up writes the
+record before it is read, so it needs no reset.
 
 The backoff wheel (``ukv_ctx_wheel``) has 256 slots and advances one slot per
 cycle. An insertion goes to slot now + delay mod 256 with delay div 256 rounds
-left. A visited slot moves its list onto a due list, whose head expires when
-its rounds are zero and otherwise goes back to its home slot with one round
-less. One context expires per cycle, and a new insertion wins over a requeue.
-The slot lists of both candidates are read side by side and the insertion is
-chosen afterwards, to keep that choice out of the slot reads in front of the
-link write. The delay is span plus jitter, where span is ``BACKOFF_BASE``
+left. A visited slot moves its list onto a due list. The head of the due list
+is taken into a check register together with its rounds and home slot, and
+in the next cycle the checked context expires when its rounds are zero and
+otherwise goes back to its home slot with one round less. One context
+expires per cycle, and a new insertion wins over a requeue, which then waits
+in the check register and holds the due list. The check register keeps the
+per-context rounds and home slot reads out of the insertion path, and the
+due list ends have no reset because they are read only behind the list's
+busy flag. An expiry is decided d + 6 cycles after the decision that
+inserted a backoff of d cycles, unless the pick delays it. The slot lists of
+both candidates are read side by side and the insertion is chosen
+afterwards, to keep that choice out of the slot reads in front of the link
+write. The delay is span plus jitter, where span is ``BACKOFF_BASE``
 shifted left by min(attempt - 1, ``BACKOFF_MAX``) and the jitter is a 32-bit
 Galois LFSR ANDed with span - 1. Span and span - 1 are formed in S1 and the
 jitter is added in S2. The LFSR steps once per backoff.
@@ -683,19 +759,26 @@ jitter is added in S2. The LFSR steps once per backoff.
 ``ukv_ctx`` counts ``RESP_*`` when it issues a response, ``LOCKED_PATH`` at
 ``VD_FALLBACK`` and ``CONFLICT_WAIT`` at each append. With the response it
 counts ``ERR_RECOVERED`` when the request made an error restart and answers
-another status than ERROR, and ``ERR_FAILED`` when a read of the request
-failed and it answers ERROR, whatever failed last. It raises the in-flight
-increment one cycle after an admission and the decrement when the context is
-freed.
+another status than ERROR, ``ERR_FAILED`` when a read of the request failed
+and it answers ERROR other than at its lifetime limit, whatever failed last,
+and ``LIFETIME_EXPIRED`` with its error log report at the lifetime limit. It
+raises the in-flight increment one cycle after an admission and the
+decrement when the context is freed.
 
 Note these points when you test it:
 
 - A plain GET compares its hash with the owner's hash only. During a hand-off
   the stored hash is still the former owner's, so a GET with that hash queues
   behind the chain while a GET for the key of a waiting PUT does not wait.
-- A woken locked GET sends its CAS with the version recorded at
-  ``VD_FALLBACK``, which may be stale by then. Its CAS then returns an even
-  value and is retried at once.
+- A woken locked GET whose release record names another object, or which
+  follows an owner that ended without a release, sends its CAS with the
+  version recorded at ``VD_FALLBACK``. That version may be stale by then, and
+  the CAS then returns an even value and is retried at once.
+- A ``LIFETIME`` of 2\ :sup:`31` or more reads as a negative difference, so
+  every request is late at its first step after admission.
+- The lifetime compare runs in S1, so a command of a request that was not
+  late there may leave S3 up to two cycles after its deadline. ``ukv_lock``
+  applies the deadline again before a CAS is sent.
 - The payload RAMs hold one message per context. A second verdict or lock
   event for a context before the first is picked would overwrite it. The
   checker asserts that a context has one command out and one pending event at
@@ -706,6 +789,12 @@ Note these points when you test it:
   PUT's first acquire; acquires after a restart belong to the same entry), of
   which there is one at most, and the error restarts, which may not exceed
   ``ERROR_BUDGET`` and must match ``err_count``.
+- The checker keeps its own deadline per request and asserts that every lock
+  command carries it, that no decision past it sends a read (admission aside)
+  or ``LK_ACQUIRE``, that a late decision ends the request, and that a
+  request sends nothing after its lifetime ERROR. ``c_lifetime`` covers an
+  answer at the limit. It also asserts that ``VD_RETRY`` and ``VD_BUSY``
+  never arrive under a held lock.
 - ``PUT_EN`` = 0 leaves the PUT flag and new lines out of the admission RAM
   and ties them to zero in ``ukv_ctx_decide``, so the PUT branches fold
   away. ``TABLES`` = 1 keeps one table descriptor and names table 0 in every
