@@ -15,6 +15,10 @@ DETECT_SLACK = 4
 LEASE_GUARD = 64
 # The engine acts on a timeout up to this many cycles after it expires
 TIMEOUT_ACTION = 260
+# The engine admits a request within this many cycles of the last beat of its frame
+ADMIT_SLACK = 100
+# A GET's response leaves within this many cycles of its last verdict
+RESPONSE_SLACK = 500
 
 
 @dataclass
@@ -33,15 +37,21 @@ class RegisterMirror:
         self.resets = {k.REG_ERROR_BUDGET: k.ERROR_BUDGET_RESET, k.REG_BACKOFF_BASE: k.BACKOFF_BASE_RESET,
                        k.REG_BACKOFF_MAX: k.BACKOFF_MAX_RESET, k.REG_LEASE: k.LEASE_RESET,
                        k.REG_CPL_TIMEOUT: k.CPL_TIMEOUT_RESET, k.REG_MSI_CTRL: 0, k.REG_MSI_DATA: 0,
-                       k.REG_MSI_ADDR_LO: 0, k.REG_MSI_ADDR_HI: 0}
+                       k.REG_MSI_ADDR_LO: 0, k.REG_MSI_ADDR_HI: 0, k.REG_RETRY_BUDGET: k.RETRY_BUDGET_RESET,
+                       k.REG_LIFETIME: k.LIFETIME_RESET, k.REG_QUARANTINE_MAX: k.QUARANTINE_MAX_RESET}
         self.masks = {k.REG_ERROR_BUDGET: 0x7, k.REG_BACKOFF_BASE: 0xFFFF, k.REG_BACKOFF_MAX: 0xF,
-                      k.REG_MSI_CTRL: 0x1, k.REG_MSI_ADDR_LO: 0xFFFFFFFC}
+                      k.REG_MSI_CTRL: 0x1, k.REG_MSI_ADDR_LO: 0xFFFFFFFC, k.REG_RETRY_BUDGET: 0x7,
+                      k.REG_QUARANTINE_MAX: 0xFF}
+        # A write of 0 stores 1 in these
+        self.at_least_one = {k.REG_RETRY_BUDGET, k.REG_QUARANTINE_MAX}
         self.writes = {}
         self.reset_times = [0]
 
     def write(self, time, offset, value):
-        self.writes.setdefault(offset, []).append(RegisterWrite(time, offset, value & self.masks.get(offset,
-                                                                                                   0xFFFFFFFF)))
+        value &= self.masks.get(offset, 0xFFFFFFFF)
+        if offset in self.at_least_one and value == 0:
+            value = 1
+        self.writes.setdefault(offset, []).append(RegisterWrite(time, offset, value))
 
     def reset(self, time):
         self.reset_times.append(time)
@@ -67,6 +77,12 @@ class ErrorModel:
     request answers ERROR once its attempts with a failed read exceed the
     error budget, or when the lease has expired before a failed read under
     the lock could be sent again.
+
+    A request answered ERROR past its lifetime limit is a lifetime expiry
+    when no failed read decided it, and a GET answered otherwise well past
+    its limit is wrong. Refused reads cannot be seen, so while a table may
+    have held QUARANTINE_MAX quarantined slots its requests may answer ERROR
+    with restarts left.
     """
 
     def __init__(self, tb):
@@ -76,6 +92,9 @@ class ErrorModel:
         self.clears = []
         self.epoch_start = 0
         self.stale_base = 0
+        self.table_of_addr = {}
+        self.index = {}
+        self.index_size = None
 
     # inputs
     def register_written(self, time, offset, value):
@@ -117,8 +136,25 @@ class ErrorModel:
         return (record.fate == "serve" and record.accepted is not None and record.accepted <= time
                 and (record.answered is None or record.answered >= time))
 
+    def _by_address(self):
+        """Records by bucket address and by object line, rebuilt when the records or the table entries change."""
+        size = (len(self.tb.model.records), sum(len(image.entries) for image in self.tb.tables.values()))
+        if size != self.index_size:
+            index = {}
+            for record in self.tb.model.records.values():
+                bucket, entry = self._footprint(record)
+                if bucket is None:
+                    continue
+                index.setdefault(bucket, []).append(record)
+                if entry is not None:
+                    for line in range(entry.lines):
+                        index.setdefault(entry.addr + LINE * line, []).append(record)
+            self.index, self.index_size = index, size
+        return self.index
+
     def owners(self, failure):
-        return [r for r in self.tb.model.records.values()
+        near = self._by_address().get(failure.addr & ~(LINE - 1), [])
+        return [r for r in near
                 if self._open(r, failure.sent) and self._open(r, failure.detected) and self._touches(r, failure)]
 
     def candidates(self, record):
@@ -174,10 +210,33 @@ class ErrorModel:
         return None
 
     def verdict(self, record, now):
-        """'error', 'recover' or None when either status may follow."""
+        """Outcome the model requires of an answered request.
+
+        'error' and 'expired' require ERROR, 'recover' forbids it, 'lifetime'
+        accepts an ERROR past the lifetime limit, 'refused' also accepts ERROR,
+        and None leaves the status to the other checks.
+        """
+        verdict = self._read_verdict(record, now)
+        record.lifetime = False
+        window = self.lifetime_window(record)
+        response = record.response
+        if window is None or response is None:
+            return verdict
+        earliest, latest = window
+        if response.status == self.k.ST_ERROR and now >= earliest:
+            own, unsure = self.failures_of(record, now)
+            alone = not own and not unsure and verdict is None
+            record.lifetime = True if verdict == "recover" or alone else None
+            return "lifetime"
+        if response.status != self.k.ST_ERROR and record.request.opcode == OP_GET and now > latest + RESPONSE_SLACK:
+            return "expired"
+        return verdict
+
+    def _read_verdict(self, record, now):
         own, unsure = self.failures_of(record, now)
+        refused = self.refusals_possible(record, now)
         if unsure or not own:
-            return None
+            return "refused" if refused else None
         if any(f.kind == "cas" for f in own):
             return "error"
         groups = self.attempts(own)
@@ -193,7 +252,74 @@ class ErrorModel:
                     return None
                 if expired:
                     return "error"
-        return "recover"
+        return "refused" if refused else "recover"
+
+    # request lifetime
+    def lifetime_window(self, record):
+        """Earliest and latest cycle at which the lifetime limit of a request passes."""
+        if record.accepted is None:
+            return None
+        limit = self.regs.at(self.k.REG_LIFETIME, record.accepted)
+        last_beat = record.sent if record.sent is not None else record.accepted
+        return record.accepted + limit, last_beat + limit + ADMIT_SLACK
+
+    def _lifetime_events(self, now):
+        """Error log entries of the lifetime expiries answered by now, with the window each falls in."""
+        events = []
+        for record in self.tb.model.records.values():
+            if getattr(record, "lifetime", False) is False or record.answered is None:
+                continue
+            if not self.epoch_start <= record.answered <= now:
+                continue
+            _, entry = self._footprint(record)
+            addresses = {0, entry.addr} if entry is not None else {0}
+            earliest, _ = self.lifetime_window(record)
+            events.append({"start": min(earliest, record.answered), "end": record.answered,
+                           "code": {self.k.ERR_LIFETIME}, "addr": addresses, "info": {0},
+                           "certain": record.lifetime is True})
+        return events
+
+    # quarantine bound
+    def _quarantines(self, failure):
+        codes = (self.k.ERR_CPL_MALFORMED, self.k.ERR_CPL_TIMEOUT)
+        return failure.kind != "cas" and (failure.malformed or failure.code in codes)
+
+    def _table_of(self, addr):
+        tables = self.table_of_addr
+        if addr not in tables:
+            tables[addr] = None
+            for table_id, image in self.tb.tables.items():
+                if image.base <= addr < image.base + (LINE << image.geom) or \
+                        any(e.addr <= addr < e.addr + e.lines * LINE for e in image.entries.values()):
+                    tables[addr] = table_id
+                    break
+        return tables[addr]
+
+    def refusals_possible(self, record, now=None):
+        """True when the request's table may have reached QUARANTINE_MAX quarantined read slots while it was
+        open. A slot is counted from the failure that quarantined it for twice the timeout."""
+        if record.accepted is None:
+            return False
+        bound = self.regs.at(self.k.REG_QUARANTINE_MAX, record.accepted)
+        quarantined = [f for f in self.failures() if self._quarantines(f)]
+        if len(quarantined) < bound:
+            return False
+        timeout = self.regs.at(self.k.REG_CPL_TIMEOUT, record.accepted)
+        end = record.answered if record.answered is not None else now if now is not None else self.tb.now
+        near = [f for f in quarantined if record.accepted - 2 * timeout <= f.detected <= end]
+        if len(near) < bound:
+            return False
+        return sum(1 for f in near if self._table_of(f.addr) == record.request.table) >= bound
+
+    def _refusals_anywhere(self, now):
+        """True when some table may have reached its quarantine bound by now."""
+        quarantined = sorted(f.detected for f in self.failures(now) if self._quarantines(f))
+        bound = self.regs.at(self.k.REG_QUARANTINE_MAX, now)
+        timeout = self.regs.at(self.k.REG_CPL_TIMEOUT, now)
+        for index in range(len(quarantined) - bound + 1):
+            if quarantined[index + bound - 1] - quarantined[index] <= 2 * timeout:
+                return True
+        return False
 
     def busy_after_restart(self, record):
         """True when an error restart on the locked path may have fallen due after the lease expired."""
@@ -229,14 +355,33 @@ class ErrorModel:
             elif failure.code in (k.ERR_CPL_TIMEOUT, k.ERR_CAS_TIMEOUT):
                 names["STAT_CPL_TIMEOUT"] += 1
         names["STAT_CPL_STALE"] = self.tb.fabric.stale - self.stale_base
+        names["STAT_LIFETIME_EXPIRED"] = 0
+        if not self._refusals_anywhere(now):
+            names["STAT_READ_REFUSED"] = 0
         for record in self.tb.model.records.values():
             if record.response is None or record.answered is None or record.answered < self.epoch_start:
+                continue
+            lifetime = getattr(record, "lifetime", False)
+            if lifetime is None:
+                names["STAT_LIFETIME_EXPIRED"] = None
+            elif lifetime and names["STAT_LIFETIME_EXPIRED"] is not None:
+                names["STAT_LIFETIME_EXPIRED"] += 1
+            # A request that answers ERROR at its lifetime limit counts in neither
+            if lifetime is not False:
+                if lifetime is None and names["STAT_ERR_FAILED"] is not None:
+                    names["STAT_ERR_RECOVERED"] = names["STAT_ERR_FAILED"] = None
+                continue
+            if names["STAT_ERR_FAILED"] is None:
+                continue
+            # A refused read cannot be seen, so the cause of such an ERROR is unknown
+            if record.response.status == k.ST_ERROR and self.refusals_possible(record):
+                names["STAT_ERR_RECOVERED"] = names["STAT_ERR_FAILED"] = None
                 continue
             own, unsure = self.failures_of(record, record.answered)
             reads = [f for f in own if f.kind != "cas"]
             if unsure:
                 names["STAT_ERR_RECOVERED"] = names["STAT_ERR_FAILED"] = None
-                break
+                continue
             # A request that answers ERROR because of its CAS counts in neither
             if not reads or len(reads) < len(own) and record.response.status == k.ST_ERROR:
                 continue
@@ -246,30 +391,44 @@ class ErrorModel:
 
     # error log and MSI
     def expected_log(self, now):
-        """Error log registers and the MSI writes due, from failures and ERR_STATUS clears."""
-        events = [(f.detected, 1, f) for f in self.failures(now)]
-        events += [(time, 0, value) for time, value in self.clears if time <= now]
-        events.sort(key=lambda e: (e[0], e[1]))
+        """Error log registers and the MSI writes due, from failures, lifetime expiries and ERR_STATUS clears.
+
+        A lifetime expiry is logged at some cycle between its limit and its answer, so while another entry
+        falls in that window either may be captured, and the captured fields are given as sets of values.
+        """
+        events = [{"start": f.detected, "end": f.detected, "code": {f.code}, "addr": {f.addr}, "info": {f.info},
+                   "certain": True} for f in self.failures(now)]
+        events += self._lifetime_events(now)
+        events += [{"start": time, "end": time, "clear": value} for time, value in self.clears if time <= now]
+        events.sort(key=lambda e: (e["start"], "clear" not in e))
         valid = overflow = False
         captured = None
         count = 0
+        certain = True
         msis = []
-        for time, kind, item in events:
-            if kind == 0:
-                valid = valid and not item & 1
-                overflow = overflow and not item & 2
+        for index, event in enumerate(events):
+            if "clear" in event:
+                valid = valid and not event["clear"] & 1
+                overflow = overflow and not event["clear"] & 2
                 continue
             count += 1
+            certain = certain and event["certain"]
             if valid:
                 overflow = True
                 continue
             valid = True
-            captured = item
-            if self.regs.at(self.k.REG_MSI_CTRL, time) & 1:
-                msis.append((time, self.regs.at(self.k.REG_MSI_DATA, time)))
-        log = {"ERR_STATUS": int(valid) | int(overflow) << 1, "ERR_COUNT": count}
+            rivals = [event] + [e for e in events[index + 1:] if "clear" not in e and e["start"] <= event["end"]
+                                and (e["end"] > e["start"] or event["end"] > event["start"])]
+            captured = {name: set().union(*(e[name] for e in rivals)) for name in ("code", "addr", "info")}
+            if self.regs.at(self.k.REG_MSI_CTRL, event["start"]) & 1:
+                msis.append((event["start"], self.regs.at(self.k.REG_MSI_DATA, event["start"])))
+        log = {"ERR_STATUS": int(valid) | int(overflow) << 1}
+        if certain:
+            log["ERR_COUNT"] = count
         if captured is not None:
-            log.update(ERR_CODE=captured.code, ERR_ADDR=captured.addr, ERR_INFO=captured.info)
+            for name, field in (("ERR_CODE", "code"), ("ERR_ADDR", "addr"), ("ERR_INFO", "info")):
+                values = captured[field]
+                log[name] = next(iter(values)) if len(values) == 1 else frozenset(values)
         return log, msis
 
     # restart points
@@ -280,6 +439,9 @@ class ErrorModel:
                 continue
             own, unsure = self.failures_of(record, record.answered)
             if unsure or not own or not self._alone(record):
+                continue
+            # A lifetime limit or a refused read cuts the restarts short where no read shows it
+            if getattr(record, "lifetime", False) is not False or self.refusals_possible(record):
                 continue
             problems += self._check_restarts(record, own)
         return problems

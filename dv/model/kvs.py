@@ -5,8 +5,9 @@ import struct
 from dataclasses import dataclass, field
 
 from dv.common import pkg
+from dv.common.crc32c import key_hash
 from dv.common.frames import OP_GET, OP_PUT, ip_to_int, mac_to_bytes
-from dv.common.hostmem import decode_object, lines_for, put_image
+from dv.common.hostmem import LINE, decode_object, lines_for, put_image
 
 MIN_REQUEST = 90
 VALUE_MAX = 472
@@ -125,6 +126,7 @@ class Record:
     allowed: set = None
     expect: dict = None
     verdict: str = None
+    lifetime: object = False
 
 
 class KvsModel:
@@ -212,6 +214,11 @@ class KvsModel:
             if status != k.ST_ERROR:
                 problems.append(f"{where}: status {status}, expected ERROR because a failed read left it no "
                                 f"error restart, or its CAS failed")
+        elif record.verdict == "expired":
+            problems.append(f"{where}: status {status} {now - record.accepted} cycles after its first beat, "
+                            f"expected ERROR because its lifetime limit had passed")
+        elif record.verdict == "lifetime":
+            pass
         elif request.opcode == OP_GET:
             problems += self._check_get(record, where)
         else:
@@ -223,6 +230,9 @@ class KvsModel:
 
     def _allowed(self, record, status):
         if record.expect and record.expect.get("status") == status:
+            return True
+        # A refused read is recovered like a failed read that nobody saw
+        if status == self.k.ST_ERROR and record.verdict == "refused":
             return True
         if status == self.k.ST_BUSY and self.busy_after_restart is not None and self.busy_after_restart(record):
             return True
@@ -295,13 +305,57 @@ class KvsModel:
         if status == k.ST_NOT_FOUND:
             if entry is None:
                 return []
+            bucket = self.tables[request.table].bucket_addr(request.key)
+            if any(not self._candidates(state, time, request.key)
+                   for time, state in self.bucket_states(bucket, record.accepted, record.answered)):
+                return []
+            return [f"{where}: NOT_FOUND although every state of bucket {bucket:#x} in "
+                    f"[{record.accepted}, {record.answered}] links a candidate whose key matches"]
+        if status == k.ST_BUSY and entry is not None:
+            # A matching object that is not live is a failed attempt, and BUSY follows the retry budget
             history = self.mem.history[entry.addr]
             if any(not decode_object(s)["live"] for s in history.between(record.accepted, record.answered)):
                 return []
-            return [f"{where}: NOT_FOUND for a key present throughout"]
         if self._allowed(record, status):
             return []
         return [f"{where}: status {status} not expected"]
+
+    def bucket_states(self, bucket, start, end):
+        """(cycle, bytes) of every state the bucket held at some instant in [start, end], from the store log."""
+        state = bytearray(LINE)
+        states = [(0, bytes(state))]
+        for time, addr, data, _ in self.mem.write_log:
+            if addr >= bucket + LINE or addr + len(data) <= bucket:
+                continue
+            low, high = max(addr, bucket), min(addr + len(data), bucket + LINE)
+            state[low - bucket:high - bucket] = data[low - addr:high - addr]
+            if time == states[-1][0]:
+                states[-1] = (time, bytes(state))
+            else:
+                states.append((time, bytes(state)))
+        held = [item for item in states if item[0] <= start][-1:]
+        return held + [item for item in states if start < item[0] <= end]
+
+    def _candidates(self, bucket_state, time, key):
+        """Slots of a bucket state whose signature and size make a candidate and whose object holds the key."""
+        signature = key_hash(key) >> 16
+        found = []
+        for slot in struct.unpack("<8Q", bucket_state):
+            size = slot >> 16 & 0xF
+            if slot & 0xFFFF != signature or not 1 <= size <= 8:
+                continue
+            addr = (slot >> 20) << 6
+            history = self.mem.history.get(addr)
+            if history is not None:
+                header = history.at(time)
+            elif self.mem.contains(addr, LINE):
+                header = self.mem.load(addr, LINE)
+            else:
+                continue
+            obj = decode_object(header)
+            if obj["key_len"] == len(key) and obj["key"] == key:
+                found.append(addr)
+        return found
 
     def final_checks(self, now):
         """Deferred PUT checks and one response for every request."""

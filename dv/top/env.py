@@ -763,7 +763,10 @@ class Testbench:
                 seen["ERR_ADDR"] = await self.read_reg(k.REG_ERR_ADDR_LO) | await self.read_reg(k.REG_ERR_ADDR_HI) << 32
                 seen["ERR_INFO"] = await self.read_reg(k.REG_ERR_INFO)
             for name, value in expected_log.items():
-                if seen[name] != value:
+                if isinstance(value, frozenset):
+                    if seen[name] not in value:
+                        problems.append(f"{name} {seen[name]:#x}, expected one of {sorted(hex(v) for v in value)}")
+                elif seen[name] != value:
                     problems.append(f"{name} {seen[name]:#x}, expected {value:#x}")
         if msi:
             sent = [(time, struct.unpack("<I", tlp.payload[:4])[0]) for time, tlp in self.checker.msi]

@@ -393,3 +393,96 @@ def test_queued_chunk_leaving_after_the_failure_is_no_restart():
     tb.fabric.sent.sort(key=lambda t: t.time)
     problems = errors.restart_problems()
     assert len(problems) == 1 and "expected the object read" in problems[0]
+
+
+def test_put_not_found_needs_a_bucket_without_the_key():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    entry = image.insert(b"alpha", b"one", version=4)
+    record = _submit(model, 2, b"alpha", b"two", at=0)
+    clock.now = 10
+    mem.store(entry.addr + 5, b"\x00")
+    _respond(model, record, clock, k.ST_NOT_FOUND, at=20)
+    assert model.problems and "links a candidate" in model.problems[-1]
+    model.problems.clear()
+    record = _submit(model, 2, b"alpha", b"two", at=30)
+    clock.now = 40
+    mem.store(entry.bucket_addr + 8 * entry.slot, bytes(8))
+    _respond(model, record, clock, k.ST_NOT_FOUND, at=50)
+    assert model.problems == []
+    assert not model._candidates(model.bucket_states(entry.bucket_addr, 45, 45)[0][1], 45, b"alpha")
+
+
+def test_put_busy_on_a_linked_object_that_is_not_live():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    live = image.insert(b"alpha", b"one", version=4)
+    dead = image.insert(b"beta", b"one", version=4, live=False)
+    _respond(model, _submit(model, 2, b"beta", b"two", at=0), clock, k.ST_BUSY, at=10)
+    assert model.problems == []
+    _respond(model, _submit(model, 2, b"alpha", b"two", at=0), clock, k.ST_BUSY, at=20)
+    assert model.problems and "not expected" in model.problems[-1]
+    del live, dead
+
+
+def test_lifetime_expiry_verdict_counters_and_log():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", b"one", version=4)
+    errors.register_written(0, k.REG_LIFETIME, 1000)
+    early = _submit(tb.model, 2, b"alpha", b"two", at=0)
+    _respond(tb.model, early, clock, k.ST_ERROR, at=500)
+    assert tb.model.problems and "not expected" in tb.model.problems[-1]
+    tb.model.problems.clear()
+    late = _submit(tb.model, 2, b"alpha", b"two", at=0)
+    _respond(tb.model, late, clock, k.ST_ERROR, at=1200)
+    assert tb.model.problems == [] and late.verdict == "lifetime" and late.lifetime is True
+    assert errors.expected_counters(1300)["STAT_LIFETIME_EXPIRED"] == 1
+    log, msis = errors.expected_log(1300)
+    assert log["ERR_CODE"] == k.ERR_LIFETIME and log["ERR_ADDR"] == frozenset({0, entry.addr})
+    assert log["ERR_INFO"] == 0 and log["ERR_COUNT"] == 1 and msis == []
+    slow = _submit(tb.model, 1, b"alpha", at=2000)
+    slow.sent = 2000
+    _respond(tb.model, slow, clock, k.ST_OK, b"one", 4, at=4000)
+    assert tb.model.problems and "lifetime limit" in tb.model.problems[-1]
+
+
+def test_lifetime_window_overlaps_a_failed_read():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", b"one", version=4)
+    other = image.insert(b"gamma", b"one", version=4)
+    errors.register_written(0, k.REG_LIFETIME, 1000)
+    record = _submit(tb.model, 2, b"alpha", b"two", at=0)
+    _respond(tb.model, record, clock, k.ST_ERROR, at=1500)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, other.addr, "object", 1100, 1200, tag=0x1AB))
+    log, _ = errors.expected_log(2000)
+    assert log["ERR_CODE"] == frozenset({k.ERR_LIFETIME, k.ERR_CPL_STATUS}) and log["ERR_COUNT"] == 2
+    assert log["ERR_ADDR"] == frozenset({0, entry.addr, other.addr})
+
+
+def test_register_mirror_stores_one_for_zero():
+    from dv.model.errors import RegisterMirror
+    k = pkg.load()
+    mirror = RegisterMirror()
+    assert mirror.at(k.REG_LIFETIME, 5) == k.LIFETIME_RESET and mirror.at(k.REG_QUARANTINE_MAX, 5) == 32
+    mirror.write(10, k.REG_RETRY_BUDGET, 0)
+    mirror.write(10, k.REG_QUARANTINE_MAX, 0x100)
+    assert mirror.at(k.REG_RETRY_BUDGET, 20) == 1 and mirror.at(k.REG_QUARANTINE_MAX, 20) == 1
+
+
+def test_refusals_possible_at_the_quarantine_bound():
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    entry = image.insert(b"alpha", b"one", version=4)
+    errors.register_written(0, k.REG_QUARANTINE_MAX, 2)
+    errors.register_written(0, k.REG_CPL_TIMEOUT, 1000)
+    record = _submit(tb.model, 1, b"alpha", at=100)
+    tb.fabric.failures.append(_failure(k.ERR_CPL_MALFORMED, entry.bucket_addr, "bucket", 110, 500, tag=0x101))
+    assert errors.verdict(record, 2000) == "recover"
+    assert errors.expected_counters(2000)["STAT_READ_REFUSED"] == 0
+    tb.fabric.failures.append(_failure(k.ERR_CPL_MALFORMED, entry.bucket_addr, "bucket", 600, 900, tag=0x102))
+    assert errors.verdict(record, 2000) == "refused"
+    assert "STAT_READ_REFUSED" not in errors.expected_counters(2000)
+    _respond(tb.model, record, clock, k.ST_ERROR, at=2000)
+    assert tb.model.problems == []
