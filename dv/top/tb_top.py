@@ -139,7 +139,8 @@ class MmioRegisters(UkvBase):
                   k.REG_UDP_PORT: k.UDP_PORT_RESET, k.REG_CPL_TIMEOUT: k.CPL_TIMEOUT_RESET, k.REG_LEASE: k.LEASE_RESET,
                   k.REG_BACKOFF_BASE: k.BACKOFF_BASE_RESET, k.REG_BACKOFF_MAX: k.BACKOFF_MAX_RESET,
                   k.REG_RETRY_BUDGET: k.RETRY_BUDGET_RESET, k.REG_ERROR_BUDGET: k.ERROR_BUDGET_RESET, k.REG_MAC_LO: 0, k.REG_MAC_HI: 0, k.REG_IP_ADDR: 0,
-                  k.REG_ERR_STATUS: 0, k.REG_ERR_COUNT: 0, k.REG_MSI_CTRL: 0}
+                  k.REG_ERR_STATUS: 0, k.REG_ERR_COUNT: 0, k.REG_MSI_CTRL: 0, k.REG_LIFETIME: k.LIFETIME_RESET,
+                  k.REG_QUARANTINE_MAX: k.QUARANTINE_MAX_RESET}
         for table in range(8):
             base = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table
             for field in ("BASE_LO", "BASE_HI", "GEOMETRY", "REQ_ID", "CTRL", "INFLIGHT"):
@@ -158,6 +159,8 @@ class MmioRegisters(UkvBase):
                   (k.REG_CPL_TIMEOUT, 0x89ABCDEF, 0x89ABCDEF), (k.REG_LEASE, 0x1234, 0x1234),
                   (k.REG_BACKOFF_BASE, 0xFFFF0040, 0x0040), (k.REG_BACKOFF_MAX, 0xFF, 0xF),
                   (k.REG_RETRY_BUDGET, 0xFF, 0x7), (k.REG_ERROR_BUDGET, 0xFF, 0x7), (k.REG_ERROR_BUDGET, 0, 0),
+                  (k.REG_RETRY_BUDGET, 0, 1), (k.REG_LIFETIME, 0xFEDCBA98, 0xFEDCBA98),
+                  (k.REG_QUARANTINE_MAX, 0x1FF, 0xFF), (k.REG_QUARANTINE_MAX, 0, 1),
                   (k.REG_MSI_ADDR_LO, 0x11223347, 0x11223344),
                   (k.REG_MSI_ADDR_HI, 0x55667788, 0x55667788), (k.REG_MSI_DATA, 0xCAFEF00D, 0xCAFEF00D),
                   (k.REG_TABLE_BASE + k.REG_TBL_BASE_LO, 0x12345678, 0x12345640),
@@ -381,11 +384,11 @@ class PutThenGet(UkvBase):
         put(tb, entry.key, second, expect={"status": k.ST_OK, "version": (old["version"] + 4) & 0xFFFFFFFF})
         get(tb, entry.key, expect={"status": k.ST_OK, "value": second, "version": (old["version"] + 4) & 0xFFFFFFFF})
         expectations.append((entry, second, (old["version"] + 4) & 0xFFFFFFFF))
-        # too large, missing, not live
+        # too large, missing, and linked but not live, which fails every attempt
         small = entries[19]
         put(tb, small.key, bytes(64 * small.lines - 39), expect={"status": k.ST_TOO_LARGE})
         put(tb, make_key(900), b"new", expect={"status": k.ST_NOT_FOUND})
-        put(tb, dead.key, b"new", expect={"status": k.ST_NOT_FOUND})
+        put(tb, dead.key, b"new", expect={"status": k.ST_BUSY})
         await tb.drain()
         for entry, value, version in expectations:
             written = lines_for(len(value))

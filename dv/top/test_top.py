@@ -105,7 +105,7 @@ def in_build(build):
     return mark
 
 
-def run_cocotb(test_name, seed=1, build="sim"):
+def run_cocotb(test_name, seed=1, build="sim", module="dv.top.tb_top"):
     runner, build_dir, parameters = _build(build, BUILDS[build])
     build_env = ",".join(f"{key}={value}" for key, value in parameters.items())
     results = build_dir / f"results_{test_name}.xml"
@@ -114,7 +114,7 @@ def run_cocotb(test_name, seed=1, build="sim"):
         results.unlink()
     started = time.time()
     try:
-        runner.test(hdl_toplevel="ukv_top_tb", test_module="dv.top.tb_top", testcase=test_name,
+        runner.test(hdl_toplevel="ukv_top_tb", test_module=module, testcase=test_name,
                     build_dir=str(build_dir), test_dir=str(ROOT), seed=seed, results_xml=str(results),
                     plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
                     extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT)] + sys.path), "UKV_BUILD": build_env},
@@ -396,3 +396,46 @@ def test_onetable_mmio_registers():
 @in_build("sim_onetable")
 def test_onetable_absent_tables():
     run_cocotb("OneTableAbsent", seed=77, build="sim_onetable")
+
+
+FEATURES = "dv.top.tb_features"
+
+
+def test_lifetime_credits_withheld():
+    run_cocotb("LifetimeCreditsWithheld", seed=91, module=FEATURES)
+
+
+def test_lifetime_lock_held_before_image():
+    run_cocotb("LifetimeLockHeldBeforeImage", seed=92, module=FEATURES)
+
+
+def test_quarantine_bound():
+    run_cocotb("QuarantineBound", seed=93, module=FEATURES)
+
+
+def test_put_moved_key():
+    run_cocotb("PutMovedKey", seed=94, module=FEATURES)
+
+
+def test_put_deleted_key():
+    run_cocotb("PutDeletedKey", seed=95, module=FEATURES)
+
+
+def test_locked_get_handoff():
+    run_cocotb("LockedGetHandoffClean", seed=96, module=FEATURES)
+
+
+def test_locked_get_handoff_writer():
+    run_cocotb("LockedGetHandoffWriter", seed=97, module=FEATURES)
+
+
+def test_locked_restart_bucket_error():
+    run_cocotb("LockedRestartBucketError", seed=98, module=FEATURES)
+
+
+def test_locked_restart_line_error():
+    run_cocotb("LockedRestartLineError", seed=99, module=FEATURES)
+
+
+def test_odd_first_version_no_reread():
+    run_cocotb("OddFirstVersionNoReread", seed=100, module=FEATURES)
