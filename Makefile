@@ -8,7 +8,7 @@ LINT_WAIVERS := rtl/lint/verilator.vlt
 PYTEST := $(PYTHON) -m pytest -p no:cacheprovider
 export PYTHONPATH := $(CURDIR)/dv:$(PYTHONPATH)
 
-.PHONY: ci lint lint-verilator lint-slang test test-unit test-top tables elab model formal formal-faults synth pnr clean
+.PHONY: ci lint lint-verilator lint-slang test test-unit test-top targets tables elab model formal formal-faults synth pnr clean
 
 # Run what CI runs
 ci: lint elab test coverage formal mutants
@@ -44,6 +44,10 @@ test-unit: tables
 
 test-top: tables
 	$(PYTEST) -q -rxXf dv/top
+
+# Contention over seeds and the intake measurement, outside CI
+targets: tables
+	UKV_TARGETS=1 $(PYTEST) -q -rxXf dv/top/test_targets.py
 
 # Protocol models, outside CI
 include model/model.mk
