@@ -214,19 +214,19 @@ specification as it then stood.
        CAS long after the object was unlinked, past the lifetime that host
        rule 5 makes software wait.
      - High
-     - The lifetime bound in host rule 5 now counts error restarts and names
-       the waits that no timeout bounds. An age limit on requests is not
-       built (see the README's known issues).
-     - Not covered
+     - The lifetime bound in host rule 5 now counts error restarts, and the
+       ``LIFETIME`` register limits the age of every request (see KI-1).
+     - Top-level ``test_lifetime_credits_withheld`` and
+       ``test_lifetime_lock_held_before_image``
    * - RR-3
      - A PUT's first-line read fails, and the object is moved during the
        backoff. The restart rereads the old object, finds it not live and
        answers NOT_FOUND although the key was live throughout.
      - High
      - A PUT's error restart goes back to the bucket read. A not-live match
-       found by a PUT before its lock, without an error, still answers
-       NOT_FOUND (see the README's known issues).
-     - Top-level ``test_transient_error_put_line0``
+       found by a PUT before its lock is a failed attempt (see KI-3).
+     - Top-level ``test_transient_error_put_line0`` and
+       ``test_put_moved_key``
    * - RR-4
      - A completion that arrives more than two timeouts after its read was
        sent can match a later read of the same slot and generation.
@@ -248,7 +248,8 @@ specification as it then stood.
      - Medium
      - Such a read restarts at the same candidate's first line, and a restart
        that falls due after the lease answers BUSY at its CAS.
-     - Not covered by a directed test
+     - Top-level ``test_locked_restart_bucket_error`` and
+       ``test_locked_restart_line_error``
    * - RR-7
      - A PUT recovers from a failed read and then its CAS times out. The
        counters could count it as a failed recovery or not at all.
@@ -261,8 +262,9 @@ specification as it then stood.
        malformed, quarantined slots fill the 256 read tags and stall every
        table.
      - Medium
-     - None yet (see the README's known issues).
-     - Not covered
+     - ``QUARANTINE_MAX`` bounds the quarantined slots of one table (see
+       KI-2).
+     - Top-level ``test_quarantine_bound``
    * - RR-9
      - The answer-time bound of a host read among writes did not say which
        cycles count, so a correct design could fail it while the link core
@@ -272,3 +274,74 @@ specification as it then stood.
        ``pcie_tx_ready`` low and holds for each of eight reads back to back.
      - Top-level ``test_host_read_among_writes`` and
        ``test_host_reads_back_to_back``
+
+The cases below stayed in the known issues of the design after the reviews.
+Each fix is now in the specification.
+
+.. list-table:: Cases from the known issues
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - KI-1
+     - A request waits for transmit credits or behind a conflict owner for
+       longer than host rule 5 allows for, because no register bounds either
+       wait. Host software reuses the object's memory, and the late CAS or
+       image write of the request lands in the object of another key.
+     - High
+     - The ``LIFETIME`` register limits each request from its admission.
+       Past its limit a request starts no CAS or image write, discards a CAS
+       that waits for credits, releases a held lock with v+2 and answers
+       ERROR. The expiry is logged and counted in ``LIFETIME_EXPIRED``, and
+       the waiters of the request are served.
+     - Top-level ``test_lifetime_credits_withheld`` and
+       ``test_lifetime_lock_held_before_image``
+   * - KI-2
+     - With a large error budget and every completion of one table
+       malformed, quarantined slots fill the 256 read tags and stall the
+       other tables for a timeout period (RR-8).
+     - Medium
+     - ``QUARANTINE_MAX`` bounds the quarantined read slots of one table.
+       Further reads of that table are refused, counted in
+       ``READ_REFUSED`` and recovered as failed reads. A slot quarantined by
+       a malformed completion stays out of use for one timeout from that
+       completion.
+     - Top-level ``test_quarantine_bound``
+   * - KI-3
+     - Host software moves a key under host rule 6 while a PUT reads the old
+       object. The PUT finds line 0 not live and answers NOT_FOUND, although
+       the key was live at its new address throughout.
+     - High
+     - A matching object that is not live is a failed attempt of the PUT.
+       The PUT reads the bucket again after the backoff, answers BUSY after
+       ``RETRY_BUDGET`` failed attempts, and answers NOT_FOUND only from a
+       bucket read that has no candidate whose key matches.
+     - Top-level ``test_put_moved_key``, ``test_put_deleted_key`` and
+       ``test_put_then_get``
+   * - KI-4
+     - Locked GETs on one hot key wait in its conflict chain, and each first
+       CAS compares a version seen before the GET queued. That CAS fails
+       against the owner's release, so every waiter costs another round
+       trip, and fewer GETs are taken from the MAC under contention.
+     - Medium
+     - A locked GET woken by the final release of its owner on the same
+       object sends its first CAS with the version that release wrote.
+     - Top-level ``test_locked_get_handoff`` and
+       ``test_locked_get_handoff_writer``. ``ContentionIntake`` of
+       ``make targets`` measures the intake rate
+   * - KI-5
+     - A read fails between a restart release and the next CAS of the
+       locked path (RR-6), or a GET's first version is odd. Neither case had
+       a directed test, and the specification listed a version re-read that
+       the engine does not send after an odd first version.
+     - Medium
+     - The specification leaves out the re-read after an odd first version
+       that no read-only lock record excuses. Directed tests cover both
+       cases.
+     - Top-level ``test_locked_restart_bucket_error``,
+       ``test_locked_restart_line_error`` and
+       ``test_odd_first_version_no_reread``

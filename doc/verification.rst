@@ -29,6 +29,13 @@ pytest from the repository root, for example::
 
     PYTHONPATH=dv python3 -m pytest -p no:cacheprovider -q dv/unit/txq
 
+``make targets`` runs the contention load of ``test_target_contention_dr8``
+on five seeds of 2,000 GETs each, with the per-GET retry bound, and the
+intake measurement ``ContentionIntake``. Its runner is
+``dv/top/test_targets.py``, which builds its own copy of the default
+configuration in ``build/top/sim_targets``, so you can run it beside the
+suite. It stays outside ``make ci``.
+
 ``make coverage`` copies the tree to ``build/coverage/tree``, builds every
 test there with line, branch and user coverage, runs the whole suite and
 merges the data of the passing runs. It prints three reports and fails when
@@ -251,6 +258,28 @@ Corner cases and targets
      - ``test_all_tags_pending_timeout``
    * - An error-status completion arrives in the middle of an object read
      - ``test_error_mid_object``
+   * - Transmit credits are withheld past the lifetime limit of a PUT and of
+       a locked GET, each with GETs and PUTs queued behind it on its key
+     - ``test_lifetime_credits_withheld``
+   * - A PUT holds its lock at its lifetime limit while the write engine
+       waits on posted credits, before its image has started
+     - ``test_lifetime_lock_held_before_image``
+   * - Every completion of one table is malformed with an error budget of 7
+       while the other tables serve GETs
+     - ``test_quarantine_bound``
+   * - Host software moves or deletes a key while a PUT reads its object, or
+       leaves the object linked but not live
+     - ``test_put_moved_key``, ``test_put_deleted_key``
+   * - Locked GETs queue behind a locked owner on one key, with and without
+       a host writer taking the lock between a release and the next CAS
+     - ``test_locked_get_handoff``, ``test_locked_get_handoff_writer``
+   * - A bucket or first-line read fails between a restart release and the
+       next CAS of the locked path
+     - ``test_locked_restart_bucket_error``,
+       ``test_locked_restart_line_error``
+   * - A GET's first version is odd, for an object of one read and one of
+       two reads
+     - ``test_odd_first_version_no_reread``
 
 .. list-table:: Targets of the requirements (figures in the README)
    :header-rows: 1
@@ -264,7 +293,9 @@ Corner cases and targets
      - ``test_target_latency_dr9``
    * - Locked-path share and retry bound under host writes
      - ``test_target_contention_dr8``, which checks the retry bound on
-       average only (see the known issues in the README)
+       average only (see the known issues in the README), and
+       ``make targets``, which checks the share and the bound of every GET
+       on five seeds of 2,000 GETs
 
 Invariants
 ~~~~~~~~~~
@@ -295,7 +326,8 @@ Design review findings
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The design review lists each finding with the test that covers it. The
-simulation tests named there are all part of ``make test``.
+simulation tests named there are part of ``make test``, except the runs of
+``make targets``.
 
 .. list-table:: Findings and tests
    :header-rows: 1
@@ -339,6 +371,21 @@ simulation tests named there are all part of ``make test``.
      - ``tb_txq.class_boundaries``, ``test_posted_starvation_and_ido``
    * - SR-6
      - ``test_host_read_after_write_burst``
+   * - KI-1
+     - ``test_lifetime_credits_withheld``,
+       ``test_lifetime_lock_held_before_image``
+   * - KI-2
+     - ``test_quarantine_bound``
+   * - KI-3
+     - ``test_put_moved_key``, ``test_put_deleted_key``,
+       ``test_put_then_get``
+   * - KI-4
+     - ``test_locked_get_handoff``, ``test_locked_get_handoff_writer``, and
+       ``ContentionIntake`` of ``make targets``
+   * - KI-5
+     - ``test_locked_restart_bucket_error``,
+       ``test_locked_restart_line_error``,
+       ``test_odd_first_version_no_reread``
 
 Protocol model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
