@@ -76,7 +76,7 @@ module ukv_lock
   lock_evt_t [  SLOTS-1:0]                  slot_evt;
   logic      [  SLOTS-1:0]                  slot_evt_load;
   logic      [  SLOTS-1:0]                  slot_err_req;
-  err_t      [  SLOTS-1:0]                  slot_err;
+  err_code_e [  SLOTS-1:0]                  slot_err_code;
   logic      [  SLOTS-1:0]                  slot_err_load;
   logic      [       31:0]                  backoff_delay;
 
@@ -261,7 +261,7 @@ module ukv_lock
     end
   end
 
-  assign txreq.valid = rst_n && tx_valid_q;
+  assign txreq.valid = tx_valid_q;
   assign txreq.sop = 1'b1;
   assign txreq.eop = 1'b1;
   assign txreq.hdr = tx_hdr_q;
@@ -416,7 +416,7 @@ module ukv_lock
     wr_cmd_q <= slot_wr_cmd[wr_pick];
   end
 
-  assign wrcmd.cmd_valid = rst_n && wr_valid_q;
+  assign wrcmd.cmd_valid = wr_valid_q;
   assign wrcmd.cmd = wr_cmd_q;
 
   // Route the write done to the slot waiting for it
@@ -455,24 +455,35 @@ module ukv_lock
     evt_q <= slot_evt[evt_pick];
   end
 
-  assign lock.evt_valid = rst_n && evt_valid_q;
+  assign lock.evt_valid = evt_valid_q;
   assign lock.evt = evt_q;
 
-  // Error reports
-  logic              err_valid_q;
-  err_t              err_q;
-  logic [SLOT_W-1:0] err_last;
-  logic [SLOT_W-1:0] err_pick;
+  // Error reports, picked into a first register and formed in a second
+  // The info word v+1 is added after the pick, so that the select carries no adder and the
+  // timeout count needs no compare at the output.
+  logic                        err_pick_valid_q;
+  err_code_e                   err_pick_code_q;
+  logic      [LINE_ADDR_W-1:0] err_pick_line_q;
+  logic      [  VERSION_W-1:0] err_pick_version_q;
+  logic                        err_valid_q;
+  err_t                        err_q;
+  logic                        err_timeout_q;
+  logic      [     SLOT_W-1:0] err_last;
+  logic      [     SLOT_W-1:0] err_pick;
 
   assign err_pick = rr_pick(slot_err_req, err_last);
   assign slot_err_load = (|slot_err_req) ? (SLOTS'(1) << err_pick) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_valid_q <= 1'b0;
-      err_last    <= '1;
+      err_pick_valid_q <= 1'b0;
+      err_valid_q      <= 1'b0;
+      err_timeout_q    <= 1'b0;
+      err_last         <= '1;
     end else begin
-      err_valid_q <= |slot_err_req;
+      err_pick_valid_q <= |slot_err_req;
+      err_valid_q      <= err_pick_valid_q;
+      err_timeout_q    <= err_pick_valid_q && (err_pick_code_q == ERR_CAS_TIMEOUT);
       if (|slot_err_req) begin
         err_last <= err_pick;
       end
@@ -480,7 +491,12 @@ module ukv_lock
   end
 
   always_ff @(posedge clk) begin
-    err_q <= slot_err[err_pick];
+    err_pick_code_q    <= slot_err_code[err_pick];
+    err_pick_line_q    <= slot_cas_line_addr[err_pick];
+    err_pick_version_q <= slot_cas_version[err_pick];
+    err_q.code         <= err_pick_code_q;
+    err_q.addr         <= ADDR_W'({err_pick_line_q, LINE_SHIFT'(0)});
+    err_q.info         <= err_pick_version_q + 1'b1;
   end
 
   // Statistics
@@ -513,18 +529,21 @@ module ukv_lock
     end
   end
 
+  // Drive every output straight from its register
+  // Each one is reset synchronously, and a gate with rst_n would put the reset input's fan-out
+  // on a path from port to port.
   always_comb begin
     evt.stat_inc = '0;
-    evt.stat_inc[STAT_CAS_ISSUED] = rst_n && stat_issued_q;
-    evt.stat_inc[STAT_CAS_FAILED] = rst_n && stat_failed_q;
-    evt.stat_inc[STAT_LEASE_EXPIRED] = rst_n && evt_valid_q && evt_busy_q;
-    evt.stat_inc[STAT_CPL_STALE] = rst_n && stat_stale_q;
-    evt.stat_inc[STAT_CPL_TIMEOUT] = rst_n && err_valid_q && (err_q.code == ERR_CAS_TIMEOUT);
-    evt.stat_inc[STAT_CPL_ERROR] = rst_n && stat_error_q;
-    evt.stat_inc[STAT_CPL_MALFORMED] = rst_n && stat_malformed_q;
+    evt.stat_inc[STAT_CAS_ISSUED] = stat_issued_q;
+    evt.stat_inc[STAT_CAS_FAILED] = stat_failed_q;
+    evt.stat_inc[STAT_LEASE_EXPIRED] = evt_busy_q;
+    evt.stat_inc[STAT_CPL_STALE] = stat_stale_q;
+    evt.stat_inc[STAT_CPL_TIMEOUT] = err_timeout_q;
+    evt.stat_inc[STAT_CPL_ERROR] = stat_error_q;
+    evt.stat_inc[STAT_CPL_MALFORMED] = stat_malformed_q;
   end
 
-  assign evt.err_valid = rst_n && err_valid_q;
+  assign evt.err_valid = err_valid_q;
   assign evt.err = err_q;
   assign evt.inflight_inc = 1'b0;
   assign evt.inflight_inc_table = '0;
@@ -578,7 +597,7 @@ module ukv_lock
         .evt            (slot_evt[slot]),
         .evt_load       (slot_evt_load[slot]),
         .err_req        (slot_err_req[slot]),
-        .err            (slot_err[slot]),
+        .err_code       (slot_err_code[slot]),
         .err_load       (slot_err_load[slot]),
         .rec            (lockrec.rec[slot])
     );

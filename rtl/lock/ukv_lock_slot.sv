@@ -62,10 +62,10 @@ module ukv_lock_slot
     output lock_evt_t evt,
     input  logic      evt_load,
 
-    // Error report
-    output logic err_req,
-    output err_t err,
-    input  logic err_load,
+    // Error report, formed from the code, line address and version
+    output logic      err_req,
+    output err_code_e err_code,
+    input  logic      err_load,
 
     // Read-only lock record
     output lock_rec_t rec
@@ -109,7 +109,6 @@ module ukv_lock_slot
   logic                          lease_run;
   logic                          expired;
   logic                          err_pend;
-  err_code_e                     err_code;
   logic                          grant;
 
   assign expired = lease_run && (lease_left == '0);
@@ -148,10 +147,6 @@ module ukv_lock_slot
   assign evt.ctx = ctx;
   assign evt.evt = evt_kind;
   assign evt.version = (evt_kind == LE_RELEASED) ? version + VERSION_W'(2) : version;
-
-  assign err.code = err_code;
-  assign err.addr = ADDR_W'({line_addr, LINE_SHIFT'(0)});
-  assign err.info = version + 1'b1;
 
   // Table of the operation
   if (TABLES > 1) begin : g_table
