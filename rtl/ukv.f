@@ -5,6 +5,7 @@ rtl/if/ukv_bufwr_if.sv
 rtl/if/ukv_cfg_if.sv
 rtl/if/ukv_cpl_if.sv
 rtl/if/ukv_ctxrd_if.sv
+rtl/if/ukv_discard_if.sv
 rtl/if/ukv_event_if.sv
 rtl/if/ukv_lock_if.sv
 rtl/if/ukv_lockrec_if.sv

@@ -155,6 +155,10 @@ module ukv_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  ukv_discard_if discard_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   ukv_txreq_if lock_txreq_bus (
       .clk  (clk),
       .rst_n(rst_n)
@@ -275,6 +279,7 @@ module ukv_top
       .lock   (lock_bus.lock),
       .txreq  (lock_txreq_bus.src),
       .sent   (sent_bus.dst),
+      .discard(discard_bus.lock),
       .cpl    (lock_cpl_bus.dst),
       .wrcmd  (wrcmd_bus.lock),
       .lockrec(lockrec_bus.lock),
@@ -330,6 +335,7 @@ module ukv_top
       .lock_req          (lock_txreq_bus.dst),
       .wr_req            (wr_txreq_bus.dst),
       .cpl_req           (cpl_txreq_bus.dst),
+      .discard           (discard_bus.txq),
       .pcie_tx_valid     (pcie_tx_valid),
       .pcie_tx_ready     (pcie_tx_ready),
       .pcie_tx_sop       (pcie_tx_sop),

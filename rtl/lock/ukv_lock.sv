@@ -13,6 +13,7 @@ module ukv_lock
           ukv_lock_if.lock    lock,
           ukv_txreq_if.src    txreq,
           ukv_sent_if.dst     sent,
+          ukv_discard_if.lock discard,
           ukv_cpl_if.dst      cpl,
           ukv_wrcmd_if.lock   wrcmd,
           ukv_lockrec_if.lock lockrec,
@@ -49,6 +50,9 @@ module ukv_lock
   logic      [  SLOTS-1:0]                  slot_free;
   logic      [  SLOTS-1:0]                  slot_owned;
   logic      [  SLOTS-1:0][      CTX_W-1:0] slot_owner;
+  logic      [  SLOTS-1:0][    STAMP_W-1:0] slot_deadline;
+  logic      [  SLOTS-1:0]                  slot_overdue;
+  logic      [  SLOTS-1:0]                  slot_overdue_next;
   logic      [  SLOTS-1:0]                  slot_cas_req;
   logic      [  SLOTS-1:0][LINE_ADDR_W-1:0] slot_cas_line_addr;
   logic      [  SLOTS-1:0][  VERSION_W-1:0] slot_cas_version;
@@ -60,7 +64,9 @@ module ukv_lock
   logic      [  SLOTS-1:0]                  slot_cas_load;
   logic      [  SLOTS-1:0]                  slot_cas_accept;
   logic      [  SLOTS-1:0]                  slot_cas_wait;
+  logic      [  SLOTS-1:0]                  slot_cancel;
   logic      [  SLOTS-1:0]                  slot_sent;
+  logic      [  SLOTS-1:0]                  slot_discard;
   logic      [  SLOTS-1:0]                  slot_cas_sent;
   logic      [  SLOTS-1:0]                  slot_cpl_valid;
   logic      [  SLOTS-1:0]                  slot_cas_failed;
@@ -95,6 +101,7 @@ module ukv_lock
   end
 
   assign lockrec.stamp = stamp;
+  assign wrcmd.stamp   = stamp;
 
   // Stage the incoming command
   logic      cmd_valid_q;
@@ -173,15 +180,26 @@ module ukv_lock
   logic [SLOT_W-1:0] cas_last;
   logic [SLOT_W-1:0] cas_pick;
   logic              pick_load;
+  logic              pick_overdue;
+  logic              pick_drop;
   logic              tx_valid_q;
+  logic              tx_overdue_q;
   logic [SLOT_W-1:0] tx_slot_q;
   logic              tx_load;
   logic              tx_accept;
+  logic              tx_drop;
+
+  // Drop the CAS of an overdue slot from either register, in the cycle the slot gives it up.
+  // The transmit queue never takes it, and a withdrawn valid is allowed only with the slot's
+  // cancel bit set.
+  assign pick_overdue = slot_overdue[pick_slot_q];
+  assign pick_drop = pick_valid_q && pick_overdue;
+  assign tx_drop = tx_valid_q && tx_overdue_q;
 
   assign cas_pick = rr_pick(slot_cas_req, cas_last);
-  assign tx_accept = tx_valid_q && txreq.ready;
-  assign tx_load = pick_valid_q && (!tx_valid_q || txreq.ready);
-  assign pick_load = (|slot_cas_req) && (!pick_valid_q || tx_load);
+  assign tx_accept = txreq.valid && txreq.ready;
+  assign tx_load = pick_valid_q && !pick_overdue && (!tx_valid_q || tx_overdue_q || txreq.ready);
+  assign pick_load = (|slot_cas_req) && (!pick_valid_q || pick_drop || tx_load);
   assign slot_cas_load = pick_load ? (SLOTS'(1) << cas_pick) : '0;
   assign slot_cas_accept = tx_accept ? (SLOTS'(1) << tx_slot_q) : '0;
 
@@ -192,7 +210,7 @@ module ukv_lock
     end else if (pick_load) begin
       pick_valid_q <= 1'b1;
       cas_last     <= cas_pick;
-    end else if (tx_load) begin
+    end else if (tx_load || pick_drop) begin
       pick_valid_q <= 1'b0;
     end
   end
@@ -248,7 +266,7 @@ module ukv_lock
       tx_valid_q <= 1'b0;
     end else if (tx_load) begin
       tx_valid_q <= 1'b1;
-    end else if (tx_accept) begin
+    end else if (tx_accept || tx_drop) begin
       tx_valid_q <= 1'b0;
     end
   end
@@ -261,7 +279,16 @@ module ukv_lock
     end
   end
 
-  assign txreq.valid = tx_valid_q;
+  // Follow the overdue flag of the slot in the CAS register, so that the valid needs no select
+  logic [SLOT_W-1:0] tx_next_slot;
+
+  assign tx_next_slot = tx_load ? pick_slot_q : tx_slot_q;
+
+  always_ff @(posedge clk) begin
+    tx_overdue_q <= slot_overdue_next[tx_next_slot];
+  end
+
+  assign txreq.valid = tx_valid_q && !tx_overdue_q;
   assign txreq.sop = 1'b1;
   assign txreq.eop = 1'b1;
   assign txreq.hdr = tx_hdr_q;
@@ -294,6 +321,31 @@ module ukv_lock
       slot_cas_wait[sent_slot] && !slot_cas_sent[sent_slot] &&
       (slot_gen[sent_slot] == sent_tag_q[SLOT_W+:LOCK_GEN_W]);
   assign slot_sent = sent_match ? (SLOTS'(1) << sent_slot) : '0;
+
+  // Register discard notices from the transmit queue and end the slot's CAS
+  logic              discard_valid_q;
+  logic [ TAG_W-1:0] discard_tag_q;
+  logic [SLOT_W-1:0] discard_slot;
+  logic              discard_match;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_valid_q <= 1'b0;
+    end else begin
+      discard_valid_q <= discard.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    discard_tag_q <= discard.tag;
+  end
+
+  assign discard_slot = discard_tag_q[SLOT_W-1:0];
+  assign discard_match = discard_valid_q && (discard_tag_q[TAG_W-1-:2] == TAG_LOCK) &&
+      slot_cas_wait[discard_slot] && !slot_cas_sent[discard_slot] &&
+      (slot_gen[discard_slot] == discard_tag_q[SLOT_W+:LOCK_GEN_W]);
+  assign slot_discard = discard_match ? (SLOTS'(1) << discard_slot) : '0;
+  assign discard.cancel = slot_cancel;
 
   // Register the completion
   logic                      cpl_valid_q;
@@ -506,13 +558,14 @@ module ukv_lock
   logic stat_error_q;
   logic stat_malformed_q;
 
+  // Count a CAS when the link core takes it, so that a discarded one is not counted
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat_issued_q <= 1'b0;
       stat_failed_q <= 1'b0;
       stat_stale_q  <= 1'b0;
     end else begin
-      stat_issued_q <= tx_accept;
+      stat_issued_q <= sent_match;
       stat_failed_q <= |slot_cas_failed;
       stat_stale_q  <= cpl_stale;
     end
@@ -570,6 +623,9 @@ module ukv_lock
         .free           (slot_free[slot]),
         .owned          (slot_owned[slot]),
         .owner          (slot_owner[slot]),
+        .deadline       (slot_deadline[slot]),
+        .overdue        (slot_overdue[slot]),
+        .overdue_next   (slot_overdue_next[slot]),
         .cas_req        (slot_cas_req[slot]),
         .cas_line_addr  (slot_cas_line_addr[slot]),
         .cas_version    (slot_cas_version[slot]),
@@ -578,7 +634,9 @@ module ukv_lock
         .cas_load       (slot_cas_load[slot]),
         .cas_accept     (slot_cas_accept[slot]),
         .cas_wait       (slot_cas_wait[slot]),
+        .cancel         (slot_cancel[slot]),
         .sent           (slot_sent[slot]),
+        .discard        (slot_discard[slot]),
         .cas_sent       (slot_cas_sent[slot]),
         .cpl_valid      (slot_cpl_valid[slot]),
         .cpl_error      (cpl_failed),
@@ -593,6 +651,7 @@ module ukv_lock
         .wr_load        (slot_wr_load[slot]),
         .wr_wait        (slot_wr_wait[slot]),
         .wr_done        (slot_wr_done[slot]),
+        .wr_skipped     (wrcmd.done_skipped),
         .evt_req        (slot_evt_req[slot]),
         .evt            (slot_evt[slot]),
         .evt_load       (slot_evt_load[slot]),

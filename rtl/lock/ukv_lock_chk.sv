@@ -22,6 +22,16 @@ module ukv_lock_chk
     input tlp_hdr_t                                          tx_hdr,
     input logic        [        DATA_W-1:0]                  tx_data,
     input logic        [              31:0]                  cpl_timeout,
+    input logic        [       STAMP_W-1:0]                  stamp,
+    input logic        [NUM_LOCK_SLOTS-1:0][    STAMP_W-1:0] slot_deadline,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_overdue,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_cancel,
+    input logic                                              tx_reg_valid,
+    input logic                                              tx_reg_overdue,
+    input logic        [   LOCK_SLOT_W-1:0]                  tx_reg_slot,
+    input logic                                              discard_valid,
+    input logic        [         TAG_W-1:0]                  discard_tag,
+    input logic        [NUM_LOCK_SLOTS-1:0]                  slot_discard,
     input logic                                              sent_valid,
     input logic        [         TAG_W-1:0]                  sent_tag,
     input logic        [NUM_LOCK_SLOTS-1:0]                  slot_sent,
@@ -110,14 +120,39 @@ module ukv_lock_chk
       NUM_CTX
   ) + 1)'(NUM_CTX));
 
-  // Transmit handshake holds the TLP until it is taken
+  // Transmit handshake holds the TLP until it is taken, or withdraws it with its slot's cancel bit
+  logic [LOCK_SLOT_W-1:0] tx_slot;
+
+  assign tx_slot = tx_hdr.tag[LOCK_SLOT_W-1:0];
+
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid && !tx_ready |=> tx_valid && $stable(
+      tx_valid && !tx_ready |=> (tx_valid && $stable(
       tx_hdr
   ) && $stable(
       tx_data
-  ));
+  )) || (!tx_valid && slot_cancel[tx_slot]));
+
+  // The transmit queue never takes a CAS past its slot's deadline
+  a_tx_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && tx_ready |-> (slot_deadline[tx_slot] - stamp) < (STAMP_W'(1) << (STAMP_W - 1)));
+
+  // The CAS register follows the overdue flag of its slot
+  a_tx_overdue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_reg_valid |-> tx_reg_overdue == slot_overdue[tx_reg_slot]);
+
+  // Every lock tag discard names a slot waiting on an unsent CAS of that generation
+  logic [LOCK_SLOT_W-1:0] discard_slot;
+
+  assign discard_slot = discard_tag[LOCK_SLOT_W-1:0];
+
+  a_discard_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discard_valid |-> discard_tag[TAG_W-1-:2] == TAG_LOCK && slot_cas_wait[discard_slot] &&
+      !slot_cas_sent[discard_slot] && slot_gen[discard_slot] == discard_tag[LOCK_SLOT_W+:LOCK_GEN_W] &&
+      slot_discard == (NUM_LOCK_SLOTS'(1) << discard_slot));
 
   a_tx_cas :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,14 +189,15 @@ module ukv_lock_chk
       slot_sent != '0 |-> sent_valid && sent_tag[TAG_W-1-:2] == TAG_LOCK);
 
   // Time each CAS from its send notice
-  // A slot leaves the CAS wait without a completion only on a timeout. The timeout value is
-  // taken at the notice because the slot loads it then.
+  // A slot leaves the CAS wait without a completion or a discard only on a timeout. The timeout
+  // value is taken at the notice because the slot loads it then.
   for (genvar slot = 0; slot < NUM_LOCK_SLOTS; slot++) begin : g_slot
     logic        sent_seen;
     logic [32:0] since_sent;
     logic [31:0] timeout_at_send;
     logic        cas_wait_q;
     logic        cpl_valid_q;
+    logic        discard_q;
     logic        timed_out;
 
     always_ff @(posedge clk) begin
@@ -180,9 +216,10 @@ module ukv_lock_chk
     always_ff @(posedge clk) begin
       cas_wait_q  <= slot_cas_wait[slot];
       cpl_valid_q <= slot_cpl_valid[slot];
+      discard_q   <= slot_discard[slot];
     end
 
-    assign timed_out = cas_wait_q && !slot_cas_wait[slot] && !cpl_valid_q;
+    assign timed_out = cas_wait_q && !slot_cas_wait[slot] && !cpl_valid_q && !discard_q;
 
     a_timeout_after_send :
     assert property (@(posedge clk) disable iff (!rst_n) timed_out |-> $past(
@@ -270,6 +307,16 @@ bind ukv_lock ukv_lock_chk u_lock_chk (
     .tx_hdr            (txreq.hdr),
     .tx_data           (txreq.data),
     .cpl_timeout       (cfg.cfg.cpl_timeout),
+    .stamp             (stamp),
+    .slot_deadline     (slot_deadline),
+    .slot_overdue      (slot_overdue),
+    .slot_cancel       (slot_cancel),
+    .tx_reg_valid      (tx_valid_q),
+    .tx_reg_overdue    (tx_overdue_q),
+    .tx_reg_slot       (tx_slot_q),
+    .discard_valid     (discard_valid_q),
+    .discard_tag       (discard_tag_q),
+    .slot_discard      (slot_discard),
     .sent_valid        (sent_valid_q),
     .sent_tag          (sent_tag_q),
     .slot_sent         (slot_sent),

@@ -28,6 +28,11 @@ module ukv_lock_slot
     output logic                  owned,
     output logic      [CTX_W-1:0] owner,
 
+    // Lifetime limit of the request
+    output logic [STAMP_W-1:0] deadline,
+    output logic               overdue,
+    output logic               overdue_next,
+
     // CAS request
     output logic                   cas_req,
     output logic [LINE_ADDR_W-1:0] cas_line_addr,
@@ -37,9 +42,11 @@ module ukv_lock_slot
     input  logic                   cas_load,
     input  logic                   cas_accept,
 
-    // CAS send notice, completion and backoff
+    // CAS send or discard notice, completion and backoff
     output logic                 cas_wait,
+    output logic                 cancel,
     input  logic                 sent,
+    input  logic                 discard,
     output logic                 cas_sent,
     input  logic                 cpl_valid,
     input  logic                 cpl_error,
@@ -56,6 +63,7 @@ module ukv_lock_slot
     input  logic    wr_load,
     output logic    wr_wait,
     input  logic    wr_done,
+    input  logic    wr_skipped,
 
     // Lock event
     output logic      evt_req,
@@ -123,10 +131,11 @@ module ukv_lock_slot
   assign free = state == SLOT_FREE;
   assign owned = (state != SLOT_FREE) && (state != SLOT_QUARANTINE);
   assign owner = ctx;
-  assign cas_req = state == SLOT_CAS_REQ;
+  assign cas_req = (state == SLOT_CAS_REQ) && !overdue;
   assign cas_line_addr = line_addr;
   assign cas_version = version;
   assign cas_wait = state == SLOT_CAS_WAIT;
+  assign cancel = overdue && ((state == SLOT_CAS_OUT) || ((state == SLOT_CAS_WAIT) && !cas_sent));
   assign wr_req = state == SLOT_WR_REQ;
   assign wr_wait = state == SLOT_WR_WAIT;
   assign evt_req = state == SLOT_EVENT;
@@ -142,7 +151,7 @@ module ukv_lock_slot
   assign wr_cmd.line_addr = line_addr;
   assign wr_cmd.lines = image_lines;
   assign wr_cmd.release_version = version + VERSION_W'(2);
-  assign wr_cmd.deadline = '0;
+  assign wr_cmd.deadline = deadline;
 
   assign evt.ctx = ctx;
   assign evt.evt = evt_kind;
@@ -152,7 +161,8 @@ module ukv_lock_slot
   if (TABLES > 1) begin : g_table
     logic take_object;
 
-    assign take_object = (state == SLOT_OWNED) && cmd_valid && (cmd.op == LK_ACQUIRE) && !expired;
+    assign take_object = (state == SLOT_OWNED) && cmd_valid && (cmd.op == LK_ACQUIRE) &&
+        !overdue && !expired;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -196,6 +206,31 @@ module ukv_lock_slot
     assign is_put      = 1'b0;
     assign with_image  = 1'b0;
     assign image_lines = '0;
+  end
+
+  // Deadline of the request, kept from its first acquire
+  // The flag stays set until the next allocation, so a request held 2^31 cycles past its deadline
+  // stays overdue when the wrapping difference turns positive again. It reads zero in the cycle
+  // after the allocation, which at most lets the first CAS be picked, and the CAS registers drop
+  // that CAS a cycle later.
+  logic [STAMP_W-1:0] behind;
+
+  // Compare with the next stamp, deadline - stamp - 1 is negative once it is past
+  assign behind = deadline + ~stamp;
+  assign overdue_next = !take_alloc && (overdue || (behind[STAMP_W-1] && !free));
+
+  always_ff @(posedge clk) begin
+    if (take_alloc) begin
+      deadline <= alloc_cmd.deadline;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      overdue <= 1'b0;
+    end else begin
+      overdue <= overdue_next;
+    end
   end
 
   // Lease runs from the first CAS of the operation
@@ -259,6 +294,10 @@ module ukv_lock_slot
         SLOT_CAS_REQ: begin
           if (cas_load) begin
             state <= SLOT_CAS_OUT;
+          end else if (overdue) begin
+            evt_kind  <= LE_EXPIRED;
+            after_evt <= SLOT_FREE;
+            state     <= SLOT_EVENT;
           end else if (expired) begin
             evt_kind  <= LE_BUSY;
             after_evt <= SLOT_FREE;
@@ -266,10 +305,15 @@ module ukv_lock_slot
           end
         end
 
+        // The CAS registers drop an overdue CAS in the cycle the slot gives it up
         SLOT_CAS_OUT: begin
           if (cas_accept) begin
             cas_sent <= 1'b0;
             state    <= SLOT_CAS_WAIT;
+          end else if (overdue) begin
+            evt_kind  <= LE_EXPIRED;
+            after_evt <= SLOT_FREE;
+            state     <= SLOT_EVENT;
           end
         end
 
@@ -314,6 +358,13 @@ module ukv_lock_slot
               version <= cpl_value;
               state   <= SLOT_CAS_REQ;
             end
+          end else if (discard) begin
+            // No completion follows a discard. The generation still moves on, so that a CAS
+            // that did leave could only be taken as stale.
+            gen       <= gen + 1'b1;
+            evt_kind  <= LE_EXPIRED;
+            after_evt <= SLOT_FREE;
+            state     <= SLOT_EVENT;
           end else if (cas_sent && timer == '0) begin
             // The lock may belong to a host writer, so a timeout never releases
             gen       <= gen + 1'b1;
@@ -326,7 +377,11 @@ module ukv_lock_slot
         end
 
         SLOT_BACKOFF_CALC: begin
-          if (expired) begin
+          if (overdue) begin
+            evt_kind  <= LE_EXPIRED;
+            after_evt <= SLOT_FREE;
+            state     <= SLOT_EVENT;
+          end else if (expired) begin
             evt_kind  <= LE_BUSY;
             after_evt <= SLOT_FREE;
             state     <= SLOT_EVENT;
@@ -337,7 +392,11 @@ module ukv_lock_slot
         end
 
         SLOT_BACKOFF: begin
-          if (expired) begin
+          if (overdue) begin
+            evt_kind  <= LE_EXPIRED;
+            after_evt <= SLOT_FREE;
+            state     <= SLOT_EVENT;
+          end else if (expired) begin
             evt_kind  <= LE_BUSY;
             after_evt <= SLOT_FREE;
             state     <= SLOT_EVENT;
@@ -385,7 +444,11 @@ module ukv_lock_slot
           if (cmd_valid) begin
             case (cmd.op)
               LK_ACQUIRE: begin
-                if (expired) begin
+                if (overdue) begin
+                  evt_kind  <= LE_EXPIRED;
+                  after_evt <= SLOT_FREE;
+                  state     <= SLOT_EVENT;
+                end else if (expired) begin
                   evt_kind  <= LE_BUSY;
                   after_evt <= SLOT_FREE;
                   state     <= SLOT_EVENT;
@@ -424,8 +487,9 @@ module ukv_lock_slot
           if (wr_done) begin
             state <= SLOT_EVENT;
             case (rel_kind)
+              // The release is written either way, so the slot is freed
               REL_FINAL: begin
-                evt_kind  <= LE_RELEASED;
+                evt_kind  <= wr_skipped ? LE_EXPIRED : LE_RELEASED;
                 after_evt <= SLOT_FREE;
               end
               REL_RESTART: begin

@@ -14,6 +14,9 @@ module ukv_txq
     ukv_txreq_if.dst wr_req,
     ukv_txreq_if.dst cpl_req,
 
+    // Lock CAS cancels and discard notices
+    ukv_discard_if.txq discard,
+
     // PCIe transmit stream
     output logic              pcie_tx_valid,
     input  logic              pcie_tx_ready,
@@ -92,7 +95,12 @@ module ukv_txq
   logic     [        2:0][CRED_D_W-1:0] inc_d;
   logic                                 seq_ready;
   logic                                 pick_valid;
+  logic                                 pick_discard;
+  logic                                 pick_send;
   logic     [  IDX_W-1:0]               pick_idx;
+  logic     [ENTRIES-1:0]               entry_cancel;
+  logic                                 drop_valid;
+  logic     [  IDX_W-1:0]               drop_idx;
   logic     [ENTRIES-1:0]               waiting;
   logic                                 picked_valid;
   logic     [  IDX_W-1:0]               picked_idx;
@@ -139,6 +147,8 @@ module ukv_txq
       .pbuf_be        (pbuf_wbe),
       .release_valid  (release_valid),
       .release_idx    (release_idx),
+      .drop_valid     (drop_valid),
+      .drop_idx       (drop_idx),
       .commit_valid   (commit_valid),
       .commit_idx     (commit_idx),
       .commit_hdr     (commit_hdr),
@@ -166,6 +176,20 @@ module ukv_txq
       .rbe  (pbuf_rbe)
   );
 
+  ukv_txq_discard u_discard (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cancel       (discard.cancel),
+      .commit_valid (commit_valid),
+      .commit_idx   (commit_idx),
+      .commit_tag   (commit_hdr.tag),
+      .entry_cancel (entry_cancel),
+      .drop_valid   (drop_valid),
+      .drop_idx     (drop_idx),
+      .discard_valid(discard.valid),
+      .discard_tag  (discard.tag)
+  );
+
   ukv_txq_sched #(
       .IDO_EN(IDO_EN)
   ) u_sched (
@@ -179,9 +203,14 @@ module ukv_txq
       .commit_dneed (commit_dneed),
       .inc_h        (inc_h),
       .inc_d        (inc_d),
+      .entry_cancel (entry_cancel),
       .seq_ready    (seq_ready),
       .pick_valid   (pick_valid),
+      .pick_discard (pick_discard),
+      .pick_send    (pick_send),
       .pick_idx     (pick_idx),
+      .drop_valid   (drop_valid),
+      .drop_idx     (drop_idx),
       .waiting      (waiting),
       .picked_valid (picked_valid),
       .picked_idx   (picked_idx),
@@ -204,7 +233,7 @@ module ukv_txq
       .commit_word    (commit_word),
       .commit_word_be (commit_word_be),
       .commit_word_idx(commit_word_idx),
-      .pick_valid     (pick_valid),
+      .pick_valid     (pick_send),
       .pick_idx       (pick_idx),
       .seq_ready      (seq_ready),
       .pbuf_re        (pbuf_re),

@@ -54,6 +54,11 @@ module ukv_txq_chk
     input logic [2:0][CRED_H_W-1:0] inc_h,
     input logic [2:0][CRED_D_W-1:0] inc_d,
 
+    // Lock CAS cancels and discard notices
+    input logic [NUM_LOCK_SLOTS-1:0] cancel,
+    input logic                      discard_valid,
+    input logic [         TAG_W-1:0] discard_tag,
+
     // Internal events
     input logic                                 commit_valid,
     input logic     [  IDX_W-1:0]               commit_idx,
@@ -61,7 +66,10 @@ module ukv_txq_chk
     input logic     [       15:0]               commit_ord_id,
     input logic     [DNEED_W-1:0]               commit_dneed,
     input logic                                 pick_valid,
+    input logic                                 pick_discard,
     input logic     [  IDX_W-1:0]               pick_idx,
+    input logic                                 drop_valid,
+    input logic     [  IDX_W-1:0]               drop_idx,
     input logic                                 picked_valid,
     input logic     [  IDX_W-1:0]               picked_idx,
     input logic     [ENTRIES-1:0]               waiting,
@@ -76,6 +84,7 @@ module ukv_txq_chk
     input logic     [        2:0][CRED_D_W-1:0] inc_d_q
 );
 
+  localparam int unsigned PORT_LOCK = 1;
   localparam int unsigned PORT_WR = 2;
   localparam int unsigned ORDER_DEPTH = ENTRIES;
   localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
@@ -186,6 +195,8 @@ module ukv_txq_chk
   logic   [DNEED_W-1:0] ref_need    [ENTRIES];
   order_t               ref_order   [ENTRIES];
   logic   [ENTRIES-1:0] pick_vec;
+  logic   [ENTRIES-1:0] send_vec;
+  logic                 pick_send;
   logic   [ENTRIES-1:0] commit_vec;
   logic   [ENTRIES-1:0] new_block;
   logic   [ENTRIES-1:0] ref_ready;
@@ -193,6 +204,8 @@ module ukv_txq_chk
   logic   [ENTRIES-1:0] ref_credit;
 
   assign pick_vec   = pick_valid ? (ENTRIES'(1) << pick_idx) : '0;
+  assign pick_send  = pick_valid && !pick_discard;
+  assign send_vec   = pick_send ? pick_vec : '0;
   assign commit_vec = commit_valid ? (ENTRIES'(1) << commit_idx) : '0;
 
   always_comb begin
@@ -224,7 +237,8 @@ module ukv_txq_chk
       end
     end else begin
       ref_waiting <= (ref_waiting & ~pick_vec) | commit_vec;
-      ref_live <= (ref_live & ~(release_valid ? (ENTRIES'(1) << release_idx) : '0)) | commit_vec;
+      ref_live <= (ref_live & ~(release_valid ? (ENTRIES'(1) << release_idx) : '0) &
+          ~(drop_valid ? (ENTRIES'(1) << drop_idx) : '0)) | commit_vec;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         ref_block[entry] <= ref_block[entry] & ~pick_vec;
         ref_older[entry] <= ref_older[entry] & ~commit_vec;
@@ -282,10 +296,10 @@ module ukv_txq_chk
       end
     end else begin
       for (int cls = 0; cls < 3; cls++) begin
-        bal_h[cls] <= bal_h[cls] + BAL_W'(inc_h[cls]) - ((pick_valid && class_of(
+        bal_h[cls] <= bal_h[cls] + BAL_W'(inc_h[cls]) - ((pick_send && class_of(
             pick_idx
         ) == tlp_class_e'(cls)) ? BAL_W'(1) : BAL_W'(0));
-        bal_d[cls] <= bal_d[cls] + BAL_W'(inc_d[cls]) - ((pick_valid && class_of(
+        bal_d[cls] <= bal_d[cls] + BAL_W'(inc_d[cls]) - ((pick_send && class_of(
             pick_idx
         ) == tlp_class_e'(cls)) ? BAL_W'(ref_need[pick_idx]) : BAL_W'(0));
         link_h[cls] <= link_h[cls] + BAL_W'(inc_h[cls]) -
@@ -376,14 +390,14 @@ module ukv_txq_chk
       out_body_q <= 1'b0;
       out_beats_q <= '0;
     end else begin
-      if (pick_valid) begin
+      if (pick_send) begin
         order_fifo[order_wr_q] <= ref_order[pick_idx];
         order_wr_q <= order_wr_q + 1'b1;
       end
       if (out_fire && pcie_tx_eop) begin
         order_rd_q <= order_rd_q + 1'b1;
       end
-      order_count_q <= order_count_q + (ORDER_PTR_W + 1)'(pick_valid) -
+      order_count_q <= order_count_q + (ORDER_PTR_W + 1)'(pick_send) -
           (ORDER_PTR_W + 1)'(out_fire && pcie_tx_eop);
       if (out_fire) begin
         out_body_q  <= !pcie_tx_eop;
@@ -392,7 +406,7 @@ module ukv_txq_chk
     end
   end
 
-  // Count TLPs accepted and not yet sent to their last beat
+  // Count TLPs accepted and not yet sent to their last beat or discarded
   logic [ORDER_PTR_W+1:0] open_count_q;
   logic [ORDER_PTR_W+1:0] open_expected;
 
@@ -401,7 +415,7 @@ module ukv_txq_chk
       open_count_q <= '0;
     end else begin
       open_count_q <= open_count_q + (ORDER_PTR_W + 2)'(accept) -
-          (ORDER_PTR_W + 2)'(out_fire && pcie_tx_eop);
+          (ORDER_PTR_W + 2)'(out_fire && pcie_tx_eop) - (ORDER_PTR_W + 2)'(pick_discard);
     end
   end
 
@@ -421,7 +435,7 @@ module ukv_txq_chk
     if (!rst_n) begin
       ref_sending <= '0;
     end else begin
-      ref_sending <= (ref_sending & ~(out_start ? (ENTRIES'(1) << order_head.idx) : '0)) | pick_vec;
+      ref_sending <= (ref_sending & ~(out_start ? (ENTRIES'(1) << order_head.idx) : '0)) | send_vec;
     end
   end
 
@@ -465,7 +479,7 @@ module ukv_txq_chk
     pass_ro_event = '0;
     pass_ido_event = '0;
     blocked_event = '0;
-    if (pick_valid) begin
+    if (pick_send) begin
       for (int other = 0; other < ENTRIES; other++) begin
         if (ref_waiting[other] && !pick_vec[other] && ref_older[pick_idx][other]) begin
           pass_event[class_of(pick_idx)][class_of(IDX_W'(other))] = 1'b1;
@@ -572,7 +586,7 @@ module ukv_txq_chk
   else $error("txq: picked entry %0d is not waiting", pick_idx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_valid |-> (ref_block[pick_idx] & ref_waiting & ~pick_vec) == '0)
+      pick_send |-> (ref_block[pick_idx] & ref_waiting & ~pick_vec) == '0)
   else $error("txq: entry %0d left before an older entry it must not pass", pick_idx);
 
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !ref_live[commit_idx])
@@ -581,6 +595,40 @@ module ukv_txq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> ref_live[release_idx] && !ref_waiting[release_idx])
   else $error("txq: entry %0d released before it was sent", release_idx);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid |-> ref_live[drop_idx] && !ref_waiting[drop_idx] && !(release_valid && release_idx == drop_idx))
+  else $error("txq: entry %0d dropped while it was waiting or in use", drop_idx);
+
+  // Discards: only a non-posted lock CAS whose slot was cancelled two cycles before, never a
+  // send of such an entry, and a notice with the entry's tag
+  logic [NUM_LOCK_SLOTS-1:0] cancel_q;
+  logic [NUM_LOCK_SLOTS-1:0] cancel_qq;
+  logic                      pick_lock;
+  logic                      pick_cancelled;
+  logic [         TAG_W-1:0] drop_tag_q;
+
+  always_ff @(posedge clk) begin
+    cancel_q   <= cancel;
+    cancel_qq  <= cancel_q;
+    drop_tag_q <= ref_order[drop_idx].hdr.tag;
+  end
+
+  assign pick_lock = class_of(pick_idx) == CLASS_NP &&
+      ref_order[pick_idx].hdr.tag[TAG_W-1-:2] == TAG_LOCK;
+  assign pick_cancelled = pick_lock && cancel_qq[ref_order[pick_idx].hdr.tag[LOCK_SLOT_W-1:0]];
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick_discard |-> pick_valid && pick_cancelled)
+  else $error("txq: entry %0d discarded without a cancel", pick_idx);
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick_send |-> !pick_cancelled)
+  else $error("txq: entry %0d sent after its cancel", pick_idx);
+
+  assert property (@(posedge clk) disable iff (!rst_n) discard_valid == $past(drop_valid))
+  else $error("txq: discard notice without a discarded entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n) discard_valid |-> discard_tag == drop_tag_q)
+  else $error("txq: discard notice carries tag %h, not the entry's %h", discard_tag, drop_tag_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       waiting == (ref_waiting | (picked_valid ? (ENTRIES'(1) << picked_idx) : '0)))
@@ -669,8 +717,9 @@ module ukv_txq_chk
 
   // Writer protocol
   for (genvar port = 0; port < 4; port++) begin : g_port
+    // The lock writer may withdraw a CAS whose slot it cancels
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[port] && !in_ready[port] |=> in_valid[port] && $stable(
+        in_valid[port] && !in_ready[port] |=> (in_valid[port] && $stable(
         in_sop[port]
     ) && $stable(
         in_eop[port]
@@ -680,7 +729,9 @@ module ukv_txq_chk
         in_data[port]
     ) && $stable(
         in_be[port]
-    ))
+    )) || (port == PORT_LOCK && !in_valid[port] && cancel[$past(
+        in_hdr[port].tag[LOCK_SLOT_W-1:0]
+    )]))
     else $error("txq: writer %0d changed a beat before it was taken", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -769,13 +820,19 @@ bind ukv_txq ukv_txq_chk #(
     .pcie_tx_be        (pcie_tx_be),
     .inc_h             (inc_h),
     .inc_d             (inc_d),
+    .cancel            (discard.cancel),
+    .discard_valid     (discard.valid),
+    .discard_tag       (discard.tag),
     .commit_valid      (commit_valid),
     .commit_idx        (commit_idx),
     .commit_hdr        (commit_hdr),
     .commit_ord_id     (commit_ord_id),
     .commit_dneed      (commit_dneed),
     .pick_valid        (pick_valid),
+    .pick_discard      (pick_discard),
     .pick_idx          (pick_idx),
+    .drop_valid        (drop_valid),
+    .drop_idx          (drop_idx),
     .picked_valid      (picked_valid),
     .picked_idx        (picked_idx),
     .waiting           (waiting),

@@ -32,9 +32,11 @@ module ukv_txq_ingress
     output logic [DATA_W-1:0] pbuf_data,
     output logic [  BE_W-1:0] pbuf_be,
 
-    // Entries given back by the sequencer
+    // Entries given back by the sequencer, and discarded by the scheduler
     input logic             release_valid,
     input logic [IDX_W-1:0] release_idx,
+    input logic             drop_valid,
+    input logic [IDX_W-1:0] drop_idx,
 
     // Committed entry, one per cycle
     output logic                   commit_valid,
@@ -95,6 +97,8 @@ module ukv_txq_ingress
       .free_idx     (free_idx),
       .release_valid(release_valid),
       .release_idx  (release_idx),
+      .drop_valid   (drop_valid),
+      .drop_idx     (drop_idx),
       .busy         (busy)
   );
 

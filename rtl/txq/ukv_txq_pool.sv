@@ -16,6 +16,8 @@ module ukv_txq_pool
     output logic [        2:0][IDX_W-1:0] free_idx,
     input  logic                          release_valid,
     input  logic [  IDX_W-1:0]            release_idx,
+    input  logic                          drop_valid,
+    input  logic [  IDX_W-1:0]            drop_idx,
     output logic [ENTRIES-1:0]            busy
 );
 
@@ -48,7 +50,7 @@ module ukv_txq_pool
     end
   end
 
-  // Mark taken and given-back entries
+  // Mark taken and given-back entries, sent or discarded
   always_comb begin
     take = '0;
     give = '0;
@@ -59,6 +61,9 @@ module ukv_txq_pool
     end
     if (release_valid) begin
       give[release_idx] = 1'b1;
+    end
+    if (drop_valid) begin
+      give[drop_idx] = 1'b1;
     end
   end
 

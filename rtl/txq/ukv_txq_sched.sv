@@ -28,10 +28,17 @@ module ukv_txq_sched
     input logic [2:0][CRED_H_W-1:0] inc_h,
     input logic [2:0][CRED_D_W-1:0] inc_d,
 
-    // Pick handed to the sequencer
+    // Entries to remove without sending
+    input logic [ENTRIES-1:0] entry_cancel,
+
+    // Pick, handed to the sequencer unless it is a discard
     input  logic             seq_ready,
     output logic             pick_valid,
+    output logic             pick_discard,
+    output logic             pick_send,
     output logic [IDX_W-1:0] pick_idx,
+    output logic             drop_valid,
+    output logic [IDX_W-1:0] drop_idx,
 
     // State seen by the checker
     output logic [ENTRIES-1:0]               waiting,
@@ -46,7 +53,7 @@ module ukv_txq_sched
 );
 
   logic       [ENTRIES-1:0]             waiting_q;
-  logic       [DNEED_W-1:0]             dneed_q        [ENTRIES];
+  logic       [DNEED_W-1:0]             dneed_q          [ENTRIES];
   logic       [ENTRIES-1:0]             commit_vec;
   logic       [ENTRIES-1:0]             leave;
   logic       [ENTRIES-1:0]             row_clear;
@@ -54,6 +61,8 @@ module ukv_txq_sched
   logic       [ENTRIES-1:0]             head_vec;
   logic       [ENTRIES-1:0]             credit_ok;
   logic       [ENTRIES-1:0]             elig_q;
+  logic       [ENTRIES-1:0]             discard_cand;
+  logic       [ENTRIES-1:0]             discard_q;
   logic       [ENTRIES-1:0]             elig_pick;
   logic       [ENTRIES-1:0]             oldest_vec;
   logic       [ENTRIES-1:0]             pick_vec;
@@ -62,6 +71,8 @@ module ukv_txq_sched
   logic       [        2:0][DCNT_W-1:0] avail_d;
 
   logic                                 picked_q;
+  logic                                 picked_take_q;
+  logic                                 picked_discard_q;
   logic       [  IDX_W-1:0]             picked_idx_q;
   logic       [ENTRIES-1:0]             picked_vec_q;
   tlp_class_e                           picked_class_q;
@@ -69,6 +80,7 @@ module ukv_txq_sched
   logic       [  IDX_W-1:0]             oldest_idx;
   tlp_class_e                           oldest_class;
   logic       [DNEED_W-1:0]             oldest_dneed;
+  logic                                 oldest_discard;
   tlp_class_e                           pick_class;
   logic       [DNEED_W-1:0]             pick_dneed;
 
@@ -146,7 +158,7 @@ module ukv_txq_sched
       .rst_n     (rst_n),
       .inc_h     (inc_h),
       .inc_d     (inc_d),
-      .take_valid(picked_q),
+      .take_valid(picked_take_q),
       .take_class(picked_class_q),
       .take_dneed(picked_dneed_q),
       .avail_h   (avail_h),
@@ -169,11 +181,17 @@ module ukv_txq_sched
     )] >= DCNT_W'(dneed_q[entry]));
   end
 
+  // A cancelled entry is eligible at once, without credits and whatever it waits for, because
+  // it leaves without being sent
+  assign discard_cand = waiting_q & ~leave & entry_cancel;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      elig_q <= '0;
+      elig_q    <= '0;
+      discard_q <= '0;
     end else begin
-      elig_q <= head_vec & credit_ok;
+      elig_q    <= (head_vec & credit_ok) | discard_cand;
+      discard_q <= discard_cand;
     end
   end
 
@@ -187,40 +205,53 @@ module ukv_txq_sched
   end
 
   always_comb begin
-    oldest_idx   = '0;
-    oldest_class = CLASS_P;
-    oldest_dneed = '0;
+    oldest_idx     = '0;
+    oldest_class   = CLASS_P;
+    oldest_dneed   = '0;
+    oldest_discard = 1'b0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (oldest_vec[entry]) begin
-        oldest_idx   = IDX_W'(entry);
-        oldest_class = class_of(entry);
-        oldest_dneed = dneed_q[entry];
+        oldest_idx     = IDX_W'(entry);
+        oldest_class   = class_of(entry);
+        oldest_dneed   = dneed_q[entry];
+        oldest_discard = discard_q[entry];
       end
     end
   end
 
   // Gate the pick with seq_ready after the age matrix. The sequencer's ready
   // arrives late, and gating every entry alike picks the same entry.
-  assign pick_valid = seq_ready && |elig_pick;
-  assign pick_vec   = seq_ready ? oldest_vec : '0;
-  assign pick_idx   = seq_ready ? oldest_idx : '0;
-  assign pick_class = seq_ready ? oldest_class : CLASS_P;
-  assign pick_dneed = seq_ready ? oldest_dneed : '0;
+  assign pick_valid   = seq_ready && |elig_pick;
+  assign pick_discard = seq_ready && oldest_discard;
+  assign pick_send    = seq_ready && |elig_pick && !oldest_discard;
+  assign pick_vec     = seq_ready ? oldest_vec : '0;
+  assign pick_idx     = seq_ready ? oldest_idx : '0;
+  assign pick_class   = seq_ready ? oldest_class : CLASS_P;
+  assign pick_dneed   = seq_ready ? oldest_dneed : '0;
 
+  // A discard leaves and blocks its class like a send, but takes no credits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       picked_q <= 1'b0;
+      picked_take_q <= 1'b0;
+      picked_discard_q <= 1'b0;
       picked_idx_q <= '0;
       picked_vec_q <= '0;
       picked_class_q <= CLASS_P;
       picked_dneed_q <= '0;
     end else begin
       picked_q <= pick_valid;
+      picked_take_q <= pick_send;
+      picked_discard_q <= pick_discard;
       picked_idx_q <= pick_idx;
       picked_vec_q <= pick_vec;
       picked_class_q <= pick_class;
       picked_dneed_q <= pick_dneed;
     end
   end
+
+  // Give a discarded entry back to the pool
+  assign drop_valid = picked_discard_q;
+  assign drop_idx   = picked_idx_q;
 
 endmodule

@@ -27,6 +27,7 @@ module ukv_wr
 
   typedef enum logic [1:0] {
     PH_IDLE,
+    PH_CHECK,
     PH_IMAGE,
     PH_RELEASE
   } phase_e;
@@ -52,13 +53,15 @@ module ukv_wr
   );
 
   // Current command
-  // Only the context, table, line address and release version of cur are read here.
+  // Only the context, table, line address, release version and deadline of cur are read here.
   phase_e                   phase;
   /* verilator lint_off UNUSEDSIGNAL */
   wr_cmd_t                  cur;
   wr_cmd_t                  cmdq_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
   logic    [LINE_CNT_W-1:0] cmdq_lines;
+  logic                     cur_late;
+  logic                     cur_skip;
 
   assign cmdq_cmd = cmdq_data;
 
@@ -92,6 +95,7 @@ module ukv_wr
   logic     [  BE_W-1:0] tx_be_q;
   logic                  tx_release_q;
   logic     [ CTX_W-1:0] tx_ctx_q;
+  logic                  tx_skip_q;
   logic                  tx_free;
   logic                  tx_accept;
 
@@ -108,21 +112,39 @@ module ukv_wr
   logic [       9:0] image_len_dw;
   logic [DATA_W-1:0] image_data;
   logic [  BE_W-1:0] image_be;
+  logic              image_start;
   logic              cmd_take;
 
-  assign image_take = image_valid && tx_free;
+  assign image_take  = image_valid && tx_free;
+  assign image_start = (phase == PH_CHECK) && !cur_late;
 
   if (PUT_EN) begin : g_image
     assign cmdq_lines = !cmdq_cmd.with_image ? '0 :
         (cmdq_cmd.lines > OBJ_LINES_W'(OBJ_MAX_LINES)) ? LINE_CNT_W'(OBJ_MAX_LINES) :
         LINE_CNT_W'(cmdq_cmd.lines);
 
+    // Keep the image size, and compare the deadline with the stamp of this cycle, which is one
+    // more than the registered one
+    logic [LINE_CNT_W-1:0] cur_lines;
+    logic [   STAMP_W-1:0] stamp_q;
+    logic [   STAMP_W-1:0] behind;
+
+    always_ff @(posedge clk) begin
+      stamp_q <= wrcmd.stamp;
+      if (cmd_take) begin
+        cur_lines <= cmdq_lines;
+      end
+    end
+
+    assign behind   = cur.deadline + ~stamp_q;
+    assign cur_late = behind[STAMP_W-1];
+
     ukv_wr_image u_image (
         .clk            (clk),
         .rst_n          (rst_n),
-        .start          (cmd_take),
-        .start_line_addr(cmdq_cmd.line_addr),
-        .start_lines    (cmdq_lines),
+        .start          (image_start),
+        .start_line_addr(cur.line_addr),
+        .start_lines    (cur_lines),
         .ctx            (cur.ctx),
         .active         (phase == PH_IMAGE),
         .take           (tx_free),
@@ -138,6 +160,10 @@ module ukv_wr
     );
   end else begin : g_no_image
     // Commands carry no image in this build, so every one is a release alone
+    logic unused_stamp;
+
+    assign unused_stamp       = ^wrcmd.stamp;
+    assign cur_late           = 1'b0;
     assign cmdq_lines         = '0;
     assign image_valid        = 1'b0;
     assign image_sop          = 1'b0;
@@ -194,6 +220,10 @@ module ukv_wr
         next_be = DW_BE << (4 * msi_lane);
       end
 
+      PH_CHECK: begin
+        load = 1'b0;
+      end
+
       PH_IMAGE: begin
         // RO is set so that only the release stays ordered
         load = image_take;
@@ -229,8 +259,13 @@ module ukv_wr
       case (phase)
         PH_IDLE: begin
           if (cmd_take) begin
-            phase <= (cmdq_lines == '0) ? PH_RELEASE : PH_IMAGE;
+            phase <= (cmdq_lines == '0) ? PH_RELEASE : PH_CHECK;
           end
+        end
+
+        // Skip the image of a command past its deadline and send the release alone
+        PH_CHECK: begin
+          phase <= cur_late ? PH_RELEASE : PH_IMAGE;
         end
 
         PH_IMAGE: begin
@@ -251,6 +286,16 @@ module ukv_wr
   always_ff @(posedge clk) begin
     if (cmd_take) begin
       cur <= cmdq_cmd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_skip <= 1'b0;
+    end else if (cmd_take) begin
+      cur_skip <= 1'b0;
+    end else if (phase == PH_CHECK) begin
+      cur_skip <= cur_late;
     end
   end
 
@@ -276,6 +321,7 @@ module ukv_wr
       tx_data_q <= next_data;
       tx_be_q   <= next_be;
       tx_ctx_q  <= cur.ctx;
+      tx_skip_q <= cur_skip;
     end
   end
 
@@ -289,6 +335,7 @@ module ukv_wr
   // Report the release once it is in the transmit queue
   logic             done_valid_q;
   logic [CTX_W-1:0] done_ctx_q;
+  logic             done_skipped_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -299,10 +346,12 @@ module ukv_wr
   end
 
   always_ff @(posedge clk) begin
-    done_ctx_q <= tx_ctx_q;
+    done_ctx_q     <= tx_ctx_q;
+    done_skipped_q <= tx_skip_q;
   end
 
-  assign wrcmd.done_valid = rst_n && done_valid_q;
-  assign wrcmd.done_ctx   = done_ctx_q;
+  assign wrcmd.done_valid   = rst_n && done_valid_q;
+  assign wrcmd.done_ctx     = done_ctx_q;
+  assign wrcmd.done_skipped = done_skipped_q;
 
 endmodule

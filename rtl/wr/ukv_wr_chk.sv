@@ -25,7 +25,14 @@ module ukv_wr_chk
     input logic     [              DATA_W-1:0] tx_data,
     input logic     [                BE_W-1:0] tx_be,
     input logic                                tx_release,
-    input logic                                done_valid
+    input logic                                done_valid,
+    input logic                                done_skipped,
+    input logic     [             STAMP_W-1:0] stamp,
+    input logic     [             STAMP_W-1:0] cur_deadline,
+    input logic                                in_check,
+    input logic                                in_image,
+    input logic                                image_start,
+    input logic                                cur_skip
 );
 
   // Queues never overflow
@@ -40,6 +47,8 @@ module ukv_wr_chk
     assert property (@(posedge clk) disable iff (!rst_n) !rd_req_valid);
     a_no_value_write :
     assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_release || !tx_hdr.ro);
+    a_no_skip :
+    assert property (@(posedge clk) disable iff (!rst_n) !(done_valid && done_skipped));
   end
 
   // Set no IDO in builds without it
@@ -102,6 +111,25 @@ module ukv_wr_chk
       tx_valid && tx_ready && tx_release
   ));
 
+  // Start the image only before the deadline and skip it only after, comparing here apart from
+  // the engine's own stamp register
+  logic past_deadline;
+
+  assign past_deadline = (cur_deadline - stamp) >= (STAMP_W'(1) << (STAMP_W - 1));
+
+  a_image_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) image_start |-> in_check && !past_deadline);
+
+  a_skip_late :
+  assert property (@(posedge clk) disable iff (!rst_n) in_check && !image_start |-> past_deadline);
+
+  // A command that skipped its image sends no value write
+  a_skip_no_image :
+  assert property (@(posedge clk) disable iff (!rst_n) in_image |-> !cur_skip);
+
+  c_image_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done_skipped);
+
 endmodule
 
 bind ukv_wr ukv_wr_chk #(
@@ -124,5 +152,12 @@ bind ukv_wr ukv_wr_chk #(
     .tx_data     (txreq.data),
     .tx_be       (txreq.be),
     .tx_release  (tx_release_q),
-    .done_valid  (wrcmd.done_valid)
+    .done_valid  (wrcmd.done_valid),
+    .done_skipped(wrcmd.done_skipped),
+    .stamp       (wrcmd.stamp),
+    .cur_deadline(cur.deadline),
+    .in_check    (phase == PH_CHECK),
+    .in_image    (phase == PH_IMAGE),
+    .image_start (image_start),
+    .cur_skip    (cur_skip)
 );
