@@ -19,9 +19,12 @@ module ukv_lock_formal
     input logic     [       0:0] cmd_table,
     input logic     [ OBJ_W-1:0] cmd_object,
     input logic     [       1:0] cmd_version,
+    input logic     [       3:0] cmd_deadline,
     input logic                  tx_ready,
     input logic                  sent_valid,
     input logic     [     TAG_W-1:0] sent_tag,
+    input logic                  discard_valid,
+    input logic     [     TAG_W-1:0] discard_tag,
     input logic                  cpl_valid,
     input logic     [     TAG_W-1:0] cpl_tag,
     input logic                  cpl_malformed,
@@ -29,7 +32,8 @@ module ukv_lock_formal
     input cpl_status_e           cpl_status,
     input logic     [       1:0] cpl_value,
     input logic                  done_valid,
-    input logic     [USER_W-1:0] done_user
+    input logic     [USER_W-1:0] done_user,
+    input logic                  done_skipped
 );
 
   localparam int unsigned SLOTS = NUM_LOCK_SLOTS;
@@ -46,6 +50,7 @@ module ukv_lock_formal
   ukv_lock_if    lock (.clk(clk), .rst_n(rst_n));
   ukv_txreq_if   txreq (.clk(clk), .rst_n(rst_n));
   ukv_sent_if    sent (.clk(clk), .rst_n(rst_n));
+  ukv_discard_if discard (.clk(clk), .rst_n(rst_n));
   ukv_cpl_if     cpl (.clk(clk), .rst_n(rst_n));
   ukv_wrcmd_if   wrcmd (.clk(clk), .rst_n(rst_n));
   ukv_lockrec_if lockrec (.clk(clk), .rst_n(rst_n));
@@ -58,6 +63,7 @@ module ukv_lock_formal
       .lock   (lock),
       .txreq  (txreq),
       .sent   (sent),
+      .discard(discard),
       .cpl    (cpl),
       .wrcmd  (wrcmd),
       .lockrec(lockrec),
@@ -74,6 +80,7 @@ module ukv_lock_formal
     cmd.table_id = TABLE_W'(cmd_table);
     cmd.line_addr = LINE_ADDR_W'(cmd_object);
     cmd.version = VERSION_W'(cmd_version);
+    cmd.deadline = STAMP_W'(cmd_deadline);
   end
 
   // Keep the timers short so that timeouts and lease ends are reached
@@ -90,6 +97,8 @@ module ukv_lock_formal
   assign txreq.ready = tx_ready;
   assign sent.valid = sent_valid;
   assign sent.tag = sent_tag;
+  assign discard.valid = discard_valid;
+  assign discard.tag = discard_tag;
   assign cpl.valid = cpl_valid;
   assign cpl.sop = 1'b1;
   assign cpl.eop = 1'b1;
@@ -109,6 +118,7 @@ module ukv_lock_formal
 
   assign wrcmd.done_valid = done_valid;
   assign wrcmd.done_ctx = CTX_W'(done_user);
+  assign wrcmd.done_skipped = done_skipped;
 
   // Start in reset
   logic started = 1'b0;
@@ -121,6 +131,7 @@ module ukv_lock_formal
   user_state_e [USERS-1:0]            user_state;
   lock_op_e    [USERS-1:0]            user_op;
   logic        [USERS-1:0][OBJ_W:0]   user_object;
+  logic        [USERS-1:0][      3:0] user_deadline;
   logic        [USERS-1:0]            user_write;
   logic        [USERS-1:0]            user_claim;
   logic                               evt_mine;
@@ -154,6 +165,7 @@ module ukv_lock_formal
         user_op[cmd_user] <= cmd_op;
         if (cmd_op == LK_ACQUIRE) begin
           user_object[cmd_user] <= {cmd_table, cmd_object};
+          user_deadline[cmd_user] <= cmd_deadline;
         end
       end
       if (wrcmd.cmd_valid) begin
@@ -166,8 +178,9 @@ module ukv_lock_formal
   end
 
   // Environment: each context has one command in flight and sends only what its state allows,
-  // never acquires an object that another context holds or waits for, and the write engine
-  // reports only writes it was given
+  // never acquires an object that another context holds or waits for, and acquires again after
+  // a restart with its first deadline. The write engine reports only writes it was given, and
+  // the transmit queue discards only CASes whose slot it sees cancelled
   always_comb begin
     if (!started) begin
       assume (!rst_n);
@@ -178,7 +191,10 @@ module ukv_lock_formal
       case (user_state[cmd_user])
         USER_NONE: assume (cmd_op == LK_ACQUIRE);
         USER_HELD: assume (cmd_op inside {LK_RELEASE, LK_RESTART, LK_FINISH, LK_RETRY});
-        USER_OWNED: assume (cmd_op inside {LK_ACQUIRE, LK_RELEASE, LK_FINISH});
+        USER_OWNED: begin
+          assume (cmd_op inside {LK_ACQUIRE, LK_RELEASE, LK_FINISH});
+          assume (cmd_deadline == user_deadline[cmd_user]);
+        end
         default: assume (1'b0);
       endcase
       if (cmd_op == LK_ACQUIRE) begin
@@ -191,6 +207,9 @@ module ukv_lock_formal
     end
     if (done_valid) begin
       assume (done_user < USER_W'(USERS) && user_write[done_user]);
+    end
+    if (discard_valid) begin
+      assume (u_lock.slot_cancel[discard_tag[LOCK_SLOT_W-1:0]]);
     end
   end
 
@@ -224,6 +243,7 @@ module ukv_lock_formal
     if (started && rst_n) begin
       cover (holding[0] && holding[1] && user_state[0] == USER_HELD);
       cover (evt_mine && lock.evt.evt == LE_ERROR && holding != '0);
+      cover (evt_mine && lock.evt.evt == LE_EXPIRED && holding != '0);
     end
   end
 

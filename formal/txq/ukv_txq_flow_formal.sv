@@ -30,7 +30,8 @@ module ukv_txq_flow_formal
     input logic [      3:0]      in_mark,
     input logic [      2:0][0:0] in_inc_h,
     input logic [      2:0][1:0] in_inc_d,
-    input logic                  out_ready
+    input logic                  out_ready,
+    input logic [ENTRIES-1:0]    entry_cancel
 );
 
   localparam int unsigned PORT_WR = 2;
@@ -88,7 +89,11 @@ module ukv_txq_flow_formal
   logic     [ENTRIES-1:0] busy;
   logic                   seq_ready;
   logic                   pick_valid;
+  logic                   pick_discard;
+  logic                   pick_send;
   logic     [  IDX_W-1:0] pick_idx;
+  logic                   drop_valid;
+  logic     [  IDX_W-1:0] drop_idx;
   logic     [ENTRIES-1:0] waiting;
   logic                   release_valid;
   logic     [  IDX_W-1:0] release_idx;
@@ -118,6 +123,8 @@ module ukv_txq_flow_formal
       .pbuf_be        (),
       .release_valid  (release_valid),
       .release_idx    (release_idx),
+      .drop_valid     (drop_valid),
+      .drop_idx       (drop_idx),
       .commit_valid   (commit_valid),
       .commit_idx     (commit_idx),
       .commit_hdr     (commit_hdr),
@@ -149,9 +156,14 @@ module ukv_txq_flow_formal
       .commit_dneed (commit_dneed),
       .inc_h        (inc_h),
       .inc_d        (inc_d),
+      .entry_cancel (entry_cancel),
       .seq_ready    (seq_ready),
       .pick_valid   (pick_valid),
+      .pick_discard (pick_discard),
+      .pick_send    (pick_send),
       .pick_idx     (pick_idx),
+      .drop_valid   (drop_valid),
+      .drop_idx     (drop_idx),
       .waiting      (waiting),
       .picked_valid (),
       .picked_idx   (),
@@ -179,7 +191,7 @@ module ukv_txq_flow_formal
       .commit_word    (commit_word),
       .commit_word_be (commit_word_be),
       .commit_word_idx(commit_word_idx),
-      .pick_valid     (pick_valid),
+      .pick_valid     (pick_send),
       .pick_idx       (pick_idx),
       .seq_ready      (seq_ready),
       .pbuf_re        (),
@@ -242,26 +254,32 @@ module ukv_txq_flow_formal
     end
   end
 
-  // Follow the watched TLP from acceptance to its first beat on the link
+  // Follow the watched TLP from acceptance to its first beat on the link, or to its discard
   logic             out_fire;
   logic             watch_accept;
   logic             watch_commit;
   logic             watch_start;
+  logic             watch_discard;
   logic             watch_accepted;
   logic             watch_committed;
   logic             watch_left;
+  logic             watch_dropped;
+  logic             watch_waiting;
   logic [IDX_W-1:0] watch_idx;
 
   assign out_fire = out_valid && out_ready;
   assign watch_accept = accept && accept_hdr.tag[9];
   assign watch_commit = commit_valid && commit_hdr.tag[9];
   assign watch_start = out_fire && out_sop && out_hdr.tag[9];
+  assign watch_discard = pick_discard && watch_waiting && pick_idx == watch_idx;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_accepted  <= 1'b0;
       watch_committed <= 1'b0;
       watch_left      <= 1'b0;
+      watch_dropped   <= 1'b0;
+      watch_waiting   <= 1'b0;
       watch_idx       <= '0;
     end else begin
       if (watch_accept) begin
@@ -269,18 +287,24 @@ module ukv_txq_flow_formal
       end
       if (watch_commit) begin
         watch_committed <= 1'b1;
+        watch_waiting <= 1'b1;
         watch_idx <= commit_idx;
+      end else if (pick_valid && pick_idx == watch_idx) begin
+        watch_waiting <= 1'b0;
       end
       if (watch_start) begin
         watch_left <= 1'b1;
+      end
+      if (watch_discard) begin
+        watch_dropped <= 1'b1;
       end
     end
   end
 
   // Shadow of the waiting entries and the entries committed before the watched one
+  logic [ENTRIES-1:0] shadow_waiting;
   logic [ENTRIES-1:0] pick_vec;
   logic [ENTRIES-1:0] commit_vec;
-  logic [ENTRIES-1:0] shadow_waiting;
   logic [ENTRIES-1:0] watch_older;
   logic [DNEED_W-1:0] need         [ENTRIES];
 
@@ -313,10 +337,10 @@ module ukv_txq_flow_formal
       bal_d <= '0;
     end else begin
       for (int cls = 0; cls < 3; cls++) begin
-        bal_h[cls] <= bal_h[cls] + BAL_W'(inc_h[cls]) - ((pick_valid && class_of(
+        bal_h[cls] <= bal_h[cls] + BAL_W'(inc_h[cls]) - ((pick_send && class_of(
             pick_idx
         ) == tlp_class_e'(cls)) ? BAL_W'(1) : BAL_W'(0));
-        bal_d[cls] <= bal_d[cls] + BAL_W'(inc_d[cls]) - ((pick_valid && class_of(
+        bal_d[cls] <= bal_d[cls] + BAL_W'(inc_d[cls]) - ((pick_send && class_of(
             pick_idx
         ) == tlp_class_e'(cls)) ? BAL_W'(need[pick_idx]) : BAL_W'(0));
       end
@@ -329,7 +353,8 @@ module ukv_txq_flow_formal
   logic               watch_due;
   logic [COUNT_W-1:0] watch_wait;
 
-  assign watch_oldest = watch_committed && !watch_left && (watch_older & shadow_waiting) == '0;
+  assign watch_oldest = watch_committed && !watch_left && !watch_dropped &&
+      (watch_older & shadow_waiting) == '0;
   assign watch_credit = !shadow_waiting[watch_idx] ||
       (bal_h[class_of(watch_idx)] != '0 && bal_d[class_of(watch_idx)] >= BAL_W'(need[watch_idx]));
   assign watch_due = watch_oldest && watch_credit && out_ready;
@@ -337,7 +362,7 @@ module ukv_txq_flow_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_wait <= '0;
-    end else if (!watch_due || watch_start) begin
+    end else if (!watch_due || watch_start || watch_discard) begin
       watch_wait <= '0;
     end else if (watch_wait != COUNT_W'(PROGRESS)) begin
       watch_wait <= watch_wait + 1'b1;
@@ -376,14 +401,17 @@ module ukv_txq_flow_formal
           assert (watch_accepted && !watch_committed);
         end
 
-        // It starts on the link once, after it was committed
+        // It starts on the link once, after it was committed, unless it was discarded
         if (watch_start) begin
-          assert (watch_committed && !watch_left);
+          assert (watch_committed && !watch_left && !watch_dropped);
+        end
+        if (watch_discard) begin
+          assert (!watch_left);
         end
 
-        // It is not lost: once the queue has drained it has left
+        // It is not lost: once the queue has drained it has left or was discarded
         if (drained && watch_accepted) begin
-          assert (watch_left);
+          assert (watch_left || watch_dropped);
         end
       end else begin
         // As the oldest waiting TLP with credits and a ready link it starts within the bound
@@ -398,6 +426,7 @@ module ukv_txq_flow_formal
       cover (watch_start && class_of(watch_idx) == CLASS_P && out_hdr.ttype == TLP_MWR &&
              !out_eop);
       cover (watch_start && watch_older != '0);
+      cover (watch_discard && (watch_older & shadow_waiting) != '0);
     end
   end
 

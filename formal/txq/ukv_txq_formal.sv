@@ -14,20 +14,21 @@ module ukv_txq_formal
     localparam int unsigned DCNT_W  = 5,
     localparam int unsigned BAL_W   = 8
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [      3:0]      in_valid,
-    input logic                  wr_eop,
-    input logic [      3:0][2:0] in_type,
-    input logic [      3:0][1:0] in_len,
-    input logic [      3:0]      in_ro,
-    input logic [      3:0]      in_ido,
-    input logic [      3:0]      in_id,
-    input logic [      2:0][0:0] in_inc_h,
-    input logic [      2:0][1:0] in_inc_d,
-    input logic                  seq_ready,
-    input logic                  release_valid,
-    input logic [IDX_W-1:0]      release_idx
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [        3:0]      in_valid,
+    input logic                    wr_eop,
+    input logic [        3:0][2:0] in_type,
+    input logic [        3:0][1:0] in_len,
+    input logic [        3:0]      in_ro,
+    input logic [        3:0]      in_ido,
+    input logic [        3:0]      in_id,
+    input logic [        2:0][0:0] in_inc_h,
+    input logic [        2:0][1:0] in_inc_d,
+    input logic                    seq_ready,
+    input logic                    release_valid,
+    input logic [  IDX_W-1:0]      release_idx,
+    input logic [ENTRIES-1:0]      entry_cancel
 );
 
   localparam int unsigned PORT_WR = 2;
@@ -85,7 +86,11 @@ module ukv_txq_formal
   logic     [       15:0] commit_ord_id;
   logic     [DNEED_W-1:0] commit_dneed;
   logic                   pick_valid;
+  logic                   pick_discard;
+  logic                   pick_send;
   logic     [  IDX_W-1:0] pick_idx;
+  logic                   drop_valid;
+  logic     [  IDX_W-1:0] drop_idx;
   logic     [ENTRIES-1:0] waiting;
   logic                   picked_valid;
   logic     [  IDX_W-1:0] picked_idx;
@@ -111,6 +116,8 @@ module ukv_txq_formal
       .pbuf_be        (),
       .release_valid  (release_valid),
       .release_idx    (release_idx),
+      .drop_valid     (drop_valid),
+      .drop_idx       (drop_idx),
       .commit_valid   (commit_valid),
       .commit_idx     (commit_idx),
       .commit_hdr     (commit_hdr),
@@ -142,9 +149,14 @@ module ukv_txq_formal
       .commit_dneed (commit_dneed),
       .inc_h        (inc_h),
       .inc_d        (inc_d),
+      .entry_cancel (entry_cancel),
       .seq_ready    (seq_ready),
       .pick_valid   (pick_valid),
+      .pick_discard (pick_discard),
+      .pick_send    (pick_send),
       .pick_idx     (pick_idx),
+      .drop_valid   (drop_valid),
+      .drop_idx     (drop_idx),
       .waiting      (waiting),
       .picked_valid (picked_valid),
       .picked_idx   (picked_idx),
@@ -207,9 +219,12 @@ module ukv_txq_formal
     end
   end
 
-  // Shadow entries: in use, waiting, must-wait sets and credit needs
+  // Shadow entries: in use, waiting, handed to the sequencer, must-wait sets and credit needs
   logic [ENTRIES-1:0]            live;
   logic [ENTRIES-1:0]            shadow_waiting;
+  logic [ENTRIES-1:0]            handed;
+  logic [ENTRIES-1:0]            cancel_q;
+  logic [ENTRIES-1:0]            drop_vec;
   logic [ENTRIES-1:0]            block          [ENTRIES];
   logic [       15:0]            order_id       [ENTRIES];
   logic [DNEED_W-1:0]            need           [ENTRIES];
@@ -226,6 +241,7 @@ module ukv_txq_formal
   assign commit_vec = commit_valid ? (ENTRIES'(1) << commit_idx) : '0;
   assign release_vec = release_valid ? (ENTRIES'(1) << release_idx) : '0;
   assign picked_vec = picked_valid ? (ENTRIES'(1) << picked_idx) : '0;
+  assign drop_vec = drop_valid ? (ENTRIES'(1) << drop_idx) : '0;
   assign accept_id = (port_class(
       accept_port_q
   ) == CLASS_CPL) ? accept_hdr_q.cpl_id : accept_hdr_q.req_id;
@@ -248,17 +264,20 @@ module ukv_txq_formal
   end
 
   always_ff @(posedge clk) begin
+    cancel_q <= entry_cancel;
     if (!rst_n) begin
       live <= '0;
       shadow_waiting <= '0;
+      handed <= '0;
       bal_h <= '0;
       bal_d <= '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         block[entry] <= '0;
       end
     end else begin
-      live <= (live & ~release_vec) | commit_vec;
+      live <= (live & ~release_vec & ~drop_vec) | commit_vec;
       shadow_waiting <= (shadow_waiting & ~pick_vec) | commit_vec;
+      handed <= (handed & ~release_vec) | (pick_send ? pick_vec : '0);
       for (int entry = 0; entry < ENTRIES; entry++) begin
         block[entry] <= block[entry] & ~pick_vec;
       end
@@ -268,10 +287,10 @@ module ukv_txq_formal
         need[commit_idx] <= data_need(accept_hdr_q);
       end
       for (int cls = 0; cls < 3; cls++) begin
-        bal_h[cls] <= bal_h[cls] + BAL_W'(inc_h[cls]) - ((pick_valid && class_of(
+        bal_h[cls] <= bal_h[cls] + BAL_W'(inc_h[cls]) - ((pick_send && class_of(
             pick_idx
         ) == tlp_class_e'(cls)) ? BAL_W'(1) : BAL_W'(0));
-        bal_d[cls] <= bal_d[cls] + BAL_W'(inc_d[cls]) - ((pick_valid && class_of(
+        bal_d[cls] <= bal_d[cls] + BAL_W'(inc_d[cls]) - ((pick_send && class_of(
             pick_idx
         ) == tlp_class_e'(cls)) ? BAL_W'(need[pick_idx]) : BAL_W'(0));
       end
@@ -279,7 +298,7 @@ module ukv_txq_formal
   end
 
   // Environment: the link core never holds more than a bounded pool, the
-  // sequencer gives back only entries it has taken
+  // sequencer gives back only entries it has taken, and any entry may be cancelled
   always_comb begin
     if (!started) begin
       assume (!rst_n);
@@ -289,16 +308,29 @@ module ukv_txq_formal
       assume ({1'b0, bal_d[cls]} + (BAL_W + 1)'(inc_d[cls]) < (BAL_W + 1)'(1 << (DCNT_W - 1)));
     end
     if (release_valid) begin
-      assume (live[release_idx] && !shadow_waiting[release_idx] && !picked_vec[release_idx]);
+      assume (handed[release_idx] && !picked_vec[release_idx]);
     end
   end
 
   // Properties
   always_comb begin
     if (started && rst_n) begin
-      // No entry leaves before an older entry it must not pass
-      if (pick_valid) begin
+      // No entry is sent before an older entry it must not pass
+      if (pick_send) begin
         assert ((block[pick_idx] & shadow_waiting) == '0);
+      end
+
+      // Only a cancelled entry is discarded, it is never sent, and its entry goes back once
+      assert (pick_valid == (pick_send || pick_discard));
+      if (pick_discard) begin
+        assert (cancel_q[pick_idx]);
+      end
+      if (pick_send) begin
+        assert (!cancel_q[pick_idx]);
+      end
+      if (drop_valid) begin
+        assert (live[drop_idx] && !shadow_waiting[drop_idx] && !handed[drop_idx]);
+        assert (!(release_valid && release_idx == drop_idx));
       end
 
       // Nothing duplicated: only a waiting entry is picked, only a free one is filled
@@ -319,8 +351,8 @@ module ukv_txq_formal
       end
       assert (waiting == (shadow_waiting | picked_vec));
 
-      // Credits cover every pick
-      if (pick_valid) begin
+      // Credits cover every send
+      if (pick_send) begin
         assert (bal_h[class_of(pick_idx)] != '0);
         assert (bal_d[class_of(pick_idx)] >= BAL_W'(need[pick_idx]));
       end
@@ -331,6 +363,7 @@ module ukv_txq_formal
   always_comb begin
     if (started && rst_n) begin
       cover (pick_valid && class_of(pick_idx) == CLASS_P && (shadow_waiting & ~pick_vec) != '0);
+      cover (pick_discard && (block[pick_idx] & shadow_waiting) != '0);
     end
   end
 
