@@ -1,5 +1,5 @@
 """Unit tests of the lock unit: retry under the held lock, the CAS pick, images, build options, CAS
-timeouts from the send notice and malformed CAS completions."""
+timeouts from the send notice, malformed CAS completions and the request lifetime limit."""
 
 import os
 import random
@@ -27,7 +27,15 @@ COUNTED = ("STAT_CPL_TIMEOUT", "STAT_CPL_ERROR", "STAT_CPL_MALFORMED", "STAT_CPL
 # A timeout is acted on within this many cycles after it expires (interface specification, "Tags")
 TIMEOUT_ACT_CYCLES = 260
 NUM_SLOTS = NAMES["NUM_LOCK_SLOTS"]
+CTX_W = NAMES["CTX_W"]
 MASK32 = (1 << 32) - 1
+# Deadline of a command that gives none, far enough ahead never to pass in a test
+FAR = 1 << 30
+
+
+def past(deadline, stamp):
+    """A deadline has passed when deadline - stamp is negative as a 32-bit number."""
+    return ((deadline - stamp) & MASK32) >> 31 == 1
 
 
 def build_options():
@@ -65,6 +73,16 @@ class Bench:
         self.errors = []
         self.req_ids = [0x0200 + table for table in range(8)]
         self.idos = [table % 2 for table in range(8)]
+        self.stamp = 0
+        self.deadlines = {}
+        self.active = set()
+        self.last_op = {}
+        self.cancel = 0
+        self.cancel_seen = []
+        self.discard_queue = True
+        self.discards = []
+        self.skips = []
+        self.offered = {}
 
     async def start(self, lease, cpl_timeout=100000):
         dut = self.dut
@@ -77,9 +95,9 @@ class Bench:
         dut.table_req_id.value = sum(req_id << (16 * table) for table, req_id in enumerate(self.req_ids))
         dut.table_ido.value = sum(ido << table for table, ido in enumerate(self.idos))
         for name in ("cmd_valid", "cmd_ctx", "cmd_op", "cmd_is_put", "cmd_table", "cmd_line_addr", "cmd_lines",
-                     "cmd_version", "tx_ready", "sent_valid", "sent_tag", "cpl_valid", "cpl_type", "cpl_tag",
-                     "cpl_status", "cpl_len", "cpl_byte_count", "cpl_lower_addr", "cpl_value", "wr_done_valid",
-                     "wr_done_ctx"):
+                     "cmd_version", "cmd_deadline", "tx_ready", "sent_valid", "sent_tag", "discard_valid",
+                     "discard_tag", "cpl_valid", "cpl_type", "cpl_tag", "cpl_status", "cpl_len", "cpl_byte_count",
+                     "cpl_lower_addr", "cpl_value", "wr_done_valid", "wr_done_ctx", "wr_done_skipped"):
             getattr(dut, name).value = 0
         for _ in range(5):
             await RisingEdge(dut.clk)
@@ -108,9 +126,11 @@ class Bench:
             dut.cmd_line_addr.value = command.get("line", 0)
             dut.cmd_lines.value = command.get("lines", 0)
             dut.cmd_version.value = command.get("version", 0)
+            dut.cmd_deadline.value = command["deadline"]
         else:
             dut.cmd_valid.value = 0
         self.drive_notice()
+        self.drive_discard()
         due = [item for item in self.completions if item[0] <= self.cycle]
         if due:
             self.completions.remove(due[0])
@@ -130,8 +150,10 @@ class Bench:
             self.dones.remove(done[0])
             dut.wr_done_valid.value = 1
             dut.wr_done_ctx.value = done[0][1]
+            dut.wr_done_skipped.value = done[0][2]
         else:
             dut.wr_done_valid.value = 0
+            dut.wr_done_skipped.value = 0
         dut.tx_ready.value = int(self.rng.random() < self.tx_ready_prob)
 
     def drive_notice(self):
@@ -149,6 +171,20 @@ class Bench:
             dut.sent_tag.value = self.read_notices.pop(0)
         else:
             dut.sent_valid.value = 0
+
+    def drive_discard(self):
+        """Play the transmit queue: remove one held CAS whose slot is cancelled, with a notice."""
+        dut = self.dut
+        cancelled = [cas for cas in self.held if (self.cancel >> (cas["tag"] & (NUM_SLOTS - 1))) & 1]
+        if self.discard_queue and cancelled:
+            cas = cancelled[0]
+            self.held.remove(cas)
+            cas["discarded"] = self.cycle
+            self.discards.append(cas)
+            dut.discard_valid.value = 1
+            dut.discard_tag.value = cas["tag"]
+        else:
+            dut.discard_valid.value = 0
 
     def host_cas(self, cas):
         """Apply a CAS in host memory as it leaves, and answer it after the CAS delay."""
@@ -178,14 +214,30 @@ class Bench:
 
     def sample(self):
         dut = self.dut
+        self.stamp = int(dut.stamp.value)
+        cancel = int(dut.cancel.value)
+        if cancel & ~self.cancel:
+            self.cancel_seen.append((self.cycle, cancel & ~self.cancel))
+        self.cancel = cancel
         if int(dut.evt_valid.value):
-            self.events.append((self.cycle, int(dut.evt_ctx.value), EVT_NAME[int(dut.evt_kind.value)],
-                                int(dut.evt_version.value)))
+            ctx, kind = int(dut.evt_ctx.value), EVT_NAME[int(dut.evt_kind.value)]
+            self.events.append((self.cycle, ctx, kind, int(dut.evt_version.value)))
+            if kind in ("LE_BUSY", "LE_ERROR", "LE_EXPIRED") or (
+                    kind == "LE_RELEASED" and self.last_op.get(ctx) != "LK_RESTART"):
+                self.active.discard(ctx)
+        if int(dut.tx_valid.value):
+            owner = self.owner_of({"tag": int(dut.tx_tag.value)})
+            if owner is not None:
+                self.offered[owner] = int(dut.tx_tag.value)
         if int(dut.tx_valid.value) and int(dut.tx_ready.value):
             data = int(dut.tx_data.value)
             cas = {"type": int(dut.tx_type.value), "addr": int(dut.tx_addr.value), "tag": int(dut.tx_tag.value),
                    "req_id": int(dut.tx_req_id.value), "ido": int(dut.tx_ido.value),
-                   "compare": data & MASK32, "swap": data >> 32, "cycle": self.cycle}
+                   "compare": data & MASK32, "swap": data >> 32, "cycle": self.cycle, "stamp": self.stamp}
+            owner = self.owner_of(cas)
+            if owner is not None and past(self.deadlines[owner], self.stamp):
+                raise AssertionError(f"CAS {cas} of context {owner} taken past its deadline "
+                                     f"{self.deadlines[owner]} at stamp {self.stamp}")
             self.cas_sent.append(cas)
             if self.hold_sends:
                 self.held.append(cas)
@@ -195,10 +247,14 @@ class Bench:
             write = {"ctx": int(dut.wr_ctx.value), "with_image": int(dut.wr_with_image.value),
                      "table": int(dut.wr_table.value), "line": int(dut.wr_line_addr.value),
                      "lines": int(dut.wr_lines.value), "version": int(dut.wr_release_version.value),
-                     "cycle": self.cycle}
+                     "deadline": int(dut.wr_deadline.value), "cycle": self.cycle}
             self.writes.append(write)
             self.memory[write["line"]] = write["version"]
-            self.dones.append((self.cycle + self.wr_delay, write["ctx"]))
+            # The write engine starts an image a cycle after the command at the earliest
+            skipped = int(write["with_image"] and past(write["deadline"], self.stamp + 1))
+            if skipped:
+                self.skips.append(write)
+            self.dones.append((self.cycle + self.wr_delay, write["ctx"], skipped))
         stat_inc = int(dut.stat_inc.value)
         for name in COUNTED:
             self.stats[name] += (stat_inc >> STAT[name]) & 1
@@ -211,7 +267,33 @@ class Bench:
             await RisingEdge(self.dut.clk)
 
     def send(self, ctx, op, **fields):
+        """Queue a command. An acquire without a deadline gets one far ahead; later commands of the
+        context carry the deadline of its last acquire."""
+        if op == "LK_ACQUIRE" and ctx not in self.active:
+            if "deadline" not in fields:
+                fields["deadline"] = (self.stamp + FAR) & MASK32
+            self.deadlines[ctx] = fields["deadline"]
+            self.active.add(ctx)
+        else:
+            fields.setdefault("deadline", self.deadlines.get(ctx, 0))
+        if op == "LK_FINISH":
+            self.active.discard(ctx)
+        self.last_op[ctx] = op
         self.commands.append(dict(ctx=ctx, op=op, **fields))
+
+    def cas_slot(self, ctx):
+        """The slot of the last CAS a context offered to the transmit queue."""
+        expect(ctx in self.offered, f"context {ctx} offered no CAS")
+        return self.offered[ctx] & (NUM_SLOTS - 1)
+
+    def stamp_at(self, cycle):
+        return (self.stamp - (self.cycle - cycle)) & MASK32
+
+    def owner_of(self, cas):
+        """The context that owns the CAS's slot, read from the unit."""
+        slot = cas["tag"] & (NUM_SLOTS - 1)
+        owner = (int(self.dut.u_lock.slot_owner.value) >> (CTX_W * slot)) & ((1 << CTX_W) - 1)
+        return owner if owner in self.deadlines else None
 
     async def next_event(self, ctx, limit=2000):
         """Wait for the next event of one context and return (kind, version)."""
@@ -503,3 +585,224 @@ async def cas_malformed_completion(dut):
                f"{name}: a later completion was not stale, counted {bench.stats}")
         expect(len(events_of(bench, ctx)) == 1, f"{name}: events {events_of(bench, ctx)}")
     expect(not bench.writes, f"a failed CAS was released: {bench.writes}")
+
+
+async def wait_past(bench, deadline, extra=0):
+    """Wait until the stamp is past a deadline, plus some cycles."""
+    for _ in range(100000):
+        if past(deadline, bench.stamp - extra):
+            return
+        await RisingEdge(bench.dut.clk)
+    raise AssertionError(f"stamp never passed {deadline}")
+
+
+def slots_owned(bench):
+    return int(bench.dut.u_lock.slot_owned.value)
+
+
+async def next_events(bench, contexts, limit=5000):
+    """Wait for one new event of each context, and return their kinds in the order given."""
+    seen = {ctx: len(events_of(bench, ctx)) for ctx in contexts}
+    for _ in range(limit):
+        if all(len(events_of(bench, ctx)) > seen[ctx] for ctx in contexts):
+            return [events_of(bench, ctx)[seen[ctx]][2] for ctx in contexts]
+        await RisingEdge(bench.dut.clk)
+    raise AssertionError(f"contexts {contexts} got no lock event within {limit} cycles")
+
+
+async def expect_expired(bench, ctx, deadline, limit=2000, slack=6):
+    """Wait for LE_EXPIRED of a context, answered within a few cycles of its deadline."""
+    kind, _ = await bench.next_event(ctx, limit=limit)
+    expect(kind == "LE_EXPIRED", f"context {ctx} answered {kind} at its deadline")
+    expect(past(deadline, bench.stamp) and not past(deadline + slack, bench.stamp),
+           f"context {ctx} expired at stamp {bench.stamp}, deadline {deadline}")
+
+
+@cocotb.test()
+async def cas_refused_at_deadline(dut):
+    bench = Bench(dut, seed=8)
+    await bench.start(100000)
+
+    dut._log.info("stalling the transmit queue with CASes in both registers and a third request waiting")
+    bench.tx_ready_prob = 0.0
+    now = bench.stamp
+    plan = {30: (0x600, now + 200), 31: (0x610, now + 300), 32: (0x620, now + 50)}
+    for ctx, (line, deadline) in plan.items():
+        bench.memory[line] = 4
+        bench.send(ctx, "LK_ACQUIRE", line=line, version=4, deadline=deadline)
+        await bench.wait(3)
+    await expect_expired(bench, 32, plan[32][1])
+    dut._log.info("context 32 refused at its deadline while it waited for the CAS registers")
+
+    bench.memory[0x630] = 4
+    plan[33] = (0x630, now + 250)
+    bench.send(33, "LK_ACQUIRE", line=0x630, version=4, deadline=plan[33][1])
+    await expect_expired(bench, 30, plan[30][1])
+    expect(any((seen >> (bench.cas_slot(30))) & 1 for _, seen in bench.cancel_seen),
+           f"no cancel bit for the withdrawn CAS of context 30: {bench.cancel_seen}")
+    dut._log.info("context 30 withdrawn from the CAS register with its cancel bit")
+    await expect_expired(bench, 33, plan[33][1])
+    dut._log.info("context 33 dropped from the pick register")
+    await expect_expired(bench, 31, plan[31][1])
+    dut._log.info("context 31 withdrawn from the CAS register after moving up")
+    expect(not bench.cas_sent and not bench.writes, f"CAS {bench.cas_sent} or writes {bench.writes} sent")
+    await bench.wait(5)
+    expect(slots_owned(bench) == 0, f"slots still owned: {slots_owned(bench):#x}")
+
+    dut._log.info("allocating a slot to a request already past its deadline")
+    bench.tx_ready_prob = 1.0
+    holders = list(range(40, 40 + NUM_SLOTS))
+    for ctx in holders:
+        bench.memory[0x700 + ctx] = 2
+        bench.send(ctx, "LK_ACQUIRE", line=0x700 + ctx, version=2)
+    for kind in await next_events(bench, holders):
+        expect(kind == "LE_GRANTED", f"holder answered {kind}")
+    late_deadline = bench.stamp + 30
+    bench.memory[0x800] = 2
+    bench.send(70, "LK_ACQUIRE", line=0x800, version=2, deadline=late_deadline)
+    await wait_past(bench, late_deadline, extra=30)
+    expect(not events_of(bench, 70), f"queued request answered early: {events_of(bench, 70)}")
+    sent_before = len(bench.cas_sent)
+    bench.send(holders[0], "LK_RELEASE")
+    kind, _ = await bench.next_event(70)
+    expect(kind == "LE_EXPIRED", f"late allocation answered {kind}")
+    expect(len(bench.cas_sent) == sent_before, f"late allocation sent a CAS: {bench.cas_sent[sent_before:]}")
+    for ctx in holders[1:]:
+        bench.send(ctx, "LK_RELEASE")
+    for kind in await next_events(bench, holders[1:]):
+        expect(kind == "LE_RELEASED", f"holder release answered {kind}")
+
+    dut._log.info("retrying at once after an even result that arrives past the deadline")
+    bench.memory[0x900] = 8
+    deadline = bench.stamp + 20
+    issued_before = bench.stats["STAT_CAS_ISSUED"]
+    bench.send(50, "LK_ACQUIRE", line=0x900, version=6, deadline=deadline)
+    kind, _ = await bench.next_event(50)
+    expect(kind == "LE_EXPIRED", f"even result past the deadline answered {kind}")
+    mine = [cas for cas in bench.cas_sent if cas["addr"] == 0x900 << LINE_SHIFT]
+    expect(len(mine) == 1, f"CASes after an even result past the deadline: {mine}")
+    expect(bench.stats["STAT_CAS_ISSUED"] - issued_before == 1, f"statistics {bench.stats}")
+
+    dut._log.info("backing off after an odd result and reaching the deadline in the backoff")
+    bench.memory[0xA00] = 9
+    deadline = bench.stamp + 55
+    bench.send(51, "LK_ACQUIRE", line=0xA00, version=6, deadline=deadline)
+    await expect_expired(bench, 51, deadline)
+    mine = [cas for cas in bench.cas_sent if cas["addr"] == 0xA00 << LINE_SHIFT]
+    expect(len(mine) == 1, f"CASes after an odd result past the deadline: {mine}")
+
+    dut._log.info("acquiring again after a restart past the deadline")
+    bench.memory[0xB00] = 10
+    deadline = bench.stamp + 150
+    await acquire_with(bench, 52, 0xB00, 10, deadline)
+    bench.send(52, "LK_RESTART")
+    kind, got = await bench.next_event(52)
+    expect((kind, got) == ("LE_RELEASED", 12), f"restart answered {kind} {got}")
+    await wait_past(bench, deadline)
+    sent_before = len(bench.cas_sent)
+    bench.send(52, "LK_ACQUIRE", line=0xB00, version=12)
+    kind, _ = await bench.next_event(52)
+    expect(kind == "LE_EXPIRED", f"acquire after a restart past the deadline answered {kind}")
+    expect(len(bench.cas_sent) == sent_before, "acquire past the deadline sent a CAS")
+    await bench.wait(5)
+    expect(slots_owned(bench) == 0, f"slots still owned: {slots_owned(bench):#x}")
+    expect(not bench.errors, f"error reports {bench.errors}")
+
+
+async def acquire_with(bench, ctx, line, version, deadline, is_put=0):
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=version, deadline=deadline, is_put=is_put)
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_GRANTED", version), f"context {ctx} acquire answered {kind} {got}")
+
+
+@cocotb.test()
+async def cas_discarded_in_queue(dut):
+    bench = Bench(dut, seed=9)
+    await bench.start(100000, cpl_timeout=400)
+
+    dut._log.info("holding a CAS in the transmit queue past its deadline")
+    bench.hold_sends = True
+    ctx, line = 12, 0x440
+    bench.memory[line] = 2
+    deadline = bench.stamp + 50
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=2, deadline=deadline)
+    cas = await wait_for_cas(bench, 1)
+    await expect_expired(bench, ctx, deadline, slack=8)
+    expect([item["tag"] for item in bench.discards] == [cas["tag"]], f"discards {bench.discards}")
+    expect(past(deadline, bench.stamp_at(bench.discards[0]["discarded"])),
+           "the cancel bit rose before the deadline")
+    expect("sent" not in cas and bench.stats["STAT_CAS_ISSUED"] == 0,
+           f"a discarded CAS was sent or counted: {cas}, {bench.stats}")
+    expect(not bench.writes and not bench.errors, f"writes {bench.writes}, errors {bench.errors}")
+    await bench.wait(5)
+    expect(slots_owned(bench) == 0 and bench.cancel == 0,
+           f"slots {slots_owned(bench):#x}, cancel {bench.cancel:#x} after the discard")
+
+    dut._log.info("a completion with the discarded tag is stale")
+    bench.completions.append((bench.cycle, Bench.cas_completion(dict(cas, old=2))))
+    await bench.wait(10)
+    expect(bench.stats["STAT_CPL_STALE"] == 1 and len(events_of(bench, ctx)) == 1,
+           f"statistics {bench.stats}, events {events_of(bench, ctx)}")
+
+    dut._log.info("the slot takes a new generation for its next CAS")
+    bench.hold_sends = False
+    await acquire(bench, ctx, line, 2)
+    again = bench.cas_sent[-1]
+    expect(again["tag"] & (NUM_SLOTS - 1) == cas["tag"] & (NUM_SLOTS - 1) and again["tag"] != cas["tag"],
+           f"tag {again['tag']:#x} after the discard of {cas['tag']:#x}")
+    bench.send(ctx, "LK_RELEASE")
+    kind, _ = await bench.next_event(ctx)
+    expect(kind == "LE_RELEASED", f"release answered {kind}")
+
+    dut._log.info("a CAS that leaves after its cancel is answered as usual")
+    bench.hold_sends = True
+    bench.discard_queue = False
+    ctx, line = 13, 0x480
+    bench.memory[line] = 6
+    deadline = bench.stamp + 40
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=6, deadline=deadline)
+    await wait_for_cas(bench, len(bench.cas_sent) + 1)
+    await wait_past(bench, deadline, extra=10)
+    expect(bench.cancel != 0 and not events_of(bench, ctx), f"cancel {bench.cancel:#x}")
+    bench.hold_sends = False
+    bench.release_sends()
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_GRANTED", 6), f"CAS sent past its cancel answered {kind} {got}")
+    expect(bench.cancel == 0, f"cancel {bench.cancel:#x} still set after the send")
+    bench.send(ctx, "LK_RELEASE")
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_RELEASED", 8), f"release answered {kind} {got}")
+
+
+@cocotb.test()
+async def image_skipped_expired(dut):
+    put_en, _, _ = build_options()
+    bench = Bench(dut, seed=10)
+    await bench.start(100000)
+
+    dut._log.info("releasing a PUT with its image before its deadline")
+    bench.memory[0x140] = 20
+    deadline = bench.stamp + 5000
+    await acquire_with(bench, 7, 0x140, 20, deadline, is_put=1)
+    bench.send(7, "LK_RELEASE", lines=3)
+    kind, got = await bench.next_event(7)
+    expect((kind, got) == ("LE_RELEASED", 22), f"PUT release answered {kind} {got}")
+    expect(bench.writes[-1]["deadline"] == deadline, f"write command {bench.writes[-1]}")
+
+    dut._log.info("releasing a PUT whose image the write engine skips past the deadline")
+    bench.memory[0x180] = 30
+    deadline = bench.stamp + 80
+    await acquire_with(bench, 8, 0x180, 30, deadline, is_put=1)
+    await wait_past(bench, deadline)
+    bench.send(8, "LK_RELEASE", lines=3)
+    kind, got = await bench.next_event(8)
+    write = bench.writes[-1]
+    expect(write["version"] == 32 and write["deadline"] == deadline, f"write command {write}")
+    if put_en:
+        expect(write["with_image"] and bench.skips == [write], f"skipped writes {bench.skips}")
+        expect(kind == "LE_EXPIRED", f"PUT whose image was skipped answered {kind} {got}")
+    else:
+        expect(kind == "LE_RELEASED" and not bench.skips, f"release without PUT answered {kind} {got}")
+    await bench.wait(5)
+    expect(slots_owned(bench) == 0, f"slots still owned: {slots_owned(bench):#x}")
+    expect(bench.memory[0x180] == 32, "the release was not written")

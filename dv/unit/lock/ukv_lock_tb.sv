@@ -27,11 +27,12 @@ module ukv_lock_tb
     input logic [LINE_ADDR_W-1:0] cmd_line_addr,
     input logic [OBJ_LINES_W-1:0] cmd_lines,
     input logic [  VERSION_W-1:0] cmd_version,
+    input logic [    STAMP_W-1:0] cmd_deadline,
 
     // Lock events
     output logic                 evt_valid,
     output logic [    CTX_W-1:0] evt_ctx,
-    output logic [          1:0] evt_kind,
+    output logic [          2:0] evt_kind,
     output logic [VERSION_W-1:0] evt_version,
 
     // CAS requests
@@ -47,6 +48,11 @@ module ukv_lock_tb
     // Send notices from the PCIe transmit stream
     input logic       sent_valid,
     input logic [9:0] sent_tag,
+
+    // Cancel bits to the transmit queue and its discard notices
+    output logic [NUM_LOCK_SLOTS-1:0] cancel,
+    input  logic                      discard_valid,
+    input  logic [               9:0] discard_tag,
 
     // CAS completions
     input logic                 cpl_valid,
@@ -68,6 +74,9 @@ module ukv_lock_tb
     output logic [  VERSION_W-1:0] wr_release_version,
     input  logic                   wr_done_valid,
     input  logic [      CTX_W-1:0] wr_done_ctx,
+    input  logic                   wr_done_skipped,
+    output logic [    STAMP_W-1:0] wr_deadline,
+    output logic [    STAMP_W-1:0] stamp,
 
     // Counters and error reports
     output logic [NUM_STATS-1:0] stat_inc,
@@ -90,6 +99,10 @@ module ukv_lock_tb
       .rst_n(rst_n)
   );
   ukv_sent_if sent_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_discard_if discard_bus (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -133,6 +146,7 @@ module ukv_lock_tb
   assign lock_bus.cmd.line_addr = cmd_line_addr;
   assign lock_bus.cmd.lines     = cmd_lines;
   assign lock_bus.cmd.version   = cmd_version;
+  assign lock_bus.cmd.deadline  = cmd_deadline;
 
   assign evt_valid              = lock_bus.evt_valid;
   assign evt_ctx                = lock_bus.evt.ctx;
@@ -164,25 +178,31 @@ module ukv_lock_tb
     cpl_bus.be             = BE_W'(4'hF);
   end
 
-  assign sent_bus.valid       = sent_valid;
-  assign sent_bus.tag         = sent_tag;
+  assign sent_bus.valid         = sent_valid;
+  assign sent_bus.tag           = sent_tag;
+  assign cancel                 = discard_bus.cancel;
+  assign discard_bus.valid      = discard_valid;
+  assign discard_bus.tag        = discard_tag;
 
   // Pass the release writes out
-  assign wr_valid             = wrcmd_bus.cmd_valid;
-  assign wr_ctx               = wrcmd_bus.cmd.ctx;
-  assign wr_with_image        = wrcmd_bus.cmd.with_image;
-  assign wr_table             = wrcmd_bus.cmd.table_id;
-  assign wr_line_addr         = wrcmd_bus.cmd.line_addr;
-  assign wr_lines             = wrcmd_bus.cmd.lines;
-  assign wr_release_version   = wrcmd_bus.cmd.release_version;
-  assign wrcmd_bus.done_valid = wr_done_valid;
-  assign wrcmd_bus.done_ctx   = wr_done_ctx;
+  assign wr_valid               = wrcmd_bus.cmd_valid;
+  assign wr_ctx                 = wrcmd_bus.cmd.ctx;
+  assign wr_with_image          = wrcmd_bus.cmd.with_image;
+  assign wr_table               = wrcmd_bus.cmd.table_id;
+  assign wr_line_addr           = wrcmd_bus.cmd.line_addr;
+  assign wr_lines               = wrcmd_bus.cmd.lines;
+  assign wr_release_version     = wrcmd_bus.cmd.release_version;
+  assign wr_deadline            = wrcmd_bus.cmd.deadline;
+  assign stamp                  = wrcmd_bus.stamp;
+  assign wrcmd_bus.done_valid   = wr_done_valid;
+  assign wrcmd_bus.done_ctx     = wr_done_ctx;
+  assign wrcmd_bus.done_skipped = wr_done_skipped;
 
-  assign stat_inc             = evt_bus.stat_inc;
-  assign err_valid            = evt_bus.err_valid;
-  assign err_code             = evt_bus.err.code;
-  assign err_addr             = evt_bus.err.addr;
-  assign err_info             = evt_bus.err.info;
+  assign stat_inc               = evt_bus.stat_inc;
+  assign err_valid              = evt_bus.err_valid;
+  assign err_code               = evt_bus.err.code;
+  assign err_addr               = evt_bus.err.addr;
+  assign err_info               = evt_bus.err.info;
 
   ukv_lock #(
       .PUT_EN(PUT_EN),
@@ -195,6 +215,7 @@ module ukv_lock_tb
       .lock   (lock_bus.lock),
       .txreq  (txreq_bus.src),
       .sent   (sent_bus.dst),
+      .discard(discard_bus.lock),
       .cpl    (cpl_bus.dst),
       .wrcmd  (wrcmd_bus.lock),
       .lockrec(lockrec_bus.lock),
