@@ -18,6 +18,8 @@ COMPLETER_ID = 0x0100
 HOST_ID = 0x0000
 REQ_IDS = (0x0100, 0x0200, 0x0300)
 CPL_UR = 0b001
+# Cycles from a cancel bit driven by the bench to the earliest discard notice it allows
+DISCARD_DELAY = 4
 
 
 def ido_built():
@@ -49,6 +51,13 @@ class PortDriver:
     def abandon(self):
         self.current = None
         self.beat = 0
+
+    def withdraw(self):
+        """Take back the TLP on offer before it is taken, as the lock writer does at a cancel."""
+        tlp = self.current
+        self.abandon()
+        self.valid = 0
+        return tlp
 
     def drive(self, force=False):
         if self.valid:
@@ -153,6 +162,10 @@ class Bench:
         self.accept_log = []
         self.refused = {name: 0 for name in PORTS}
         self.fired = set()
+        self.cancel = 0
+        self.cancel_history = {}
+        self.discards = []
+        self.cancel_cache = None
 
     # TLP builders
     def next_serial(self):
@@ -179,7 +192,7 @@ class Bench:
         hdr["ido"] = self.rng.getrandbits(1) if ido is None else ido
         return Tlp(serial, "rd", hdr, [(0, 0)])
 
-    def make_cas(self, req_id=None):
+    def make_cas(self, req_id=None, slot=None):
         serial = self.next_serial()
         hdr = self.base_hdr(self.types["TLP_CAS"], serial)
         lane = self.rng.randrange(8) * 8
@@ -187,7 +200,10 @@ class Bench:
         hdr["len"] = 2
         hdr["first_be"] = 0xF
         hdr["last_be"] = 0xF
-        hdr["tag"] = (3 << 8) | self.rng.getrandbits(8)
+        if slot is None:
+            hdr["tag"] = (3 << 8) | self.rng.getrandbits(8)
+        else:
+            hdr["tag"] = (3 << 8) | (self.rng.getrandbits(4) << 4) | slot
         hdr["req_id"] = self.rng.choice(REQ_IDS) if req_id is None else req_id
         hdr["ido"] = self.rng.getrandbits(1)
         data = self.rng.getrandbits(64) << (8 * lane)
@@ -287,6 +303,10 @@ class Bench:
             else:
                 port.write("valid", 0)
         self.link.drive(self.cycle, not self.rst_n, self.sb)
+        if self.cancel != self.cancel_cache:
+            self.dut.cancel.value = self.cancel
+            self.cancel_cache = self.cancel
+        self.cancel_history[self.cycle] = self.cancel
         await ReadOnly()
 
         if check_reset or not self.rst_n:
@@ -313,6 +333,15 @@ class Bench:
                 self.accept_log.append((self.cycle, tlp))
         if eops > 1:
             raise AssertionError(f"cycle {self.cycle}: {eops} TLPs completed in one cycle")
+
+        # Discard notices, each for a waiting lock CAS whose slot was cancelled
+        if int(self.dut.discard_valid.value):
+            tag = int(self.dut.discard_tag.value)
+            cancelled = self.cancel_history.get(self.cycle - DISCARD_DELAY, 0)
+            if not (cancelled >> (tag & 0xF)) & 1:
+                raise AssertionError(f"cycle {self.cycle}: discard of tag {tag:#x} without its cancel bit "
+                                     f"{DISCARD_DELAY} cycles before")
+            self.discards.append((self.cycle, self.sb.discard(tag, self.cycle)))
 
         # Link side
         if int(self.dut.pcie_tx_valid.value) and int(self.dut.pcie_tx_ready.value):
@@ -735,3 +764,139 @@ async def class_boundaries(dut):
             if rule == "ORD_RELAXED":
                 assert counts["pass_ro_count"][cell] > 0, f"cell {cell} never passed with RO"
                 assert counts["pass_ido_count"][cell] > 0 or not bench.ido, f"cell {cell} never passed with IDO"
+
+
+@cocotb.test()
+async def lock_discard(dut):
+    """Cancelled lock CASes leave without being sent or taking credits, the other TLPs keep theirs."""
+    bench = Bench(dut, 61)
+    await bench.start()
+    for port in bench.ports.values():
+        port.gap = 0.0
+    bench.link.auto = False
+    bench.link.pending = [[1, 2], [0, 0], [8, 16]]
+    await bench.run(10)
+
+    # Queue requests behind withheld non-posted credits, with posted credits for one write
+    read_a = bench.make_mrd()
+    cas = {slot: bench.make_cas(slot=slot) for slot in (1, 2, 3, 4)}
+    write = bench.make_mwr(length=8, ro=0, ido=0)
+    read_b = bench.make_mrd()
+    await queue_stuck(bench, [read_a, cas[1], cas[2], write, cas[3], read_b, cas[4]])
+    await bench.run(40)
+    assert departed(bench) == [write.serial], f"only the posted write may leave, left {departed(bench)}"
+
+    # Cancel two CASes, one of them the oldest of its slot pair
+    bench.cancel = (1 << 2) | (1 << 4)
+    await bench.run(20)
+    discarded = sorted(tlp.serial for _, tlp in bench.discards)
+    assert discarded == sorted([cas[2].serial, cas[4].serial]), f"discarded {discarded}"
+    assert departed(bench) == [write.serial], f"a request left without credits: {departed(bench)}"
+    bench.cancel = 0
+    dut._log.info("two cancelled CASes discarded without credits, notices for both")
+
+    # Exact credits for the rest, which all leave
+    rest = [read_a, cas[1], cas[3], read_b]
+    bench.link.grant(1, len(rest), sum(data_credits(bench.pkg, tlp.hdr) for tlp in rest))
+    await bench.run(100)
+    assert sorted(departed(bench)) == sorted([write.serial] + [tlp.serial for tlp in rest]), \
+        f"left {departed(bench)}"
+    assert bench.sb.consumed_h[1] == bench.sb.released_h[1] and bench.sb.consumed_d[1] == bench.sb.released_d[1]
+    dut._log.info("the other requests left on exact credits")
+
+    # A cancelled CAS leaves even while it waits behind a posted write that lacks credits
+    bench.departures.clear()
+    bench.link.grant(1, 4, 8)
+    stuck = bench.make_mwr(length=16, ro=0, ido=0)
+    behind = bench.make_cas(slot=6)
+    await queue_stuck(bench, [stuck, behind])
+    await bench.run(30)
+    assert not departed(bench), f"passed the posted write without credits: {departed(bench)}"
+    bench.cancel = 1 << 6
+    await bench.run(20)
+    assert bench.discards[-1][1].serial == behind.serial, "the CAS behind the posted write was not discarded"
+    bench.cancel = 0
+    bench.link.grant(0, 1, data_credits(bench.pkg, stuck.hdr))
+    await bench.run(60)
+    assert departed(bench) == [stuck.serial], f"left {departed(bench)}"
+    dut._log.info("a CAS behind a stuck posted write discarded, the write left on its credits")
+
+    # Withdraw a CAS offered while the non-posted partition is full
+    bench.departures.clear()
+    bench.link.pending[1] = [0, 0]
+    reads = [bench.make_mrd() for _ in range(bench.pkg.params["TXQ_NONPOSTED"] + 4)]
+    await queue_stuck(bench, reads)
+    offered = bench.make_cas(slot=7)
+    bench.push(offered)
+    await bench.run(10)
+    assert bench.ports["lock"].valid and not int(dut.lock_ready.value), "CAS not held at a full partition"
+    bench.cancel = 1 << 7
+    bench.ports["lock"].withdraw()
+    await bench.run(3)
+    bench.cancel = 0
+    assert offered.seq < 0, "the withdrawn CAS was accepted"
+    bench.link.grant(1, len(reads), 0)
+    await bench.drain()
+    assert bench.sb.accepted == bench.sb.departed + bench.sb.discarded
+    dut._log.info("CAS withdrawn at a full partition with its cancel bit, %d discards in all",
+                  bench.sb.discarded)
+    bench.report()
+
+
+async def discard_traffic(bench, count):
+    """Random traffic in which accepted CASes have their slot cancelled at random times, one CAS
+    per slot at a time, the cancel held until the CAS is sent or discarded, as the lock unit does."""
+    rng = bench.rng
+    sent = 0
+    next_phase = 0
+    free_slots = list(range(16))
+    by_slot = {}
+    reuse = []
+    cancelled_sent = 0
+    while sent < count:
+        if bench.cycle >= next_phase:
+            for cls in range(3):
+                bench.link.withhold[cls] = rng.random() < 0.4
+            bench.link.ready_prob = rng.choice((0.5, 0.8, 1.0))
+            next_phase = bench.cycle + rng.randint(20, 300)
+        for name, port in bench.ports.items():
+            if len(port.queue) >= 2 or rng.random() >= {"rd": 3, "lock": 3, "wr": 3, "cpl": 1}[name] / 8:
+                continue
+            if name == "lock":
+                if not free_slots:
+                    continue
+                slot = free_slots.pop(rng.randrange(len(free_slots)))
+                tlp = bench.make_cas(slot=slot)
+                by_slot[slot] = tlp
+            else:
+                tlp = bench.make_random(name)
+            bench.push(tlp)
+            sent += 1
+        waiting = [slot for slot, tlp in by_slot.items() if tlp.serial in bench.sb.pending]
+        if waiting and rng.random() < 0.05:
+            bench.cancel |= 1 << rng.choice(waiting)
+        for slot, tlp in list(by_slot.items()):
+            if tlp.seq >= 0 and tlp.serial not in bench.sb.pending:
+                if (bench.cancel >> slot) & 1 and all(gone is not tlp for _, gone in bench.discards):
+                    cancelled_sent += 1
+                bench.cancel &= ~(1 << slot)
+                del by_slot[slot]
+                reuse.append((bench.cycle + 6, slot))
+        free_slots += [slot for due, slot in reuse if due <= bench.cycle]
+        reuse = [(due, slot) for due, slot in reuse if due > bench.cycle]
+        await bench.step()
+    return cancelled_sent
+
+
+@cocotb.test()
+async def discard_mix(dut):
+    """Random mix with withheld credits and random cancels of waiting lock CASes."""
+    bench = Bench(dut, int(os.environ.get("TXQ_SEED", "71")))
+    await bench.start()
+    cancelled_sent = await discard_traffic(bench, int(os.environ.get("TXQ_COUNT", "4000")))
+    await bench.drain()
+    bench.report()
+    dut._log.info("%d CASes discarded, %d sent after their cancel had been raised", bench.sb.discarded,
+                  cancelled_sent)
+    assert bench.sb.discarded > 0, "no CAS was discarded"
+    assert bench.sb.accepted == bench.sb.departed + bench.sb.discarded

@@ -8,7 +8,7 @@ from cocotb_tools.runner import get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 TESTS = ("random_mix", "posted_credit_zero", "credit_accounting", "full_partitions", "reset_mid_traffic",
-         "class_boundaries")
+         "class_boundaries", "lock_discard", "discard_mix")
 
 
 def sources():

@@ -191,6 +191,7 @@ class Scoreboard:
         self.consumed_d = [0, 0, 0]
         self.pass_counts = {cell: 0 for cell in pkg.allowed_cells(True)}
         self.departed = 0
+        self.discarded = 0
         self.accepted = 0
         self.dropped = 0
         self.errors = []
@@ -223,6 +224,19 @@ class Scoreboard:
         self.credits.data[cls] += data
         self.released_h[cls] += header
         self.released_d[cls] += data
+
+    def discard(self, tag, cycle):
+        """Remove the waiting lock CAS that a discard notice names. It was never sent and took no
+        credits, so it leaves no trace in the ordering or credit checks of later departures."""
+        if tag >> 8 != 3:
+            self.fail(f"cycle {cycle}: discard notice with tag {tag:#x}, not a lock tag")
+        named = [tlp for tlp in self.pending.values() if tlp.cls == 1 and tlp.hdr["tag"] == tag]
+        if len(named) != 1:
+            self.fail(f"cycle {cycle}: discard notice for tag {tag:#x} names {len(named)} waiting requests")
+        tlp = named[0]
+        del self.pending[tlp.serial]
+        self.discarded += 1
+        return tlp
 
     def depart(self, hdr, beats, cycle):
         serial = (hdr["addr"] >> 32) & 0xFFFF

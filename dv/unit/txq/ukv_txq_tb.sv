@@ -92,6 +92,11 @@ module ukv_txq_tb
     input  logic [DATA_W-1:0] cpl_data,
     input  logic [  BE_W-1:0] cpl_be,
 
+    // Lock CAS cancels and discard notices
+    input  logic [NUM_LOCK_SLOTS-1:0] cancel,
+    output logic                      discard_valid,
+    output logic [         TAG_W-1:0] discard_tag,
+
     // PCIe transmit stream
     output logic              pcie_tx_valid,
     input  logic              pcie_tx_ready,
@@ -138,6 +143,15 @@ module ukv_txq_tb
       .clk  (clk),
       .rst_n(rst_n)
   );
+  ukv_discard_if discard_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Pass the cancels in and the discard notices out
+  assign discard_bus.cancel = cancel;
+  assign discard_valid = discard_bus.valid;
+  assign discard_tag = discard_bus.tag;
 
   // Drive writer rd
   assign rd_bus.valid = rd_valid;
@@ -232,6 +246,7 @@ module ukv_txq_tb
       .lock_req(lock_bus.dst),
       .wr_req(wr_bus.dst),
       .cpl_req(cpl_bus.dst),
+      .discard(discard_bus.txq),
       .pcie_tx_valid(pcie_tx_valid),
       .pcie_tx_ready(pcie_tx_ready),
       .pcie_tx_sop(pcie_tx_sop),
