@@ -134,8 +134,8 @@ in request order, and the response is always taken.
      - lock
      - ctx
      - valid only
-     - ``lock_evt_t``: ``LE_GRANTED``, ``LE_RELEASED``, ``LE_BUSY`` or
-       ``LE_ERROR`` with a version
+     - ``lock_evt_t``: ``LE_GRANTED``, ``LE_RELEASED``, ``LE_BUSY``,
+       ``LE_ERROR`` or ``LE_EXPIRED`` with a version
    * - ``lockrec_bus`` (``ukv_lockrec_if``)
      - lock
      - val
@@ -146,12 +146,14 @@ in request order, and the response is always taken.
      - wr
      - valid only
      - ``wr_cmd_t``: context, image flag, table, object line address, image
-       lines and release version
+       lines, release version and deadline. The stamp counter travels beside
+       it as a level
    * - ``wrcmd_bus`` done
      - wr
      - lock
      - valid only
-     - The context whose release write has entered ``ukv_txq``
+     - The context whose release write has entered ``ukv_txq``, and whether
+       its image was skipped
    * - ``msi_bus`` (``ukv_msi_if``)
      - csr
      - wr
@@ -193,6 +195,17 @@ in request order, and the response is always taken.
      - valid only
      - Tag of one MRd or CAS whose header the link core takes on the PCIe
        transmit stream
+   * - ``discard_bus`` cancels (``ukv_discard_if``)
+     - lock
+     - txq
+     - level
+     - One cancel bit per lock slot, set while the slot's CAS is overdue and
+       unsent
+   * - ``discard_bus`` notices
+     - txq
+     - lock
+     - valid only
+     - Tag of one CAS removed from the queue without being sent
    * - ``rd_cpl_bus`` (``ukv_cpl_if``)
      - rxq
      - rd
@@ -883,12 +896,15 @@ more than ``CPL_TIMEOUT`` after the link core took the CAS.
    * - State
      - Behaviour
    * - ``SLOT_FREE``
-     - Takes an allocation with context, table, object and version v
+     - Takes an allocation with context, table, object, version v and
+       deadline
    * - ``SLOT_CAS_REQ``
-     - Requests the CAS register. At lease expiry sends ``LE_BUSY``
+     - Requests the CAS register. Past the deadline sends ``LE_EXPIRED``, and
+       at lease expiry ``LE_BUSY``
    * - ``SLOT_CAS_OUT``
      - Waits for ``ukv_txq`` to take the CAS and clears the sent flag. The
-       first accepted CAS starts the lease
+       first accepted CAS starts the lease. Past the deadline the CAS is
+       dropped and the slot sends ``LE_EXPIRED``
    * - ``SLOT_CAS_WAIT``
      - Old value equal to v sets the lock record (valid only for a GET) and
        sends ``LE_GRANTED``, or after lease expiry writes a release and sends
@@ -897,10 +913,11 @@ more than ``CPL_TIMEOUT`` after the link core took the CAS.
        (``LE_BUSY``). An error status, a malformed completion or a timeout
        after the send notice changes the generation, sends ``LE_ERROR``, logs
        ``CAS_STATUS`` (error status or malformed) or ``CAS_TIMEOUT`` and never
-       releases
+       releases. A discard notice changes the generation and sends
+       ``LE_EXPIRED``
    * - ``SLOT_BACKOFF_CALC``, ``SLOT_BACKOFF``
      - Waits for the two-stage backoff computation and then for the delay.
-       Lease expiry sends ``LE_BUSY``
+       The deadline sends ``LE_EXPIRED``, and lease expiry ``LE_BUSY``
    * - ``SLOT_HELD``
      - Takes ``LK_RELEASE`` (with the image when the operation is a PUT and
        lines are given), ``LK_RESTART``, ``LK_FINISH`` or ``LK_RETRY``.
@@ -908,14 +925,16 @@ more than ``CPL_TIMEOUT`` after the link core took the CAS.
        runs. After expiry it writes the final release of v+2 without an
        image, sends ``LE_RELEASED`` and frees the slot
    * - ``SLOT_WR_REQ``, ``SLOT_WR_WAIT``
-     - Sends the write command with release version v+2, stamps the record
-       as released, and waits for the done from ``ukv_wr``. A final release
-       sends ``LE_RELEASED``. A restart sends ``LE_RELEASED`` and keeps the
-       slot, or ``LE_BUSY`` and frees it when the lease has expired
+     - Sends the write command with release version v+2 and the deadline,
+       stamps the record as released, and waits for the done from ``ukv_wr``.
+       A final release sends ``LE_RELEASED``, or ``LE_EXPIRED`` when
+       ``ukv_wr`` skipped the image. A restart sends ``LE_RELEASED`` and keeps
+       the slot, or ``LE_BUSY`` and frees it when the lease has expired
    * - ``SLOT_OWNED``
      - Lock given back after a restart. ``LK_ACQUIRE`` sends a new CAS with
-       the new object and version, or ``LE_BUSY`` when the lease has expired.
-       ``LK_FINISH`` frees the slot without an event
+       the new object and version, ``LE_EXPIRED`` past the deadline, or
+       ``LE_BUSY`` when the lease has expired. ``LK_FINISH`` frees the slot
+       without an event
    * - ``SLOT_EVENT``
      - Waits for the event register, then moves on
    * - ``SLOT_QUARANTINE``
@@ -933,17 +952,58 @@ own LFSR.
 the checker asserts that it reaches only a slot in ``SLOT_HELD``. A CAS error
 or timeout is handled as before, with ``LE_ERROR`` and no release.
 
+Each slot keeps the deadline of its request from the allocation. A later
+``LK_ACQUIRE`` after a restart carries the same deadline, and the checker
+asserts this. The slot is overdue when the deadline minus the stamp is
+negative as a 32-bit number. The flag is registered from a compare with the
+next stamp, so it is exact in every cycle but the one after the allocation,
+where it reads zero. It stays set until the next allocation, so that a
+request held for more than 2\ :sup:`31` cycles cannot turn back.
+
+An overdue slot never hands a CAS to ``ukv_txq``. It requests no CAS, and in
+``SLOT_CAS_OUT`` it gives up the CAS that waits in the pick register or the
+CAS register. Both registers drop it in the same cycle, from their own copy
+of the slot's flag, and the CAS register withdraws its valid. A slot raises
+its cancel bit toward ``ukv_txq`` while it is overdue in ``SLOT_CAS_OUT``, or
+in ``SLOT_CAS_WAIT`` before the send notice of its CAS. The transmit queue
+removes a waiting CAS of a cancelled slot and returns its tag on the discard
+notice, which is registered on entry and matched like a send notice. A CAS
+that the transmit queue has already handed to its sequencer is sent, and the
+slot then waits for its completion as usual.
+
+Every ``LE_EXPIRED`` frees the slot, because no lock is held at that point.
+The deadline takes precedence over the lease where both apply. A slot
+that the transmit queue discards needs no quarantine, because the CAS never
+reached the link, and no completion or send notice follows. The generation
+still changes, so that a completion with the old tag would be stale. Only the
+decisions named above use the deadline. A grant that arrives past the
+deadline is sent as ``LE_GRANTED``, and ``ukv_ctx`` then releases the lock.
+The slot checker asserts that ``LE_EXPIRED`` comes only from these decisions
+and only past the deadline, that no CAS is taken past it, and that a discard
+reaches only a slot with its cancel bit set. Its cover points are a CAS
+refused (``c_refused``, ``c_refused_acquire``), dropped from the CAS
+registers (``c_dropped``) and discarded (``c_discarded``), and an image
+skipped (``c_image_skipped``).
+
 The build parameters remove logic from the slots. Without PUT, the operation
 kind, the image flag and the image size are gone, and every release is the
 bare write of v+2. With one table, the slots keep no table number and the CAS
 and the release use table 0. Without IDO, the CAS is sent with IDO clear.
 
-``ukv_lock`` counts ``CAS_ISSUED`` when ``ukv_txq`` takes a CAS,
-``CAS_FAILED`` for a completion that did not take the lock,
-``LEASE_EXPIRED`` for every ``LE_BUSY`` and ``CPL_STALE``. ``CPL_ERROR`` and
-``CPL_MALFORMED`` are counted when the matched completion is registered, and
-``CPL_TIMEOUT`` when the error report leaves. It drives the
-stamp counter that ``ukv_val`` compares with the record release stamps.
+``ukv_lock`` counts ``CAS_ISSUED`` at the send notice, so that a discarded
+CAS is not counted, ``CAS_FAILED`` for a completion that did not take the
+lock, ``LEASE_EXPIRED`` for every ``LE_BUSY`` and ``CPL_STALE``.
+``CPL_ERROR`` and ``CPL_MALFORMED`` are counted when the matched completion
+is registered, and ``CPL_TIMEOUT`` when the error report leaves. It drives the
+stamp counter that ``ukv_val`` compares with the record release stamps and
+that ``ukv_wr`` compares with the deadline.
+
+The error report takes two registers. The first holds the code, line address
+and version of the slot picked by the round-robin pick, and the second forms
+the address, the info word v+1 and the timeout count from them, so that
+neither the pick nor an output carries an adder or a compare. Every output of
+the unit comes straight from a register that reset clears, without a gate
+on ``rst_n``, so that the reset input reaches no output through logic.
 
 The acquire queue holds one entry per context, so it cannot fill. The release
 register needs no ready because ``ukv_wr`` queues one command per slot.
@@ -1089,9 +1149,18 @@ DW less and byte enables that leave out bytes 0 to 3. The release follows, a
 ID come from the table descriptor. A command without an image sends only the
 release.
 
+The image starts one cycle after its command is taken, in a check cycle that
+compares the command's deadline with the stamp. The stamp is registered on
+entry, so the compare adds one to it. A command past its deadline skips the
+image and sends only the release. An image that has started is always sent to
+its end and followed by the release, whatever the deadline.
+
 One cycle after ``ukv_txq`` takes the release beat, ``ukv_wr`` reports done
-for the context. ``ukv_lock`` turns it into ``LE_RELEASED`` or ``LE_BUSY``, so
-a response never leaves before its release has entered the transmit queue.
+for the context, with a flag when the image was skipped. ``ukv_lock`` turns
+it into ``LE_RELEASED``, ``LE_BUSY`` or ``LE_EXPIRED``, so a response never
+leaves before its release has entered the transmit queue. The checker
+asserts that an image starts only before the deadline and is skipped only
+after it, with its own compare, and covers a skipped image.
 
 The image reads, line buffer and TLP split are in ``ukv_wr_image``, which a
 build without PUT leaves out. Such a build sends only releases and MSI
@@ -1129,11 +1198,16 @@ as entries 0 to 15 posted, 16 to 27 non-posted and 28 to 31 completion.
    * - ``ukv_txq_credit``
      - Header and data credit counters per class, less the entry picked in
        the previous cycle
+   * - ``ukv_txq_discard``
+     - Registers the cancel bits of the lock slots, keeps the generation and
+       slot of every non-posted entry with a lock tag, marks the entries of
+       cancelled slots and sends the discard notice
    * - ``ukv_txq_sched``
      - Ready is waiting with a clear row. The oldest ready entry of each
-       class with enough credits becomes eligible one cycle later. The class
-       picked in the previous cycle is skipped, and the oldest eligible
-       entry is handed to the sequencer
+       class with enough credits, and every marked entry, becomes eligible
+       one cycle later. The class picked in the previous cycle is skipped,
+       and the oldest eligible entry is handed to the sequencer, or removed
+       when it is marked
    * - ``ukv_txq_seq``
      - Reads the entry store and the posted payload one beat per cycle into
        a four-beat output FIFO, and frees the entry when its last beat is
@@ -1146,6 +1220,18 @@ A posted entry depends only on older posted entries, so posted writes pass
 reads and completions that lack credits. Non-posted entries keep their order,
 and completions keep theirs. The cells left free by the specification are
 those marked in ``ORDER_FREE``.
+
+A marked entry leaves without credits, whatever its row holds, because it is
+never sent and so cannot pass another TLP. The pick of a marked entry clears
+its column and its waiting bit as a send does, and blocks its class in the
+next cycle, but takes no credits and is not handed to the sequencer. The
+pool takes the entry back in the following cycle, and the notice carries its
+tag to ``ukv_lock``. A CAS that was picked to be sent before its cancel
+arrived is sent. The lock writer may withdraw a CAS it has offered only when
+the cancel bit of its slot is set, and the checker asserts this. The checker
+also asserts that only marked entries are removed, that none is sent after
+its cancel, and that removals take no credits and move no departure out of
+order.
 
 Because of the class skip, one class is picked at most every other cycle. The
 sequencer accepts a new pick only when it is idle or issues the last beat of
