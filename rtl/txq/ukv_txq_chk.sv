@@ -597,11 +597,12 @@ module ukv_txq_chk
   else $error("txq: entry %0d released before it was sent", release_idx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      drop_valid |-> ref_live[drop_idx] && !ref_waiting[drop_idx] && !(release_valid && release_idx == drop_idx))
+      drop_valid |-> ref_live[drop_idx] && !ref_waiting[drop_idx] &&
+      !(release_valid && release_idx == drop_idx))
   else $error("txq: entry %0d dropped while it was waiting or in use", drop_idx);
 
-  // Discards: only a non-posted lock CAS whose slot was cancelled two cycles before, never a
-  // send of such an entry, and a notice with the entry's tag
+  // Discard only a non-posted lock CAS whose slot was cancelled two cycles before, send no such
+  // entry, and name the entry's tag in the notice
   logic [NUM_LOCK_SLOTS-1:0] cancel_q;
   logic [NUM_LOCK_SLOTS-1:0] cancel_qq;
   logic                      pick_lock;
