@@ -671,7 +671,8 @@ host rule 5. The limit applies at these points:
 
 * A CAS is not handed to the transmit queue past the limit. A CAS that waits
   in the engine for non-posted credits when the limit passes is discarded
-  and never sent.
+  and never sent. Only a CAS that the transmit queue had already chosen to
+  send, at most three cycles before the limit, still leaves after it.
 * The image writes of a PUT do not start past the limit. A PUT that holds the
   lock at that point releases it with the plain write of v+2 and writes no
   image. Image writes that have started are all sent and followed by the
