@@ -760,8 +760,8 @@ verdict per done message.
      - Outcome
      - Verdict
    * - any
-     - status not ``RS_OK`` (``RS_CPL_ERROR``, ``RS_TIMEOUT`` or
-       ``RS_MALFORMED``), or no line arrived
+     - status not ``RS_OK`` (``RS_CPL_ERROR``, ``RS_TIMEOUT``,
+       ``RS_MALFORMED`` or ``RS_REFUSED``), or no line arrived
      - ``VD_ERROR`` with the context and attempt count only
    * - ``RD_BUCKET``
      - a candidate remains
@@ -777,7 +777,7 @@ verdict per done message.
      - next candidate or ``VD_NOT_FOUND``, ``KEY_MISMATCH`` counted
    * - ``RD_OBJECT``
      - not sane, or v1 odd and no record excuses it
-     - failed attempt
+     - failed attempt, so no version re-read follows
    * - ``RD_OBJECT``
      - otherwise
      - ``VD_OBJECT_OK`` with v1
@@ -794,7 +794,10 @@ verdict per done message.
      - key mismatch
      - next candidate or ``VD_NOT_FOUND``, ``KEY_MISMATCH`` counted
    * - ``RD_LINE0``
-     - not live
+     - PUT, not live
+     - failed attempt
+   * - ``RD_LINE0``
+     - GET on the locked path, not live
      - ``VD_NOT_FOUND``
    * - ``RD_LINE0``
      - PUT whose new object exceeds the slot size
@@ -803,10 +806,13 @@ verdict per done message.
      - otherwise
      - ``VD_OBJECT_OK`` with v1 made even
 
-A failed attempt increments the attempt count. It gives ``VD_RETRY``, or
-``VD_FALLBACK`` when the count reaches ``RETRY_BUDGET``. The fallback version
-is v2 when a version re-read returned an even v2, and v1 made even otherwise.
-Made even means v1 + 1 when v1 is odd. A fresh bucket read resets the count.
+A failed attempt increments the attempt count and pulses ``ATTEMPT_FAIL``.
+It gives ``VD_RETRY`` until the count reaches ``RETRY_BUDGET``, and then
+``VD_FALLBACK`` for a GET and ``VD_BUSY`` for a PUT. A PUT never falls back,
+because its next step is the lock in any case. The fallback version is v2
+when a version re-read returned an even v2, and v1 made even otherwise. Made
+even means v1 + 1 when v1 is odd. A fresh bucket read resets the count, and
+``ukv_ctx`` does not mark the bucket read after ``VD_RETRY`` fresh.
 
 A failed read decides nothing. Its ``VD_ERROR`` carries zero candidate,
 version and value length, no record is matched for it, and neither counter

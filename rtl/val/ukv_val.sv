@@ -403,6 +403,7 @@ module ukv_val
   } action_e;
 
   logic                     p7_put_locked;
+  logic                     p7_is_put;
   logic                     p7_too_large;
   logic     [ATTEMPT_W-1:0] p7_attempt;
   logic     [ATTEMPT_W-1:0] p7_budget;
@@ -421,10 +422,12 @@ module ukv_val
   // Only a PUT reads its first line under the lock, because a locked GET reads the whole object.
   if (PUT_EN) begin : g_put_line0
     assign p7_put_locked = p7_msg.meta.locked;
-    assign p7_too_large  = p7_msg.meta.is_put && !p7_res.fits;
+    assign p7_is_put = p7_msg.meta.is_put;
+    assign p7_too_large = p7_msg.meta.is_put && !p7_res.fits;
   end else begin : g_no_put_line0
     assign p7_put_locked = 1'b0;
-    assign p7_too_large  = 1'b0;
+    assign p7_is_put = 1'b0;
+    assign p7_too_large = 1'b0;
   end
 
   // Choose the verdict
@@ -480,7 +483,12 @@ module ukv_val
             p7_action = ACT_NEXT;
             p7_key_mismatch = 1'b1;
           end else if (!p7_res.live) begin
-            p7_verdict.verdict = VD_NOT_FOUND;
+            // A PUT tries again, because host software may have moved the key
+            if (p7_is_put) begin
+              p7_action = ACT_FAIL;
+            end else begin
+              p7_verdict.verdict = VD_NOT_FOUND;
+            end
           end else if (p7_too_large) begin
             p7_verdict.verdict = VD_TOO_LARGE;
           end else begin
@@ -503,9 +511,12 @@ module ukv_val
     end
 
     // Count a failed attempt
+    // A PUT out of attempts answers BUSY, since it was already headed for the lock.
     if (p7_action == ACT_FAIL) begin
       p7_verdict.attempt = p7_attempt_next[ATTEMPT_W-1:0];
-      if (p7_fallback) begin
+      if (p7_fallback && p7_is_put) begin
+        p7_verdict.verdict = VD_BUSY;
+      end else if (p7_fallback) begin
         p7_verdict.verdict = VD_FALLBACK;
         if (p7_msg.kind == RD_VERSION && !p7_res.v2[0]) begin
           p7_verdict.version = p7_res.v2;
