@@ -737,12 +737,15 @@ verdict per done message.
        slot size
    * - P4
      - Slot match over the eight slots (signature equal, size 1 to 8). Reads
-       the line results, and the candidate RAM for a done message
+       the line results and the current candidate index, the candidate RAM
+       for a done message, and decodes the merge selects of P5
    * - P5
      - Merges the message into the line results with a one-cycle write
        bypass. Line 0 of an object or first line sets v1, stamp, value
        length, key match, sane, live and fits. A version read sets v2. Only
-       a line with status ``RS_OK`` is written back
+       a line with status ``RS_OK`` is written back. Selects the current
+       candidate and prepares v1 and the compared version for the record
+       match
    * - P6
      - Picks the lowest remaining candidate, matches the 16 lock records and
        marks the read good when its status is ``RS_OK`` and a line arrived
@@ -833,6 +836,17 @@ the line 0 stamp is older than the release stamp by the wrapping 32-bit
 compare. ``ukv_lock`` clears a released record when the top two stamp bits
 have advanced by two since its release, which is 2\ :sup:`30` to
 2\ :sup:`31` cycles later, so the wrapping compare never sees it again.
+
+The record match is built so that no carry chain starts at the record ports.
+The distance test subtracts only the two low bits. Their borrow selects
+whether bits 31:2 of the record version must equal bits 31:2 of v1 (or of the
+compared version) or those bits less one, and P5 registers both. The released
+flag and release stamp of every record are sampled one cycle before the match,
+so the stamp compare starts at a register. A release that is not yet sampled
+is taken as not released, which is what the stamps give, because line 0
+arrived at least three cycles before the match. A record slot that is taken
+again keeps its old release for that one cycle, which can only withhold an
+excuse.
 
 The stages are named after the signal prefixes in the RTL. A verdict leaves six
 cycles after its done message arrives.

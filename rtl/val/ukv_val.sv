@@ -51,6 +51,31 @@ module ukv_val
     return version[0] ? version + 1'b1 : version;
   endfunction
 
+  // A version split for the record compare, with its upper part decremented ahead of time
+  typedef struct packed {
+    logic [VERSION_W-3:0] upper;
+    logic [VERSION_W-3:0] upper_less;
+    logic [1:0]           low;
+  } window_t;
+
+  function automatic window_t version_window(input logic [VERSION_W-1:0] version);
+    window_t window;
+    window.upper = version[VERSION_W-1:2];
+    window.upper_less = version[VERSION_W-1:2] - 1'b1;
+    window.low = version[1:0];
+    return window;
+  endfunction
+
+  // Test version - base < 3 with wrapping, as equality on the upper bits
+  // The borrow of the two low bits picks which upper part the base must equal, so no carry
+  // chain starts at the base, which comes from the record ports.
+  function automatic logic in_window(input window_t window, input logic [VERSION_W-1:0] base);
+    logic [2:0] low_diff;
+    low_diff = {1'b0, window.low} - {1'b0, base[1:0]};
+    return (low_diff[1:0] != 2'd3) && (low_diff[2] ? (base[VERSION_W-1:2] == window.upper_less) :
+        (base[VERSION_W-1:2] == window.upper));
+  endfunction
+
   // Per-context decision state
   logic [SLOTS_PER_BUCKET-1:0] remaining_q[NUM_CTX];
   logic [      SLOT_IDX_W-1:0] cur_idx_q  [NUM_CTX];
@@ -216,57 +241,65 @@ module ukv_val
   logic                             p5_live;
   logic                             p5_fits;
   logic      [     VALUE_LEN_W-1:0] p5_vlen;
-  logic                             bypass_valid;
-  logic      [           CTX_W-1:0] bypass_ctx;
+  logic                             p5_line_v1;
+  logic                             p5_line_v2;
+  logic                             p5_is_version;
+  logic                             p5_bypass_hit;
   line_res_t                        bypass_res;
   line_res_t                        p5_res_old;
   line_res_t                        p5_res;
   logic                             p5_seen;
   logic                             p5_line_ok;
   logic                             p5_bucket_ok;
+  logic      [      SLOT_IDX_W-1:0] p5_cur_idx;
+  logic      [       VERSION_W-1:0] p5_vb;
 
+  // Decode the merge selects a stage early, since the version decrement follows the merge
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p5_valid <= 1'b0;
+      p5_valid      <= 1'b0;
+      p5_bypass_hit <= 1'b0;
     end else begin
-      p5_valid <= p4_valid;
+      p5_valid      <= p4_valid;
+      p5_bypass_hit <= res_we && (res_waddr == p4_msg.ctx);
     end
   end
 
   always_ff @(posedge clk) begin
-    p5_msg       <= p4_msg;
-    p5_stamp     <= p4_stamp;
-    p5_mask      <= p4_mask;
-    p5_key_match <= (&p4_chunk_eq) && p4_len_eq;
-    p5_sane      <= p4_live && p4_len_eq && p4_vlen_ok && p4_size_ok;
-    p5_live      <= p4_live;
-    p5_fits      <= p4_fits;
-    p5_vlen      <= p4_vlen;
+    p5_msg        <= p4_msg;
+    p5_stamp      <= p4_stamp;
+    p5_mask       <= p4_mask;
+    p5_key_match  <= (&p4_chunk_eq) && p4_len_eq;
+    p5_sane       <= p4_live && p4_len_eq && p4_vlen_ok && p4_size_ok;
+    p5_live       <= p4_live;
+    p5_fits       <= p4_fits;
+    p5_vlen       <= p4_vlen;
+    p5_cur_idx    <= cur_idx_q[p4_msg.ctx];
+    p5_line_v1    <= p4_msg.line_valid && (p4_msg.kind == RD_OBJECT || p4_msg.kind == RD_LINE0);
+    p5_line_v2    <= p4_msg.line_valid && (p4_msg.kind == RD_VERSION);
+    p5_is_version <= p4_msg.kind == RD_VERSION;
   end
 
   // Forward the write of the previous cycle, which the RAM read missed
-  assign p5_res_old = (bypass_valid && (bypass_ctx == p5_msg.ctx)) ? bypass_res : res_rdata;
+  assign p5_res_old = p5_bypass_hit ? bypass_res : res_rdata;
 
   always_comb begin
     p5_res = p5_res_old;
-    if (p5_msg.line_valid) begin
-      case (p5_msg.kind)
-        RD_OBJECT, RD_LINE0: begin
-          p5_res.v1        = p5_msg.data[31:0];
-          p5_res.stamp     = p5_stamp;
-          p5_res.value_len = p5_vlen;
-          p5_res.key_match = p5_key_match;
-          p5_res.sane      = p5_sane;
-          p5_res.live      = p5_live;
-          p5_res.fits      = p5_fits;
-        end
-        RD_VERSION: begin
-          p5_res.v2 = p5_msg.data[31:0];
-        end
-        default: ;
-      endcase
+    if (p5_line_v1) begin
+      p5_res.v1        = p5_msg.data[31:0];
+      p5_res.stamp     = p5_stamp;
+      p5_res.value_len = p5_vlen;
+      p5_res.key_match = p5_key_match;
+      p5_res.sane      = p5_sane;
+      p5_res.live      = p5_live;
+      p5_res.fits      = p5_fits;
+    end
+    if (p5_line_v2) begin
+      p5_res.v2 = p5_msg.data[31:0];
     end
   end
+
+  assign p5_vb = p5_is_version ? p5_res.v2 : p5_res.v1;
 
   assign p5_line_ok = p5_msg.line_valid && (p5_msg.status == RS_OK);
   assign p5_bucket_ok = p5_line_ok && (p5_msg.kind == RD_BUCKET);
@@ -276,15 +309,6 @@ module ukv_val
   assign p5_seen = p5_msg.line_valid || seen_q[p5_msg.ctx];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bypass_valid <= 1'b0;
-    end else begin
-      bypass_valid <= res_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    bypass_ctx <= res_waddr;
     bypass_res <= res_wdata;
   end
 
@@ -297,10 +321,10 @@ module ukv_val
   cand_t     [SLOTS_PER_BUCKET-1:0] p6_cands;
   slot_t     [SLOTS_PER_BUCKET-1:0] p5_cand_slots;
   logic      [SLOTS_PER_BUCKET-1:0] p6_remaining;
-  logic      [      SLOT_IDX_W-1:0] p6_cur_idx;
   logic      [      SLOT_IDX_W-1:0] p6_next_idx;
   logic                             p6_next_any;
-  logic      [       VERSION_W-1:0] p6_vb;
+  window_t                          p6_v1_window;
+  window_t                          p6_vb_window;
   cand_t                            p6_cur;
   logic      [  NUM_LOCK_SLOTS-1:0] p6_rec_hit;
 
@@ -316,19 +340,20 @@ module ukv_val
 
   always_ff @(posedge clk) begin
     p6_msg <= '{ctx: p5_msg.ctx, kind: p5_msg.kind, meta: p5_msg.meta, status: p5_msg.status};
-    p6_cur_idx <= cur_idx_q[p5_msg.ctx];
     // A bucket line writes the remaining mask in this same cycle
     p6_remaining <= p5_bucket_ok ? p5_mask : remaining_q[p5_msg.ctx];
     p6_res <= p5_res;
     p6_seen <= p5_seen;
+    p6_v1_window <= version_window(p5_res.v1);
+    p6_vb_window <= version_window(p5_vb);
+    p6_cur.line_addr <= p5_cand_slots[p5_cur_idx].line_addr;
+    p6_cur.lines <= p5_cand_slots[p5_cur_idx].lines;
     for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
       p6_cands[slot].line_addr <= p5_cand_slots[slot].line_addr;
       p6_cands[slot].lines     <= p5_cand_slots[slot].lines;
     end
   end
 
-  assign p6_cur = p6_cands[p6_cur_idx];
-  assign p6_vb = (p6_msg.kind == RD_VERSION) ? p6_res.v2 : p6_res.v1;
   assign p6_read_ok = (p6_msg.status == RS_OK) && p6_seen;
 
   // Pick the lowest remaining candidate
@@ -343,18 +368,41 @@ module ukv_val
     end
   end
 
+  // Sample the release of each record a cycle early
+  // The stamp compare then starts at a register. A release not yet sampled excuses only a line 0
+  // that arrived at least three cycles before it, as its stamp would. A record taken anew keeps
+  // its old release for one cycle, which can only withhold an excuse.
+  logic [NUM_LOCK_SLOTS-1:0] rec_released_q;
+  logic [       STAMP_W-1:0] rec_release_stamp_q[NUM_LOCK_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_released_q <= '0;
+    end else begin
+      for (int rec = 0; rec < NUM_LOCK_SLOTS; rec++) begin
+        rec_released_q[rec] <= lockrec.rec[rec].released;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int rec = 0; rec < NUM_LOCK_SLOTS; rec++) begin
+      rec_release_stamp_q[rec] <= lockrec.rec[rec].release_stamp;
+    end
+  end
+
   // Match the read-only records, versions v to v+2 and line 0 before the release
   always_comb begin
     for (int rec = 0; rec < NUM_LOCK_SLOTS; rec++) begin
-      logic [VERSION_W-1:0] dist_a;
-      logic [VERSION_W-1:0] dist_b;
-      logic [  STAMP_W-1:0] age;
-      dist_a = p6_res.v1 - lockrec.rec[rec].version;
-      dist_b = p6_vb - lockrec.rec[rec].version;
-      age = p6_res.stamp - lockrec.rec[rec].release_stamp;
+      logic               near_v1;
+      logic               near_vb;
+      logic [STAMP_W-1:0] age;
+      near_v1 = in_window(p6_v1_window, lockrec.rec[rec].version);
+      near_vb = in_window(p6_vb_window, lockrec.rec[rec].version);
+      age = p6_res.stamp - rec_release_stamp_q[rec];
       p6_rec_hit[rec] = lockrec.rec[rec].valid &&
-          (lockrec.rec[rec].line_addr == p6_cur.line_addr) && (dist_a < VERSION_W'(3)) &&
-          (dist_b < VERSION_W'(3)) && (!lockrec.rec[rec].released || age[STAMP_W-1]);
+          (lockrec.rec[rec].line_addr == p6_cur.line_addr) && near_v1 && near_vb &&
+          (!rec_released_q[rec] || age[STAMP_W-1]);
     end
   end
 
@@ -557,7 +605,8 @@ module ukv_val
       end
       if (p7_valid) begin
         attempt_q[p7_msg.ctx] <= p7_verdict.attempt;
-        if (p7_verdict.verdict == VD_CANDIDATE) begin
+        // Same as a VD_CANDIDATE verdict, without the retry budget in front
+        if (p7_action == ACT_NEXT && p7_next_any) begin
           remaining_q[p7_msg.ctx] <= p7_remaining & ~(SLOTS_PER_BUCKET'(1) << p7_next_idx);
           cur_idx_q[p7_msg.ctx]   <= p7_next_idx;
           cur_lines_q[p7_msg.ctx] <= p7_next.lines;
@@ -588,13 +637,16 @@ module ukv_val
     verdict_q <= p7_verdict;
   end
 
-  assign verdict.valid   = rst_n && verdict_valid_q;
+  // Drive the outputs from the registers alone
+  // Gating them with rst_n as well would put the reset net, which fans out to every control
+  // register, on the paths into the neighbouring units.
+  assign verdict.valid   = verdict_valid_q;
   assign verdict.verdict = verdict_q;
 
   always_comb begin
     evt.stat_inc = '0;
-    evt.stat_inc[STAT_ATTEMPT_FAIL] = rst_n && stat_fail_q;
-    evt.stat_inc[STAT_KEY_MISMATCH] = rst_n && stat_mismatch_q;
+    evt.stat_inc[STAT_ATTEMPT_FAIL] = stat_fail_q;
+    evt.stat_inc[STAT_KEY_MISMATCH] = stat_mismatch_q;
   end
 
   assign evt.err_valid = 1'b0;
