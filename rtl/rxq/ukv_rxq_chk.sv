@@ -186,6 +186,10 @@ module ukv_rxq_chk
   a_pending_room :
   assert property (np_valid |-> !pend_full);
 
+  // Host read at the head while a host write received before it is not yet applied
+  c_read_behind_write :
+  cover property (np_valid && np_supported && (np_stamp != write_applied));
+
   // Bound the wait of the request at the head
   localparam int unsigned HEAD_BOUND = RXQ_POSTED_ENTRIES;
   logic [7:0] head_wait_q;

@@ -9,6 +9,8 @@ module ukv_val_chk
     input logic                   rst_n,
     input logic                   rdval_valid,
     input logic       [CTX_W-1:0] rdval_ctx,
+    input rd_kind_e               rdval_kind,
+    input logic                   rdval_is_put,
     input logic                   rdval_line_valid,
     input logic                   rdval_done,
     input rd_status_e             rdval_status,
@@ -74,6 +76,52 @@ module ukv_val_chk
     end
   end
 
+  // Carry the kind of each done message to its verdict
+  rd_kind_e verdict_kind[LATENCY];
+  logic     verdict_put [LATENCY];
+
+  always_ff @(posedge clk) begin
+    verdict_kind[0] <= rdval_kind;
+    verdict_put[0]  <= rdval_is_put;
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      verdict_kind[stage] <= verdict_kind[stage-1];
+      verdict_put[stage]  <= verdict_put[stage-1];
+    end
+  end
+
+  logic put_line0;
+
+  assign put_line0 = verdict_put[LATENCY-1] && verdict_kind[LATENCY-1] == RD_LINE0;
+
+  // Keep BUSY to a PUT's first-line read and the locked path to GETs
+  a_busy_put_line0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict.verdict == VD_BUSY |-> put_line0);
+  a_no_put_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict.verdict == VD_FALLBACK |-> !verdict_put[LATENCY-1]);
+
+  // Failed reads of each kind
+  c_error_bucket :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict.verdict == VD_ERROR && verdict_kind[LATENCY-1] == RD_BUCKET);
+  c_error_object :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict.verdict == VD_ERROR && verdict_kind[LATENCY-1] == RD_OBJECT);
+  c_error_version :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict.verdict == VD_ERROR && verdict_kind[LATENCY-1] == RD_VERSION);
+  c_error_line0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict.verdict == VD_ERROR && verdict_kind[LATENCY-1] == RD_LINE0);
+
+  // PUT that finds its object not live before the lock, and one out of attempts
+  c_put_not_live :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict.verdict == VD_RETRY && put_line0);
+  c_put_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_valid && verdict.verdict == VD_BUSY);
+
   // Per-context state is written late, so a context sends nothing until its verdict is out
   for (genvar gap = 1; gap <= LATENCY; gap++) begin : g_gap
     a_quiet_after_done :
@@ -92,6 +140,8 @@ bind ukv_val ukv_val_chk u_val_chk (
     .rst_n           (rst_n),
     .rdval_valid     (rdval.valid),
     .rdval_ctx       (rdval.msg.ctx),
+    .rdval_kind      (rdval.msg.kind),
+    .rdval_is_put    (rdval.msg.meta.is_put),
     .rdval_line_valid(rdval.msg.line_valid),
     .rdval_done      (rdval.msg.done),
     .rdval_status    (rdval.msg.status),
