@@ -1,0 +1,378 @@
+"""Unit tests of the validator: PUTs that find their object not live, odd first versions, the lock
+record window and failed reads of every kind."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from common.pkg import parse_package_fallback
+
+NAMES, ENUMS, _ = parse_package_fallback()
+KIND = ENUMS["rd_kind_e"]
+STATUS = ENUMS["rd_status_e"]
+VD = ENUMS["verdict_e"]
+VD_NAME = {value: name for name, value in VD.items()}
+KEY_W = NAMES["KEY_W"]
+KEY_BYTES = NAMES["KEY_BYTES"]
+SIG_W = NAMES["SIG_W"]
+OBJ_LINES_W = NAMES["OBJ_LINES_W"]
+LINE_ADDR_W = NAMES["LINE_ADDR_W"]
+VERSION_W = NAMES["VERSION_W"]
+STAMP_W = NAMES["STAMP_W"]
+NUM_LOCK_SLOTS = NAMES["NUM_LOCK_SLOTS"]
+LIVE_BIT = NAMES["OBJ_FLAG_LIVE"]
+RETRY_BUDGET_RESET = NAMES["RETRY_BUDGET_RESET"]
+MASK32 = (1 << 32) - 1
+# A verdict leaves this many cycles after its done message
+LATENCY = 6
+REC_W = 2 + LINE_ADDR_W + VERSION_W + STAMP_W
+
+
+def put_enabled():
+    return int(os.environ.get("VAL_PUT_EN", "1"))
+
+
+def slot_word(line_addr, lines, sig):
+    return (line_addr << (OBJ_LINES_W + SIG_W)) | (lines << SIG_W) | sig
+
+
+def bucket_line(slots):
+    """A bucket from a {slot index: (line address, lines, signature)} map."""
+    return sum(slot_word(*fields) << (64 * index) for index, fields in slots.items())
+
+
+def object_line(version, key, value_len, live=True):
+    data = bytearray(64)
+    data[0:4] = (version & MASK32).to_bytes(4, "little")
+    data[4] = len(key)
+    data[5] = int(live) << LIVE_BIT
+    data[6:8] = value_len.to_bytes(2, "little")
+    data[8:8 + KEY_BYTES] = key.ljust(KEY_BYTES, b"\0")
+    return int.from_bytes(data, "little")
+
+
+def key_record(key):
+    return int.from_bytes(key.ljust(KEY_BYTES, b"\0"), "little") | (len(key) << KEY_W)
+
+
+def lock_record(line_addr, version, released=False, release_stamp=0, valid=True):
+    return ((int(valid) << (REC_W - 1)) | (int(released) << (REC_W - 2)) | (line_addr << (VERSION_W + STAMP_W))
+            | ((version & MASK32) << STAMP_W) | (release_stamp & MASK32))
+
+
+def expect(condition, text):
+    assert condition, text
+
+
+class Bench:
+    """Sends read messages one per cycle, keeps the stamp counter and records every verdict."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.messages = []
+        self.keys = []
+        self.records = [0] * NUM_LOCK_SLOTS
+        self.verdicts = []
+        self.done_cycles = {}
+        self.log = dut._log
+
+    async def start(self, budget=RETRY_BUDGET_RESET):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2604, unit="ps").start())
+        dut.rst_n.value = 0
+        dut.retry_budget.value = budget
+        for name in ("rd_valid", "rd_ctx", "rd_kind", "rd_fresh", "rd_locked", "rd_is_put", "rd_new_lines",
+                     "rd_sig", "rd_line_valid", "rd_done", "rd_status", "rd_data", "key_we", "key_ctx", "key_rec",
+                     "records", "stamp"):
+            getattr(dut, name).value = 0
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.run())
+        await self.wait(3)
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            self.drive()
+            await ReadOnly()
+            self.sample()
+
+    def drive(self):
+        dut = self.dut
+        dut.stamp.value = self.cycle & MASK32
+        dut.records.value = sum(record << (REC_W * index) for index, record in enumerate(self.records))
+        if self.keys:
+            ctx, key = self.keys.pop(0)
+            dut.key_we.value = 1
+            dut.key_ctx.value = ctx
+            dut.key_rec.value = key_record(key)
+        else:
+            dut.key_we.value = 0
+        if not self.messages:
+            dut.rd_valid.value = 0
+            return
+        message = self.messages.pop(0)
+        dut.rd_valid.value = 1
+        for name, value in message.items():
+            if name != "tag":
+                getattr(dut, "rd_" + name).value = value
+        if message["line_valid"]:
+            message["tag"]["stamp"] = self.cycle
+        if message["done"]:
+            self.done_cycles[message["ctx"]] = self.cycle
+
+    def sample(self):
+        dut = self.dut
+        if int(dut.verdict_valid.value):
+            self.verdicts.append({
+                "cycle": self.cycle,
+                "ctx": int(dut.verdict_ctx.value),
+                "verdict": VD_NAME.get(int(dut.verdict_code.value), int(dut.verdict_code.value)),
+                "line_addr": int(dut.verdict_line_addr.value),
+                "lines": int(dut.verdict_lines.value),
+                "version": int(dut.verdict_version.value),
+                "value_len": int(dut.verdict_value_len.value),
+                "attempt": int(dut.verdict_attempt.value),
+                "attempt_fail": int(dut.stat_attempt_fail.value),
+                "key_mismatch": int(dut.stat_key_mismatch.value),
+            })
+
+    async def wait(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+
+    async def set_key(self, ctx, key):
+        self.keys.append((ctx, key))
+        await self.wait(2)
+
+    async def read(self, ctx, kind, line=None, status="RS_OK", split=False, fresh=0, locked=0, is_put=0,
+                   new_lines=0, sig=0):
+        """Send one command's messages and return its verdict and the line's stamp."""
+        tag = {}
+        common = {"ctx": ctx, "kind": KIND[kind], "fresh": fresh, "locked": locked, "is_put": is_put,
+                  "new_lines": new_lines, "sig": sig, "tag": tag}
+        if split and line is not None:
+            self.messages.append(dict(common, line_valid=1, done=0, status=STATUS["RS_OK"], data=line))
+            self.messages.append(dict(common, line_valid=0, done=1, status=STATUS[status], data=0))
+        else:
+            self.messages.append(dict(common, line_valid=int(line is not None), done=1, status=STATUS[status],
+                                      data=line or 0))
+        seen = len(self.verdicts)
+        for _ in range(40):
+            await RisingEdge(self.dut.clk)
+            mine = [verdict for verdict in self.verdicts[seen:] if verdict["ctx"] == ctx]
+            if mine:
+                verdict = mine[0]
+                delay = verdict["cycle"] - self.done_cycles[ctx]
+                expect(delay == LATENCY, f"context {ctx}: verdict {delay} cycles after the done, expected {LATENCY}")
+                verdict["stamp"] = tag.get("stamp")
+                await self.wait(2)
+                return verdict
+        raise AssertionError(f"context {ctx}: no verdict for {kind}")
+
+
+def check_verdict(verdict, name, **fields):
+    expect(verdict["verdict"] == name, f"verdict {verdict}, expected {name}")
+    for field, value in fields.items():
+        expect(verdict[field] == value, f"verdict {verdict}, expected {field} {value}")
+
+
+async def find_candidate(bench, ctx, line_addr, lines, sig, attempt, fresh=0, is_put=0, other=None):
+    """A bucket read whose lowest matching slot is the object; returns nothing, checks the verdict."""
+    slots = {5: (line_addr, lines, sig)}
+    if other is not None:
+        slots[1] = other
+    verdict = await bench.read(ctx, "RD_BUCKET", bucket_line(slots), fresh=fresh, is_put=is_put, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=line_addr, lines=lines, attempt=attempt,
+                  attempt_fail=0)
+
+
+@cocotb.test()
+async def put_not_live(dut):
+    """A PUT whose matching object is not live fails its attempt, and answers BUSY at the budget."""
+    bench = Bench(dut)
+    await bench.start()
+    ctx, key, sig, line_addr, lines = 9, b"moved-key", 0x1234, 0x40000, 2
+    await bench.set_key(ctx, key)
+    dead = object_line(10, key, 16, live=False)
+
+    # Count failed attempts up to the budget, then BUSY
+    for attempt in range(1, RETRY_BUDGET_RESET + 1):
+        await find_candidate(bench, ctx, line_addr, lines, sig, attempt - 1, fresh=int(attempt == 1), is_put=1)
+        verdict = await bench.read(ctx, "RD_LINE0", dead, is_put=1, new_lines=1, sig=sig)
+        wanted = "VD_BUSY" if attempt == RETRY_BUDGET_RESET else "VD_RETRY"
+        check_verdict(verdict, wanted, attempt=attempt, attempt_fail=1, key_mismatch=0)
+        bench.log.info("attempt %d: %s", attempt, verdict["verdict"])
+
+    # A fresh bucket read starts the count again, and a live object goes on to the lock
+    await find_candidate(bench, ctx, line_addr, lines, sig, 0, fresh=1, is_put=1)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(11, key, 16), is_put=1, new_lines=1, sig=sig)
+    check_verdict(verdict, "VD_OBJECT_OK", version=12, attempt=0, attempt_fail=0)
+
+    # Not live and too large is a failed attempt, because the size is judged on a live object
+    await find_candidate(bench, ctx, line_addr, lines, sig, 0, fresh=1, is_put=1)
+    verdict = await bench.read(ctx, "RD_LINE0", dead, is_put=1, new_lines=lines + 1, sig=sig)
+    check_verdict(verdict, "VD_RETRY", attempt=1, attempt_fail=1)
+
+    # Under the lock the check fails and counts nothing
+    verdict = await bench.read(ctx, "RD_LINE0", dead, is_put=1, locked=1, new_lines=1, sig=sig)
+    check_verdict(verdict, "VD_CHECK_FAIL", version=10, attempt_fail=0)
+
+    # A GET on the locked path that finds its object not live answers NOT_FOUND
+    other = 17
+    await bench.set_key(other, key)
+    await find_candidate(bench, other, line_addr, lines, sig, 0, fresh=1)
+    verdict = await bench.read(other, "RD_LINE0", dead, sig=sig)
+    check_verdict(verdict, "VD_NOT_FOUND", attempt_fail=0)
+    bench.log.info("a GET on the locked path answers NOT_FOUND on a not-live object")
+
+
+@cocotb.test()
+async def put_not_found(dut):
+    """A PUT answers NOT_FOUND only when no candidate of its bucket read matches its key."""
+    bench = Bench(dut)
+    await bench.start()
+    ctx, key, sig = 3, b"absent-key", 0x0777
+    await bench.set_key(ctx, key)
+
+    # No slot with the signature
+    verdict = await bench.read(ctx, "RD_BUCKET", bucket_line({2: (0x100, 1, sig ^ 1)}), fresh=1, is_put=1,
+                               sig=sig)
+    check_verdict(verdict, "VD_NOT_FOUND", attempt=0, attempt_fail=0)
+
+    # Two candidates whose keys differ, the second one not live
+    bucket = bucket_line({1: (0x200, 1, sig), 6: (0x300, 2, sig)})
+    verdict = await bench.read(ctx, "RD_BUCKET", bucket, fresh=1, is_put=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=0x200, lines=1)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(4, b"other-key", 8), is_put=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=0x300, lines=2, key_mismatch=1, attempt_fail=0)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(4, b"third-key", 8, live=False), is_put=1, sig=sig)
+    check_verdict(verdict, "VD_NOT_FOUND", key_mismatch=1, attempt_fail=0)
+
+
+@cocotb.test()
+async def put_budget(dut):
+    """The budget register decides when a PUT answers BUSY, and 0 acts as 1."""
+    bench = Bench(dut)
+    ctx, key, sig, line_addr = 40, b"budget-key", 0x2222, 0x5000
+    dead = object_line(6, key, 4, live=False)
+    await bench.start(budget=2)
+    await bench.set_key(ctx, key)
+    for budget, verdicts in ((2, ["VD_RETRY", "VD_BUSY"]), (0, ["VD_BUSY"]), (7, ["VD_RETRY"] * 6 + ["VD_BUSY"])):
+        bench.dut.retry_budget.value = budget
+        for attempt, wanted in enumerate(verdicts, start=1):
+            await find_candidate(bench, ctx, line_addr, 1, sig, attempt - 1, fresh=int(attempt == 1), is_put=1)
+            verdict = await bench.read(ctx, "RD_LINE0", dead, is_put=1, new_lines=1, sig=sig)
+            check_verdict(verdict, wanted, attempt=attempt, attempt_fail=1)
+        bench.log.info("budget %d: BUSY after %d failed attempts", budget, len(verdicts))
+
+
+@cocotb.test()
+async def odd_first_version(dut):
+    """An odd first version that no record excuses fails at the object read, so no re-read follows."""
+    bench = Bench(dut)
+    await bench.start()
+    ctx, key, sig, line_addr, lines = 21, b"odd-key", 0x0abc, 0x123456, 2
+    await bench.set_key(ctx, key)
+
+    await find_candidate(bench, ctx, line_addr, lines, sig, 0, fresh=1)
+    verdict = await bench.read(ctx, "RD_OBJECT", object_line(7, key, 20), split=True, sig=sig)
+    check_verdict(verdict, "VD_RETRY", attempt=1, attempt_fail=1)
+
+    # A read-only lock that took version 6 excuses 7, and the re-read of 7 hits with 6
+    bench.records[3] = lock_record(line_addr, 6)
+    await find_candidate(bench, ctx, line_addr, lines, sig, 1)
+    verdict = await bench.read(ctx, "RD_OBJECT", object_line(7, key, 20), split=True, sig=sig)
+    check_verdict(verdict, "VD_OBJECT_OK", version=7, value_len=20, attempt=1)
+    verdict = await bench.read(ctx, "RD_VERSION", 7, sig=sig)
+    check_verdict(verdict, "VD_HIT", version=6, value_len=20, attempt=1)
+
+
+def excused(version, base, stamp, record):
+    """The reference of the record match: distance below 3 and line 0 before the release."""
+    near = (version - record["version"]) & MASK32 < 3 and (base - record["version"]) & MASK32 < 3
+    before = ((stamp - record["stamp"]) & MASK32) >> 31
+    return near and (not record["released"] or before)
+
+
+@cocotb.test()
+async def record_window(dut):
+    """Versions around the record's, across the 32-bit wrap, with the release before and after line 0."""
+    bench = Bench(dut)
+    await bench.start(budget=7)
+    rng = random.Random(5)
+    ctx, key, sig, line_addr, lines = 33, b"window-key", 0x5a5a, 0x0fff_ffff_fff, 1
+    await bench.set_key(ctx, key)
+    bases = [1, 3, MASK32, MASK32 - 2, 0x7fff_ffff, 0x8000_0001] + [rng.getrandbits(32) | 1 for _ in range(3)]
+    checked = 0
+    hits = 0
+    for base in bases:
+        for distance in range(-4, 5):
+            released = rng.random() < 0.5
+            # Release stamps from well before to well after line 0, and across the sign of the difference
+            offset = rng.choice([-(1 << 31), -1000, -1, 0, 1, 1000, (1 << 31) - 1, 1 << 31])
+            record = {"version": (base - distance) & MASK32, "released": released, "stamp": None}
+            await find_candidate(bench, ctx, line_addr, lines, sig, 0, fresh=1)
+
+            # Place the release stamp against the stamp line 0 will sample
+            line = object_line(base, key, 4)
+            record["stamp"] = (bench.cycle + 1 + offset) & MASK32
+            slot = rng.randrange(NUM_LOCK_SLOTS)
+            bench.records = [lock_record(line_addr ^ 1, record["version"])] * NUM_LOCK_SLOTS
+            bench.records[slot] = lock_record(line_addr, record["version"], released, record["stamp"])
+            verdict = await bench.read(ctx, "RD_OBJECT", line, sig=sig)
+            stamp = verdict["stamp"]
+            wanted = excused(base, base, stamp, record)
+            check_verdict(verdict, "VD_OBJECT_OK" if wanted else "VD_RETRY")
+
+            # The re-read must lie in the window as well, whatever v1 did
+            if wanted:
+                second = (base + rng.choice([0, 1, 2, 3])) & MASK32
+                verdict = await bench.read(ctx, "RD_VERSION", second, sig=sig)
+                hit = excused(base, second, stamp, record)
+                check_verdict(verdict, "VD_HIT" if hit else "VD_RETRY")
+                hits += hit
+            checked += 1
+            bench.records = [0] * NUM_LOCK_SLOTS
+    bench.log.info("%d object reads against one record, %d re-reads excused", checked, hits)
+    expect(hits > 0, "no re-read was excused by a record")
+
+
+@cocotb.test()
+async def failed_reads(dut):
+    """A failed read of any kind and status gives VD_ERROR with the attempt count and nothing else."""
+    bench = Bench(dut)
+    await bench.start()
+    ctx, key, sig, line_addr, lines = 70, b"error-key", 0x0f0f, 0x777, 2
+    await bench.set_key(ctx, key)
+    line = object_line(4, key, 8)
+    kinds = ["RD_BUCKET", "RD_OBJECT", "RD_VERSION"] + (["RD_LINE0"] if put_enabled() else [])
+    for status in ("RS_CPL_ERROR", "RS_TIMEOUT", "RS_MALFORMED", "RS_REFUSED"):
+        for kind in kinds:
+            is_put = int(kind == "RD_LINE0")
+            await find_candidate(bench, ctx, line_addr, lines, sig, 0, fresh=1, is_put=is_put)
+            if kind == "RD_VERSION":
+                verdict = await bench.read(ctx, "RD_OBJECT", line, sig=sig)
+                check_verdict(verdict, "VD_OBJECT_OK", version=4)
+            data = bucket_line({0: (line_addr, lines, sig)}) if kind == "RD_BUCKET" else 4 if kind == "RD_VERSION" \
+                else line
+            # Only an object read has lines after line 0, so only there can line 0 be good and the read fail
+            verdict = await bench.read(ctx, kind, data, status=status, split=kind == "RD_OBJECT", is_put=is_put,
+                                       sig=sig)
+            check_verdict(verdict, "VD_ERROR", line_addr=0, lines=0, version=0, value_len=0, attempt=0,
+                          attempt_fail=0, key_mismatch=0)
+        bench.log.info("%s: VD_ERROR on %s", status, ", ".join(kinds))
+
+    # A done without any line is a failed read as well
+    verdict = await bench.read(ctx, "RD_OBJECT", None, sig=sig)
+    check_verdict(verdict, "VD_ERROR", line_addr=0, version=0)
+
+    # The state of the last good read is kept: the same candidate is read again after the error
+    verdict = await bench.read(ctx, "RD_OBJECT", line, sig=sig)
+    check_verdict(verdict, "VD_OBJECT_OK", line_addr=line_addr, lines=lines, version=4, value_len=8)

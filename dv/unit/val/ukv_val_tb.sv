@@ -1,0 +1,144 @@
+// Validator unit testbench wrapper
+
+module ukv_val_tb
+  import ukv_pkg::*;
+#(
+    parameter bit PUT_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Settings
+    input logic [ATTEMPT_W-1:0] retry_budget,
+
+    // Line and done messages from the read engine
+    input logic                   rd_valid,
+    input logic [      CTX_W-1:0] rd_ctx,
+    input logic [            1:0] rd_kind,
+    input logic                   rd_fresh,
+    input logic                   rd_locked,
+    input logic                   rd_is_put,
+    input logic [OBJ_LINES_W-1:0] rd_new_lines,
+    input logic [      SIG_W-1:0] rd_sig,
+    input logic                   rd_line_valid,
+    input logic                   rd_done,
+    input logic [            2:0] rd_status,
+    input logic [     DATA_W-1:0] rd_data,
+
+    // Request keys, written by the test and read back as the context unit does
+    input logic                 key_we,
+    input logic [    CTX_W-1:0] key_ctx,
+    input logic [KEY_REC_W-1:0] key_rec,
+
+    // Read-only lock records and the stamp counter
+    input lock_rec_t [NUM_LOCK_SLOTS-1:0] records,
+    input logic      [       STAMP_W-1:0] stamp,
+
+    // Verdicts and counters
+    output logic                   verdict_valid,
+    output logic [      CTX_W-1:0] verdict_ctx,
+    output logic [            3:0] verdict_code,
+    output logic [LINE_ADDR_W-1:0] verdict_line_addr,
+    output logic [OBJ_LINES_W-1:0] verdict_lines,
+    output logic [  VERSION_W-1:0] verdict_version,
+    output logic [VALUE_LEN_W-1:0] verdict_value_len,
+    output logic [  ATTEMPT_W-1:0] verdict_attempt,
+    output logic                   stat_attempt_fail,
+    output logic                   stat_key_mismatch
+);
+
+  ukv_cfg_if cfg_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_rdval_if rdval_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_ctxrd_if key_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_lockrec_if lockrec_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_verdict_if verdict_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_event_if evt_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Build the settings
+  always_comb begin
+    cfg_bus.cfg              = '0;
+    cfg_bus.cfg.retry_budget = retry_budget;
+  end
+
+  // Drive the read messages
+  always_comb begin
+    rdval_bus.valid              = rd_valid;
+    rdval_bus.msg                = '0;
+    rdval_bus.msg.ctx            = rd_ctx;
+    rdval_bus.msg.kind           = rd_kind_e'(rd_kind);
+    rdval_bus.msg.meta.fresh     = rd_fresh;
+    rdval_bus.msg.meta.locked    = rd_locked;
+    rdval_bus.msg.meta.is_put    = rd_is_put;
+    rdval_bus.msg.meta.new_lines = rd_new_lines;
+    rdval_bus.msg.meta.sig       = rd_sig;
+    rdval_bus.msg.line_valid     = rd_line_valid;
+    rdval_bus.msg.done           = rd_done;
+    rdval_bus.msg.status         = rd_status_e'(rd_status);
+    rdval_bus.msg.data           = rd_data;
+  end
+
+  // Answer key reads one cycle later, as the key RAM does
+  logic [KEY_REC_W-1:0] key_mem[NUM_CTX];
+
+  always_ff @(posedge clk) begin
+    if (key_we) begin
+      key_mem[key_ctx] <= key_rec;
+    end
+    key_bus.rsp_data <= key_mem[key_bus.req_ctx];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_bus.rsp_valid <= 1'b0;
+    end else begin
+      key_bus.rsp_valid <= key_bus.req_valid;
+    end
+  end
+
+  assign lockrec_bus.rec   = records;
+  assign lockrec_bus.stamp = stamp;
+
+  // Pass the verdicts and counters out
+  assign verdict_valid     = verdict_bus.valid;
+  assign verdict_ctx       = verdict_bus.verdict.ctx;
+  assign verdict_code      = verdict_bus.verdict.verdict;
+  assign verdict_line_addr = verdict_bus.verdict.line_addr;
+  assign verdict_lines     = verdict_bus.verdict.lines;
+  assign verdict_version   = verdict_bus.verdict.version;
+  assign verdict_value_len = verdict_bus.verdict.value_len;
+  assign verdict_attempt   = verdict_bus.verdict.attempt;
+  assign stat_attempt_fail = evt_bus.stat_inc[STAT_ATTEMPT_FAIL];
+  assign stat_key_mismatch = evt_bus.stat_inc[STAT_KEY_MISMATCH];
+
+  ukv_val #(
+      .PUT_EN(PUT_EN)
+  ) u_val (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg_bus.unit),
+      .rdval  (rdval_bus.dst),
+      .key_rd (key_bus.src),
+      .lockrec(lockrec_bus.val),
+      .verdict(verdict_bus.src),
+      .evt    (evt_bus.src)
+  );
+
+endmodule
