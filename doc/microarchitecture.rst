@@ -839,12 +839,15 @@ verdict per done message.
        slot size
    * - P4
      - Slot match over the eight slots (signature equal, size 1 to 8). Reads
-       the line results, and the candidate RAM for a done message
+       the line results and the current candidate index, the candidate RAM
+       for a done message, and decodes the merge selects of P5
    * - P5
      - Merges the message into the line results with a one-cycle write
        bypass. Line 0 of an object or first line sets v1, stamp, value
        length, key match, sane, live and fits. A version read sets v2. Only
-       a line with status ``RS_OK`` is written back
+       a line with status ``RS_OK`` is written back. Selects the current
+       candidate and prepares v1 and the compared version for the record
+       match
    * - P6
      - Picks the lowest remaining candidate, matches the 16 lock records and
        marks the read good when its status is ``RS_OK`` and a line arrived
@@ -862,8 +865,8 @@ verdict per done message.
      - Outcome
      - Verdict
    * - any
-     - status not ``RS_OK`` (``RS_CPL_ERROR``, ``RS_TIMEOUT`` or
-       ``RS_MALFORMED``), or no line arrived
+     - status not ``RS_OK`` (``RS_CPL_ERROR``, ``RS_TIMEOUT``,
+       ``RS_MALFORMED`` or ``RS_REFUSED``), or no line arrived
      - ``VD_ERROR`` with the context and attempt count only
    * - ``RD_BUCKET``
      - a candidate remains
@@ -879,7 +882,7 @@ verdict per done message.
      - next candidate or ``VD_NOT_FOUND``, ``KEY_MISMATCH`` counted
    * - ``RD_OBJECT``
      - not sane, or v1 odd and no record excuses it
-     - failed attempt
+     - failed attempt, so no version re-read follows
    * - ``RD_OBJECT``
      - otherwise
      - ``VD_OBJECT_OK`` with v1
@@ -896,7 +899,10 @@ verdict per done message.
      - key mismatch
      - next candidate or ``VD_NOT_FOUND``, ``KEY_MISMATCH`` counted
    * - ``RD_LINE0``
-     - not live
+     - PUT, not live
+     - failed attempt
+   * - ``RD_LINE0``
+     - GET on the locked path, not live
      - ``VD_NOT_FOUND``
    * - ``RD_LINE0``
      - PUT whose new object exceeds the slot size
@@ -905,10 +911,13 @@ verdict per done message.
      - otherwise
      - ``VD_OBJECT_OK`` with v1 made even
 
-A failed attempt increments the attempt count. It gives ``VD_RETRY``, or
-``VD_FALLBACK`` when the count reaches ``RETRY_BUDGET``. The fallback version
-is v2 when a version re-read returned an even v2, and v1 made even otherwise.
-Made even means v1 + 1 when v1 is odd. A fresh bucket read resets the count.
+A failed attempt increments the attempt count and pulses ``ATTEMPT_FAIL``.
+It gives ``VD_RETRY`` until the count reaches ``RETRY_BUDGET``, and then
+``VD_FALLBACK`` for a GET and ``VD_BUSY`` for a PUT. A PUT never falls back,
+because its next step is the lock in any case. The fallback version is v2
+when a version re-read returned an even v2, and v1 made even otherwise. Made
+even means v1 + 1 when v1 is odd. A fresh bucket read resets the count, and
+``ukv_ctx`` does not mark the bucket read after ``VD_RETRY`` fresh.
 
 A failed read decides nothing. Its ``VD_ERROR`` carries zero candidate,
 version and value length, no record is matched for it, and neither counter
@@ -929,6 +938,17 @@ the line 0 stamp is older than the release stamp by the wrapping 32-bit
 compare. ``ukv_lock`` clears a released record when the top two stamp bits
 have advanced by two since its release, which is 2\ :sup:`30` to
 2\ :sup:`31` cycles later, so the wrapping compare never sees it again.
+
+The record match is built so that no carry chain starts at the record ports.
+The distance test subtracts only the two low bits. Their borrow selects
+whether bits 31:2 of the record version must equal bits 31:2 of v1 (or of the
+compared version) or those bits less one, and P5 registers both. The released
+flag and release stamp of every record are sampled one cycle before the match,
+so the stamp compare starts at a register. A release that is not yet sampled
+is taken as not released, which is what the stamps give, because line 0
+arrived at least three cycles before the match. A record slot that is taken
+again keeps its old release for that one cycle, which can only withhold an
+excuse.
 
 The stages are named after the signal prefixes in the RTL. A verdict leaves six
 cycles after its done message arrives.
