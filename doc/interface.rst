@@ -680,7 +680,10 @@ host rule 5. The limit applies at these points:
   object.
 * At every other step (a verdict, a lock event, the end of a backoff, a
   wake-up in a conflict chain) a request past its limit answers ERROR, after
-  releasing the lock when it holds one.
+  releasing the lock when it holds one. The one exception is the end of a
+  final release that was requested before the limit: the request then
+  answers the result it had reached (OK for a PUT whose image was written),
+  because its writes are already in the transmit queue.
 
 Reads already sent are waited for, because every tag returns exactly once,
 and a lock taken by a CAS sent before the limit is released before the
