@@ -7,6 +7,7 @@ module ukv_rd_buf
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
 
     // Completion writes, never held, with their bank decoded a cycle ahead
     input logic                  cpl_valid,
@@ -56,7 +57,7 @@ module ukv_rd_buf
 
   // Accept nothing during reset and in the first cycle after it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!port_rst_n) begin
       running <= 1'b0;
     end else begin
       running <= 1'b1;
@@ -72,27 +73,31 @@ module ukv_rd_buf
 
     bank_en     = '0;
     bank_we     = '0;
-    bank_busy   = cpl_banks;
+    bank_busy   = '0;
     stage_grant = 1'b0;
     read_grant  = '0;
+
+    // Select write data by the completion's bank decoded a cycle ahead. The grants decode the
+    // bank again from the completion's line, so that they do not wait for the buffer tree of
+    // the 512-bit data select.
     for (int bank = 0; bank < BANKS; bank++) begin
       bank_addr[bank]  = '0;
-      bank_wdata[bank] = cpl_data;
+      bank_wdata[bank] = (PUT_EN && !cpl_banks[bank]) ? stage_data : cpl_data;
     end
 
     if (cpl_valid) begin
+      bank_busy[cpl_line[BANK_W-1:0]] = 1'b1;
       bank_en[cpl_line[BANK_W-1:0]]   = 1'b1;
       bank_we[cpl_line[BANK_W-1:0]]   = 1'b1;
       bank_addr[cpl_line[BANK_W-1:0]] = {cpl_ctx, cpl_line[LINE_IDX_W-1]};
     end
 
     if (stage_held && !bank_busy[stage_line[BANK_W-1:0]]) begin
-      stage_grant                        = 1'b1;
-      bank_busy[stage_line[BANK_W-1:0]]  = 1'b1;
-      bank_en[stage_line[BANK_W-1:0]]    = 1'b1;
-      bank_we[stage_line[BANK_W-1:0]]    = 1'b1;
-      bank_addr[stage_line[BANK_W-1:0]]  = {stage_ctx, stage_line[LINE_IDX_W-1]};
-      bank_wdata[stage_line[BANK_W-1:0]] = stage_data;
+      stage_grant                       = 1'b1;
+      bank_busy[stage_line[BANK_W-1:0]] = 1'b1;
+      bank_en[stage_line[BANK_W-1:0]]   = 1'b1;
+      bank_we[stage_line[BANK_W-1:0]]   = 1'b1;
+      bank_addr[stage_line[BANK_W-1:0]] = {stage_ctx, stage_line[LINE_IDX_W-1]};
     end
 
     first_reader = read_priority;
@@ -125,7 +130,7 @@ module ukv_rd_buf
 
   // Hold one staging write
   if (PUT_EN) begin : g_stage
-    assign stage.ready = rst_n && running && (!stage_held || stage_grant);
+    assign stage.ready = port_rst_n && running && (!stage_held || stage_grant);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -153,7 +158,7 @@ module ukv_rd_buf
   end
 
   // Hold one read per port
-  assign value_rd.req_ready = rst_n && running && (!read_held[0] || read_grant[0]);
+  assign value_rd.req_ready = port_rst_n && running && (!read_held[0] || read_grant[0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,7 +178,7 @@ module ukv_rd_buf
   end
 
   if (PUT_EN) begin : g_image
-    assign image_rd.req_ready = rst_n && running && (!read_held[1] || read_grant[1]);
+    assign image_rd.req_ready = port_rst_n && running && (!read_held[1] || read_grant[1]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

@@ -26,10 +26,23 @@ module ukv_rd_cmdq
   rd_cmd_t             out_entry     [2];
   logic    [      1:0] out_after_pop;
   logic                bypass;
+  logic                push_ram;
+  logic                clear;
+  logic    [  PTR_W:0] stored_kept;
+  logic    [  PTR_W:0] stored_read;
+  logic    [PTR_W-1:0] read_ptr_next;
+  logic    [      2:0] held;
+  logic                room_kept;
+  logic                room_popped;
 
   // Skip the RAM when it is empty and the output buffer has room. Nothing can be
   // older than the command then, so the order is kept.
   assign bypass = push && (stored == '0) && !read_pending && (out_count != 2'd2);
+  assign push_ram = push && !bypass;
+
+  // Keep a command that arrives in the first cycle after reset, while the unit's registered
+  // reset is still low. The queue is empty then.
+  assign clear = !rst_n && !push;
 
   // Store commands
   ukv_ram_1r1w #(
@@ -37,7 +50,7 @@ module ukv_rd_cmdq
       .WIDTH(CMD_W)
   ) u_ram (
       .clk  (clk),
-      .we   (push && !bypass && rst_n),
+      .we   (push_ram),
       .waddr(write_ptr),
       .wdata(push_cmd),
       .re   (read_en),
@@ -45,31 +58,38 @@ module ukv_rd_cmdq
       .rdata(read_data)
   );
 
-  // Prefetch into a two-entry output buffer
+  // Prefetch into a two-entry output buffer. The pop comes late from the issue stage, so the
+  // read decision and the next counts are formed for both outcomes and the pop only selects.
+  assign held = 3'(out_count) + 3'(read_pending);
+  assign room_kept = (held < 3'd2);
+  assign room_popped = (held < 3'd3);
+  assign read_en = (stored != '0) && (pop ? room_popped : room_kept);
   assign out_after_pop = out_count - 2'(pop);
-  assign read_en = (stored != '0) && ((out_after_pop + 2'(read_pending)) < 2'd2);
+  assign stored_kept = stored + (PTR_W + 1)'(push_ram);
+  assign stored_read = stored_kept - 1'b1;
+  assign read_ptr_next = read_ptr + 1'b1;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (clear) begin
       write_ptr    <= '0;
       read_ptr     <= '0;
       stored       <= '0;
       read_pending <= 1'b0;
     end else begin
-      if (push && !bypass) begin
+      if (push_ram) begin
         write_ptr <= write_ptr + 1'b1;
       end
       if (read_en) begin
-        read_ptr <= read_ptr + 1'b1;
+        read_ptr <= read_ptr_next;
       end
-      stored       <= stored + (PTR_W + 1)'(push && !bypass) - (PTR_W + 1)'(read_en);
+      stored       <= read_en ? stored_read : stored_kept;
       read_pending <= read_en;
     end
   end
 
   // Shift the output buffer
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (clear) begin
       out_count <= '0;
     end else begin
       out_count <= out_after_pop + 2'(read_pending) + 2'(bypass);

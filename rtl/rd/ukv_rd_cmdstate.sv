@@ -6,9 +6,10 @@ module ukv_rd_cmdstate
     input logic clk,
     input logic rst_n,
 
-    // Command accepted with its first request
+    // Command accepted with its first request, or refused
     input logic                       accept_valid,
     input logic      [     CTX_W-1:0] accept_ctx,
+    input logic                       accept_refused,
     input rd_kind_e                   accept_kind,
     input val_meta_t                  accept_meta,
     input logic      [           1:0] accept_requests,
@@ -40,6 +41,8 @@ module ukv_rd_cmdstate
     output logic [LINE_IDX_W-1:0] follow_next_line,
     input  logic                  follow_issued,
     input  logic [     CTX_W-1:0] follow_issued_ctx,
+    input  logic                  follow_refused,
+    input  logic [     CTX_W-1:0] follow_refused_ctx,
 
     // Done messages
     output logic                   done_pick_valid,
@@ -50,8 +53,8 @@ module ukv_rd_cmdstate
     output rd_status_e             done_status
 );
 
-  rd_kind_e                                 kind           [NUM_CTX];
-  val_meta_t                                meta           [NUM_CTX];
+  rd_kind_e                                 kind            [NUM_CTX];
+  val_meta_t                                meta            [NUM_CTX];
   logic       [NUM_CTX-1:0][           1:0] outstanding;
   rd_status_e [NUM_CTX-1:0]                 status;
   logic       [NUM_CTX-1:0]                 line0_seen;
@@ -63,17 +66,25 @@ module ukv_rd_cmdstate
   logic                                     lost_valid;
   logic       [  CTX_W-1:0]                 lost_ctx;
   logic                                     lost_first;
-  logic                                     same_ctx;
-  logic       [        2:0]                 cpl_drop;
-  logic       [        2:0]                 lost_drop;
-  logic       [        2:0]                 cpl_remaining;
-  logic       [        2:0]                 lost_remaining;
-  logic                                     cpl_cancel;
-  logic                                     lost_cancel;
-  logic                                     lost_last;
-  rd_status_e                               lost_status;
-  logic                                     cpl_arm;
   logic                                     cpl_touch;
+
+  // Events decoded per context
+  logic       [NUM_CTX-1:0]                 accept_hit;
+  logic       [NUM_CTX-1:0]                 issued_hit;
+  logic       [NUM_CTX-1:0]                 refused_hit;
+  logic       [NUM_CTX-1:0]                 cpl_hit;
+  logic       [NUM_CTX-1:0]                 lost_hit;
+  logic       [NUM_CTX-1:0]                 follow_take_hit;
+  logic       [NUM_CTX-1:0]                 done_take_hit;
+
+  // Next state per context
+  logic       [NUM_CTX-1:0]                 touched;
+  logic       [NUM_CTX-1:0]                 cancel;
+  logic       [NUM_CTX-1:0][           2:0] remaining;
+  logic       [NUM_CTX-1:0]                 last;
+  rd_status_e [NUM_CTX-1:0]                 status_next;
+  logic       [NUM_CTX-1:0]                 arm;
+  logic       [NUM_CTX-1:0]                 done_set;
 
   // Take timeouts a cycle late to keep the sweep's tag lookup off the context update. The slot
   // is already in quarantine and no completion of it is in flight, so nothing can end the
@@ -91,34 +102,60 @@ module ukv_rd_cmdstate
     lost_first <= timeout_first;
   end
 
-  // Count ended requests, and unissued follow-ups when the first request ends without line 0
+  // Decode the context of each event
   assign cpl_touch = cpl_valid && (cpl_end || cpl_line0);
-  assign same_ctx = cpl_touch && lost_valid && (cpl_ctx == lost_ctx);
-  assign cpl_cancel = cpl_end && cpl_first && !line0_seen[cpl_ctx] && !cpl_line0;
-  assign lost_cancel = lost_first && !line0_seen[lost_ctx];
-  assign cpl_drop = cpl_end ? (3'd1 + (cpl_cancel ? 3'(follow_left[cpl_ctx]) : 3'd0)) : 3'd0;
-  assign lost_drop = 3'd1 + (lost_cancel ? 3'(follow_left[lost_ctx]) : 3'd0);
-  assign cpl_remaining = 3'(outstanding[cpl_ctx]) - cpl_drop - (same_ctx ? lost_drop : 3'd0);
-  assign lost_remaining = 3'(outstanding[lost_ctx]) - lost_drop;
-  assign cpl_last = cpl_touch && (cpl_remaining == 3'd0);
-  assign lost_last = lost_valid && !same_ctx && (lost_remaining == 3'd0);
-  assign cpl_arm = cpl_valid && cpl_line0 && !line0_seen[cpl_ctx] && (follow_left[cpl_ctx] != 2'd0);
 
-  // Keep the first error of the command
   always_comb begin
-    cpl_status = status[cpl_ctx];
-    if (cpl_status == RS_OK) begin
-      if (cpl_touch && cpl_error) begin
-        cpl_status = cpl_malformed ? RS_MALFORMED : RS_CPL_ERROR;
-      end else if (same_ctx) begin
-        cpl_status = RS_TIMEOUT;
-      end
+    for (int index = 0; index < NUM_CTX; index++) begin
+      accept_hit[index]      = accept_valid && (accept_ctx == CTX_W'(index));
+      issued_hit[index]      = follow_issued && (follow_issued_ctx == CTX_W'(index));
+      refused_hit[index]     = follow_refused && (follow_refused_ctx == CTX_W'(index));
+      cpl_hit[index]         = cpl_touch && (cpl_ctx == CTX_W'(index));
+      lost_hit[index]        = lost_valid && (lost_ctx == CTX_W'(index));
+      follow_take_hit[index] = follow_take && (follow_pick_ctx == CTX_W'(index));
+      done_take_hit[index]   = done_take && (done_pick_ctx == CTX_W'(index));
     end
-    lost_status = (status[lost_ctx] == RS_OK) ? RS_TIMEOUT : status[lost_ctx];
   end
 
-  assign cpl_kind = kind[cpl_ctx];
-  assign cpl_meta = meta[cpl_ctx];
+  // Work out every context's next state in parallel from its own fields, so that no context
+  // number selects a field on the way to the done flags. A completion, a timeout and a refused
+  // follow-up can meet on one context in the same cycle. An unissued follow-up is cancelled when
+  // the first request ends without line 0 or when a follow-up is refused.
+  always_comb begin
+    for (int index = 0; index < NUM_CTX; index++) begin
+      logic [2:0] drop;
+
+      touched[index] = cpl_hit[index] || lost_hit[index] || refused_hit[index];
+      cancel[index] = (cpl_hit[index] && cpl_end && cpl_first && !cpl_line0 && !line0_seen[index]) ||
+          (lost_hit[index] && lost_first && !line0_seen[index]) || refused_hit[index];
+      drop = 3'(cpl_hit[index] && cpl_end) + 3'(lost_hit[index]) +
+          (cancel[index] ? 3'(follow_left[index]) : 3'd0);
+      remaining[index] = 3'(outstanding[index]) - drop;
+      last[index] = touched[index] && (remaining[index] == 3'd0);
+
+      // Keep the first error of the command
+      status_next[index] = status[index];
+      if (status[index] == RS_OK) begin
+        if (cpl_hit[index] && cpl_error) begin
+          status_next[index] = cpl_malformed ? RS_MALFORMED : RS_CPL_ERROR;
+        end else if (lost_hit[index]) begin
+          status_next[index] = RS_TIMEOUT;
+        end else if (refused_hit[index]) begin
+          status_next[index] = RS_REFUSED;
+        end
+      end
+
+      // Arm the follow-ups on line 0, and ask for a done message unless line 0 carries it
+      arm[index] = cpl_hit[index] && cpl_line0 && !line0_seen[index] && (follow_left[index] != 2'd0);
+      done_set[index] = (last[index] && !(cpl_hit[index] && cpl_line0)) ||
+          (accept_hit[index] && accept_refused);
+    end
+  end
+
+  assign cpl_last   = cpl_touch && last[cpl_ctx];
+  assign cpl_status = status_next[cpl_ctx];
+  assign cpl_kind   = kind[cpl_ctx];
+  assign cpl_meta   = meta[cpl_ctx];
 
   // Update command fields
   always_ff @(posedge clk) begin
@@ -133,36 +170,41 @@ module ukv_rd_cmdstate
       outstanding <= '0;
       status      <= {NUM_CTX{RS_OK}};
       follow_left <= '0;
-      follow_next <= '0;
       line0_seen  <= '0;
     end else begin
+      for (int index = 0; index < NUM_CTX; index++) begin
+        if (accept_hit[index]) begin
+          outstanding[index] <= accept_refused ? 2'd0 : accept_requests;
+          status[index]      <= accept_refused ? RS_REFUSED : RS_OK;
+          line0_seen[index]  <= 1'b0;
+          follow_left[index] <= accept_refused ? 2'd0 : (accept_requests - 2'd1);
+        end else begin
+          if (touched[index]) begin
+            outstanding[index] <= remaining[index][1:0];
+            status[index]      <= status_next[index];
+          end
+          if (cpl_hit[index] && cpl_line0) begin
+            line0_seen[index] <= 1'b1;
+          end
+          if (cancel[index]) begin
+            follow_left[index] <= '0;
+          end else if (issued_hit[index]) begin
+            follow_left[index] <= follow_left[index] - 2'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      follow_next <= '0;
+    end else begin
       if (accept_valid) begin
-        outstanding[accept_ctx] <= accept_requests;
-        status[accept_ctx]      <= RS_OK;
-        line0_seen[accept_ctx]  <= 1'b0;
-        follow_left[accept_ctx] <= accept_requests - 2'd1;
         follow_next[accept_ctx] <= accept_next_line;
       end
       if (follow_issued) begin
-        follow_left[follow_issued_ctx] <= follow_left[follow_issued_ctx] - 2'd1;
         follow_next[follow_issued_ctx] <= follow_next[follow_issued_ctx] + LINE_IDX_W'(4);
-      end
-      if (lost_valid && !same_ctx) begin
-        outstanding[lost_ctx] <= lost_remaining[1:0];
-        status[lost_ctx]      <= lost_status;
-        if (lost_cancel) begin
-          follow_left[lost_ctx] <= '0;
-        end
-      end
-      if (cpl_touch) begin
-        outstanding[cpl_ctx] <= cpl_remaining[1:0];
-        status[cpl_ctx]      <= cpl_status;
-        if (cpl_line0) begin
-          line0_seen[cpl_ctx] <= 1'b1;
-        end
-        if (cpl_cancel || (same_ctx && lost_cancel)) begin
-          follow_left[cpl_ctx] <= '0;
-        end
       end
     end
   end
@@ -173,23 +215,17 @@ module ukv_rd_cmdstate
       follow_ready <= '0;
       done_ready   <= '0;
     end else begin
-      if (follow_take) begin
-        follow_ready[follow_pick_ctx] <= 1'b0;
-      end
-      if (cpl_arm) begin
-        follow_ready[cpl_ctx] <= 1'b1;
-      end
-      if (follow_issued && (follow_left[follow_issued_ctx] > 2'd1)) begin
-        follow_ready[follow_issued_ctx] <= 1'b1;
-      end
-      if (done_take) begin
-        done_ready[done_pick_ctx] <= 1'b0;
-      end
-      if (cpl_last && !cpl_line0) begin
-        done_ready[cpl_ctx] <= 1'b1;
-      end
-      if (lost_last) begin
-        done_ready[lost_ctx] <= 1'b1;
+      for (int index = 0; index < NUM_CTX; index++) begin
+        if (arm[index] || (issued_hit[index] && (follow_left[index] > 2'd1))) begin
+          follow_ready[index] <= 1'b1;
+        end else if (follow_take_hit[index]) begin
+          follow_ready[index] <= 1'b0;
+        end
+        if (done_set[index]) begin
+          done_ready[index] <= 1'b1;
+        end else if (done_take_hit[index]) begin
+          done_ready[index] <= 1'b0;
+        end
       end
     end
   end

@@ -5,6 +5,7 @@ module ukv_rd_place
 (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
 
     // Completions
     ukv_cpl_if.dst cpl,
@@ -326,7 +327,7 @@ module ukv_rd_place
     end
   end
 
-  assign rdval.valid = rst_n && message_valid;
+  assign rdval.valid = port_rst_n && message_valid;
 
   always_ff @(posedge clk) begin
     if (place_line0) begin

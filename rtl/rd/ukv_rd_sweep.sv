@@ -16,11 +16,18 @@ module ukv_rd_sweep
     input logic                   sent_valid,
     input logic [READ_SLOT_W-1:0] sent_slot,
 
+    // Malformed completions, stamped when no send notice takes the port
+    input  logic                   mark_valid,
+    input  logic [READ_SLOT_W-1:0] mark_slot,
+    output logic                   mark_stamped,
+
     // Slot lookup
     output logic [READ_SLOT_W-1:0] lookup_slot,
     input  logic                   lookup_pending,
     input  logic                   lookup_sent,
     input  logic                   lookup_quarantined,
+    input  logic                   lookup_malformed,
+    input  logic                   lookup_restamp,
 
     // Slots the completion path holds this cycle
     input logic                   busy_valid[3],
@@ -31,7 +38,9 @@ module ukv_rd_sweep
     output logic                   timeout_valid,
     output logic [READ_SLOT_W-1:0] timeout_slot,
     output logic                   release_valid,
-    output logic [READ_SLOT_W-1:0] release_slot
+    output logic [READ_SLOT_W-1:0] release_slot,
+    output logic                   restamp_valid,
+    output logic [READ_SLOT_W-1:0] restamp_slot
 );
 
   localparam int unsigned STAGES = 3;
@@ -52,15 +61,25 @@ module ukv_rd_sweep
   logic                   over_once;
   logic                   over_twice;
   logic                   busy;
+  logic                   stamp_we;
+  logic [READ_SLOT_W-1:0] stamp_slot;
 
-  // Read the send stamp of one slot per cycle. Each slot is visited every 256 cycles.
+  // Stamp a slot when its read is sent, and again when a malformed completion quarantines it,
+  // so that its quarantine counts from the completion. Send notices go first.
+  assign mark_stamped = mark_valid && !sent_valid;
+  assign restamp_valid = stage_valid[STAGES-1] && lookup_restamp && !sent_valid && !mark_valid;
+  assign restamp_slot = stage_slot[STAGES-1];
+  assign stamp_we = sent_valid || mark_valid || restamp_valid;
+  assign stamp_slot = sent_valid ? sent_slot : mark_valid ? mark_slot : restamp_slot;
+
+  // Read the stamp of one slot per cycle. Each slot is visited every 256 cycles.
   ukv_ram_1r1w #(
       .DEPTH(NUM_READ_SLOTS),
       .WIDTH(STAMP_W)
   ) u_stamp (
       .clk  (clk),
-      .we   (sent_valid),
-      .waddr(sent_slot),
+      .we   (stamp_we),
+      .waddr(stamp_slot),
       .wdata(now),
       .re   (1'b1),
       .raddr(cursor),
@@ -93,12 +112,12 @@ module ukv_rd_sweep
   always_ff @(posedge clk) begin
     stage_slot[0] <= cursor;
     stage_dirty[0] <= (alloc_valid && (alloc_slot == cursor)) ||
-        (sent_valid && (sent_slot == cursor));
+        (stamp_we && (stamp_slot == cursor));
     for (int stage = 1; stage < STAGES; stage++) begin
       stage_slot[stage] <= stage_slot[stage-1];
       stage_dirty[stage] <= stage_dirty[stage-1] ||
           (alloc_valid && (alloc_slot == stage_slot[stage-1])) ||
-          (sent_valid && (sent_slot == stage_slot[stage-1]));
+          (stamp_we && (stamp_slot == stage_slot[stage-1]));
     end
   end
 
@@ -135,8 +154,9 @@ module ukv_rd_sweep
   assign timeout_valid = stage_valid[STAGES-1] && !stage_dirty[STAGES-1] && over_once &&
       lookup_pending && lookup_sent && !busy;
   assign timeout_slot = stage_slot[STAGES-1];
-  assign release_valid = stage_valid[STAGES-1] && !stage_dirty[STAGES-1] && over_twice &&
-      lookup_quarantined;
+  // Free a malformed slot one period after its stamp, and a timed-out one two after its send
+  assign release_valid = stage_valid[STAGES-1] && !stage_dirty[STAGES-1] && lookup_quarantined &&
+      !lookup_restamp && (lookup_malformed ? over_once : over_twice);
   assign release_slot = stage_slot[STAGES-1];
 
 endmodule
