@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 LINE = 64
 RD_BUCKET, RD_OBJECT, RD_VERSION, RD_LINE0 = 0, 1, 2, 3
-RS_OK, RS_CPL_ERROR, RS_TIMEOUT, RS_MALFORMED = 0, 1, 2, 3
+RS_OK, RS_CPL_ERROR, RS_TIMEOUT, RS_MALFORMED, RS_REFUSED = 0, 1, 2, 3, 4
 TLP_MRD, TLP_CPL, TLP_CPLD = 0, 3, 4
 CPL_SC, CPL_UR, CPL_CA = 0, 1, 4
 ERR_CPL_STATUS, ERR_CPL_TIMEOUT, ERR_CPL_MALFORMED = 1, 2, 6
@@ -49,6 +49,7 @@ class Command:
     expect_line: bool | None = True
     requests: list = field(default_factory=list)
     got_line: bool = False
+    push_cycle: int | None = None
     done_cycle: int | None = None
 
     def split(self):
@@ -205,6 +206,30 @@ def cpl_malformed(head, next_addr, left):
             or head["ttype"] != TLP_CPLD
             or length > head["byte_count"]
             or (length < head["byte_count"] and (head["lower_addr"] + length) % LINE != 0))
+
+
+class QuarantineModel:
+    """Quarantined read slots per table, entered on a malformed completion or a timeout."""
+
+    def __init__(self, tables):
+        self.tables = tables
+        self.slots = {}
+
+    def enter(self, slot, table):
+        assert slot not in self.slots, f"slot {slot} entered quarantine twice"
+        self.slots[slot] = table
+
+    def leave(self, slot):
+        del self.slots[slot]
+
+    def counts(self):
+        out = [0] * self.tables
+        for table in self.slots.values():
+            out[table] += 1
+        return out
+
+    def refuses(self, table, limit):
+        return self.counts()[table] >= limit
 
 
 class BufferModel:

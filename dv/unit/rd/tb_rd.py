@@ -19,12 +19,14 @@ from rd_model import (
     RS_CPL_ERROR,
     RS_MALFORMED,
     RS_OK,
+    RS_REFUSED,
     RS_TIMEOUT,
     TLP_CPLD,
     TLP_MRD,
     BufferModel,
     Command,
     HostMemory,
+    QuarantineModel,
     Request,
     beat,
     cpl_malformed,
@@ -33,6 +35,13 @@ from rd_model import (
 )
 
 TIMEOUT_DEFAULT = 200000
+QUARANTINE_MAX_RESET = 32
+TABLES = 8
+CTX_W = 7
+
+# Quarantine count width and tag slot states, as read inside the read engine
+COUNT_W = 9
+SLOT_FREE, SLOT_PENDING, SLOT_QUARANTINE, SLOT_MALFORMED = 0, 1, 2, 3
 
 
 class Bench:
@@ -48,6 +57,7 @@ class Bench:
         self.reset_cycles = 0
         self.after_reset = []
         self.cpl_timeout = TIMEOUT_DEFAULT
+        self.quarantine_max = QUARANTINE_MAX_RESET
         # commands
         self.cmd_queue = []
         self.open = {}
@@ -76,7 +86,7 @@ class Bench:
         self.read_results = []
         self.read_contended = 0
         # events
-        self.stats = {"timeout": 0, "error": 0, "stale": 0, "malformed": 0}
+        self.stats = {"timeout": 0, "error": 0, "stale": 0, "malformed": 0, "refused": 0}
         self.errors = []
         self.reset_faults = []
         self.messages = []
@@ -89,6 +99,7 @@ class Bench:
         self.idle_inputs()
         self.dut.rst_n.value = 0
         self.dut.cpl_timeout.value = self.cpl_timeout
+        self.dut.quarantine_max.value = self.quarantine_max
         for _ in range(4):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
@@ -131,6 +142,10 @@ class Bench:
     def set_timeout(self, cycles):
         self.cpl_timeout = cycles
         self.dut.cpl_timeout.value = cycles
+
+    def set_quarantine_max(self, slots):
+        self.quarantine_max = slots
+        self.dut.quarantine_max.value = slots
 
     # Commands
 
@@ -219,6 +234,8 @@ class Bench:
             self.stats["stale"] += 1
         if int(d.stat_malformed.value):
             self.stats["malformed"] += 1
+        if int(d.stat_refused.value):
+            self.stats["refused"] += 1
         assert int(d.stat_other.value) == 0, "read engine touched another unit's counter"
         if int(d.err_valid.value):
             self.errors.append((self.cycle, int(d.err_code.value), int(d.err_addr.value),
@@ -305,6 +322,9 @@ class Bench:
                 assert cmd.got_line, f"{cmd.describe()}: done without its line message"
             cmd.done_cycle = self.cycle
             del self.open[ctx]
+            # Requests of the command that were never issued will not come
+            for addr in [a for a, (c, _, _) in self.expected_requests.items() if c is cmd]:
+                del self.expected_requests[addr]
             self.finished.append(cmd)
             if cmd.kind == RD_OBJECT:
                 for line in range(cmd.lines):
@@ -349,6 +369,7 @@ class Bench:
             d.rdcmd_lines.value = cmd.lines
             d.rdcmd_meta.value = cmd.meta
             self.open[cmd.ctx] = cmd
+            cmd.push_cycle = self.cycle
             for index, (addr, _, first_line, _) in enumerate(cmd.split()):
                 assert addr not in self.expected_requests, "test reuses an address in flight"
                 self.expected_requests[addr] = (cmd, index, first_line)
@@ -378,7 +399,11 @@ class Bench:
 
     def next_completion(self):
         if self.inject_queue:
-            return [(b, None) for b in self.inject_queue.pop(0)]
+            item = self.inject_queue.pop(0)
+            beats, hook = item if isinstance(item, tuple) else (item, None)
+            if hook is not None:
+                hook(self.cycle)
+            return [(b, None) for b in beats]
         if self.rng.random() < self.cpl_gap_prob:
             return []
         ready = [r for r in self.requests.values() if r.schedulable(self.cycle)]
@@ -434,6 +459,31 @@ class Bench:
 
     # Helpers for tests
 
+    def send_at(self, request, cycle):
+        """Move the send notice of a request that is still held back to the given cycle."""
+        entries = [item for item in self.sent_queue if item[1] is request]
+        assert entries, "request has no send notice waiting"
+        self.sent_queue.remove(entries[0])
+        self.sent_queue.append((cycle, request))
+        self.sent_queue.sort(key=lambda item: item[0])
+
+    def slot_state(self, slot):
+        return (int(self.dut.u_dut.u_tags.state.value) >> (2 * slot)) & 3
+
+    def slot_restamp(self, slot):
+        return (int(self.dut.u_dut.u_tags.restamp.value) >> slot) & 1
+
+    def quarantine_count(self, table):
+        return (int(self.dut.u_dut.u_bound.count.value) >> (COUNT_W * table)) & ((1 << COUNT_W) - 1)
+
+    def quarantine_counts(self):
+        return [self.quarantine_count(table) for table in range(TABLES)]
+
+    def head_ctx(self):
+        """Context of the command at the issue stage, the top bits of its request."""
+        value = self.dut.u_dut.u_issue.new_req.value
+        return int(value) >> (len(value) - CTX_W)
+
     def stage_line(self, ctx, line, data):
         self.stage_queue.append((ctx, line, data))
 
@@ -454,6 +504,29 @@ class Bench:
 
 def object_cmd(ctx, base, lines, offset, table=0, meta=0):
     return Command(ctx=ctx, kind=RD_OBJECT, table=table, addr=base + offset * LINE, lines=lines, meta=meta)
+
+
+def refused(cmd):
+    cmd.expect_status = RS_REFUSED
+    cmd.expect_line = False
+    return cmd
+
+
+async def quarantine_malformed(bench, model, ctx, table, addr, kind="no_data"):
+    """End a bucket read of the table with a malformed completion and return its tag."""
+    cmd = Command(ctx=ctx, kind=RD_BUCKET, table=table, addr=addr, meta=ctx, expect_status=RS_MALFORMED,
+                  expect_line=False)
+    held = bench.hold_new
+    bench.hold_new = lambda request: 0 if request.cmd is cmd else (held(request) if held else None)
+    bench.send(cmd)
+    await bench.wait_for(lambda: cmd.requests, 200, "request to quarantine")
+    bench.hold_new = held
+    request = cmd.requests[0]
+    del bench.requests[request.tag]
+    bench.inject_queue.append(request.malformed_piece(0, kind, bench.rng))
+    await bench.wait_for(lambda: cmd.done_cycle is not None, 200, "malformed read done")
+    model.enter(request.tag & 0xFF, table)
+    return request.tag
 
 
 @cocotb.test()
@@ -498,7 +571,7 @@ async def test_reads(dut):
     assert all(kinds.values()) and multi > 20
     ctxs = sorted(last_object)
     await bench.check_regions(ctxs)
-    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0, "malformed": 0} and not bench.errors
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0, "malformed": 0, "refused": 0} and not bench.errors
     dut._log.info("buffer regions of %d contexts match", len(ctxs))
 
 
@@ -604,7 +677,8 @@ async def test_all_tags_timeout(dut):
     assert bench.stats["stale"] == 2 and 5 in bench.open
     bench.release(held.requests[0])
     await bench.wait_for(bench.idle, 500, "held request done")
-    assert bench.stats == {"timeout": 1, "error": 0, "stale": 2, "malformed": 0} and len(bench.errors) == 1
+    assert bench.stats == {"timeout": 1, "error": 0, "stale": 2, "malformed": 0, "refused": 0}
+    assert len(bench.errors) == 1
 
 
 @cocotb.test()
@@ -645,7 +719,7 @@ async def test_error_mid_object(dut):
                      (ERR_CPL_STATUS, b.requests[0].addr, b.requests[0].tag),
                      (ERR_CPL_STATUS, c.requests[0].addr, c.requests[0].tag)], key=lambda e: e[2])
     assert [(e[1], e[2], e[3]) for e in reports] == expect
-    assert bench.stats == {"timeout": 0, "error": 3, "stale": 0, "malformed": 0}
+    assert bench.stats == {"timeout": 0, "error": 3, "stale": 0, "malformed": 0, "refused": 0}
     dones = [m for m in bench.messages if m[3]]
     assert sorted(m[1] for m in dones) == [10, 11, 12, 13]
     await bench.check_regions([13], range(5))
@@ -689,7 +763,8 @@ async def test_stale_tags(dut):
     bench.release(pending.requests[0])
     await bench.wait_for(bench.idle, 500, "bucket done")
     await bench.check_regions([20])
-    assert bench.stats == {"timeout": 0, "error": 0, "stale": len(stale_tags), "malformed": 0} and not bench.errors
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": len(stale_tags), "malformed": 0, "refused": 0}
+    assert not bench.errors
     dut._log.info("%d stale completions dropped", len(stale_tags))
 
 
@@ -778,7 +853,7 @@ async def test_reset_mid_traffic(dut):
         base += 0x1000
     await bench.wait_for(bench.idle, 5000, "traffic after reset")
     await bench.check_regions(range(64))
-    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0, "malformed": 0} and not bench.errors
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0, "malformed": 0, "refused": 0} and not bench.errors
     assert not bench.reset_faults, f"ports open in reset or the cycle after it: {bench.reset_faults[:4]}"
     dut._log.info("first request after reset left %d cycles after reset",
                   bench.request_log[before][0] - bench.reset_start - 3)
@@ -813,7 +888,7 @@ async def test_sent_late(dut):
     assert len(late.requests) == 2
     assert all(r.sent_cycle - r.issue_cycle == 3 * timeout for r in late.requests)
     assert late.done_cycle - first.issue_cycle > 3 * timeout
-    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0, "malformed": 0} and not bench.errors
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": 0, "malformed": 0, "refused": 0} and not bench.errors
     await bench.check_regions([2])
 
 
@@ -849,7 +924,8 @@ async def test_sent_then_timeout(dut):
     del bench.requests[request.tag]
     bench.inject_queue.append(request.completions[0])
     await bench.cycles(30)
-    assert bench.stats == {"timeout": 1, "error": 0, "stale": 1, "malformed": 0} and len(bench.errors) == 1
+    assert bench.stats == {"timeout": 1, "error": 0, "stale": 1, "malformed": 0, "refused": 0}
+    assert len(bench.errors) == 1
 
 
 @cocotb.test()
@@ -925,5 +1001,315 @@ async def test_malformed(dut):
         dut._log.info("%s defect: ctx %d answered RS_MALFORMED, %d lines written, late piece stale",
                       kind, cmd.ctx, sum(1 for new, old in zip(expect, staged) if new != old))
         bench.hold_new = None
-    assert bench.stats == {"timeout": 0, "error": 0, "stale": len(cases), "malformed": len(cases)}
+    assert bench.stats == {"timeout": 0, "error": 0, "stale": len(cases), "malformed": len(cases), "refused": 0}
     assert len(bench.errors) == len(cases)
+
+
+@cocotb.test()
+async def test_refused_at_head(dut):
+    """A read of a table at its bound is refused at the queue head with no tag, and the commands behind it go on."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    bench.set_quarantine_max(2)
+    bench.latency = (5, 20)
+    model = QuarantineModel(TABLES)
+
+    # Bring table 3 to its bound
+    for number in range(2):
+        await quarantine_malformed(bench, model, 10 + number, 3, 0xA000_0000 + number * 0x1000)
+    assert bench.quarantine_counts() == model.counts() == [0, 0, 0, 2, 0, 0, 0, 0]
+    errors = len(bench.errors)
+
+    # Hold two requests in the engine, so that no request can issue, and queue a command of
+    # table 3 with one of table 1 and another of table 3 behind it
+    bench.txreq_ready_prob = 0.0
+    for number in range(2):
+        bench.send(Command(ctx=20 + number, kind=RD_BUCKET, table=0, addr=0xA100_0000 + number * 0x1000))
+    await bench.wait_for(lambda: int(dut.u_dut.u_issue.out_count.value) == 2, 50, "two held requests")
+    head = bench.send(refused(object_cmd(30, 0xA200_0000, 3, 1, table=3, meta=0x30)))
+    behind = bench.send(Command(ctx=31, kind=RD_LINE0, table=1, addr=0xA300_0000, meta=0x31))
+    last = bench.send(refused(Command(ctx=32, kind=RD_VERSION, table=3, addr=0xA400_0008, meta=0x32)))
+    await bench.wait_for(lambda: head.done_cycle is not None, 30, "refusal at the head")
+    dut._log.info("command of table 3 refused %d cycles after it arrived, with the request queue full",
+                  head.done_cycle - head.push_cycle)
+    await bench.wait_for(lambda: int(dut.u_dut.u_issue.new_valid.value) == 1, 20, "next command at the head")
+    assert bench.head_ctx() == 31, "the command behind the refused one did not move up"
+    assert bench.stats["refused"] == 1 and not head.requests
+
+    # Let the requests go
+    bench.txreq_ready_prob = 1.0
+    await bench.wait_for(bench.idle, 500, "commands done")
+    assert behind.requests and not last.requests and bench.stats["refused"] == 2
+    assert behind.requests[0].issue_cycle < last.done_cycle
+
+    # Mix refused commands into flowing traffic
+    rng = bench.rng
+    mix = []
+    for number in range(40):
+        table = rng.choice([3, rng.randrange(8)])
+        kind = rng.choice([RD_BUCKET, RD_VERSION, RD_LINE0, RD_OBJECT])
+        addr = 0xA500_0000 + number * 0x1000
+        if kind == RD_OBJECT:
+            cmd = object_cmd(40 + number, addr, rng.randint(1, 8), rng.randrange(4), table=table, meta=number)
+        else:
+            cmd = Command(ctx=40 + number, kind=kind, table=table, addr=addr, meta=number)
+        if model.refuses(table, 2):
+            refused(cmd)
+        mix.append(bench.send(cmd))
+    await bench.wait_for(bench.idle, 3000, "mixed commands done")
+    refusals = [cmd for cmd in mix if cmd.expect_status == RS_REFUSED]
+    assert all(not cmd.requests for cmd in refusals)
+    assert all(cmd.requests for cmd in mix if cmd.expect_status == RS_OK)
+    waits = [cmd.done_cycle - cmd.push_cycle for cmd in refusals]
+    dut._log.info("%d of %d mixed commands refused, each within %d cycles of its arrival",
+                  len(refusals), len(mix), max(waits))
+    assert refusals and max(waits) <= 30
+    assert bench.stats["refused"] == 2 + len(refusals)
+
+    # Raise the limit, and table 3 reads again
+    bench.set_quarantine_max(3)
+    await bench.cycles(2)
+    again = bench.send(Command(ctx=100, kind=RD_BUCKET, table=3, addr=0xA600_0000))
+    await bench.wait_for(bench.idle, 500, "read below the new limit")
+    assert again.requests and bench.stats["refused"] == 2 + len(refusals)
+    assert len(bench.errors) == errors, "a refusal was logged"
+    assert bench.quarantine_counts() == model.counts()
+    assert bench.stats["malformed"] == 2 and bench.stats["error"] == 0 and bench.stats["timeout"] == 0
+
+
+@cocotb.test()
+async def test_refused_follow_up(dut):
+    """A follow-up refused after its first request left ends the command once that request is back."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    bench.set_quarantine_max(2)
+    bench.split_prob = 1.0
+    bench.latency = (5, 20)
+    model = QuarantineModel(TABLES)
+
+    # Object of table 5 whose first request delivers line 0 and line 1, then ends in an error
+    first = object_cmd(30, 0xB000_0000, 8, 0, table=5, meta=0x30)
+    first.expect_status = RS_REFUSED
+    bench.error_plan[(30, 0)] = (True, 2, CPL_CA)
+    # Object of table 6 whose first request is a single line
+    single = refused(object_cmd(31, 0xB100_0000, 5, 3, table=6, meta=0x31))
+    single.expect_line = True
+    bench.hold_new = lambda request: 0 if request.cmd is first or request.cmd is single else None
+    bench.send(first)
+    bench.send(single)
+    await bench.wait_for(lambda: first.requests and single.requests, 100, "first requests")
+    bench.hold_new = None
+
+    # Bring both tables to their bound while the first requests are out
+    for number, table in enumerate((5, 5, 6, 6)):
+        await quarantine_malformed(bench, model, 40 + number, table, 0xB200_0000 + number * 0x1000)
+    assert bench.quarantine_counts() == model.counts() == [0, 0, 0, 0, 0, 2, 2, 0]
+    refusals = bench.stats["refused"]
+    errors = len(bench.errors)
+
+    # Line 0 arms the follow-up of the first object, which is refused, and the command waits
+    # for the rest of its first request
+    bench.release(first.requests[0], after=1)
+    await bench.wait_for(lambda: bench.stats["refused"] == refusals + 1, 100, "refused follow-up")
+    await bench.cycles(50)
+    assert first.got_line and first.done_cycle is None and len(first.requests) == 1
+    bench.release(first.requests[0])
+    await bench.wait_for(lambda: first.done_cycle is not None, 200, "first object done")
+    assert bench.errors[-1][1:] == (ERR_CPL_STATUS, first.requests[0].addr, first.requests[0].tag)
+    assert len(bench.errors) == errors + 1 and bench.stats["error"] == 1
+
+    # The single-line request ends with line 0, and the refusal of its follow-up ends the command
+    bench.release(single.requests[0])
+    await bench.wait_for(lambda: single.done_cycle is not None, 200, "single-line object done")
+    wait = single.done_cycle - single.requests[0].first_cpl_cycle
+    dut._log.info("command ended %d cycles after its only request returned", wait)
+    assert len(single.requests) == 1 and single.got_line and wait <= 20
+    assert bench.stats["refused"] == refusals + 2 and len(bench.errors) == errors + 1
+    dones = [m for m in bench.messages if m[1] in (30, 31) and m[3]]
+    assert len(dones) == 2, "a command sent more than one done"
+
+    # Only the lines of the first requests reach the buffer
+    results = await bench.check_regions([30], range(2))
+    assert [data for _, _, data in results] == [bench.mem.line(first.addr // LINE + line) for line in range(2)]
+    results = await bench.check_regions([31], range(1))
+    assert results[0][2] == bench.mem.line(single.addr // LINE)
+
+
+@cocotb.test()
+async def test_quarantine_count(dut):
+    """Each table's quarantine count follows its slots, and only a table at its bound is refused."""
+    bench = Bench(dut, 24)
+    timeout = 4000
+    bench.set_timeout(timeout)
+    await bench.start()
+    bench.set_quarantine_max(2)
+    bench.latency = (5, 20)
+    model = QuarantineModel(TABLES)
+
+    # Malformed completions in tables 1, 2, 2 and 4
+    tags = {}
+    for number, table in enumerate((1, 2, 2, 4)):
+        tag = await quarantine_malformed(bench, model, 10 + number, table, 0xC000_0000 + number * 0x1000,
+                                         MALFORMED_KINDS[number])
+        tags[tag & 0xFF] = table
+        assert bench.quarantine_counts() == model.counts()
+    assert model.counts() == [0, 1, 2, 0, 1, 0, 0, 0]
+
+    # Only table 2 is at its bound
+    probes = []
+    for number, table in enumerate((2, 1, 4, 0, 2)):
+        cmd = Command(ctx=20 + number, kind=RD_LINE0, table=table, addr=0xC100_0000 + number * 0x1000)
+        if model.refuses(table, 2):
+            refused(cmd)
+        probes.append(bench.send(cmd))
+    await bench.wait_for(bench.idle, 500, "probes")
+    assert [bool(cmd.requests) for cmd in probes] == [False, True, True, True, False]
+    assert bench.stats["refused"] == 2
+
+    # Reads that time out in tables 3 and 7, sent after the malformed slots
+    bench.hold_new = lambda request: 0
+    victims = [Command(ctx=30 + number, kind=RD_BUCKET, table=table, addr=0xC200_0000 + number * 0x1000,
+                       expect_status=RS_TIMEOUT, expect_line=False) for number, table in enumerate((3, 7))]
+    for cmd in victims:
+        bench.send(cmd)
+    await bench.wait_for(lambda: all(cmd.requests for cmd in victims), 100, "victim requests")
+    bench.hold_new = None
+
+    # Follow every slot until all have left quarantine
+    watched = dict(tags)
+    watched.update({cmd.requests[0].tag & 0xFF: cmd.table for cmd in victims})
+    states = {slot: bench.slot_state(slot) for slot in watched}
+    changes = 0
+    limit = bench.cycle + 3 * timeout
+    while (model.slots or any(cmd.done_cycle is None for cmd in victims)) and bench.cycle < limit:
+        await bench.cycles(1)
+        for slot, table in watched.items():
+            state = bench.slot_state(slot)
+            if state == states[slot]:
+                continue
+            if state == SLOT_QUARANTINE:
+                model.enter(slot, table)
+            elif state == SLOT_FREE:
+                model.leave(slot)
+            states[slot] = state
+            changes += 1
+        assert bench.quarantine_counts() == model.counts(), f"cycle {bench.cycle}: counts differ"
+    assert not model.slots and changes == 4 + 2 * len(victims)
+    assert bench.quarantine_counts() == [0] * TABLES
+    assert bench.stats["timeout"] == 2 and bench.stats["malformed"] == 4
+
+    # Table 2 reads again
+    again = bench.send(Command(ctx=40, kind=RD_BUCKET, table=2, addr=0xC300_0000))
+    await bench.wait_for(bench.idle, 500, "read after release")
+    assert again.requests and bench.stats["refused"] == 2
+    dut._log.info("counts followed %d quarantine changes", changes)
+
+
+@cocotb.test()
+async def test_quarantine_release(dut):
+    """Malformed slots are freed one timeout after the completion or late stamp, timed-out ones two after the send."""
+    bench = Bench(dut, 25)
+    timeout = 3000
+    bench.set_timeout(timeout)
+    await bench.start()
+    bench.set_quarantine_max(1)
+    bench.latency = (5, 20)
+    held_back = []
+    bench.sent_delay = lambda request: 10 ** 6 if any(request.cmd is cmd for cmd in held_back) else 0
+
+    # A line-0 read that will be malformed, one that will time out, one that will be malformed
+    # in the cycle a send notice takes the stamp port, and the read whose notice that is
+    bench.hold_new = lambda request: 0
+    late = Command(ctx=40, kind=RD_LINE0, table=6, addr=0xD000_0000, expect_status=RS_MALFORMED,
+                   expect_line=False)
+    lost = Command(ctx=41, kind=RD_LINE0, table=7, addr=0xD100_0000, expect_status=RS_TIMEOUT,
+                   expect_line=False)
+    clash = Command(ctx=42, kind=RD_LINE0, table=5, addr=0xD200_0000, expect_status=RS_MALFORMED,
+                    expect_line=False)
+    notice = Command(ctx=43, kind=RD_BUCKET, table=0, addr=0xD300_0000)
+    held_back.append(notice)
+    for cmd in (late, lost, clash, notice):
+        bench.send(cmd)
+    await bench.wait_for(lambda: all(c.requests for c in (late, lost, clash, notice)), 100, "requests")
+    bench.hold_new = None
+    await bench.wait_for(lambda: all(c.requests[0].sent_cycle is not None for c in (late, lost, clash)), 20,
+                         "send notices")
+    slots = {cmd.ctx: cmd.requests[0].tag & 0xFF for cmd in (late, lost, clash)}
+
+    # Malformed completions, the first 2000 cycles after its send
+    marks = {}
+
+    def mark(cmd, then=None):
+        def hook(cycle):
+            marks[cmd.ctx] = cycle
+            if then is not None:
+                then(cycle)
+        request = cmd.requests[0]
+        del bench.requests[request.tag]
+        return (request.malformed_piece(0, "lower_addr", bench.rng), hook)
+
+    sent = late.requests[0].sent_cycle
+    await bench.wait_for(lambda: bench.cycle >= sent + 2000, 2100, "malformed completion time")
+    bench.inject_queue.append(mark(late))
+    bench.inject_queue.append(mark(clash, lambda cycle: bench.send_at(notice.requests[0], cycle + 1)))
+    await bench.wait_for(lambda: clash.done_cycle is not None, 50, "malformed reads done")
+    assert bench.slot_state(slots[40]) == SLOT_MALFORMED and not bench.slot_restamp(slots[40])
+    assert bench.slot_restamp(slots[42]), "the send notice did not take the stamp port"
+    assert notice.requests[0].sent_cycle == marks[42] + 1
+    held_back.clear()
+    bench.release(notice.requests[0])
+
+    # A read of a quarantined table is refused
+    probe = bench.send(refused(Command(ctx=50, kind=RD_BUCKET, table=6, addr=0xD400_0000)))
+    await bench.wait_for(lambda: probe.done_cycle is not None, 30, "refused probe")
+
+    # Wait for every slot to be freed
+    freed = {}
+    restamped = None
+    while len(freed) < 3 and bench.cycle < sent + 4 * timeout:
+        await bench.cycles(1)
+        if restamped is None and not bench.slot_restamp(slots[42]):
+            restamped = bench.cycle
+        for ctx, slot in slots.items():
+            if ctx not in freed and bench.slot_state(slot) == SLOT_FREE:
+                freed[ctx] = bench.cycle
+    assert len(freed) == 3, f"slots not freed: {sorted(set(slots) - set(freed))}"
+    after_mark = freed[40] - marks[40]
+    after_send = freed[41] - lost.requests[0].sent_cycle
+    after_restamp = freed[42] - restamped
+    dut._log.info("malformed slot freed %d cycles after its completion (%d after its send), timed-out slot %d "
+                  "after its send, late-stamped slot %d after its stamp (%d after its completion)", after_mark,
+                  freed[40] - sent, after_send, after_restamp, freed[42] - marks[42])
+    assert timeout < after_mark <= timeout + 256 + 8
+    assert freed[40] - sent < 2 * timeout
+    assert 2 * timeout < after_send <= 2 * timeout + 256 + 8
+    assert restamped - marks[42] <= 256 + 8
+    assert timeout < after_restamp <= timeout + 256 + 8
+
+    # The table reads again once its slot is free
+    again = bench.send(Command(ctx=51, kind=RD_BUCKET, table=6, addr=0xD500_0000))
+    await bench.wait_for(bench.idle, 500, "read after release")
+    assert again.requests and bench.stats["refused"] == 1
+    assert bench.stats["malformed"] == 2 and bench.stats["timeout"] == 1
+
+
+@cocotb.test()
+async def test_follow_up_carry(dut):
+    """Follow-ups whose line number carries into the upper address bits, through one half of them or both."""
+    bench = Bench(dut, 26)
+    await bench.start()
+    bench.latency = (5, 20)
+    cases = [
+        object_cmd(1, 0x0000_000F_FFFF_FF00, 5, 3, table=1),
+        object_cmd(2, 0x0000_001F_FFFF_FE00, 8, 1, table=2),
+        object_cmd(3, 0x7FFF_FFFF_FFFF_FF00, 5, 3, table=3),
+        object_cmd(4, 0x0000_0000_0001_FF00, 6, 2, table=4),
+    ]
+    for cmd in cases:
+        bench.send(cmd)
+    await bench.wait_for(bench.idle, 1000, "objects done")
+    for cmd in cases:
+        addresses = [request.addr for request in cmd.requests]
+        dut._log.info("object at %#x read as %s", cmd.addr, " ".join(f"{addr:#x}" for addr in addresses))
+        assert addresses == [addr for addr, *_ in cmd.split()]
+    await bench.check_regions([cmd.ctx for cmd in cases])

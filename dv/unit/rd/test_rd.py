@@ -2,12 +2,16 @@
 
 from pathlib import Path
 
+import cocotb_tools.runner as runner_module
 import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[3]
 BUILD = ROOT / "build" / "rd" / "sim"
 RUN = ROOT / "build" / "rd" / "run"
+
+# Keep the C++ compile to two jobs, because the machine is shared
+runner_module.MAX_PARALLEL_BUILD_JOBS = 2
 TESTS = [
     "test_reads",
     "test_follow_up_waits",
@@ -20,6 +24,11 @@ TESTS = [
     "test_sent_late",
     "test_sent_then_timeout",
     "test_malformed",
+    "test_refused_at_head",
+    "test_refused_follow_up",
+    "test_quarantine_count",
+    "test_quarantine_release",
+    "test_follow_up_carry",
 ]
 
 

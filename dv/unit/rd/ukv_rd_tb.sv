@@ -6,6 +6,7 @@ module ukv_rd_tb
     input logic clk,
     input logic rst_n,
     input logic [31:0] cpl_timeout,
+    input logic [7:0] quarantine_max,
 
     // Commands
     input logic                         rdcmd_valid,
@@ -56,7 +57,7 @@ module ukv_rd_tb
     output logic [$bits(val_meta_t)-1:0] rdval_meta,
     output logic                         rdval_line_valid,
     output logic                         rdval_done,
-    output logic [                  1:0] rdval_status,
+    output logic [                  2:0] rdval_status,
     output logic [           DATA_W-1:0] rdval_data,
 
     // Staging writes
@@ -85,6 +86,7 @@ module ukv_rd_tb
     output logic        stat_error,
     output logic        stat_stale,
     output logic        stat_malformed,
+    output logic        stat_refused,
     output logic        stat_other,
     output logic        err_valid,
     output logic [ 3:0] err_code,
@@ -135,8 +137,9 @@ module ukv_rd_tb
 
   // Give table t requester ID 0x0100 + t and IDO on odd tables
   always_comb begin
-    cfg_bus.cfg             = '0;
-    cfg_bus.cfg.cpl_timeout = cpl_timeout;
+    cfg_bus.cfg                = '0;
+    cfg_bus.cfg.cpl_timeout    = cpl_timeout;
+    cfg_bus.cfg.quarantine_max = quarantine_max;
     for (int index = 0; index < NUM_TABLES; index++) begin
       cfg_bus.cfg.tables[index].req_id     = 16'h0100 + 16'(index);
       cfg_bus.cfg.tables[index].ido_enable = index[0];
@@ -216,7 +219,7 @@ module ukv_rd_tb
   assign image_rsp_valid     = image_bus.rsp_valid;
   assign image_rsp_data      = image_bus.rsp_data;
 
-  // Flag any counter outside the read engine's four
+  // Flag any counter outside the read engine's five
   always_comb begin
     logic [NUM_STATS-1:0] others;
     others = evt_bus.stat_inc;
@@ -224,6 +227,7 @@ module ukv_rd_tb
     others[STAT_CPL_ERROR] = 1'b0;
     others[STAT_CPL_STALE] = 1'b0;
     others[STAT_CPL_MALFORMED] = 1'b0;
+    others[STAT_READ_REFUSED] = 1'b0;
     stat_other = |others || evt_bus.inflight_inc || evt_bus.inflight_dec ||
         (evt_bus.inflight_inc_table != '0) || (evt_bus.inflight_dec_table != '0);
   end
@@ -232,6 +236,7 @@ module ukv_rd_tb
   assign stat_error     = evt_bus.stat_inc[STAT_CPL_ERROR];
   assign stat_stale     = evt_bus.stat_inc[STAT_CPL_STALE];
   assign stat_malformed = evt_bus.stat_inc[STAT_CPL_MALFORMED];
+  assign stat_refused   = evt_bus.stat_inc[STAT_READ_REFUSED];
   assign err_valid      = evt_bus.err_valid;
   assign err_code       = evt_bus.err.code;
   assign err_addr       = evt_bus.err.addr;
