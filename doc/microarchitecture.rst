@@ -967,19 +967,25 @@ end of each command to ``ukv_val``.
        straight into the buffer
    * - ``ukv_rd_issue``
      - Sizes the first request of a command, keeps the command base for
-       follow-ups, issues one request per cycle (follow-ups first) when a tag
-       is free, and holds up to two requests for ``ukv_txq``. A request
-       issued while none is held is offered in its issue cycle
+       follow-ups, refuses a request of a table at its quarantine bound,
+       issues one request per cycle (follow-ups first) when a tag is free,
+       and holds up to two requests for ``ukv_txq``. A request issued while
+       none is held is offered in its issue cycle
    * - ``ukv_rd_tags``
-     - 256 tag slots (free, pending, quarantine) with a generation bit, a
-       sent flag, owner context, first-request flag, end line, destination,
-       a 1-DW flag, and the region line and address bits 6:0 of the next byte
-       expected
+     - 256 tag slots (free, pending, quarantined after a timeout,
+       quarantined after a malformed completion) with a generation bit, a
+       sent flag, a stamp-pending flag, owner context, table, first-request
+       flag, end line, destination, a 1-DW flag, and the region line and
+       address bits 6:0 of the next byte expected
    * - ``ukv_rd_pick``
      - Free-slot picker in two pipelined levels of 16, so a slot taken in one
        cycle is hidden from the next pick
    * - ``ukv_rd_sweep``
-     - Visits one slot per cycle, reads its send stamp and times it out
+     - Visits one slot per cycle, reads its stamp, times it out or frees it
+       from quarantine, and writes the stamp RAM
+   * - ``ukv_rd_bound``
+     - Quarantined slots per table and the flag of each table at
+       ``QUARANTINE_MAX``
    * - ``ukv_rd_cmdstate``
      - Per context the outstanding requests, the first error, the follow-ups
        left and their next line, and the done request
@@ -990,6 +996,9 @@ end of each command to ``ukv_val``.
    * - ``ukv_rd_buf``
      - Four banks and their per-bank arbiter
 
+Requests
+~~~~~~~~
+
 A bucket read and a first-line read are one 16-DW request, and a version read
 is one DW with ``first_be`` 0xF and ``last_be`` 0. None of the three writes the
 buffer. An object read goes to the buffer. Its first request runs to the next
@@ -997,6 +1006,19 @@ buffer. An object read goes to the buffer. Its first request runs to the next
 that are armed only when line 0 of the first request has arrived. With the
 layout rule an object needs at most two requests. A misplaced object can need
 three, which still works. The tag is {generation, slot}, generation 01 or 10.
+
+The requester ID and IDO of a request's table are looked up when the request
+enters the new-command or follow-up stage, so the header offered in the issue
+cycle has only the stage select in front of it. A slot's fields are written
+into the tag table one cycle after its allocation, from a register, because
+nothing reads them before the request has been sent. The base RAM keeps, with
+each command's line number, its upper 55 bits plus one, so that a follow-up
+whose line carries into them only selects the sum. The sum is formed in two
+halves, the lower as the command enters the new-command stage and the upper
+as it issues.
+
+Completions
+~~~~~~~~~~~
 
 Each completion beat is registered on entry, and the tag is looked up on the
 first beat in the next cycle. A completion is valid when bits 9:8 are a read
@@ -1022,55 +1044,137 @@ A successful completion is malformed when any of these holds:
 
 A malformed completion writes neither the buffer nor a line message, and the
 rest of its beats are dropped. In the placement stage its slot flips
-generation and enters quarantine as after a timeout, so later pieces of the
+generation and enters quarantine marked as malformed, so later pieces of the
 read are stale. The command state counts the request as ended, cancels
 follow-ups as for an error status, and keeps ``RS_MALFORMED`` as the status
 when it is the command's first error.
+
+Timeouts and quarantine
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The completion timeout counts from the send notice on ``sent``, which
 ``ukv_top`` raises when the link core takes an MRd or CAS header. The notice
 is registered on entry. A notice with a lock tag (bits 9:8 equal to 11) never
 matches, because a read slot's generation bits are 01 or 10. A notice that
-names a pending slot of its generation sets the slot's sent flag and writes ``now`` into the stamp RAM, and
-allocation clears the flag. The sweep compares the age of every pending and
-sent slot with ``CPL_TIMEOUT``, so a read still waiting in the engine or in
-``ukv_txq`` never times out. The age and both compares are computed in 16-bit
-halves over two stages to fit the clock. A timed-out slot flips its
-generation and enters quarantine in the cycle of the decision, and the
-command state counts it as a lost request with status ``RS_TIMEOUT`` one
-cycle later. The register keeps the 256-way tag lookup off the per-context
-update. The delay is safe because the slot was not held by the completion
-path when it timed out and cannot be matched afterwards, so no completion
-of it reaches the command state in between. A quarantined slot, after a timeout or a
-malformed completion, is freed at the first visit past twice ``CPL_TIMEOUT``
-from its send. Each slot is visited every 256 cycles, so a timeout is
-reported at most 260 cycles past the limit. A slot that the completion path
-holds in that cycle, or any slot in a cycle when a completion error is being
-logged, is skipped and found on the next round.
+names a pending slot of its generation sets the slot's sent flag and writes
+``now`` into the stamp RAM, and allocation clears the flag. The sweep compares
+the age of every pending and sent slot with ``CPL_TIMEOUT``, so a read still
+waiting in the engine or in ``ukv_txq`` never times out. The age and both
+compares are computed in 16-bit halves over two stages to fit the clock. A
+timed-out slot flips its generation and enters quarantine in the cycle of the
+decision, and the command state counts it as a lost request with status
+``RS_TIMEOUT`` one cycle later. The register keeps the 256-way tag lookup off
+the per-context update. The delay is safe because the slot was not held by
+the completion path when it timed out and cannot be matched afterwards, so
+no completion of it reaches the command state in between.
+
+A malformed completion also writes ``now`` into the stamp RAM in the cycle
+its slot enters quarantine. The RAM has one write port, and a send notice in
+the same cycle takes it. The slot is then marked as waiting for its stamp,
+and the sweep writes the stamp on its next visit in a cycle without a notice.
+A slot that waits for its stamp is never freed.
+
+The sweep frees a quarantined slot at its first visit past these limits:
+
+.. list-table:: Quarantine release
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Slot
+     - Freed
+   * - Timed out
+     - Twice ``CPL_TIMEOUT`` after the send, one more timeout period after
+       the timeout
+   * - Malformed completion
+     - ``CPL_TIMEOUT`` after the stamp, which is the completion's cycle, or
+       the sweep's next visit when a notice took the stamp port
+
+Each slot is visited every 256 cycles, so a timeout is reported and a slot is
+freed at most 260 cycles past its limit. A slot that the completion path holds
+in that cycle, or any slot in a cycle when a completion error is being logged,
+is not timed out and is found on the next round. A visit whose slot is
+allocated or stamped after its stamp was read is dropped.
+
+Quarantine bound
+~~~~~~~~~~~~~~~~
+
+``ukv_rd_bound`` counts the quarantined slots of each table. A slot's table
+is recorded at allocation and looked up when the slot enters quarantine
+(malformed completion or timeout) and when the sweep frees it. In one cycle a
+table can gain a slot from a malformed completion and one from a timeout, or
+lose one to the sweep, and these events arrive late from the tag lookups.
+Every possible next count and its compare with ``QUARANTINE_MAX`` are
+therefore formed from the registers, and the events only select one. The flag
+of a table is set when its count is at or above ``QUARANTINE_MAX`` and changes
+in the same cycle as the count.
+
+The issue stage refuses a request whose table's flag is set. A refused
+request takes no tag, is not sent and logs nothing, and ``READ_REFUSED``
+counts it once.
+
+* A new command is refused at the head of the queue, whatever the tags and
+  the transmit side are doing, so it never holds up a command of another table
+  behind it. Its command ends with a done message of status ``RS_REFUSED``
+  and no line. It waits one cycle only when a follow-up is refused in the
+  same cycle, because both count in ``READ_REFUSED``.
+* A follow-up is refused when its table reached the bound after the first
+  request was sent. The command state cancels the follow-ups left, as after
+  an error, keeps ``RS_REFUSED`` as the status when it is the first error,
+  and sends the one done message once the requests already sent have
+  returned. An error of those requests afterwards is still logged and
+  counted.
+
+``ukv_val`` answers a command ended with ``RS_REFUSED`` as a failed read,
+so the request recovers as after a failed read of that kind.
+
+Command state
+~~~~~~~~~~~~~
 
 The done message of a command is sent when its last request ends. When that
 last request ends with line 0, the line message carries the done flag.
 Otherwise a done picker sends it in a cycle without a line message.
 
+A completion, a timeout and a refused follow-up can meet on one context in
+one cycle. Each context computes its own next count, status and done flag
+from its own fields and the decoded events, so no context number selects a
+field on the way to a flag. The line message takes its done flag and status
+from the context of the completion.
+
+Buffer
+~~~~~~
+
 The buffer arbiter gives each bank, in order, to the completion write, the
 staging write from ``ukv_rx`` and the two readers (``ukv_tx`` and ``ukv_wr``)
-in alternating priority. Completion writes are never held, and their bank is
-decoded a cycle ahead so that the other grants do not wait for it. Staging
-and each reader hold one request, and read data returns two cycles after the
-grant.
+in alternating priority. Completion writes are never held. Their bank is
+decoded a cycle ahead, and that register selects each bank's write data. The
+grants decode the bank again from the completion's line, so they do not wait
+for the buffer tree of the 512-bit select. Staging and each reader hold one
+request, and read data returns two cycles after the grant.
+
+Reset, events and build options
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The registers of ``ukv_rd`` are reset from a registered copy of ``rst_n``, so
+the port itself drives only the gates that hold ``txreq``, ``rdval`` and the
+buffer readies low from the cycle it falls. The registers leave reset one
+cycle after the port. The readies stay low for that cycle, and the command
+queue keeps a command that arrives in it.
 
 ``ukv_rd`` counts ``CPL_ERROR``, ``CPL_MALFORMED`` and ``CPL_STALE`` at the
-placement stage and ``CPL_TIMEOUT`` at the sweep. It logs ``CPL_STATUS``,
-``CPL_MALFORMED`` and ``CPL_TIMEOUT``, each with the tag and the request
-address from the address RAM, one per cycle with completion errors first.
+placement stage, ``CPL_TIMEOUT`` at the sweep and ``READ_REFUSED`` at the
+issue stage. It logs ``CPL_STATUS``, ``CPL_MALFORMED`` and ``CPL_TIMEOUT``,
+each with the tag and the request address from the address RAM, one per cycle
+with completion errors first.
 
 With ``PUT_EN`` 0 the staging write and the image reader are left out, and
 their ready and response outputs are tied low. With ``TABLES`` 1 the
-requester ID and IDO enable of table 0 are used without a table select.
+requester ID and IDO enable of table 0 are used without a table select, and
+one quarantine count serves every read.
 
 The command queue holds one command per context and cannot fill. Issue stalls
-when no tag is free or ``ukv_txq`` has not taken the two held requests. The
-return path (placement, command state, validator channel) has no stall.
+when no tag is free or ``ukv_txq`` has not taken the two held requests, but a
+refusal does not. The return path (placement, command state, validator
+channel) has no stall.
 
 ukv_wr
 ------
