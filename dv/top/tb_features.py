@@ -229,8 +229,15 @@ class LifetimeCreditsWithheld(UkvBase):
         await tb.wait_for(lambda: tb.now >= until, 2 * lifetime, "end of the withheld credits")
         answered = {name: r.response is not None for name, r in (("GET", locked_get), ("PUT", owner_put))}
         link.held_classes = set()
-        self.logger.info("credits given back at cycle %d; answered while withheld: %s", tb.now, answered)
+        given = tb.now
+        self.logger.info("credits given back at cycle %d; answered while withheld: %s", given, answered)
         await tb.drain(40000)
+
+        # Check that no lock was taken while the credits were withheld, so no request reached a final release
+        taken = [(time, hex(addr)) for time, addr, _, source in mem.write_log
+                 if source.startswith("engine-cas") and addr in (put_entry.addr, get_entry.addr) and time < given]
+        check(not taken, f"credits withheld from {state['held']} to {given}: expected no CAS of the engine to take "
+                         f"the lock of either object, seen {taken}")
 
         # Check the stream: no CAS or image write past the limit of its owner
         chains = (("PUT", "put", owner_put, put_entry), ("GET", "get", locked_get, get_entry))
