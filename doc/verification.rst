@@ -262,7 +262,8 @@ Corner cases and targets
        a locked GET, each with GETs and PUTs queued behind it on its key
      - ``test_lifetime_credits_withheld``
    * - A PUT holds its lock at its lifetime limit while the write engine
-       waits on posted credits, before its image has started
+       waits on posted credits, before its image has started, and PUTs whose
+       images started release after their limits
      - ``test_lifetime_lock_held_before_image``
    * - Every completion of one table is malformed with an error budget of 7
        while the other tables serve GETs

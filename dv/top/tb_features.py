@@ -8,7 +8,7 @@ import pyuvm
 from dv.common.crc32c import key_hash
 from dv.common.fabric import ReadFault
 from dv.common.frames import OP_GET
-from dv.common.hostmem import Entry, decode_object, object_bytes, slot_word
+from dv.common.hostmem import Entry, decode_object, lines_for, object_bytes, put_image, slot_word
 from dv.common.tlp import CA, CAS, MRD, MWR
 from dv.model.errors import ADMIT_SLACK
 from dv.top.env import TestbenchError
@@ -290,12 +290,14 @@ class LifetimeCreditsWithheld(UkvBase):
 
 @pyuvm.test()
 class LifetimeLockHeldBeforeImage(UkvBase):
-    """Posted credits withheld, so the write engine is stuck behind earlier PUTs' image writes while a PUT
-    holds its lock past its limit. That PUT releases with v+2 and no image and answers ERROR, and its object is
-    unchanged in host memory. PUTs whose image had started finish it and answer OK."""
+    """Posted credits stop after one image write, so the write engine is stuck behind the first PUTs' writes
+    while a later PUT holds its lock past its limit. A PUT whose image had not started by its limit releases
+    with v+2 and no image, answers ERROR and leaves its object unchanged. A PUT whose image started writes all
+    of it, then its release, and answers OK, even when its release enters the transmit queue after the limit."""
 
     seed = 92
     lifetime = 20480
+    locked_read_delay = 1200
 
     def config(self):
         cfg = super().config()
@@ -310,67 +312,106 @@ class LifetimeLockHeldBeforeImage(UkvBase):
         lifetime = self.lifetime
         link = tb.env.pcie
         mem = tb.host.mem
-        link.held_classes = {"ph", "pd"}
         image = tb.add_table(0, self.geom, 256)
         entries = distinct_buckets(populate(tb, image, 40, value_len=300), 9)
-        earlier, victim = entries[:8], entries[8]
+        victim = entries[-1]
         await tb.configure(**recovery_config(tb, timeout=1500, lease=4000, backoff=64, RETRY_BUDGET=1,
                                              ERROR_BUDGET=1, LIFETIME=lifetime))
         before = {entry.addr: mem.load(entry.addr, 64 * entry.lines) for entry in entries}
+        state = {}
 
-        # Queue eight PUTs of six lines, which fill the posted partition, then the victim
-        records = [put(tb, entry.key, random_bytes(tb.rng, 300)) for entry in earlier]
-        record = put(tb, victim.key, random_bytes(tb.rng, 300), expect={"status": k.ST_ERROR},
-                     not_before=tb.now + 200)
+        # Keep the one posted credit already given, so a single image write leaves before the limits
+        link.held_classes = {"ph", "pd"}
+
+        # Answer the last PUT's read under its lock late, so its write command follows every other one.
+        # The read itself must leave before the first posted write is stuck, because no read or CAS may pass it.
+        def delay_locked_read(tlp, now):
+            grant = tb.checker.grants.get(victim.addr)
+            if tlp.ttype == MRD and tlp.addr == victim.addr and grant is not None and not grant["released"] \
+                    and "locked read" not in state:
+                state["locked read"] = (now, now + self.locked_read_delay)
+                return {"serve_at": now + self.locked_read_delay}
+            return None
+        tb.fabric.add_read_hook(delay_locked_read)
+
+        # Queue nine PUTs of six lines, whose images and releases need more than the posted partition
+        records = [put(tb, entry.key, random_bytes(tb.rng, 300)) for entry in entries]
         await tb.wait_for(lambda: all(e.addr in tb.checker.grants for e in entries), 8000,
                           "every PUT holding its lock")
-        granted = tb.checker.grants[victim.addr]["granted"]
-        self.logger.info("victim admitted at %d holds its lock from %d; limit at %d", record.sent, granted,
-                         limit_of(record, lifetime))
-        until = limit_of(record, lifetime) + 2000
+        granted = {entry.addr: tb.checker.grants[entry.addr]["granted"] for entry in entries}
+        await tb.wait_for(lambda: "locked read" in state, 4000, "read under the lock of the last PUT")
+        sent, answered = state["locked read"]
+        self.logger.info("last PUT admitted at %d holds its lock from %d, its locked read sent at %d and answered "
+                         "at %d, limit at %d", records[-1].accepted, granted[victim.addr], sent, answered,
+                         records[-1].accepted + lifetime)
+        check(answered < records[-1].accepted + lifetime,
+              f"last PUT's read under the lock answered at {answered}: expected before its limit at "
+              f"{records[-1].accepted + lifetime}, so that it waits for the write engine")
+
+        # Give the credits back well after the last limit
+        until = max(limit_of(record, lifetime) for record in records) + 2000
         await tb.wait_for(lambda: tb.now >= until, 2 * lifetime, "end of the withheld credits")
         link.held_classes = set()
+        self.logger.info("credits given back at cycle %d", tb.now)
         await tb.drain(40000)
 
-        # Check the victim: bare release of v+2, no image, ERROR, object unchanged
-        version = struct.unpack("<I", before[victim.addr][:4])[0]
-        writes = object_tlps(tb, victim)
-        images = [t for t in writes if t.ttype == MWR and t.ro]
-        releases = [struct.unpack("<I", t.payload[:4])[0] for t in writes if t.ttype == MWR and not t.ro]
-        stimulus = (f"PUT holding its lock from {granted} past its limit at {limit_of(record, lifetime)}, write "
-                    f"engine stuck on posted credits")
-        check(granted < limit_of(record, lifetime), f"{stimulus}: lock granted after the limit")
-        check(not images and releases == [(version + 2) & 0xFFFFFFFF],
-              f"{stimulus}: expected one release of {version + 2:#x} and no image write, seen {len(images)} image "
-              f"writes and releases {[hex(v) for v in releases]}")
-        check(record.response.status == k.ST_ERROR,
-              f"{stimulus}: expected ERROR, seen {status_of(tb, record)}")
-        stored = mem.load(victim.addr, 64 * victim.lines)
-        unchanged = stored[4:] == before[victim.addr][4:]
-        final = struct.unpack("<I", stored[:4])[0]
-        check(unchanged and final == version + 2,
-              f"{stimulus}: expected the object unchanged at version {version + 2:#x}, seen version {final:#x} and "
-              f"{'unchanged' if unchanged else 'changed'} bytes")
-
-        # Check the earlier PUTs: a whole image and OK, or a bare release and ERROR
-        outcomes = []
-        for entry, other in zip(earlier, records):
-            writes = object_tlps(tb, entry)
-            images = [t for t in writes if t.ttype == MWR and t.ro]
+        # Sort the PUTs by their image writes on the stream
+        problems, bare, early, queued = [], [], [], []
+        for entry, record in zip(entries, records):
+            version = struct.unpack("<I", before[entry.addr][:4])[0]
+            release = (version + 2) & 0xFFFFFFFF
+            writes = [t for t in object_tlps(tb, entry) if t.ttype == MWR]
+            images = [t for t in writes if t.ro]
+            releases = [struct.unpack("<I", t.payload[:4])[0] for t in writes if not t.ro]
             stored = mem.load(entry.addr, 64 * entry.lines)
-            if other.response.status == k.ST_ERROR:
-                check(not images and stored[4:] == before[entry.addr][4:],
-                      f"PUT past its limit answered ERROR: expected no image write and its object unchanged, seen "
-                      f"{len(images)} image writes")
-            outcomes.append(status_of(tb, other))
-        check("OK" in outcomes, f"first PUTs started their images before their limits: expected OK for at least "
-                                f"one, seen {outcomes}")
-        self.logger.info("earlier PUTs answered %s, victim ERROR", outcomes)
-        errors = outcomes.count("ERROR") + 1
-        expect_model(tb, LIFETIME_EXPIRED=errors)
+            earliest, latest = record.accepted + lifetime, limit_of(record, lifetime)
+            where = (f"PUT {record.request.request_id} holding its lock from {granted[entry.addr]}, limit "
+                     f"{earliest} to {latest}")
+            status = status_of(tb, record)
+            self.logger.info("PUT %d: lock from %d, limit %d to %d, %d image writes from %s, %s at %d",
+                             record.request.request_id, granted[entry.addr], earliest, latest, len(images),
+                             images[0].time if images else "none", status, record.answered)
+            if granted[entry.addr] >= earliest:
+                problems.append(f"{where}: lock granted after the limit")
+            if not images:
+                bare.append(record.request.request_id)
+                if releases != [release]:
+                    problems.append(f"{where}, no image write: expected one release of {release:#x}, seen "
+                                    f"{[hex(value) for value in releases]}")
+                if record.response.status != k.ST_ERROR:
+                    problems.append(f"{where}, no image write: expected ERROR, seen {status}")
+                if stored[4:] != before[entry.addr][4:] or stored[:4] != struct.pack("<I", release):
+                    problems.append(f"{where}, no image write: expected the object unchanged at version "
+                                    f"{release:#x}, seen version {struct.unpack('<I', stored[:4])[0]:#x}"
+                                    f"{'' if stored[4:] == before[entry.addr][4:] else ' and changed bytes'}")
+                continue
+
+            # An image write seen after the limit must have started before it, in the transmit queue
+            first = images[0].time
+            (early if first <= earliest else queued).append(record.request.request_id)
+            where += f", first image write at {first}"
+            value = record.request.value
+            expected = put_image(entry.key, value, lines_for(len(value)))
+            if mem.load(entry.addr + 4, len(expected)) != expected:
+                problems.append(f"{where}: expected the whole new image in host memory, seen other bytes")
+            if releases != [release] or writes[-1].ro:
+                problems.append(f"{where}: expected one release of {release:#x} after the last image write, seen "
+                                f"{[(t.time, t.ro) for t in writes]}")
+            if record.response.status != k.ST_OK:
+                problems.append(f"{where}: expected OK, seen {status} at {record.answered}")
+        self.logger.info("PUTs with a bare release %s, with an image on the stream before the limit %s, after it "
+                         "%s", bare, early, queued)
+
+        # Check that the run produced both cases, then the outcome of each PUT
+        check(bare, "no PUT held its lock at its limit before its image started: every PUT wrote an image")
+        check(early, "no image write left before its PUT's limit")
+        check(not problems, "\n".join(problems))
+
+        # Check the counters and the error log
+        expect_model(tb, LIFETIME_EXPIRED=len(bare))
         counted = await tb.read_stats(["STAT_LIFETIME_EXPIRED"])
-        check(counted["STAT_LIFETIME_EXPIRED"] == errors,
-              f"{errors} PUTs answered ERROR at their limits: expected LIFETIME_EXPIRED {errors}, seen "
+        check(counted["STAT_LIFETIME_EXPIRED"] == len(bare),
+              f"{len(bare)} PUTs answered ERROR at their limits: expected LIFETIME_EXPIRED {len(bare)}, seen "
               f"{counted['STAT_LIFETIME_EXPIRED']}")
         await tb.check_errors()
         for entry in entries:
