@@ -1,12 +1,19 @@
-# Known issues: tests listed in the README run but do not fail the suite
+# Shared test session setup
 
+import fcntl
+import os
 import re
+import shutil
+import sys
+import time
 from pathlib import Path
 
 import pytest
+from cocotb_tools import runner as runner_module
 
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_LINE = re.compile(r"^\s*[-*]\s+``(dv/[^`]+::[^`]+)``")
+WORKER = os.environ.get("PYTEST_XDIST_WORKER", "main")
 
 
 def known_issue_ids():
@@ -26,9 +33,98 @@ def known_issue_ids():
     return ids
 
 
+def build_jobs():
+    """C++ compile jobs of one simulator build, two unless UKV_BUILD_JOBS says otherwise."""
+    return max(1, int(os.environ.get("UKV_BUILD_JOBS", "2")))
+
+
+def relative(source):
+    path = Path(source)
+    if path.is_absolute() and path.is_relative_to(ROOT):
+        return os.path.relpath(path, ROOT)
+    return source
+
+
+def progress(text):
+    # Print to stderr, because a parallel worker's stdout is not shown
+    print(f"[{WORKER}] {text}", file=sys.stderr, flush=True)
+
+
+# Cache C++ objects, which serves the copies of the tree in a mutant run
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+
+# Serialize builds of one folder between processes
+#
+# Parallel workers share the build folders, so each build takes a lock on its folder. A build
+# that finds the model up to date returns in well under a second.
+_plain_build = runner_module.Verilator.build
+
+
+def _locked_build(self, *args, **kwargs):
+    build_dir = Path(kwargs.get("build_dir", "sim_build")).resolve()
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+
+    # Name the sources from the top of the tree, so that the generated C++ is the same in every copy
+    kwargs["sources"] = [relative(source) for source in kwargs.get("sources", [])]
+    kwargs.setdefault("cwd", ROOT)
+    with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner_module.MAX_PARALLEL_BUILD_JOBS = build_jobs()
+        return _plain_build(self, *args, **kwargs)
+
+
+runner_module.Verilator.build = _locked_build
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "model(name, build): the simulator model a test runs on and the call "
+                                       "that builds it")
+
+
 def pytest_collection_modifyitems(config, items):
     known = known_issue_ids()
     for item in items:
         node = item.nodeid
         if node in known:
             item.add_marker(pytest.mark.xfail(reason="listed in the README's known issues", strict=False))
+
+
+@pytest.hookimpl(trylast=True)
+def pytest_collection_finish(session):
+    """In a parallel run, build every model the selected tests need before the first test starts."""
+    worker = getattr(session.config, "workerinput", None)
+    if worker is None or session.config.option.collectonly:
+        return
+    models = {}
+    for item in session.items:
+        marker = item.get_closest_marker("model")
+        if marker:
+            name, build = marker.args
+            models.setdefault(name, [build, 0])[1] += 1
+
+    # Share the C++ jobs between the builds that run at the same time
+    if "UKV_BUILD_JOBS" not in os.environ:
+        cores = len(os.sched_getaffinity(0))
+        os.environ["UKV_BUILD_JOBS"] = str(max(1, cores // max(1, min(worker["workercount"], len(models)))))
+
+    # Take the models with the most tests first, skipping any that another worker is building
+    for name, (build, _count) in sorted(models.items(), key=lambda pair: -pair[1][1]):
+        claim = ROOT / "build" / ".claims" / re.sub(r"\W", "_", name)
+        claim.parent.mkdir(parents=True, exist_ok=True)
+        with open(claim, "w") as lock:
+            try:
+                fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                continue
+            started = time.time()
+            progress(f"building {name}")
+
+            # Leave a failed build to the tests that need it, which then fail with its error
+            try:
+                build()
+            except Exception as error:
+                progress(f"build of {name} failed: {error}")
+                continue
+            progress(f"built {name} in {time.time() - started:.0f} s")

@@ -11,7 +11,6 @@ import pytest
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
-import cocotb_tools.runner as runner_module  # noqa: E402
 from cocotb_tools.runner import get_results, get_runner  # noqa: E402
 
 from dv.top.sources import lint_control_files, top_sources  # noqa: E402
@@ -25,9 +24,6 @@ ONE_TABLE = {"PUT_EN": 1, "IDO_EN": 1, "TABLES": 1}
 BUILDS = {"sim": FULL, "sim_minimal": MINIMAL, "sim_noput": NO_PUT, "sim_noido": NO_IDO, "sim_onetable": ONE_TABLE}
 # Warnings are left to the lint target, so a style warning does not stop the simulation build
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal"]
-
-# Keep each C++ compile to two jobs, because the machine is shared
-runner_module.MAX_PARALLEL_BUILD_JOBS = 2
 
 _built = {}
 _background = {}
@@ -90,18 +86,27 @@ def _build(name, parameters):
         _built[name] = outcome["built"]
     else:
         _built[name] = _compile(name, parameters)
-    if name == "sim":
+    # A parallel run builds every model ahead, so only a serial run overlaps builds with tests
+    if name == "sim" and "PYTEST_XDIST_WORKER" not in os.environ:
         waiting = [other for other in _builds_selected() if other not in _built and other not in _background]
         if waiting:
             _compile_in_background(waiting)
     return _built[name]
 
 
+def model(build):
+    """Mark tests with the build they run in, so that a parallel run can build it ahead."""
+    return pytest.mark.model(f"top {build}", lambda: _build(build, BUILDS[build]))
+
+
+pytestmark = model("sim")
+
+
 def in_build(build):
     """Mark a test function with the build it runs in."""
     def mark(function):
         function.build = build
-        return function
+        return model(build)(function)
     return mark
 
 

@@ -54,6 +54,9 @@ def run(runner, build_dir, testcase, tables):
     assert total == 1 and failed == 0, f"{testcase} failed"
 
 
+pytestmark = pytest.mark.model("csr sim", lambda: build(8))
+
+
 @pytest.fixture(scope="module")
 def built():
     return build(8)
@@ -65,6 +68,7 @@ def test_csr(built, testcase):
     run(runner, build_dir, testcase, 8)
 
 
+@pytest.mark.model("csr sim_onetable", lambda: build(1))
 def test_csr_one_table():
     runner, build_dir = build(1)
     run(runner, build_dir, "table_descriptors", 1)

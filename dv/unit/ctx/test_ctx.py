@@ -48,8 +48,7 @@ def sources():
     return files
 
 
-@pytest.fixture(scope="module")
-def runner():
+def build():
     sim = get_runner("verilator")
     sim.build(
         sources=sources(),
@@ -66,6 +65,14 @@ def runner():
         always=True,
     )
     return sim
+
+
+pytestmark = pytest.mark.model("ctx sim", build)
+
+
+@pytest.fixture(scope="module")
+def runner():
+    return build()
 
 
 @pytest.mark.parametrize("name", TESTS)

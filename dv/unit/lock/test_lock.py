@@ -72,11 +72,13 @@ def built_minimal():
     return build(MINIMAL)
 
 
+@pytest.mark.model("lock sim", lambda: build(FULL))
 @pytest.mark.parametrize("testcase", TESTS)
 def test_lock(built, testcase):
     run(built, testcase)
 
 
+@pytest.mark.model("lock sim_minimal", lambda: build(MINIMAL))
 @pytest.mark.parametrize("testcase", TESTS)
 def test_lock_minimal(built_minimal, testcase):
     run(built_minimal, testcase)

@@ -35,8 +35,7 @@ def sources():
     return shared + unit + [ROOT / "dv" / "unit" / "rd" / "ukv_rd_tb.sv"]
 
 
-@pytest.fixture(scope="module")
-def runner():
+def build():
     RUN.mkdir(parents=True, exist_ok=True)
     r = get_runner("verilator")
     r.build(
@@ -47,6 +46,14 @@ def runner():
         always=True,
     )
     return r
+
+
+pytestmark = pytest.mark.model("rd sim", build)
+
+
+@pytest.fixture(scope="module")
+def runner():
+    return build()
 
 
 @pytest.mark.parametrize("name", TESTS)

@@ -37,6 +37,10 @@ def build(ido_en):
     return runner, build_dir
 
 
+pytestmark = pytest.mark.model("txq sim", lambda: build(True))
+without_ido = pytest.mark.model("txq sim_noido", lambda: build(False))
+
+
 @pytest.fixture(scope="module")
 def built():
     return build(True)
@@ -62,6 +66,7 @@ def built_without_ido():
     return build(False)
 
 
+@without_ido
 def test_txq_without_ido(built_without_ido):
     runner, build_dir = built_without_ido
     runner.test(
@@ -76,6 +81,7 @@ def test_txq_without_ido(built_without_ido):
     )
 
 
+@without_ido
 def test_txq_boundaries_without_ido(built_without_ido):
     runner, build_dir = built_without_ido
     runner.test(
