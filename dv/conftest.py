@@ -13,6 +13,8 @@ from cocotb_tools import runner as runner_module
 
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_LINE = re.compile(r"^\s*[-*]\s+``(dv/[^`]+::[^`]+)``")
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_DATA = os.environ.get("UKV_COVERAGE_DATA")
 WORKER = os.environ.get("PYTEST_XDIST_WORKER", "main")
 
 
@@ -60,11 +62,16 @@ if shutil.which("ccache"):
 # Parallel workers share the build folders, so each build takes a lock on its folder. A build
 # that finds the model up to date returns in well under a second.
 _plain_build = runner_module.Verilator.build
+_plain_test = runner_module.Verilator.test
+_run_files = []
+_run_count = [0]
 
 
 def _locked_build(self, *args, **kwargs):
     build_dir = Path(kwargs.get("build_dir", "sim_build")).resolve()
     build_dir.parent.mkdir(parents=True, exist_ok=True)
+    if COVERAGE_DATA:
+        kwargs["build_args"] = list(kwargs.get("build_args", [])) + COVERAGE_ARGS
 
     # Name the sources from the top of the tree, so that the generated C++ is the same in every copy
     kwargs["sources"] = [relative(source) for source in kwargs.get("sources", [])]
@@ -75,12 +82,42 @@ def _locked_build(self, *args, **kwargs):
         return _plain_build(self, *args, **kwargs)
 
 
+# Write each run's coverage to its own file, and set aside the data of failed runs
+def _covered_test(self, *args, **kwargs):
+    folder = Path(COVERAGE_DATA)
+    _run_count[0] += 1
+    target = folder / f"{WORKER}-{_run_count[0]:04d}.dat"
+    _run_files.append(target)
+    kwargs["plusargs"] = list(kwargs.get("plusargs", [])) + [f"+verilator+coverage+file+{target}"]
+    result = _plain_test(self, *args, **kwargs)
+    if not target.exists():
+        target.with_suffix(".missing").write_text(
+            f"{kwargs.get('testcase', '?')} in {kwargs.get('build_dir', '?')}\n")
+        return result
+
+    # The runner returns normally outside pytest when a cocotb test fails, so read its results too
+    total, failed = runner_module.get_results(Path(result))
+    if failed or not total:
+        _set_aside()
+    return result
+
+
+def _set_aside():
+    for path in _run_files:
+        if path.exists():
+            path.rename(path.with_suffix(".failed"))
+        path.with_suffix(".missing").unlink(missing_ok=True)
+
+
 runner_module.Verilator.build = _locked_build
+if COVERAGE_DATA:
+    runner_module.Verilator.test = _covered_test
 
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "model(name, build): the simulator model a test runs on and the call "
                                        "that builds it")
+    config.addinivalue_line("markers", "long: a long target measurement, run by make targets and not in CI")
 
 
 def pytest_collection_modifyitems(config, items):
@@ -128,3 +165,20 @@ def pytest_collection_finish(session):
                 progress(f"build of {name} failed: {error}")
                 continue
             progress(f"built {name} in {time.time() - started:.0f} s")
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_protocol(item, nextitem):
+    _run_files.clear()
+    yield
+    _run_files.clear()
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_makereport(item, call):
+    outcome = yield
+    report = outcome.get_result()
+
+    # A known issue that fails is reported as xfail, and its data counts for nothing either
+    if report.failed or (report.skipped and hasattr(report, "wasxfail")):
+        _set_aside()

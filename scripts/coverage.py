@@ -21,7 +21,6 @@ TARGET = 90.0
 CLASSES = ("P", "NP", "CPL")
 RULES = {0: "pass", 1: "wait", 2: "relaxed"}
 CELL_PATTERN = re.compile(r"^c_(pass|pass_ro|pass_ido|blocked)_(p|np|cpl)_(p|np|cpl)$")
-MISSING = []
 
 # Drop this folder from the module path after the import, so that nothing takes this file
 # for the Python coverage package
@@ -31,44 +30,7 @@ from mutants import copy_tree  # noqa: E402
 
 sys.path.remove(str(SCRIPTS))
 
-def instrument():
-    """Make every Verilator build and run in this process collect line coverage."""
-    from cocotb_tools import runner
-
-    build = runner.Verilator.build
-    test = runner.Verilator.test
-    runs = {"count": 0}
-
-    def build_with_coverage(self, *args, **kwargs):
-        kwargs["build_args"] = list(kwargs.get("build_args", [])) + ["--coverage-line", "--coverage-user"]
-        return build(self, *args, **kwargs)
-
-    # Keep the data of passing runs only, so that a failed test counts for nothing
-    def test_with_coverage(self, *args, **kwargs):
-        runs["count"] += 1
-        target = DATA / f"run{runs['count']:04d}.dat"
-        kwargs["plusargs"] = list(kwargs.get("plusargs", [])) + [f"+verilator+coverage+file+{target}"]
-        try:
-            result = test(self, *args, **kwargs)
-        except BaseException:
-            if target.exists():
-                target.rename(target.with_suffix(".failed"))
-            raise
-        if not target.exists():
-            MISSING.append(f"{kwargs.get('testcase', '?')} in {kwargs.get('build_dir', '?')}")
-            return result
-
-        # The runner returns normally when a cocotb test fails, so read its results too
-        total, failed = runner.get_results(Path(result))
-        if failed or not total:
-            target.rename(target.with_suffix(".failed"))
-        return result
-
-    runner.Verilator.build = build_with_coverage
-    runner.Verilator.test = test_with_coverage
-
-
-def run_tests(selection):
+def run_tests(selection, jobs, marks):
     import pytest
 
     print(f"coverage: copying the tree to {TREE.relative_to(ROOT)}", flush=True)
@@ -77,13 +39,20 @@ def run_tests(selection):
         shutil.rmtree(DATA)
     DATA.mkdir(parents=True)
 
-    # Run the copy's tests in this process, so the patched runner is the one they use
+    # Run the copy's tests, whose conftest adds the coverage options to every build and run
     os.chdir(TREE)
     sys.path[:0] = [str(TREE / "dv"), str(TREE)]
     os.environ["PYTHONPATH"] = os.pathsep.join([str(TREE / "dv"), str(TREE)])
-    instrument()
-    print(f"coverage: running {' '.join(selection)}", flush=True)
-    code = pytest.main(["-p", "no:cacheprovider", "-q", "-rxXf", f"--junitxml={BUILD / 'tests.xml'}"] + selection)
+    os.environ["UKV_COVERAGE_DATA"] = str(DATA)
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    options = ["-p", "no:cacheprovider", "-q", "-rxXf", f"--junitxml={BUILD / 'tests.xml'}"]
+    if jobs > 1:
+        options += ["-n", str(jobs)]
+    if marks:
+        options += ["-m", marks]
+    print(f"coverage: running {' '.join(selection)} with {jobs} jobs{', marks ' + marks if marks else ''}",
+          flush=True)
+    code = pytest.main(options + selection)
     os.chdir(ROOT)
     return int(code)
 
@@ -309,18 +278,21 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--report-only", action="store_true", help="merge and report the last run's data")
     parser.add_argument("--missed", type=int, default=0, help="list this many uncovered points per unit")
+    parser.add_argument("--jobs", type=int, default=1, help="parallel test processes")
+    parser.add_argument("--marks", default="", help="pytest mark expression of the tests to run")
     parser.add_argument("tests", nargs="*", default=["dv/unit", "dv/top"])
     args = parser.parse_args()
 
     exclusions = read_exclusions()
     status = 0
     if not args.report_only:
-        status = run_tests(args.tests)
+        status = run_tests(args.tests, args.jobs, args.marks)
         if status:
             print(f"coverage: pytest exited with {status}, some tests failed or did not run")
 
     runs = sorted(DATA.glob("*.dat")) if DATA.exists() else []
     failed = sorted(DATA.glob("*.failed")) if DATA.exists() else []
+    missing = [path.read_text().strip() for path in sorted(DATA.glob("*.missing"))] if DATA.exists() else []
     if not runs:
         print("coverage: no coverage data was written")
         return 1
@@ -346,9 +318,9 @@ def main():
         print(f"coverage: ordering cells not hit as the table allows: {'; '.join(cells)}")
     if others:
         print(f"coverage: cover points never hit: {' '.join(others)}")
-    if MISSING:
-        print(f"coverage: passing runs that wrote no coverage file: {'; '.join(MISSING)}")
-    return 1 if below or cells or others or MISSING or status else 0
+    if missing:
+        print(f"coverage: runs that wrote no coverage file: {'; '.join(missing)}")
+    return 1 if below or cells or others or missing or status else 0
 
 
 if __name__ == "__main__":
