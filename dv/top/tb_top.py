@@ -2593,6 +2593,12 @@ class TargetContentionPerGetSeed2(TargetContentionPerGet):
     seed = 62
 
 
+@pyuvm.test()
+class TargetContentionPerGetShort(TargetContentionPerGet):
+    seed = 63
+    count = 1500
+
+
 # random traffic
 
 class RandomTraffic(UkvBase):

@@ -347,12 +347,18 @@ def test_reset_with_host_read_waiting():
     run_cocotb("ResetWithHostReadWaiting", seed=84)
 
 
+@pytest.mark.long
 def test_target_contention_per_get_seed1():
     run_cocotb("TargetContentionPerGetSeed1", seed=61)
 
 
+@pytest.mark.long
 def test_target_contention_per_get_seed2():
     run_cocotb("TargetContentionPerGetSeed2", seed=62)
+
+
+def test_target_contention_per_get_short():
+    run_cocotb("TargetContentionPerGetShort", seed=63)
 
 
 def test_random_seed1():
