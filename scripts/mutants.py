@@ -392,13 +392,20 @@ def apply_mutant(row, tree):
     return True, note
 
 
-def run_test(tree, test, log, timeout):
+def cores():
+    return len(os.sched_getaffinity(0))
+
+
+def run_test(tree, test, log, timeout, build_jobs):
     """Run one pytest node in a tree; return (outcome, seconds)."""
-    marker = tree / "build-failed"
+    name = re.sub(r"[^\w.-]", "_", test)
+    marker = tree / f"build-failed-{name}"
     marker.unlink(missing_ok=True)
     env = dict(os.environ)
     env["PYTHONPATH"] = os.pathsep.join([str(tree / "dv"), str(tree)])
-    command = [sys.executable, str(Path(__file__).resolve()), "pytest", str(tree), test]
+    env["UKV_BUILD_JOBS"] = str(build_jobs)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    command = [sys.executable, str(Path(__file__).resolve()), "pytest", str(tree), test, str(marker)]
     started = time.time()
     with log.open("w") as out:
         process = subprocess.Popen(command, cwd=tree, env=env, stdout=out, stderr=subprocess.STDOUT,
@@ -431,6 +438,7 @@ def first_failure(log):
 def pytest_in_tree(args):
     """Run pytest inside a copy, marking the copy when a simulator build fails."""
     tree = Path(args.tree).resolve()
+    marker = Path(args.marker)
     os.chdir(tree)
     sys.path[:0] = [str(tree / "dv"), str(tree)]
     from cocotb_tools import runner
@@ -442,7 +450,7 @@ def pytest_in_tree(args):
         try:
             return build(self, *build_args, **build_kwargs)
         except BaseException as error:
-            (tree / "build-failed").write_text(f"{error}\n")
+            marker.write_text(f"{error}\n")
             raise
 
     runner.Verilator.build = guarded_build
@@ -466,14 +474,17 @@ def run(args):
     # Run each catching test once without a mutant
     tests = sorted({row["test"] for row in to_run})
     (BUILD / "logs").mkdir(parents=True, exist_ok=True)
+    build_jobs = max(1, cores() // args.jobs)
+    print(f"mutants: {len(to_run)} rows, {args.jobs} at a time, {build_jobs} C++ jobs per build", flush=True)
 
-    # Give each baseline its own copy, because top-level tests share one build folder
+    # Run the baselines in one copy, where the tests of a model wait for its one build
+    base_tree = BUILD / "base"
+    print(f"mutants: baselines of {len(tests)} tests in {base_tree.relative_to(ROOT)}", flush=True)
+    copy_tree(base_tree)
+
     def base(test):
         name = re.sub(r"[^\w.-]", "_", test)
-        tree = BUILD / "base" / name
-        print(f"mutants: baseline {test} in {tree.relative_to(ROOT)}", flush=True)
-        copy_tree(tree)
-        outcome, seconds = run_test(tree, test, BUILD / "logs" / f"base-{name}.log", args.timeout)
+        outcome, seconds = run_test(base_tree, test, BUILD / "logs" / f"base-{name}.log", args.timeout, build_jobs)
         print(f"mutants: baseline {test}: {outcome} in {seconds:.0f} s", flush=True)
         return test, outcome
 
@@ -490,7 +501,7 @@ def run(args):
         if not applied:
             return row, "line-gone", note
         print(f"mutants: {row['id']} {row['file']}:{row['line']} running {row['test']}", flush=True)
-        outcome, seconds = run_test(tree, row["test"], log, args.timeout)
+        outcome, seconds = run_test(tree, row["test"], log, args.timeout, build_jobs)
         verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
         detail = f"{seconds:.0f} s" + (f", {note}" if note else "")
         if outcome == "failed":
@@ -545,13 +556,14 @@ def main():
     run_parser = commands.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--units", default=" ".join(UNITS))
     run_parser.add_argument("--only", default="", help="row ids to run, separated by spaces")
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=cores(), help="rows run at the same time")
     run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed and survived rows")
     commands.add_parser("check", help="confirm each row's old text is still in place")
     pytest_parser = commands.add_parser("pytest", help="run one test inside a copy (used by run)")
     pytest_parser.add_argument("tree")
     pytest_parser.add_argument("test")
+    pytest_parser.add_argument("marker", help="file written when a simulator build fails")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "check": check, "pytest": pytest_in_tree}[args.command](args)
 
