@@ -8,10 +8,17 @@ LINT_WAIVERS := rtl/lint/verilator.vlt
 PYTEST := $(PYTHON) -m pytest -p no:cacheprovider
 export PYTHONPATH := $(CURDIR)/dv:$(PYTHONPATH)
 
-.PHONY: ci lint lint-verilator lint-slang test test-unit test-top tables elab model formal formal-faults synth pnr clean
+# Parallel jobs of the test, coverage, formal and mutant targets
+JOBS ?= $(shell nproc)
 
-# Run what CI runs
-ci: lint elab test coverage formal mutants
+# Tests of make test and CI; the long target measurements run in make targets
+TEST_MARKS := not long
+
+.PHONY: ci lint lint-verilator lint-slang test test-unit test-top targets tables elab model formal formal-faults synth \
+  pnr clean
+
+# Run what CI runs; the coverage run is the test run, and fails on a failed test as well
+ci: lint elab tables coverage formal mutants
 
 # Lint every shipped build
 lint: lint-verilator lint-slang
@@ -37,13 +44,17 @@ tables:
 	$(PYTHON) scripts/gen_tables.py --check
 
 test: tables
-	$(PYTEST) -q -rxXf dv/unit dv/top
+	$(PYTEST) -q -rxXf -n $(JOBS) -m "$(TEST_MARKS)" dv/unit dv/top
 
 test-unit: tables
-	$(PYTEST) -q -rxXf dv/unit
+	$(PYTEST) -q -rxXf -n $(JOBS) -m "$(TEST_MARKS)" dv/unit
 
 test-top: tables
-	$(PYTEST) -q -rxXf dv/top
+	$(PYTEST) -q -rxXf -n $(JOBS) -m "$(TEST_MARKS)" dv/top
+
+# Run the long target measurements, outside CI
+targets: tables
+	$(PYTEST) -q -rxXf -n $(JOBS) -m long dv/top
 
 # Protocol models, outside CI
 include model/model.mk
@@ -53,7 +64,7 @@ FORMAL_RUNS := txq/txq:bmc txq/txq:cover txq/txq_flow:delivery txq/txq_flow:prog
   ctx/ctx_free:prove ctx/ctx_free:cover ctx/ctx_decide:prove ctx/ctx_decide:cover \
   rd/rd_tags:prove rd/rd_tags:cover lock/lock:bmc lock/lock:cover
 
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(JOBS)
 
 formal:
 	@printf '%s\n' $(FORMAL_RUNS) | xargs -n 1 -P $(FORMAL_JOBS) bash scripts/formal_run.sh

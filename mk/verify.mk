@@ -1,15 +1,18 @@
 # Coverage and mutant targets
 
 PYTHON ?= python3
+JOBS ?= $(shell nproc)
+TEST_MARKS ?= not long
 
 # Units whose mutant rows are run; a unit joins once its own tests pass
 MUTANT_UNITS ?= rx ctx val lock wr rd txq rxq tx csr
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 1200
 MUTANT_ONLY ?=
 
 # Tests measured for coverage
 COVERAGE_TESTS ?= dv/unit dv/top
+COVERAGE_JOBS ?= $(JOBS)
 
 .PHONY: mutants mutants-draw mutants-check coverage coverage-report
 
@@ -28,7 +31,7 @@ mutants:
 
 # Build the tests with line coverage, run them and report per unit
 coverage:
-	$(PYTHON) scripts/coverage.py $(COVERAGE_TESTS)
+	$(PYTHON) scripts/coverage.py --jobs $(COVERAGE_JOBS) --marks "$(TEST_MARKS)" $(COVERAGE_TESTS)
 
 # Report the last coverage run again without running the tests
 coverage-report:
