@@ -161,8 +161,15 @@ the old text stands at the recorded line, replaces exactly that line with the
 new text and runs the row's test in the copy with pytest. If the old text has
 moved, it is used where it now stands, provided it occurs exactly once in the
 file, and the report says so. Before any mutant, every test named by the rows
-to be run is run once without a fault in ``build/mutants/base/``. A row whose
-test fails without the fault is not run and counts as a failure.
+to be run is run once without a fault in one copy, ``build/mutants/base/``,
+where the tests that share a simulator model wait for its one build. A row
+whose test fails without the fault is not run and counts as a failure.
+
+Rows run ``MUTANT_JOBS`` at a time, and the C++ compile jobs of their builds
+are the cores shared out between them. The simulator is given the sources by
+their path from the top of the tree, so every copy generates the same C++
+except where the fault changes it, and the compiler cache (``ccache``, in
+``build/ccache``) compiles only those files again.
 
 .. list-table:: Outcome of a row
    :header-rows: 1
@@ -201,7 +208,7 @@ unless ``--keep`` is given to the script.
      - all ten units
      - Units whose rows are run
    * - ``MUTANT_JOBS``
-     - ``4``
+     - ``JOBS``, the number of cores
      - Rows run at the same time
    * - ``MUTANT_TIMEOUT``
      - ``1200``

@@ -30,8 +30,9 @@ pytest from the repository root, for example::
     PYTHONPATH=dv python3 -m pytest -p no:cacheprovider -q dv/unit/txq
 
 ``make coverage`` copies the tree to ``build/coverage/tree``, builds every
-test there with line, branch and user coverage, runs the whole suite and
-merges the data of the passing runs. It prints three reports and fails when
+test there with line, branch and user coverage, runs the tests of
+``make test`` in parallel and merges the data of the passing runs. In CI this
+run is the test run as well. It prints three reports and fails when
 any of them is short:
 
 .. list-table:: Reports of ``make coverage``
