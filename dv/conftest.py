@@ -141,10 +141,11 @@ def pytest_collection_finish(session):
             name, build = marker.args
             models.setdefault(name, [build, 0])[1] += 1
 
-    # Share the C++ jobs between the builds that run at the same time
+    # Share the C++ jobs between the builds that run at the same time. Give each twice its share, because
+    # the small builds end early and leave their cores to the large ones.
     if "UKV_BUILD_JOBS" not in os.environ:
         cores = len(os.sched_getaffinity(0))
-        os.environ["UKV_BUILD_JOBS"] = str(max(1, cores // max(1, min(worker["workercount"], len(models)))))
+        os.environ["UKV_BUILD_JOBS"] = str(max(1, 2 * cores // max(1, min(worker["workercount"], len(models)))))
 
     # Take the models with the most tests first, skipping any that another worker is building
     for name, (build, _count) in sorted(models.items(), key=lambda pair: -pair[1][1]):

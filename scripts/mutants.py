@@ -474,7 +474,7 @@ def run(args):
     # Run each catching test once without a mutant
     tests = sorted({row["test"] for row in to_run})
     (BUILD / "logs").mkdir(parents=True, exist_ok=True)
-    build_jobs = max(1, cores() // args.jobs)
+    build_jobs = max(1, 2 * cores() // args.jobs)
     print(f"mutants: {len(to_run)} rows, {args.jobs} at a time, {build_jobs} C++ jobs per build", flush=True)
 
     # Run the baselines in one copy, where the tests of a model wait for its one build
