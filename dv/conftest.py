@@ -109,7 +109,19 @@ def _set_aside():
         path.with_suffix(".missing").unlink(missing_ok=True)
 
 
+# Compile the models' fast paths at -O1 instead of Verilator's -Os. The C++ compile takes about a
+# quarter of the time, and a top-level test measured no slower.
+_plain_command = runner_module.Verilator._build_command
+
+
+def _build_command(self):
+    commands = _plain_command(self)
+    commands[-1] = list(commands[-1]) + ["OPT_FAST=-O1"]
+    return commands
+
+
 runner_module.Verilator.build = _locked_build
+runner_module.Verilator._build_command = _build_command
 if COVERAGE_DATA:
     runner_module.Verilator.test = _covered_test
 
