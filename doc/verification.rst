@@ -37,8 +37,9 @@ configuration in ``build/top/sim_targets``, so you can run it beside the
 suite. It stays outside ``make ci``.
 
 ``make coverage`` copies the tree to ``build/coverage/tree``, builds every
-test there with line, branch and user coverage, runs the whole suite and
-merges the data of the passing runs. It prints three reports and fails when
+test there with line, branch and user coverage, runs the tests of
+``make test`` in parallel and merges the data of the passing runs. In CI this
+run is the test run as well. It prints three reports and fails when
 any of them is short:
 
 .. list-table:: Reports of ``make coverage``
