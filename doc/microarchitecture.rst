@@ -669,8 +669,7 @@ candidate and the release record are in RAMs.
      - Respond BUSY or ERROR
    * - done
      -
-     - Clear the control state, free the context and decrement the table's
-       in-flight count
+     - Clear the control state and free the context
    * - expiry
      - phase ``PH_ERR_WAIT``
      - ``RD_LINE0`` for a PUT or on the locked path, ``RD_OBJECT``
@@ -776,7 +775,9 @@ another status than ERROR, ``ERR_FAILED`` when a read of the request failed
 and it answers ERROR other than at its lifetime limit, whatever failed last,
 and ``LIFETIME_EXPIRED`` with its error log report at the lifetime limit. It
 raises the in-flight increment one cycle after an admission and the
-decrement when the context is freed.
+decrement with the response. The done arrives only after the frame has
+left, and a host that reads ``INFLIGHT`` once it has seen the frame must not
+find the request still counted.
 
 Note these points when you test it:
 
@@ -808,6 +809,9 @@ Note these points when you test it:
   request sends nothing after its lifetime ERROR. ``c_lifetime`` covers an
   answer at the limit. It also asserts that ``VD_RETRY`` and ``VD_BUSY``
   never arrive under a held lock.
+- The checker counts per table the requests admitted and not yet answered
+  and compares the count with the in-flight pulses, allowing one cycle for
+  the increment (``a_inflight_balance``).
 - ``PUT_EN`` = 0 leaves the PUT flag and new lines out of the admission RAM
   and ties them to zero in ``ukv_ctx_decide``, so the PUT branches fold
   away. ``TABLES`` = 1 keeps one table descriptor and names table 0 in every

@@ -609,7 +609,9 @@ module ukv_ctx
           info: '0
       };
 
-  // Track requests in flight per table
+  // Track requests in flight per table. A request leaves the count with its
+  // response, not at the free, because the done comes only after the frame
+  // has left and a host may read INFLIGHT as soon as it sees the frame.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt.inflight_inc       <= 1'b0;
@@ -620,7 +622,7 @@ module ukv_ctx
     end
   end
 
-  assign evt.inflight_dec = s3_valid && s3_update.free;
+  assign evt.inflight_dec = s3_valid && s3_update.resp_valid;
   assign evt.inflight_dec_table = s3_table;
 
 endmodule

@@ -20,7 +20,14 @@ module ukv_ctx_chk
     input logic               admit_valid,
     input logic               admit_drop,
     input logic [  CTX_W-1:0] admit_ctx,
+    input logic [TABLE_W-1:0] admit_table,
     input logic [NUM_CTX-1:0] free_map,
+
+    // In-flight count pulses
+    input logic               inflight_inc,
+    input logic [TABLE_W-1:0] inflight_inc_table,
+    input logic               inflight_dec,
+    input logic [TABLE_W-1:0] inflight_dec_table,
 
     // Command paths
     input logic                 rd_valid,
@@ -151,6 +158,14 @@ module ukv_ctx_chk
   logic [NUM_CTX-1:0] lifetime_seen;
   logic [NUM_CTX-1:0] lifetime_done;
 
+  // Requests admitted and not yet answered, by table, against the count that
+  // the in-flight pulses keep
+  logic [NUM_CTX-1:0] unanswered;
+  logic [TABLE_W-1:0] ctx_table[NUM_CTX];
+  logic [CTX_W:0] inflight_count[NUM_TABLES];
+  logic [CTX_W:0] unanswered_count[NUM_TABLES];
+  logic [NUM_TABLES-1:0] inflight_bad;
+
   // Classify the decision in S2. A failed optimistic attempt is a retry or
   // the fallback verdict. A request enters the locked path at its fallback
   // (a GET) or at its first acquire (a PUT); the acquire that follows a GET's
@@ -228,6 +243,43 @@ module ukv_ctx_chk
         lifetime_seen[s3_ctx] <= 1'b1;
         lifetime_done[s3_ctx] <= s3_update.resp_valid;
       end
+    end
+  end
+
+  // Count requests in flight by table, from the pulses and from the answers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unanswered <= '0;
+      for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
+        inflight_count[table_index] <= '0;
+      end
+    end else begin
+      if (admit_valid && !admit_drop) begin
+        unanswered[admit_ctx] <= 1'b1;
+        ctx_table[admit_ctx]  <= admit_table;
+      end
+      if (resp_valid) begin
+        unanswered[resp_ctx] <= 1'b0;
+      end
+      for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
+        inflight_count[table_index] <= inflight_count[table_index] +
+            (CTX_W + 1)'(inflight_inc && inflight_inc_table == TABLE_W'(table_index)) -
+            (CTX_W + 1)'(inflight_dec && inflight_dec_table == TABLE_W'(table_index));
+      end
+    end
+  end
+
+  // The increment lags its admission by one cycle
+  always_comb begin
+    for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
+      unanswered_count[table_index] = '0;
+      for (int index = 0; index < NUM_CTX; index++) begin
+        if (unanswered[index] && ctx_table[index] == TABLE_W'(table_index)) begin
+          unanswered_count[table_index] = unanswered_count[table_index] + 1'b1;
+        end
+      end
+      inflight_bad[table_index] = unanswered_count[table_index] != inflight_count[table_index] +
+          (CTX_W + 1)'(inflight_inc && inflight_inc_table == TABLE_W'(table_index));
     end
   end
 
@@ -358,6 +410,11 @@ module ukv_ctx_chk
   a_live :
   assert property (@(posedge clk) disable iff (!rst_n) overdue == '0)
   else $error("context not freed within %0d cycles: %h", LIVE_BOUND, overdue);
+
+  a_inflight_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_bad == '0)
+  else
+    $error("in-flight count differs from the requests not yet answered in tables %b", inflight_bad);
 
   // One command per context per path
   a_rd_single :
@@ -609,7 +666,12 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .admit_valid   (admit.admit_valid),
     .admit_drop    (admit.admit.drop),
     .admit_ctx     (admit.admit.ctx),
+    .admit_table   (admit.admit.table_id),
     .free_map      (free_map),
+    .inflight_inc      (evt.inflight_inc),
+    .inflight_inc_table(evt.inflight_inc_table),
+    .inflight_dec      (evt.inflight_dec),
+    .inflight_dec_table(evt.inflight_dec_table),
     .rd_valid      (rdcmd.valid),
     .rd_ctx        (rdcmd.cmd.ctx),
     .verdict_valid (verdict.valid),

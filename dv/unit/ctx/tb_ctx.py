@@ -289,11 +289,11 @@ class Bench:
             if got != want:
                 raise AssertionError(f"cycle {self.cycle}: response {got}, model {want}")
 
-        # Check the in-flight counts
-        free = bool(out and out.free)
-        if bool(sig(dut.inflight_dec)) != free:
-            raise AssertionError(f"cycle {self.cycle}: inflight_dec {sig(dut.inflight_dec)}, model {free}")
-        if free and sig(dut.inflight_dec_table) != self.freed_table:
+        # Check the in-flight counts, which drop with the response
+        answered = bool(out and out.resp)
+        if bool(sig(dut.inflight_dec)) != answered:
+            raise AssertionError(f"cycle {self.cycle}: inflight_dec {sig(dut.inflight_dec)}, model {answered}")
+        if answered and sig(dut.inflight_dec_table) != self.answered_table:
             raise AssertionError(f"cycle {self.cycle}: inflight_dec_table mismatch")
         inc = self.expect_inflight_inc
         self.expect_inflight_inc = None
@@ -337,8 +337,8 @@ class Bench:
                 raise AssertionError(
                     f"cycle {self.cycle}: ctx {ctx} expired, backoff of {delay} from cycle "
                     f"{start} expects cycle {earliest}")
-        if source == SRC_DONE:
-            self.freed_table = self.model.ctx[ctx].req.table
+        if self.model.ctx[ctx].req is not None:
+            self.answered_table = self.model.ctx[ctx].req.table
 
         # The unit compared the deadline in S1, one cycle before this decision
         self.model.now = (sig(dut.stamp) - 1) & STAMP_MASK
