@@ -581,7 +581,8 @@ Besides the phase, a context keeps ``writer`` (a PUT or a GET that reached the
 locked path), ``owner`` (it owns its conflict entry), ``lock_path``, ``held``
 (a lock is held), ``fresh`` (no bucket read yet), the final status to
 answer after a release, ``err_count`` (error restarts so far), ``err_seen``
-(a read of the request failed) and ``candidate`` (a candidate is recorded).
+(a read of the request failed), ``candidate`` (a candidate is recorded) and
+``expired`` (the lifetime limit decided the final release).
 The phase and flags are flops that reset clears, and the done of the
 response clears them again. The admission fields with the deadline, the
 candidate and the release record are in RAMs.
@@ -695,7 +696,10 @@ A late request is decided by the table below instead, at a verdict, a lock
 event other than ``LE_ERROR``, a backoff expiry or a wake-up. ``LE_ERROR``
 keeps its own answer because ``ukv_lock`` has logged the CAS error, and
 ``LE_EXPIRED`` is decided here whether or not the unit has seen the
-deadline pass. Admission and done are never late.
+deadline pass. Admission and done are never late. The ``LE_RELEASED`` of a
+final release is late only when ``expired`` is set. A release decided before
+the deadline has its writes in the transmit queue already, so its
+``LE_RELEASED`` answers the final status as in time, even past the deadline.
 
 .. list-table:: Decisions of a late request
    :header-rows: 1
@@ -704,8 +708,8 @@ deadline pass. Admission and done are never late.
    * - Lock state after the event
      - Action
    * - held (``LE_GRANTED``, or a verdict under the lock)
-     - ``LK_RELEASE`` without image, final status ERROR. The ``LE_RELEASED``
-       that follows is late too and answers
+     - ``LK_RELEASE`` without image, final status ERROR, ``expired`` set.
+       The ``LE_RELEASED`` that follows answers ERROR
    * - slot owned without the lock (``LE_RELEASED`` of a restart, or a
        verdict or expiry after a restart)
      - ``LK_FINISH`` and answer ERROR
@@ -809,6 +813,10 @@ Note these points when you test it:
   request sends nothing after its lifetime ERROR. ``c_lifetime`` covers an
   answer at the limit. It also asserts that ``VD_RETRY`` and ``VD_BUSY``
   never arrive under a held lock.
+- The checker records whether each ``LK_RELEASE`` was decided past its own
+  deadline. The final ``LE_RELEASED`` must answer at the limit when it was,
+  and with the final status otherwise (``a_lifetime_release``).
+  ``c_release_in_time`` covers a release in time that ends past the deadline.
 - The checker counts per table the requests admitted and not yet answered
   and compares the count with the in-flight pulses, allowing one cycle for
   the increment (``a_inflight_balance``).

@@ -75,6 +75,7 @@ module ukv_ctx_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input ctx_ctrl_t                s2_ctrl,
     input verdict_t                 s2_verdict,
+    input lock_evt_t                s2_lock,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
     input update_t                  s2_update,
@@ -157,6 +158,10 @@ module ukv_ctx_chk
   logic s2_late;
   logic [NUM_CTX-1:0] lifetime_seen;
   logic [NUM_CTX-1:0] lifetime_done;
+
+  // Lateness of each request's final release when it was decided
+  logic [NUM_CTX-1:0] release_late;
+  logic s2_final_release;
 
   // Requests admitted and not yet answered, by table, against the count that
   // the in-flight pulses keep
@@ -243,6 +248,18 @@ module ukv_ctx_chk
         lifetime_seen[s3_ctx] <= 1'b1;
         lifetime_done[s3_ctx] <= s3_update.resp_valid;
       end
+    end
+  end
+
+  // Record whether each final release was decided past the deadline
+  assign s2_final_release = s2_valid && s2_source == SRC_LOCK && s2_lock.evt == LE_RELEASED &&
+      s2_ctrl.phase == PH_RELEASE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_late <= '0;
+    end else if (s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_RELEASE) begin
+      release_late[s2_ctx] <= s2_late;
     end
   end
 
@@ -616,6 +633,14 @@ module ukv_ctx_chk
       s3_valid && s3_update.lifetime && s3_update.resp_valid |-> s3_update.resp.status == ST_ERROR)
   else $error("context %0d answers its lifetime with status %0d", s3_ctx, s3_update.resp.status);
 
+  // A final release decided in time answers its own status, even past the deadline
+  a_lifetime_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_final_release |-> s2_update.resp_valid && s2_update.lifetime == release_late[s2_ctx] &&
+          (release_late[s2_ctx] || s2_update.resp.status == s2_ctrl.final_status))
+  else $error("context %0d ends its release with status %0d, lifetime %0d", s2_ctx,
+              s2_update.resp.status, s2_update.lifetime);
+
   // A failed attempt and the PUT's BUSY come from an unlocked read
   a_retry_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -654,6 +679,9 @@ module ukv_ctx_chk
   c_lifetime :
   cover property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_update.lifetime && s3_update.resp_valid);
+  c_release_in_time :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_final_release && s2_late && !release_late[s2_ctx]);
 
 endmodule
 
@@ -710,6 +738,7 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .s2_entry_data (s2_entry_data),
     .s2_ctrl       (s2_ctrl),
     .s2_verdict    (s2_verdict),
+    .s2_lock       (s2_lock),
     .s2_update     (s2_update),
     .s3_valid      (s3_valid),
     .s3_entry      (s3_entry),

@@ -75,10 +75,16 @@ module ukv_ctx_decide
 
   // End a request past its deadline at every step after admission. LE_ERROR
   // keeps its own answer and log entry, and LE_EXPIRED is the lock's side of
-  // the same limit.
+  // the same limit. The end of a final release is late only when the limit
+  // decided the release, because an earlier release has its writes queued
+  // and answers the status it reached.
   always_comb begin
     if (source == SRC_LOCK) begin
-      lifetime_end = (lock_evt.evt == LE_EXPIRED) || (past_deadline && lock_evt.evt != LE_ERROR);
+      if (lock_evt.evt == LE_RELEASED && ctrl.phase == PH_RELEASE) begin
+        lifetime_end = ctrl.expired;
+      end else begin
+        lifetime_end = (lock_evt.evt == LE_EXPIRED) || (past_deadline && lock_evt.evt != LE_ERROR);
+      end
     end else begin
       lifetime_end = past_deadline &&
           (source == SRC_VERDICT || source == SRC_EXPIRY || source == SRC_WAKE);
@@ -164,7 +170,8 @@ module ukv_ctx_decide
               final_status: ST_OK,
               err_count: '0,
               err_seen: 1'b0,
-              candidate: 1'b0
+              candidate: 1'b0,
+              expired: 1'b0
           };
           if (info.status != ST_OK) begin
             respond = 1'b1;
@@ -380,6 +387,7 @@ module ukv_ctx_decide
         lock_op = LK_RELEASE;
         lock_lines = '0;
         ctrl_next.final_status = ST_ERROR;
+        ctrl_next.expired = 1'b1;
         ctrl_next.phase = PH_RELEASE;
       end else begin
         if (owned_after) begin

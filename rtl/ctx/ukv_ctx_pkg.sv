@@ -54,8 +54,9 @@ package ukv_ctx_pkg;
   } ctx_info_t;
 
   // Control state, reset. err_count counts the error restarts of the request,
-  // err_seen marks an ERROR answer that a failed read decided and candidate
-  // marks a recorded candidate
+  // err_seen marks an ERROR answer that a failed read decided, candidate
+  // marks a recorded candidate and expired marks a final release that the
+  // lifetime limit decided
   typedef struct packed {
     phase_e                  phase;
     logic                    writer;
@@ -67,6 +68,7 @@ package ukv_ctx_pkg;
     logic [ERR_BUDGET_W-1:0] err_count;
     logic                    err_seen;
     logic                    candidate;
+    logic                    expired;
   } ctx_ctrl_t;
 
   localparam ctx_ctrl_t CTRL_IDLE = '{
@@ -79,7 +81,8 @@ package ukv_ctx_pkg;
       final_status: ST_OK,
       err_count: '0,
       err_seen: 1'b0,
-      candidate: 1'b0
+      candidate: 1'b0,
+      expired: 1'b0
   };
 
   // Candidate and result fields, kept in a RAM read in S0

@@ -90,6 +90,7 @@ class Context:
     deadline: int = 0
     candidate: bool = False
     release: dict = None
+    expired: bool = False
 
 
 @dataclass
@@ -232,9 +233,12 @@ class SeqModel:
         self._end_owner(out, ctx)
 
     def lifetime_end(self, source, ctx, payload):
-        """Every step after admission ends a late request, except LE_ERROR."""
+        """Every step after admission ends a late request, except LE_ERROR and the end of a final release
+        decided before the deadline, which answers the status it reached."""
         if source == SRC_LOCK:
             evt = payload["evt"]
+            if evt == LE_RELEASED and self.ctx[ctx].phase == "RELEASE":
+                return self.ctx[ctx].expired
             return evt == LE_EXPIRED or (self.late(ctx) and evt != LE_ERROR)
         return source in (SRC_VERDICT, SRC_EXPIRY, SRC_WAKE) and self.late(ctx)
 
@@ -261,6 +265,7 @@ class SeqModel:
         state.held = held
         if held:
             state.final_status = ST_ERROR
+            state.expired = True
             state.phase = "RELEASE"
             self._lock(out, ctx, LK_RELEASE, lines=0)
             return

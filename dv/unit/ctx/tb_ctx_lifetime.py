@@ -5,9 +5,9 @@ import cocotb
 from ctx_model import (
     ERR_LIFETIME, LE_BUSY, LE_EXPIRED, LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_FINISH,
     LK_RELEASE, LK_RESTART, RD_BUCKET, RD_LINE0, RD_OBJECT, RD_VERSION, SRC_DONE, SRC_EXPIRY,
-    SRC_LOCK, SRC_VERDICT, SRC_WAKE, STAMP_MASK, ST_BUSY, ST_ERROR, ST_NOT_FOUND, VD_BUSY,
-    VD_CANDIDATE, VD_CHECK_FAIL, VD_CHECK_OK, VD_FALLBACK, VD_HIT, VD_NOT_FOUND, VD_OBJECT_OK,
-    VD_RETRY,
+    SRC_LOCK, SRC_VERDICT, SRC_WAKE, STAMP_MASK, ST_BUSY, ST_ERROR, ST_NOT_FOUND, ST_OK,
+    ST_TOO_LARGE, VD_BUSY, VD_CANDIDATE, VD_CHECK_FAIL, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT,
+    VD_NOT_FOUND, VD_OBJECT_OK, VD_RETRY, VD_TOO_LARGE,
 )
 from tb_ctx import Bench, RandomTraffic, claim_contexts, get_req, put_req, sig
 
@@ -130,6 +130,83 @@ async def test_lifetime_lock_held(dut):
     bench.send_lock_evt(ctx, LE_RELEASED, 0x92)
     await bench.drain()
     check_lifetime_answer(bench, ctx, since, LINE_Y << 6, "PUT check past the deadline")
+    await bench.check_free_list_full()
+
+
+def check_release_answer(bench, ctx, since, status, what):
+    """The answer a release reached, with no lifetime report."""
+    got = answers(bench, ctx, since)
+    if got != [status]:
+        raise AssertionError(f"{what}: ctx {ctx} answered {got}, expected {status}")
+    logs = lifetime_logs(bench, ctx, since)
+    if logs:
+        raise AssertionError(f"{what}: lifetime logged {logs}")
+    bench.log.info("%s: answered %d without a lifetime report", what, status)
+
+
+@cocotb.test()
+async def test_lifetime_release_in_time(dut):
+    """A final release requested before the deadline answers its own status when it ends after it."""
+    bench = await new_bench(dut, seed=39)
+    key = 0x4343_0101
+
+    # A PUT with its image, and a GET queued behind it
+    owner, waiter = await claim_contexts(bench, 2)
+    since = bench.cycle
+    bench.admit(owner, put_req(key, new_lines=3))
+    await next_read(bench, owner, RD_BUCKET)
+    bench.set_lifetime(5000)
+    await bench.wait_cycles(3)
+    bench.admit(waiter, get_req(key))
+    await put_to_acquire(bench, owner, LINE_X, 0x90)
+    bench.send_lock_evt(owner, LE_GRANTED, 0x90)
+    await next_read(bench, owner, RD_LINE0, locked=True)
+    bench.send_verdict(owner, verdict=VD_CHECK_OK)
+    cmd = await next_lock(bench, owner, LK_RELEASE)
+    if cmd["lines"] != 3:
+        raise AssertionError(f"PUT released with {cmd['lines']} image lines before the deadline")
+    await wait_late(bench, owner)
+    bench.send_lock_evt(owner, LE_RELEASED, 0x92)
+    await next_read(bench, waiter, RD_BUCKET, limit=60)
+    bench.send_verdict(waiter, verdict=VD_NOT_FOUND)
+    await bench.drain()
+    if lock_ops(bench, owner, since) != [LK_ACQUIRE, LK_RELEASE]:
+        raise AssertionError(f"lock commands {lock_ops(bench, owner, since)}")
+    check_release_answer(bench, owner, since, ST_OK, "PUT image released before the deadline")
+    bench.set_lifetime(400)
+    await bench.wait_cycles(3)
+
+    # A locked GET answers OK with its value
+    (ctx,) = await claim_contexts(bench, 1)
+    since = bench.cycle
+    bench.admit(ctx, get_req(0x4343_0202))
+    await locked_get_to_acquire(bench, ctx, LINE_Y, 0x40)
+    await next_lock(bench, ctx, LK_ACQUIRE)
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x40)
+    await next_read(bench, ctx, RD_OBJECT, locked=True)
+    bench.send_verdict(ctx, verdict=VD_CHECK_OK, value_len=24)
+    await next_lock(bench, ctx, LK_RELEASE)
+    await wait_late(bench, ctx)
+    bench.send_lock_evt(ctx, LE_RELEASED, 0x42)
+    await bench.drain()
+    check_release_answer(bench, ctx, since, ST_OK, "locked GET released before the deadline")
+
+    # Releases that end a request with another status keep it
+    for verdict, status in ((VD_TOO_LARGE, ST_TOO_LARGE), (VD_ERROR, ST_ERROR)):
+        (ctx,) = await claim_contexts(bench, 1)
+        since = bench.cycle
+        bench.admit(ctx, put_req(0x4343_0303 + verdict, new_lines=2))
+        await put_to_acquire(bench, ctx, LINE_X, 0x20)
+        bench.send_lock_evt(ctx, LE_GRANTED, 0x20)
+        await next_read(bench, ctx, RD_LINE0, locked=True)
+        bench.send_verdict(ctx, verdict=verdict)
+        cmd = await next_lock(bench, ctx, LK_RELEASE)
+        if cmd["lines"] != 0:
+            raise AssertionError("PUT released with its image after a failed check")
+        await wait_late(bench, ctx)
+        bench.send_lock_evt(ctx, LE_RELEASED, 0x22)
+        await bench.drain()
+        check_release_answer(bench, ctx, since, status, f"release for verdict {verdict}")
     await bench.check_free_list_full()
 
 

@@ -36,6 +36,7 @@ RECOVERY_TESTS = [
 ]
 LIFETIME_TESTS = [
     "test_lifetime_lock_held",
+    "test_lifetime_release_in_time",
     "test_lifetime_slot_owned",
     "test_lifetime_plain",
     "test_lock_expired",
