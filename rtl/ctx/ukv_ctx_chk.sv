@@ -20,7 +20,14 @@ module ukv_ctx_chk
     input logic               admit_valid,
     input logic               admit_drop,
     input logic [  CTX_W-1:0] admit_ctx,
+    input logic [TABLE_W-1:0] admit_table,
     input logic [NUM_CTX-1:0] free_map,
+
+    // In-flight count pulses
+    input logic               inflight_inc,
+    input logic [TABLE_W-1:0] inflight_inc_table,
+    input logic               inflight_dec,
+    input logic [TABLE_W-1:0] inflight_dec_table,
 
     // Command paths
     input logic                 rd_valid,
@@ -68,6 +75,7 @@ module ukv_ctx_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input ctx_ctrl_t                s2_ctrl,
     input verdict_t                 s2_verdict,
+    input lock_evt_t                s2_lock,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
     input update_t                  s2_update,
@@ -151,6 +159,18 @@ module ukv_ctx_chk
   logic [NUM_CTX-1:0] lifetime_seen;
   logic [NUM_CTX-1:0] lifetime_done;
 
+  // Lateness of each request's final release when it was decided
+  logic [NUM_CTX-1:0] release_late;
+  logic s2_final_release;
+
+  // Requests admitted and not yet answered, by table, against the count that
+  // the in-flight pulses keep
+  logic [NUM_CTX-1:0] unanswered;
+  logic [TABLE_W-1:0] ctx_table[NUM_CTX];
+  logic [CTX_W:0] inflight_count[NUM_TABLES];
+  logic [CTX_W:0] unanswered_count[NUM_TABLES];
+  logic [NUM_TABLES-1:0] inflight_bad;
+
   // Classify the decision in S2. A failed optimistic attempt is a retry or
   // the fallback verdict. A request enters the locked path at its fallback
   // (a GET) or at its first acquire (a PUT); the acquire that follows a GET's
@@ -228,6 +248,55 @@ module ukv_ctx_chk
         lifetime_seen[s3_ctx] <= 1'b1;
         lifetime_done[s3_ctx] <= s3_update.resp_valid;
       end
+    end
+  end
+
+  // Record whether each final release was decided past the deadline
+  assign s2_final_release = s2_valid && s2_source == SRC_LOCK && s2_lock.evt == LE_RELEASED &&
+      s2_ctrl.phase == PH_RELEASE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_late <= '0;
+    end else if (s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_RELEASE) begin
+      release_late[s2_ctx] <= s2_late;
+    end
+  end
+
+  // Count requests in flight by table, from the pulses and from the answers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unanswered <= '0;
+      for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
+        inflight_count[table_index] <= '0;
+      end
+    end else begin
+      if (admit_valid && !admit_drop) begin
+        unanswered[admit_ctx] <= 1'b1;
+        ctx_table[admit_ctx]  <= admit_table;
+      end
+      if (resp_valid) begin
+        unanswered[resp_ctx] <= 1'b0;
+      end
+      for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
+        inflight_count[table_index] <= inflight_count[table_index] +
+            (CTX_W + 1)'(inflight_inc && inflight_inc_table == TABLE_W'(table_index)) -
+            (CTX_W + 1)'(inflight_dec && inflight_dec_table == TABLE_W'(table_index));
+      end
+    end
+  end
+
+  // The increment lags its admission by one cycle
+  always_comb begin
+    for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
+      unanswered_count[table_index] = '0;
+      for (int index = 0; index < NUM_CTX; index++) begin
+        if (unanswered[index] && ctx_table[index] == TABLE_W'(table_index)) begin
+          unanswered_count[table_index] = unanswered_count[table_index] + 1'b1;
+        end
+      end
+      inflight_bad[table_index] = unanswered_count[table_index] != inflight_count[table_index] +
+          (CTX_W + 1)'(inflight_inc && inflight_inc_table == TABLE_W'(table_index));
     end
   end
 
@@ -358,6 +427,11 @@ module ukv_ctx_chk
   a_live :
   assert property (@(posedge clk) disable iff (!rst_n) overdue == '0)
   else $error("context not freed within %0d cycles: %h", LIVE_BOUND, overdue);
+
+  a_inflight_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_bad == '0)
+  else
+    $error("in-flight count differs from the requests not yet answered in tables %b", inflight_bad);
 
   // One command per context per path
   a_rd_single :
@@ -559,6 +633,14 @@ module ukv_ctx_chk
       s3_valid && s3_update.lifetime && s3_update.resp_valid |-> s3_update.resp.status == ST_ERROR)
   else $error("context %0d answers its lifetime with status %0d", s3_ctx, s3_update.resp.status);
 
+  // A final release decided in time answers its own status, even past the deadline
+  a_lifetime_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_final_release |-> s2_update.resp_valid && s2_update.lifetime == release_late[s2_ctx] &&
+          (release_late[s2_ctx] || s2_update.resp.status == s2_ctrl.final_status))
+  else $error("context %0d ends its release with status %0d, lifetime %0d", s2_ctx,
+              s2_update.resp.status, s2_update.lifetime);
+
   // A failed attempt and the PUT's BUSY come from an unlocked read
   a_retry_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -597,6 +679,9 @@ module ukv_ctx_chk
   c_lifetime :
   cover property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_update.lifetime && s3_update.resp_valid);
+  c_release_in_time :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_final_release && s2_late && !release_late[s2_ctx]);
 
 endmodule
 
@@ -609,7 +694,12 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .admit_valid   (admit.admit_valid),
     .admit_drop    (admit.admit.drop),
     .admit_ctx     (admit.admit.ctx),
+    .admit_table   (admit.admit.table_id),
     .free_map      (free_map),
+    .inflight_inc      (evt.inflight_inc),
+    .inflight_inc_table(evt.inflight_inc_table),
+    .inflight_dec      (evt.inflight_dec),
+    .inflight_dec_table(evt.inflight_dec_table),
     .rd_valid      (rdcmd.valid),
     .rd_ctx        (rdcmd.cmd.ctx),
     .verdict_valid (verdict.valid),
@@ -648,6 +738,7 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .s2_entry_data (s2_entry_data),
     .s2_ctrl       (s2_ctrl),
     .s2_verdict    (s2_verdict),
+    .s2_lock       (s2_lock),
     .s2_update     (s2_update),
     .s3_valid      (s3_valid),
     .s3_entry      (s3_entry),
