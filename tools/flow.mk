@@ -104,6 +104,7 @@ pnr:
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT) DESIGN_NAME=ukv_$(UNIT) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_DIR)/$(UNIT)/ukv_$(UNIT).v \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) \
+	  PLATFORM_TCL=$(CURDIR)/tools/pnr_modes.tcl \
 	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl \
 	  $(PNR_TARGET) 2>&1 | tee $(PNR_DIR)/$(UNIT)/pnr.log
 	@if [ "$(PNR_TARGET)" = finish ]; then tclsh tools/pnr_check.tcl $(PNR_DIR)/$(UNIT) ukv_$(UNIT); fi
