@@ -34,5 +34,7 @@ ifneq ($(filter ukv_lock ukv_rxq,$(DESIGN_NAME)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
-export HOLD_SLACK_MARGIN ?= 0
+# Repair hold to a margin, because no repair follows the detailed route and its
+# extracted wires end some paths a few picoseconds earlier than the estimate
+export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 0
