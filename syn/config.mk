@@ -24,6 +24,7 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
 
 # Pins on two layers each way for the lock and receive queue units, which have
 # more ports than one layer of their die edge can hold. The other units keep
@@ -33,5 +34,7 @@ ifneq ($(filter ukv_lock ukv_rxq,$(DESIGN_NAME)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
-export HOLD_SLACK_MARGIN ?= 0
+# Repair hold to a margin, because no repair follows the detailed route and its
+# extracted wires end some paths a few picoseconds earlier than the estimate
+export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 0
