@@ -11,7 +11,14 @@ MUTANT_ONLY ?=
 # Tests measured for coverage
 COVERAGE_TESTS ?= dv/unit dv/top
 
-.PHONY: mutants mutants-draw mutants-check coverage coverage-report
+# Seed regression, outside CI: SEEDS runs from SEED_START, or the named CASES (or all)
+SEEDS ?= 10
+SEED_START ?= 1
+REGRESS_JOBS ?=
+CASES ?=
+SET ?=
+
+.PHONY: mutants mutants-draw mutants-check coverage coverage-report regress
 
 # Add rows for units that have fewer than their share of the table
 mutants-draw:
@@ -33,3 +40,8 @@ coverage:
 # Report the last coverage run again without running the tests
 coverage-report:
 	$(PYTHON) scripts/coverage.py --report-only --missed 20
+
+# Run the mixed-traffic scenario on many seeds with one build
+regress:
+	$(PYTHON) dv/top/regress.py --seeds $(SEEDS) --seed-start $(SEED_START) $(if $(REGRESS_JOBS),--jobs $(REGRESS_JOBS)) \
+	  $(if $(CASES),--cases $(CASES)) $(foreach item,$(SET),--set '$(item)')

@@ -1,0 +1,271 @@
+# Seed regression of the mixed-traffic scenario
+
+import argparse
+import json
+import os
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD_DIR = ROOT / "build" / "regress" / "sim"
+CASES_DIR = ROOT / "dv" / "tests" / "cases"
+TEST = "MixedTraffic"
+CASE_PREFIX = "regress_seed_"
+
+# Scenario settings, recorded in full in every case file
+SETTINGS = {
+    "requests": 4000,
+    "request_gap": [0, 40],
+    "put_share": 0.2,
+    "miss_share": 0.05,
+    "bad_frame_share": 0.04,
+    "oversize_share": 0.15,
+    "hot_share": 0.4,
+    "entries_per_table": 16,
+    "writers": 3,
+    "writer_hold": [20, 200],
+    "writer_gap": [50, 400],
+    "read_fault_rate": 0.008,
+    "cas_fault_rate": 0.03,
+    "cas_faults": ["status", "malformed", "lost"],
+    "fault_mix": {"status": 4, "malformed": 3, "lost": 2, "late": 2},
+    "error_bursts": 2,
+    "burst_length": [1500, 4000],
+    "credit_withhold": 0.08,
+    "mac_rx_gap": 0.15,
+    "mac_tx_ready": 0.7,
+    "pcie_tx_ready": 0.75,
+    "pcie_rx_gap": 0.08,
+    "cpl_timeout": 3000,
+    "lease": 16384,
+    "backoff": 64,
+    "retry_budget": 3,
+    "mmio_gap": [150, 600],
+    "tunables": ["LIFETIME", "QUARANTINE_MAX", "RETRY_BUDGET"],
+    "table_toggles": 2,
+    "lifetime_watch": 100000,
+    "cycle_limit": None,
+    "trace": False,
+}
+
+
+def log(text):
+    print(text, flush=True)
+
+
+def build():
+    """Compile the default build once for every seed of the run."""
+    sys.path.insert(0, str(ROOT))
+    import cocotb_tools.runner as runner_module
+    from dv.top.sources import lint_control_files, top_sources
+    from dv.top.test_top import BUILD_ARGS, FULL, HARNESS
+
+    runner_module.MAX_PARALLEL_BUILD_JOBS = 2
+    runner = runner_module.get_runner("verilator")
+    sources = [str(path) for path in lint_control_files() + top_sources() + [HARNESS]]
+    started = time.time()
+    log(f"regress: building ukv_top {FULL} in {BUILD_DIR.relative_to(ROOT)}")
+    runner.build(sources=sources, hdl_toplevel="ukv_top_tb", build_dir=str(BUILD_DIR), build_args=BUILD_ARGS,
+                 parameters=FULL, always=True, log_file=str(BUILD_DIR.parent / "build.log"))
+    log(f"regress: built in {time.time() - started:.0f} s")
+
+
+def run_one(name, seed, settings):
+    """Run the scenario on one seed in this process (called in a child of the runner)."""
+    sys.path.insert(0, str(ROOT))
+    from cocotb_tools.runner import get_runner
+    from dv.top.test_top import FULL
+
+    settings = dict(settings, seed=seed)
+    out = BUILD_DIR / name
+    results = out.with_suffix(".xml")
+    summary = out.with_suffix(".json")
+    for path in (results, summary):
+        if path.exists():
+            path.unlink()
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT)] + sys.path), "PYTHONHASHSEED": "0",
+           "UKV_BUILD": ",".join(f"{key}={value}" for key, value in FULL.items()),
+           "UKV_REGRESS": json.dumps(settings), "UKV_REGRESS_SUMMARY": str(summary)}
+    try:
+        get_runner("verilator").test(
+            hdl_toplevel="ukv_top_tb", hdl_toplevel_lang="verilog", test_module="dv.top.tb_regress", testcase=TEST,
+            build_dir=str(BUILD_DIR), test_dir=str(ROOT), seed=seed, results_xml=str(results), extra_env=env,
+            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"], log_file=str(out.with_suffix(".log")))
+    except (RuntimeError, SystemExit):
+        pass
+
+
+def stop_message(path):
+    """The simulator's own error (an assertion of a bound checker) that stopped the run, if any."""
+    if not path.exists():
+        return None
+    for line in path.read_text(errors="replace").splitlines():
+        if "%Error" in line:
+            return " ".join(line.split())[:300]
+    return None
+
+
+def last_output_line(path):
+    output = path.with_suffix(".out")
+    lines = output.read_text(errors="replace").strip().splitlines() if output.exists() else []
+    return lines[-1][:200] if lines else "no output"
+
+
+def judge(name, seed, settings, timeout):
+    """Run one seed in its own process group and read back what it left."""
+    out = BUILD_DIR / name
+    command = [sys.executable, str(Path(__file__).resolve()), "--worker", name, "--seed", str(seed),
+               "--settings", json.dumps(settings)]
+    started = time.time()
+    BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    with open(out.with_suffix(".out"), "w") as output:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+    try:
+        process.wait(timeout=timeout)
+        timed_out = False
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        timed_out = True
+    log_path = out.with_suffix(".log")
+    result = {"name": name, "seed": seed, "seconds": time.time() - started, "cycles": None, "requests": None,
+              "passed": False, "failure": None, "log": str(log_path.relative_to(ROOT))}
+    summary = out.with_suffix(".json")
+    if summary.exists():
+        data = json.loads(summary.read_text())
+        result.update(cycles=data["cycles"], requests=data["requests"], failure=data["failure"],
+                      injected=data.get("injected", {}))
+    results = out.with_suffix(".xml")
+    stopped = stop_message(log_path)
+    if timed_out:
+        result["failure"] = f"wall-clock time-out after {timeout} s"
+    elif stopped is not None:
+        result["failure"] = f"simulator stopped: {stopped}"
+    elif not log_path.exists():
+        result["failure"] = f"no log written ({last_output_line(log_path)})"
+    elif not results.exists():
+        result["failure"] = result["failure"] or f"no results written ({last_output_line(log_path)})"
+    else:
+        from cocotb_tools.runner import get_results
+        total, failed = get_results(results)
+        if total != 1:
+            result["failure"] = f"{total} tests ran"
+        elif failed or result["failure"] is not None:
+            result["failure"] = result["failure"] or "test failed without a message"
+        elif not summary.exists():
+            result["failure"] = "no summary written"
+        else:
+            result["passed"] = True
+    return result
+
+
+def write_case(result, settings):
+    """Keep a failing seed as a named case, unless it is one already."""
+    path = CASES_DIR / f"{CASE_PREFIX}{result['seed']}.yaml"
+    if path.exists():
+        return None
+    import yaml
+    case = {"name": path.stem, "level": "top", "origin": f"seed regression, seed {result['seed']}", "test": TEST,
+            "seed": result["seed"], "settings": settings, "first_failure": result["failure"],
+            "replay": f"make regress CASES={path.stem}"}
+    text = "# Seed regression failure\n" + yaml.safe_dump(case, sort_keys=False, width=100)
+    path.write_text(text)
+    return path
+
+
+def load_case(name):
+    import yaml
+    path = CASES_DIR / f"{name}.yaml"
+    if not path.exists():
+        raise SystemExit(f"regress: no case {path.relative_to(ROOT)}")
+    case = yaml.safe_load(path.read_text())
+    return case["seed"], dict(SETTINGS, **case.get("settings", {}))
+
+
+def report(result):
+    verdict = "PASS" if result["passed"] else "FAIL"
+    cycles = result["cycles"] if result["cycles"] is not None else "-"
+    requests = result["requests"] if result["requests"] is not None else "-"
+    line = f"seed {result['seed']:>5}  {verdict}  cycles {cycles:>7}  requests {requests:>5}  " \
+           f"{result['seconds']:.0f} s"
+    if not result["passed"]:
+        line += f"  {result['failure']}  (log {result['log']})"
+    log(line)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the mixed-traffic scenario on many seeds")
+    parser.add_argument("--seeds", type=int, default=10)
+    parser.add_argument("--seed-start", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 1) // 3))
+    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds for one seed")
+    parser.add_argument("--cases", default="", help="case names to replay, comma-separated, or all")
+    parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
+                        help="change one scenario setting, the value in JSON (repeatable)")
+    parser.add_argument("--no-build", action="store_true")
+    parser.add_argument("--worker", default=None, help=argparse.SUPPRESS)
+    parser.add_argument("--seed", type=int, default=None, help=argparse.SUPPRESS)
+    parser.add_argument("--settings", default=None, help=argparse.SUPPRESS)
+    args = parser.parse_args()
+
+    settings = dict(SETTINGS)
+    for item in args.set:
+        name, _, value = item.partition("=")
+        if name not in SETTINGS:
+            raise SystemExit(f"regress: no setting {name}; settings are {', '.join(sorted(SETTINGS))}")
+        settings[name] = json.loads(value)
+    if args.worker:
+        run_one(args.worker, args.seed, json.loads(args.settings))
+        return 0
+
+    # Seeds or cases to run
+    if args.cases:
+        names = sorted(p.stem for p in CASES_DIR.glob(f"{CASE_PREFIX}*.yaml")) if args.cases == "all" \
+            else [name.strip() for name in args.cases.split(",") if name.strip()]
+        runs = [(name, *load_case(name)) for name in names]
+        if not runs:
+            log("regress: no cases to replay")
+            return 0
+    else:
+        if args.seed_start < 1:
+            raise SystemExit("regress: seeds start at 1, because the simulator takes seed 0 as a random seed")
+        runs = [(f"seed_{seed}", seed, settings) for seed in range(args.seed_start, args.seed_start + args.seeds)]
+
+    if not args.no_build:
+        build()
+    log(f"regress: {len(runs)} runs of {TEST}, {args.jobs} at a time, logs in {BUILD_DIR.relative_to(ROOT)}")
+
+    results = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(judge, name, seed, run_settings, args.timeout) for name, seed, run_settings in runs]
+        for future in as_completed(futures):
+            result = future.result()
+            report(result)
+            results.append(result)
+    results.sort(key=lambda r: r["seed"])
+
+    # Failing seeds become cases
+    failed = [r for r in results if not r["passed"]]
+    if not args.cases:
+        for result in failed:
+            path = write_case(result, settings)
+            if path is not None:
+                log(f"regress: seed {result['seed']} kept as {path.relative_to(ROOT)}")
+    injected = {}
+    for result in results:
+        for kind, count in result.get("injected", {}).items():
+            injected[kind] = injected.get(kind, 0) + count
+    if injected:
+        log("regress: injected over all runs: " + ", ".join(f"{kind} {count}" for kind, count in
+                                                             sorted(injected.items())))
+    log(f"{len(results) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
