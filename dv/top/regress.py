@@ -49,6 +49,7 @@ SETTINGS = {
     "table_toggles": 2,
     "lifetime_watch": 100000,
     "cycle_limit": None,
+    "stop_early": True,
     "trace": False,
 }
 

@@ -16,8 +16,8 @@ from dv.common.tlp import CA, CAS, MRD, UR
 from dv.common.writers import seqlock_update
 from dv.top.env import TestbenchError
 from dv.top.regress import SETTINGS
-from dv.top.tb_top import (UkvBase, build_options, check, get, make_key, object_range, populate, put, random_bytes,
-                           read_inflight, recovery_config, table_register)
+from dv.top.tb_top import (UkvBase, build_options, check, get, inflight_bound, make_key, object_range, populate, put,
+                           random_bytes, recovery_config, table_register)
 
 VALUE_LENGTHS = [0, 8, 24, 64, 120, 200, 216, 300, 472]
 BAD_FRAMES = [{"bad_udp_csum": True}, {"bad_ip_csum": True}, {"dport": 9}, {"dst_mac": "02:00:00:00:00:99"},
@@ -26,6 +26,8 @@ BAD_FRAMES = [{"bad_udp_csum": True}, {"bad_ip_csum": True}, {"dport": 9}, {"dst
 # The engine may take a completion that arrives before its timeout sweep acts, up to 260 cycles past the
 # limit and one more sweep round when the slot is busy, so a late completion comes later than that
 LATE_MARGIN = 600
+# A table's INFLIGHT drops when the context is freed, some cycles after the last beat of the response
+INFLIGHT_LAG = 64
 # Registers the host agent rewrites under traffic, with the values it may write
 TUNABLES = {"RETRY_BUDGET": (1, 7), "QUARANTINE_MAX": (32, 255), "LIFETIME": (1 << 22, 1 << 23)}
 
@@ -180,6 +182,8 @@ class MixedTraffic(UkvBase):
 
     def stop_on_problem(self, tb):
         """Stop the traffic at the first problem, so the run reports it while it is fresh."""
+        if not self.settings["stop_early"]:
+            return
         found = tb.problems + tb.model.problems + tb.fabric.problems + tb.checker.problems
         if found:
             raise TestbenchError(f"{len(found)} problems:\n" + "\n".join(found[:20]))
@@ -349,9 +353,13 @@ class MixedTraffic(UkvBase):
                 self.injected["host write"] += len(values)
             elif roll < 0.55:
                 table = rng.randrange(self.table_count)
-                value, bound = await read_inflight(tb, table)
+                issued = tb.now
+                value = await tb.read_reg(table_register(k, table, "INFLIGHT"))
+                bound = inflight_bound(tb, table, issued - INFLIGHT_LAG, tb.now)
+                if s["trace"]:
+                    self.logger.info("%d: table %d INFLIGHT %d, at most %d", tb.now, table, value, bound)
                 check(value <= bound, f"table {table} INFLIGHT {value} exceeds the {bound} requests that may be "
-                                      f"in flight")
+                                      f"in flight between cycles {issued} and {tb.now}")
             elif roll < 0.85:
                 index = rng.randrange(k.STAT_READ_REFUSED + 1)
                 value = await tb.read_stat(index)
