@@ -167,6 +167,134 @@ the property that no two contexts own one entry is checked only by
 only when every proof reports a counterexample. It stays outside ``make ci``
 because the lock rows take several minutes.
 
+Seed regression
+---------------
+
+Every top-level test of ``make test`` runs on a fixed seed. ``make regress``
+runs one more scenario, ``MixedTraffic`` in ``dv/top/tb_regress.py``, on as
+many seeds as you ask for, and stays outside ``make ci``. The seed drives
+every random choice of a run, so a seed replays its run exactly.
+
+A run places all eight tables, each with its own base, geometry (8 to 1,024
+buckets), requester ID, IDO and PUT enables and 16 objects with keys of 1 to
+32 bytes and values of 0 to 472 bytes. It then offers 4,000 frames at random
+gaps of 0 to 40 cycles, which keeps the engine near its throughput limit with
+well over a hundred requests open at times. The rest of the traffic runs
+beside the frames:
+
+.. list-table:: Contents of a run
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Content
+   * - Requests
+     - GETs and PUTs on every table (a fifth are PUTs, and 15% of those are
+       too large for the slot or the frame), GETs of absent keys, and bad
+       frames of every drop reason, an unsupported opcode and a zero UDP
+       checksum. 40% of the requests go to the four hot keys of a table
+   * - Host writers
+     - Three writers update two objects of every table under the seqlock
+   * - Fabric
+     - Every freedom of the fabric, with 8% of the credit returns withheld
+       and random ready and gaps on all four streams
+   * - Completion faults
+     - 0.8% of the reads get an error status (UR or CA), a malformed
+       completion of a random kind, no completion, or a late one, and 3% of
+       the CAS an error status, a malformed completion or none. Two bursts
+       of 1,500 to 4,000 cycles fail every read of one object, so that its
+       requests run out of error restarts
+   * - Host registers
+     - Every 150 to 600 cycles the host writes ``RETRY_BUDGET``,
+       ``QUARANTINE_MAX`` or ``LIFETIME`` and reads it back among writes to
+       another register, or reads ``INFLIGHT``, a counter, a descriptor field
+       or ``ID``
+   * - Tables
+     - Twice a table is disabled under traffic and enabled again. Its
+       descriptor is written again with its own values either at once, with
+       requests in flight, or once ``INFLIGHT`` has reached zero
+
+The engine runs with a completion timeout of 3,000 cycles, a lease of 16,384,
+a backoff base of 64, a retry budget of 3 and MSI enabled. All checks of the
+top-level testbench are on: linearizability, one response per request, the
+ordering checks of the transmit stream, the error model with its restart
+points, formats and attributes, credits and tags, and the liveness watchdog,
+with the bound checkers of every unit in the build. While the run goes on,
+every register read must return the last value written, a counter must never
+go back and ``INFLIGHT`` must stay within the requests that may be in flight.
+At the end the run checks:
+
+* every response counter, ``RX_FRAMES``, ``TX_FRAMES``, every drop counter
+  and ``CAS_ISSUED`` against the frames and TLPs of the run,
+* ``READ_REFUSED``, ``LIFETIME_EXPIRED`` and ``MMIO_UNSUPP`` at zero,
+* the completion counters, the error log and the MSI writes against the error
+  model (``ERR_RECOVERED`` and ``ERR_FAILED`` only when every failed read had
+  one owner),
+* ``INFLIGHT`` of every table at zero, and
+* that every ERROR had more failed reads that could be its own than
+  ``ERROR_BUDGET``, or a failed read under the lock or a failed CAS.
+
+Requests in flight when their table is disabled may answer NOT_FOUND, ERROR
+or BAD_TABLE, as the specification allows for a table that is reconfigured in
+use, and the restart checks skip them. A request that arrives while its table
+is disabled must answer BAD_TABLE. The run stops at the first problem that a
+checker reports. A cycle watchdog fails the run when it passes 100 cycles per
+frame plus 100,000 cycles. A run that takes more than 1,200 s of wall time is
+killed and counts as a failure.
+
+A run at the default size takes about 87,000 cycles and 100 s of wall time on
+a loaded machine.
+
+Running the regression
+~~~~~~~~~~~~~~~~~~~~~~
+
+You start it from the repository root, for example::
+
+    make regress SEEDS=40 SEED_START=1
+
+The runner (``dv/top/regress.py``) builds the default configuration once in
+``build/regress/sim`` and runs the seeds in parallel, each in its own
+simulator process with its log in ``build/regress/sim/seed_<n>.log``.
+
+.. list-table:: Variables of ``make regress``
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``SEEDS``
+     - 10
+     - Number of seeds
+   * - ``SEED_START``
+     - 1
+     - First seed. Seeds start at 1, because the simulator takes 0 as a
+       request for a random seed
+   * - ``REGRESS_JOBS``
+     - A third of ``nproc``
+     - Runs at a time
+   * - ``CASES``
+     - Empty
+     - Case names, separated by commas, or ``all``, replayed instead of the
+       seeds
+   * - ``SET``
+     - Empty
+     - Changes to the scenario's settings as ``name=value`` in JSON,
+       separated by spaces, for example
+       ``SET='requests=1000 cas_faults=["status","malformed"]'``
+
+The runner prints one line per run as it ends, with the seed, PASS or FAIL,
+the cycles, the frames offered, the wall time and, for a failure, the first
+problem and the log. It then prints the faults injected over all runs and a
+closing line such as ``38 passed, 2 failed``, and exits with a non-zero status
+when any run failed. An assertion of a bound checker that stops the simulator
+is reported as the failure of its run.
+
+A failing seed is kept as a case in ``dv/tests/cases/regress_seed_<n>.yaml``,
+which records the seed, the full settings and the first failure. You replay it
+with ``make regress CASES=regress_seed_<n>``. A case stays in the tree while
+it fails and is listed as a known issue below.
+
 Test plan
 ---------
 
