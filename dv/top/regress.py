@@ -174,8 +174,8 @@ def write_case(result, settings):
     case = {"name": path.stem, "level": "top", "origin": f"seed regression, seed {result['seed']}", "test": TEST,
             "seed": result["seed"], "settings": settings, "first_failure": result["failure"],
             "replay": f"make regress CASES={path.stem}"}
-    text = "# Seed regression failure\n" + yaml.safe_dump(case, sort_keys=False, width=100)
-    path.write_text(text)
+    text = yaml.safe_dump(case, sort_keys=False, width=100, default_flow_style=None)
+    path.write_text("# Seed regression failure\n" + text)
     return path
 
 

@@ -253,7 +253,7 @@ class MixedTraffic(UkvBase):
             yield from seqlock_update(tb.host.mem, rng.choice(hot), rng, tuple(s["writer_hold"]), new_value, stats)
 
     def trace_stream(self, tb):
-        """Log every TLP the engine sends and every CAS completion it takes."""
+        """Log every TLP the engine sends, every CAS completion and every completion of a read that has ended."""
         fabric = tb.fabric
         sent, delivered = fabric.from_engine, fabric.delivered
 
