@@ -20,9 +20,10 @@ from dv.top.tb_top import (UkvBase, build_options, check, get, inflight_bound, m
                            random_bytes, recovery_config, table_register)
 
 VALUE_LENGTHS = [0, 8, 24, 64, 120, 200, 216, 300, 472]
-BAD_FRAMES = [{"bad_udp_csum": True}, {"bad_ip_csum": True}, {"dport": 9}, {"dst_mac": "02:00:00:00:00:99"},
-              {"dst_ip": "10.0.0.99"}, {"magic": 0x1234}, {"key_len": 0}, {"key_len": 33}, {"truncate": 70},
-              {"opcode": 0x07}, {"udp_csum_zero": True}, "tuser"]
+BAD_FRAMES = [{"truncate": 70}, "tuser", {"ethertype": 0x86DD}, {"ip_version_ihl": 0x46}, {"ip_flags": 1},
+              {"dst_mac": "02:00:00:00:00:99"}, {"dst_ip": "10.0.0.99"}, {"proto": 6}, {"dport": 9},
+              {"bad_ip_csum": True}, {"bad_udp_csum": True}, {"udp_len_delta": -2}, {"magic": 0x1234},
+              {"key_len": 0}, {"key_len": 33}, {"opcode": 0x07}, {"udp_csum_zero": True}]
 # The engine may take a completion that arrives before its timeout sweep acts, up to 260 cycles past the
 # limit and one more sweep round when the slot is busy, so a late completion comes later than that
 LATE_MARGIN = 600
