@@ -15,6 +15,7 @@ COVERAGE_TESTS ?= dv/unit dv/top
 SEEDS ?= 10
 SEED_START ?= 1
 REGRESS_JOBS ?=
+REGRESS_BUILD ?= yes
 CASES ?=
 SET ?=
 
@@ -44,4 +45,4 @@ coverage-report:
 # Run the mixed-traffic scenario on many seeds with one build
 regress:
 	$(PYTHON) dv/top/regress.py --seeds $(SEEDS) --seed-start $(SEED_START) $(if $(REGRESS_JOBS),--jobs $(REGRESS_JOBS)) \
-	  $(if $(CASES),--cases $(CASES)) $(foreach item,$(SET),--set '$(item)')
+	  $(if $(filter no,$(REGRESS_BUILD)),--no-build) $(if $(CASES),--cases $(CASES)) $(foreach item,$(SET),--set '$(item)')

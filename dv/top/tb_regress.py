@@ -254,7 +254,12 @@ class MixedTraffic(UkvBase):
             yield from seqlock_update(tb.host.mem, rng.choice(hot), rng, tuple(s["writer_hold"]), new_value, stats)
 
     def trace_stream(self, tb):
-        """Log every TLP the engine sends, every CAS completion and every completion of a read that has ended."""
+        """Log every request frame received, every TLP the engine sends, every host request and CAS completion
+        it takes, and every completion of a read that has ended."""
+        for table, entries in self.entries.items():
+            for entry in entries:
+                self.logger.info("table %d object %#x of %d lines, bucket %#x, key %r", table, entry.addr,
+                                 entry.lines, entry.bucket_addr, entry.key)
         fabric = tb.fabric
         sent, delivered = fabric.from_engine, fabric.delivered
 
@@ -263,10 +268,20 @@ class MixedTraffic(UkvBase):
             sent(tlp, now)
 
         def on_delivered(tlp, read, now):
-            if read is not None and (read.tlp.ttype == CAS or read.ended is not None):
+            if read is None:
+                self.logger.info("%d: engine takes host request %r", now, tlp)
+            elif read.tlp.ttype == CAS or read.ended is not None:
                 self.logger.info("%d: engine takes %r for the %s sent at %d", now, tlp, read.tlp.name, read.sent)
             delivered(tlp, read, now)
         fabric.from_engine, fabric.delivered = on_sent, on_delivered
+
+        def on_cycle(now):
+            for record in self.submitted[-16:]:
+                if record.sent == now:
+                    request = record.request
+                    self.logger.info("%d: request %d received, %s of %r on table %d", now, request.request_id,
+                                     "PUT" if request.opcode == OP_PUT else "GET", request.key, request.table)
+        tb.cycle_hooks.append(on_cycle)
 
     # completion faults
     def fault_hook(self, tb):
@@ -341,6 +356,8 @@ class MixedTraffic(UkvBase):
                 name = rng.choice(s["tunables"])
                 values = [rng.randint(*TUNABLES[name]) for _ in range(rng.randint(1, 6))]
                 offset = getattr(k, "REG_" + name)
+                if s["trace"]:
+                    self.logger.info("%d: host writes %s %s", tb.now, name, values)
                 for value in values:
                     await tb.write_reg(offset, value)
                 # Queue writes to another register behind the read
@@ -348,7 +365,10 @@ class MixedTraffic(UkvBase):
                 await NullTrigger()
                 other = rng.choice([n for n in sorted(TUNABLES) if n != name and n in s["tunables"]] or [name])
                 for _ in range(rng.randint(0, 4)):
-                    await tb.write_reg(getattr(k, "REG_" + other), rng.randint(*TUNABLES[other]))
+                    value = rng.randint(*TUNABLES[other])
+                    if s["trace"]:
+                        self.logger.info("%d: host writes %s %d behind the read", tb.now, other, value)
+                    await tb.write_reg(getattr(k, "REG_" + other), value)
                 value = await reading
                 check(value == values[-1], f"{name} reads {value:#x} after writes of {[hex(v) for v in values]}")
                 self.injected["host write"] += len(values)
