@@ -179,8 +179,8 @@ A run places all eight tables, each with its own base, geometry (8 to 1,024
 buckets), requester ID, IDO and PUT enables and 16 objects with keys of 1 to
 32 bytes and values of 0 to 472 bytes. It then offers 4,000 frames at random
 gaps of 0 to 40 cycles, which keeps the engine near its throughput limit with
-well over a hundred requests open at times. The rest of the traffic runs
-beside the frames:
+about 60 requests open on average and over 100 at times. The rest of the
+traffic runs beside the frames:
 
 .. list-table:: Contents of a run
    :header-rows: 1
@@ -273,6 +273,9 @@ simulator process with its log in ``build/regress/sim/seed_<n>.log``.
    * - ``REGRESS_JOBS``
      - A third of ``nproc``
      - Runs at a time
+   * - ``REGRESS_BUILD``
+     - ``yes``
+     - ``no`` runs on the build already in ``build/regress/sim``
    * - ``CASES``
      - Empty
      - Case names, separated by commas, or ``all``, replayed instead of the
@@ -292,8 +295,48 @@ is reported as the failure of its run.
 
 A failing seed is kept as a case in ``dv/tests/cases/regress_seed_<n>.yaml``,
 which records the seed, the full settings and the first failure. You replay it
-with ``make regress CASES=regress_seed_<n>``. A case stays in the tree while
-it fails and is listed as a known issue below.
+with ``make regress CASES=regress_seed_<n>``. A case replays its run exactly
+while the scenario's code is unchanged, and after a change it is run again
+under its name. A case stays in the tree while it fails and is listed as a
+known issue below.
+
+Known failing seeds
+~~~~~~~~~~~~~~~~~~~
+
+The regression was run on the current RTL on seeds 1 to 40 with the default
+settings, where every seed failed, and on seeds 101 to 160 without lost CAS
+completions (``SET='cas_faults=["status","malformed"]'``), where 59 passed
+and one failed.
+
+.. list-table:: Failing seeds
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Cases
+     - First failure
+   * - ``regress_seed_1`` to ``regress_seed_40``
+     - A CAS gets no completion. At its timeout, three cycles past
+       ``CPL_TIMEOUT`` after the CAS was taken, the assertion
+       ``a_timeout_after_send`` of the ``ukv_lock`` checker fails in the
+       CAS's slot and stops the simulator. The timeout seen at the ports is
+       where the specification puts it, so either the checker or the lock
+       slot is wrong about the send
+   * - ``regress_seed_139``
+     - The host writes ``RETRY_BUDGET`` on five consecutive cycles (2, 1, 3,
+       4 and 1, the last at cycle 46,031). At cycle 47,939 the assertion
+       ``a_retry_budget`` of the ``ukv_ctx`` checker fails: context 8 fails
+       optimistic attempt 2 beyond the retry budget 1. A write applies to
+       the requests admitted after it, so either the context took a budget
+       other than the one in force at its admission, or the checker samples
+       the register in another cycle than the admission does
+
+Every seed with the default settings loses a CAS completion early and stops
+there, so the default regression reaches little else until this is fixed.
+The failure also shows in a short directed sequence. Two PUTs take lock slots
+0 and 1 and the CAS of slot 1 gets no completion. The PUT of slot 0 answers
+OK, and a third PUT takes slot 0 and sends its CAS before slot 1 times out.
+The assertion then fails at slot 1's timeout. When slot 0 loses its CAS and
+slot 1 sends the later one, or when no CAS follows, the timeout passes.
 
 Test plan
 ---------
