@@ -253,14 +253,14 @@ module ukv_ctx_events
       .clk          (clk),
       .rst_n        (rst_n),
       .first_arrive (admit_valid),
-      .first_push   (order_push_admit),
       .first_ctx    (admit_ctx),
       .second_arrive(verdict_valid && verdict_fallback),
-      .second_push  (order_push_verdict),
       .second_ctx   (verdict.ctx),
+      .pop          (order_pick),
+      .direct       (pick_direct),
+      .take         (take),
       .head_valid   (order_valid),
-      .head_ctx     (order_ctx),
-      .pop          (take && order_pick)
+      .head_ctx     (order_ctx)
   );
 
   // Share the cycles between the queue and the rotation when both wait,

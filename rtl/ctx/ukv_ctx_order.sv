@@ -6,33 +6,41 @@ module ukv_ctx_order
     input logic clk,
     input logic rst_n,
 
-    // Arrivals of one cycle, the first ahead of the second, and whether each
-    // is queued or was taken past the queue
+    // Arrivals of one cycle, the first ahead of the second
     input logic             first_arrive,
-    input logic             first_push,
     input logic [CTX_W-1:0] first_ctx,
     input logic             second_arrive,
-    input logic             second_push,
     input logic [CTX_W-1:0] second_ctx,
+
+    // A take of this cycle pops the head, or passes the earlier arrival
+    // past the empty queue
+    input logic pop,
+    input logic direct,
+    input logic take,
 
     // Oldest arrival
     output logic             head_valid,
-    output logic [CTX_W-1:0] head_ctx,
-    input  logic             pop
+    output logic [CTX_W-1:0] head_ctx
 );
 
   // A context waits here at most once, so the queue is a list linked
   // through the contexts
-  logic [CTX_W-1:0] next_q   [NUM_CTX];
+  logic [CTX_W-1:0] next_q     [NUM_CTX];
   logic [CTX_W-1:0] tail_q;
+  logic [CTX_W-1:0] succ_q;
   logic [  CTX_W:0] count;
-  logic             keep;
-  logic [CTX_W-1:0] lead_ctx;
+  logic             arrive;
+  logic [CTX_W-1:0] arrive_ctx;
+  logic             leave;
+  logic [  CTX_W:0] count_stay;
+  logic [CTX_W-1:0] head_stay;
+  logic [CTX_W-1:0] succ_stay;
+  logic [CTX_W-1:0] head_taken;
+  logic [CTX_W-1:0] succ_taken;
 
   assign head_valid = count != '0;
-
-  // Whether an older entry stays after the pop
-  assign keep = (count != '0) && !(pop && count == (CTX_W + 1)'(1));
+  assign arrive     = first_arrive || second_arrive;
+  assign arrive_ctx = first_arrive ? first_ctx : second_ctx;
 
   // Link every arrival behind the tail, whether or not it is queued, to keep
   // the pick out of the link decode. An arrival is taken past the queue only
@@ -42,31 +50,60 @@ module ukv_ctx_order
     if (first_arrive && second_arrive) begin
       next_q[first_ctx] <= second_ctx;
     end
-    if (first_arrive || second_arrive) begin
-      next_q[tail_q] <= first_arrive ? first_ctx : second_ctx;
+    if (arrive) begin
+      next_q[tail_q] <= arrive_ctx;
     end
   end
 
-  assign lead_ctx = first_push ? first_ctx : second_ctx;
+  // Form the head and its successor both without and with a take, so that
+  // the take, which settles late, only selects between registered-state
+  // results. The successor mirrors next_q[head_ctx] while two or more wait,
+  // so a pop never reads the link array behind the take.
+  always_comb begin
+    head_stay = head_ctx;
+    succ_stay = succ_q;
+    if (count == '0) begin
+      if (arrive) begin
+        head_stay = arrive_ctx;
+      end
+      succ_stay = second_ctx;
+    end else if (count == (CTX_W + 1)'(1)) begin
+      succ_stay = arrive_ctx;
+    end
 
-  // Advance the head, the tail and the count
+    head_taken = head_stay;
+    succ_taken = succ_stay;
+    if (pop) begin
+      if (count == (CTX_W + 1)'(1)) begin
+        head_taken = arrive_ctx;
+        succ_taken = second_ctx;
+      end else begin
+        head_taken = succ_q;
+        succ_taken = (count == (CTX_W + 1)'(2)) ? arrive_ctx : next_q[succ_q];
+      end
+    end else if (direct) begin
+      head_taken = second_ctx;
+    end
+  end
+
+  // Count the arrivals, less the one a take removes
+  assign count_stay = count + (CTX_W + 1)'(first_arrive) + (CTX_W + 1)'(second_arrive);
+  assign leave = pop || (direct && arrive);
+
+  // Advance the head, its successor, the tail and the count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_ctx <= '0;
+      succ_q   <= '0;
       tail_q   <= '0;
       count    <= '0;
     end else begin
-      if (!keep) begin
-        if (first_push || second_push) begin
-          head_ctx <= lead_ctx;
-        end
-      end else if (pop) begin
-        head_ctx <= next_q[head_ctx];
-      end
-      if (first_arrive || second_arrive) begin
+      head_ctx <= take ? head_taken : head_stay;
+      succ_q   <= take ? succ_taken : succ_stay;
+      if (arrive) begin
         tail_q <= second_arrive ? second_ctx : first_ctx;
       end
-      count <= count + (CTX_W + 1)'(first_push) + (CTX_W + 1)'(second_push) - (CTX_W + 1)'(pop);
+      count <= (take && leave) ? count_stay - (CTX_W + 1)'(1) : count_stay;
     end
   end
 
