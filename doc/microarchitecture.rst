@@ -475,7 +475,9 @@ command outstanding.
        ``VD_FALLBACK`` verdicts, and a rotation over the contexts with another
        pending verdict, a lock event, done or expiry. A context has one pending event at most. When nothing
        is pending, an event arriving in this cycle is taken directly and is
-       not queued. The conflict index of the pick comes from per-context flops
+       not queued. The conflict index of the pick comes from per-context
+       flops, and for an arriving event it is looked up for every source at
+       once before the arrival's priority selects one
    * - S0
      - Holds the event while an older event on the same conflict entry (hash
        bits 7:0) is in S1, S2 or S3. Events of one context share its entry,
@@ -511,7 +513,11 @@ the other verdicts rotate with the lock events and are not held behind an
 admission. Admissions and fallbacks that are not taken directly wait in the
 arrival queue, a list linked through the contexts (a next pointer per context,
 a head and a tail), which takes the admission ahead of a fallback of the same
-cycle. When both the queue and the rotation have an event, they take turns.
+cycle. A register also holds the head's successor, so a pop loads the new head
+from that register instead of reading the links. The next head, successor and
+count are formed both with and without a take, and the take, which settles
+late in the cycle, only selects between them. When both the queue and the
+rotation have an event, they take turns.
 The checker asserts that the queue holds exactly the contexts with a pending
 admit or fallback and that no admit or fallback is taken ahead of its head.
 

@@ -48,6 +48,7 @@ module ukv_ctx
   logic      [       CTX_W-1:0] pick_ctx;
   source_e                      pick_source;
   logic      [  CONFLICT_W-1:0] pick_entry;
+  logic                         pick_ready;
   logic                         pick_take;
   verdict_t                     verdict_data;
   lock_evt_t                    lock_data;
@@ -287,7 +288,7 @@ module ukv_ctx
       .pick_ctx     (pick_ctx),
       .pick_entry   (pick_entry),
       .pick_source  (pick_source),
-      .take         (pick_take),
+      .ready        (pick_ready),
       .read_valid   (s0_go),
       .read_ctx     (s0_ctx),
       .verdict_data (verdict_data),
@@ -306,7 +307,8 @@ module ukv_ctx
                                 (s2_valid && (s2_entry == s0_entry)) ||
                                 (s3_valid && (s3_entry == s0_entry)));
   assign s0_go = s0_valid && !s0_hold;
-  assign pick_take = pick_valid && (!s0_valid || s0_go);
+  assign pick_ready = !s0_valid || s0_go;
+  assign pick_take = pick_valid && pick_ready;
 
   // Stage S0, arbitration
   always_ff @(posedge clk) begin

@@ -61,6 +61,8 @@ module ukv_ctx_chk
     input logic [  CTX_W-1:0] order_ctx,
     input logic [    CTX_W:0] order_count,
     input logic [NUM_CTX-1:0] order_fallback,
+    input logic [  CTX_W-1:0] order_succ,
+    input logic [  CTX_W-1:0] order_next     [NUM_CTX],
 
     // Pipeline, of whose update records only some fields are checked
     input logic                     s0_go,
@@ -483,6 +485,12 @@ module ukv_ctx_chk
       order_valid |-> pend_admit[order_ctx] || order_fallback[order_ctx])
   else $error("arrival queue head %0d has no pending admission or fallback", order_ctx);
 
+  a_order_succ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_count > (CTX_W + 1)'(1) |-> order_succ == order_next[order_ctx])
+  else $error("arrival queue successor %0d, head %0d links to %0d", order_succ, order_ctx,
+              order_next[order_ctx]);
+
   a_order_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_take && order_valid &&
@@ -727,6 +735,8 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .order_ctx     (u_events.order_ctx),
     .order_count   (u_events.u_order.count),
     .order_fallback(u_events.pend_fallback),
+    .order_succ    (u_events.u_order.succ_q),
+    .order_next    (u_events.u_order.next_q),
     .s0_go         (s0_go),
     .s0_entry      (s0_entry),
     .s1_valid      (s1_valid),

@@ -25,12 +25,12 @@ module ukv_ctx_events
     input logic [CONFLICT_W-1:0] ctx_entry  [NUM_CTX],
     input logic [CONFLICT_W-1:0] admit_entry,
 
-    // Next event for stage S0
+    // Next event for stage S0, taken whenever S0 is ready
     output logic                  pick_valid,
     output logic [     CTX_W-1:0] pick_ctx,
     output logic [CONFLICT_W-1:0] pick_entry,
     output source_e               pick_source,
-    input  logic                  take,
+    input  logic                  ready,
 
     // Payload read as the event leaves S0, data one cycle later
     input  logic                  read_valid,
@@ -111,6 +111,11 @@ module ukv_ctx_events
   logic                     direct_valid;
   logic                     pick_direct;
   logic    [     CTX_W-1:0] direct_ctx;
+  logic    [CONFLICT_W-1:0] direct_entry;
+  logic    [CONFLICT_W-1:0] verdict_entry;
+  logic    [CONFLICT_W-1:0] lock_entry;
+  logic    [CONFLICT_W-1:0] done_entry;
+  logic    [CONFLICT_W-1:0] expire_entry;
   source_e                  direct_source;
   logic                     direct_take;
   logic    [ VERDICT_W-1:0] verdict_rdata;
@@ -258,7 +263,7 @@ module ukv_ctx_events
       .second_ctx   (verdict.ctx),
       .pop          (order_pick),
       .direct       (pick_direct),
-      .take         (take),
+      .ready        (ready),
       .head_valid   (order_valid),
       .head_ctx     (order_ctx)
   );
@@ -269,24 +274,37 @@ module ukv_ctx_events
   assign rotate_pick_valid = wake_pick_valid || (other_pick_valid && !order_pick);
   assign queued_ctx_valid = wake_pick_valid || other_pick_valid || order_valid;
 
+  // Look up the conflict index of every arriving event at once. The
+  // arrivals' priority then selects among the results instead of steering
+  // one lookup, which kept a select of the ports ahead of a 128-way mux.
+  assign verdict_entry = ctx_entry[verdict.ctx];
+  assign lock_entry    = ctx_entry[lock_evt.ctx];
+  assign done_entry    = ctx_entry[done_ctx];
+  assign expire_entry  = ctx_entry[expire_ctx];
+
   // Choose an arriving event, in the order of one context's events
   always_comb begin
     direct_valid  = 1'b1;
     direct_ctx    = admit_ctx;
+    direct_entry  = admit_entry;
     direct_source = SRC_ADMIT;
     if (admit_valid) begin
       direct_source = SRC_ADMIT;
     end else if (verdict_valid) begin
       direct_ctx    = verdict.ctx;
+      direct_entry  = verdict_entry;
       direct_source = SRC_VERDICT;
     end else if (lock_valid) begin
       direct_ctx    = lock_evt.ctx;
+      direct_entry  = lock_entry;
       direct_source = SRC_LOCK;
     end else if (done_valid) begin
       direct_ctx    = done_ctx;
+      direct_entry  = done_entry;
       direct_source = SRC_DONE;
     end else if (expire_valid) begin
       direct_ctx    = expire_ctx;
+      direct_entry  = expire_entry;
       direct_source = SRC_EXPIRY;
     end else begin
       direct_valid = 1'b0;
@@ -295,8 +313,10 @@ module ukv_ctx_events
 
   // Hand the arriving event to S0 when no pending bit is set. It skips its
   // pending bit, and a verdict or lock payload is written in time for the S0 read.
+  // This take and those below use the ready of S0 without pick_valid, which
+  // each pick implies, to keep the arriving events off the paths to the pick state.
   assign pick_direct = !queued_ctx_valid && direct_valid;
-  assign direct_take = take && pick_direct;
+  assign direct_take = ready && pick_direct;
 
   assign pick_valid = queued_ctx_valid || direct_valid;
 
@@ -315,7 +335,7 @@ module ukv_ctx_events
     end else begin
       pick_ctx    = direct_ctx;
       pick_source = direct_source;
-      pick_entry  = (direct_source == SRC_ADMIT) ? admit_entry : ctx_entry[direct_ctx];
+      pick_entry  = direct_entry;
     end
   end
 
@@ -323,14 +343,14 @@ module ukv_ctx_events
   // has one pending event
   always_comb begin
     order_clear = '0;
-    if (take && order_pick) begin
+    if (ready && order_pick) begin
       order_clear[order_ctx] = 1'b1;
     end
   end
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_clear
     assign clear[group*GROUP_SIZE+:GROUP_SIZE] =
-        ((take && rotate_pick_valid && group_grant[group]) ? local_grant[group] : '0) |
+        ((ready && rotate_pick_valid && group_grant[group]) ? local_grant[group] : '0) |
         order_clear[group*GROUP_SIZE+:GROUP_SIZE];
   end
 
@@ -397,9 +417,9 @@ module ukv_ctx_events
         group_other_q[group] <= pend_other_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
         group_wake_q[group]  <= pend_wake_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
       end
-      if (take && order_pick) begin
+      if (ready && order_pick) begin
         order_turn_q <= 1'b0;
-      end else if (take && !wake_pick_valid && other_pick_valid) begin
+      end else if (ready && !wake_pick_valid && other_pick_valid) begin
         order_turn_q  <= 1'b1;
         group_above_q <= group_other_below;
         for (int group = 0; group < GROUPS; group++) begin

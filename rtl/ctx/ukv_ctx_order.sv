@@ -12,11 +12,11 @@ module ukv_ctx_order
     input logic             second_arrive,
     input logic [CTX_W-1:0] second_ctx,
 
-    // A take of this cycle pops the head, or passes the earlier arrival
-    // past the empty queue
+    // When the pick is taken, it pops the head or passes the earlier
+    // arrival past the empty queue
     input logic pop,
     input logic direct,
-    input logic take,
+    input logic ready,
 
     // Oldest arrival
     output logic             head_valid,
@@ -56,9 +56,9 @@ module ukv_ctx_order
   end
 
   // Form the head and its successor both without and with a take, so that
-  // the take, which settles late, only selects between registered-state
-  // results. The successor mirrors next_q[head_ctx] while two or more wait,
-  // so a pop never reads the link array behind the take.
+  // the ready, which settles late, only selects between results of the
+  // registers and the arrivals. The successor equals next_q[head_ctx] while
+  // two or more wait, so a pop never reads the link array behind the ready.
   always_comb begin
     head_stay = head_ctx;
     succ_stay = succ_q;
@@ -98,12 +98,12 @@ module ukv_ctx_order
       tail_q   <= '0;
       count    <= '0;
     end else begin
-      head_ctx <= take ? head_taken : head_stay;
-      succ_q   <= take ? succ_taken : succ_stay;
+      head_ctx <= ready ? head_taken : head_stay;
+      succ_q   <= ready ? succ_taken : succ_stay;
       if (arrive) begin
         tail_q <= second_arrive ? second_ctx : first_ctx;
       end
-      count <= (take && leave) ? count_stay - (CTX_W + 1)'(1) : count_stay;
+      count <= (ready && leave) ? count_stay - (CTX_W + 1)'(1) : count_stay;
     end
   end
 
