@@ -515,8 +515,8 @@ arrival queue, a list linked through the contexts (a next pointer per context,
 a head and a tail), which takes the admission ahead of a fallback of the same
 cycle. A register also holds the head's successor, so a pop loads the new head
 from that register instead of reading the links. The next head, successor and
-count are formed both with and without a take, and the take, which settles
-late in the cycle, only selects between them. When both the queue and the
+count are formed both with and without a take, and the ready of S0, which
+settles late in the cycle, only selects between them. When both the queue and the
 rotation have an event, they take turns.
 The checker asserts that the queue holds exactly the contexts with a pending
 admit or fallback and that no admit or fallback is taken ahead of its head.

@@ -82,6 +82,7 @@ module ukv_ctx_order
         succ_taken = (count == (CTX_W + 1)'(2)) ? arrive_ctx : next_q[succ_q];
       end
     end else if (direct) begin
+      // Only the second arrival can stay behind a direct take
       head_taken = second_ctx;
     end
   end
