@@ -20,7 +20,7 @@ seconds=$(( $(date +%s) - start ))
   echo "formal: $proof $task, ${seconds} s"
   if [ -f "$dir/logfile.txt" ]; then
     grep -hE "summary: .*(returned|successful|reached cover|failed assertion|unreached)" "$dir/logfile.txt" |
-      sed 's/^SBY [0-9:]* \[[^]]*\] summary: /  /'
+      sed -E 's/^SBY +[0-9:]+ \[[^]]*\] summary: /  /'
   else
     echo "  no log written"
   fi
