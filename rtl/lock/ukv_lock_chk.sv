@@ -198,6 +198,9 @@ module ukv_lock_chk
     logic        cas_wait_q;
     logic        cpl_valid_q;
     logic        discard_q;
+    logic        sent_seen_q;
+    logic [32:0] since_sent_q;
+    logic [31:0] timeout_at_send_q;
     logic        timed_out;
 
     always_ff @(posedge clk) begin
@@ -213,22 +216,22 @@ module ukv_lock_chk
       end
     end
 
+    // Keep the previous cycle's count in registers of the slot. The simulator gives $past in this
+    // loop the value of another slot, which fails a timeout when a later CAS was sent elsewhere.
     always_ff @(posedge clk) begin
-      cas_wait_q  <= slot_cas_wait[slot];
-      cpl_valid_q <= slot_cpl_valid[slot];
-      discard_q   <= slot_discard[slot];
+      cas_wait_q        <= slot_cas_wait[slot];
+      cpl_valid_q       <= slot_cpl_valid[slot];
+      discard_q         <= slot_discard[slot];
+      sent_seen_q       <= sent_seen;
+      since_sent_q      <= since_sent;
+      timeout_at_send_q <= timeout_at_send;
     end
 
     assign timed_out = cas_wait_q && !slot_cas_wait[slot] && !cpl_valid_q && !discard_q;
 
     a_timeout_after_send :
-    assert property (@(posedge clk) disable iff (!rst_n) timed_out |-> $past(
-        sent_seen
-    ) && $past(
-        since_sent
-    ) >= {1'b0, $past(
-        timeout_at_send
-    )});
+    assert property (@(posedge clk) disable iff (!rst_n)
+        timed_out |-> sent_seen_q && since_sent_q >= {1'b0, timeout_at_send_q});
 
     a_timeout_in_time :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -68,6 +68,7 @@ class Bench:
         self.notices = []
         self.read_notices = []
         self.answer_cas = True
+        self.lost_lines = set()
         self.cpl_forms = []
         self.stats = {name: 0 for name in COUNTED}
         self.errors = []
@@ -194,7 +195,7 @@ class Bench:
         if old == cas["compare"]:
             self.memory[line] = cas["swap"]
         cas["old"] = old
-        if not self.answer_cas:
+        if not self.answer_cas or line in self.lost_lines:
             return
         cpl = self.cas_completion(cas)
         if self.cpl_forms:
@@ -543,6 +544,50 @@ async def cas_timeout_from_send(dut):
     bench.answer_cas = True
     bench.memory[0x340] = 2
     await acquire(bench, ctx, 0x340, 2)
+
+
+@cocotb.test()
+async def cas_timeout_beside_other_slot(dut):
+    bench = Bench(dut, seed=9)
+    timeout = 3000
+    await bench.start(100000, cpl_timeout=timeout)
+    first, second, third = 5, 6, 7
+    lines = {first: 0x600, second: 0x604, third: 0x608}
+    for ctx, line in lines.items():
+        bench.memory[line] = 2 * ctx
+
+    dut._log.info("taking slots 0 and 1, the CAS of slot 1 gets no completion")
+    bench.lost_lines.add(lines[second])
+    bench.send(first, "LK_ACQUIRE", line=lines[first], version=2 * first, is_put=1)
+    bench.send(second, "LK_ACQUIRE", line=lines[second], version=2 * second, is_put=1)
+    kind, got = await bench.next_event(first)
+    expect((kind, got) == ("LE_GRANTED", 2 * first), f"context {first} acquire answered {kind} {got}")
+    expect((bench.cas_slot(first), bench.cas_slot(second)) == (0, 1),
+           f"slots {bench.cas_slot(first)} and {bench.cas_slot(second)}, expected 0 and 1")
+    lost = [cas for cas in bench.cas_sent if cas["addr"] >> LINE_SHIFT == lines[second]][0]
+
+    dut._log.info("releasing slot 0 and sending a third CAS on it before slot 1 times out")
+    bench.send(first, "LK_RELEASE", lines=2)
+    kind, got = await bench.next_event(first)
+    expect((kind, got) == ("LE_RELEASED", 2 * first + 2), f"context {first} release answered {kind} {got}")
+    await acquire(bench, third, lines[third], 2 * third, is_put=1)
+    expect(bench.cas_slot(third) == 0, f"third CAS on slot {bench.cas_slot(third)}, expected 0")
+
+    dut._log.info("waiting for the timeout of slot 1")
+    kind, got = await bench.next_event(second, limit=timeout + TIMEOUT_ACT_CYCLES + 50)
+    answered_at = events_of(bench, second)[-1][0]
+    dut._log.info("sent at cycle %d, answered %s at cycle %d", lost["sent"], kind, answered_at)
+    expect(kind == "LE_ERROR", f"CAS without a completion answered {kind} {got}")
+    expect(lost["sent"] + timeout <= answered_at <= lost["sent"] + timeout + TIMEOUT_ACT_CYCLES,
+           f"timed out at {answered_at}, expected {timeout} to {timeout + TIMEOUT_ACT_CYCLES} cycles after "
+           f"the send at {lost['sent']}")
+    await bench.wait(20)
+    codes = [error["code"] for error in bench.errors]
+    expect(codes == ["ERR_CAS_TIMEOUT"], f"error reports {bench.errors}")
+    expect(not [write for write in bench.writes if write["ctx"] == second], "a timed-out CAS was released")
+    bench.send(third, "LK_RELEASE", lines=2)
+    kind, got = await bench.next_event(third)
+    expect((kind, got) == ("LE_RELEASED", 2 * third + 2), f"context {third} release answered {kind} {got}")
 
 
 @cocotb.test()
