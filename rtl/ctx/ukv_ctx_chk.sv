@@ -195,6 +195,14 @@ module ukv_ctx_chk
       lock_entered <= '0;
       acquire_due  <= '0;
     end else begin
+      // Raise each context's budget to the setting of every cycle. ukv_val decides with the
+      // setting a few cycles ahead of S2, so a sample taken in S2 alone misses a budget that was
+      // in force for only a cycle or two.
+      for (int index = 0; index < NUM_CTX; index++) begin
+        if (budget_now > budget_seen[index]) begin
+          budget_seen[index] <= budget_now;
+        end
+      end
       if (admit_valid && !admit_drop) begin
         fail_count[admit_ctx]    <= '0;
         budget_seen[admit_ctx]   <= budget_now;
@@ -203,8 +211,7 @@ module ukv_ctx_chk
         restart_count[admit_ctx] <= '0;
       end
       if (s2_failed_attempt) begin
-        fail_count[s2_ctx]  <= (fail_count[s2_ctx] == '1) ? fail_count[s2_ctx] : fail_next;
-        budget_seen[s2_ctx] <= budget_max;
+        fail_count[s2_ctx] <= (fail_count[s2_ctx] == '1) ? fail_count[s2_ctx] : fail_next;
       end
       if (s2_new_entry) begin
         lock_entered[s2_ctx] <= 1'b1;
