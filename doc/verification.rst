@@ -673,15 +673,51 @@ Cover points
      - An event held at S0 by the entry interlock
    * - ``c_expire_run`` (``ukv_ctx`` checker)
      - Backoff expiries on three cycles in a row
+   * - ``c_err_restart``, ``c_err_budget_spent`` (``ukv_ctx`` checker)
+     - An error restart, and an ERROR decided by a failed read with no error
+       restart left
+   * - ``c_lock_retry`` (``ukv_ctx`` checker)
+     - A read under the held lock sent again after a failed read
+   * - ``c_lifetime``, ``c_release_in_time`` (``ukv_ctx`` checker)
+     - A request that reaches its lifetime limit, and a final release
+       requested before the limit that ends after it
+   * - ``c_refused``, ``c_refused_acquire``, ``c_dropped``, ``c_discarded``,
+       ``c_image_skipped`` (``ukv_lock`` slot checker)
+     - A CAS not sent at the lifetime limit (in the CAS request state and at
+       an acquire after a restart), a CAS dropped from the lock's own
+       registers, a CAS discarded in the transmit queue, and a PUT image
+       skipped at the limit
+   * - ``c_image_skipped`` (``ukv_wr`` checker)
+     - A release sent without its image at the lifetime limit
+   * - ``c_failed_bucket``, ``c_failed_object``, ``c_failed_version``,
+       ``c_failed_line0`` (``ukv_rd`` checker)
+     - A failed read of each kind
+   * - ``c_malformed_lower_addr``, ``c_malformed_byte_count``,
+       ``c_malformed_no_data``, ``c_malformed_beyond_count``,
+       ``c_malformed_short`` (``ukv_rd`` checker)
+     - Each kind of malformed completion
+   * - ``c_timeout_late_completion`` (``ukv_rd`` checker)
+     - A completion timeout followed by a late completion of the same slot
+   * - ``c_read_refused``, ``c_follow_refused``, ``c_late_stamp``
+       (``ukv_rd`` checker)
+     - A read refused at the quarantine bound, a refused follow-up, and a
+       malformed slot whose stamp is written by the sweep
+   * - ``c_error_bucket``, ``c_error_object``, ``c_error_version``,
+       ``c_error_line0`` (``ukv_val`` checker)
+     - Recovery from a failed read of each kind (``VD_ERROR``)
+   * - ``c_put_not_live``, ``c_put_busy`` (``ukv_val`` checker)
+     - A PUT that finds its object not live, and a PUT answered BUSY at its
+       retry budget
+   * - ``c_read_behind_write`` (``ukv_rxq`` checker)
+     - A host read at the head of its queue while an earlier host write is
+       not yet applied
 
 Measured coverage
 -----------------
 
-The figures below were measured by ``make coverage`` on the current RTL. Of
-the 124 runs, ``OneTableAbsent`` failed on an expectation of its own that
-the specification does not support (a GET admitted before a PUT of its key
-was held to the old value), and was left out of the data. That expectation
-has since been corrected. Every cover point of the other checkers was hit.
+The figures below were measured by the coverage run of ``make ci`` on the
+current RTL, over 169 passing runs with no failed run left out. Every cover
+point was hit.
 
 .. list-table:: Line and branch coverage per unit
    :header-rows: 1
@@ -693,23 +729,23 @@ has since been corrected. Every cover point of the other checkers was hit.
      - 94 of 99 (94.9%)
      - 81 of 82 (98.8%)
    * - ``ctx``
-     - 197 of 197 (100%)
-     - 242 of 244 (99.2%)
+     - 223 of 223 (100%)
+     - 275 of 278 (98.9%)
    * - ``val``
-     - 78 of 78 (100%)
-     - 70 of 71 (98.6%)
+     - 83 of 83 (100%)
+     - 69 of 70 (98.6%)
    * - ``lock``
-     - 130 of 137 (94.9%)
-     - 130 of 144 (90.3%)
+     - 147 of 151 (97.4%)
+     - 144 of 149 (96.6%)
    * - ``wr``
-     - 36 of 36 (100%)
-     - 40 of 40 (100%)
+     - 45 of 45 (100%)
+     - 48 of 48 (100%)
    * - ``rd``
-     - 207 of 207 (100%)
-     - 214 of 215 (99.5%)
+     - 235 of 237 (99.2%)
+     - 233 of 235 (99.1%)
    * - ``txq``
-     - 115 of 118 (97.5%)
-     - 113 of 116 (97.4%)
+     - 129 of 132 (97.7%)
+     - 125 of 128 (97.7%)
    * - ``rxq``
      - 59 of 61 (96.7%)
      - 60 of 63 (95.2%)
@@ -717,11 +753,8 @@ has since been corrected. Every cover point of the other checkers was hit.
      - 66 of 66 (100%)
      - 71 of 72 (98.6%)
    * - ``csr``
-     - 125 of 126 (99.2%)
-     - 116 of 120 (96.7%)
-   * - Shared files
-     - 31 of 31 (100%)
-     - 26 of 26 (100%)
+     - 130 of 131 (99.2%)
+     - 123 of 126 (97.6%)
 
 .. list-table:: Ordering cells, counts summed over every run (rows later class)
    :header-rows: 1
@@ -736,23 +769,23 @@ has since been corrected. Every cover point of the other checkers was hit.
    * - P
      - P
      - relaxed
-     - 400
-     - 351
-     - 49
-     - 19,570
+     - 612
+     - 520
+     - 92
+     - 28,139
    * - P
      - NP
      - pass
-     - 3,408
-     - 1,770
-     - 597
+     - 4,998
+     - 2,623
+     - 943
      - 0
    * - P
      - CPL
      - pass
-     - 1,480
-     - 799
-     - 180
+     - 2,217
+     - 1,204
+     - 299
      - 0
    * - NP
      - P
@@ -760,34 +793,34 @@ has since been corrected. Every cover point of the other checkers was hit.
      - 0
      - 0
      - 0
-     - 29,946
+     - 39,492
    * - NP
      - NP
      - wait
      - 0
      - 0
      - 0
-     - 75,626
+     - 59,305
    * - NP
      - CPL
      - pass
-     - 775
-     - 285
-     - 121
+     - 1,073
+     - 399
+     - 185
      - 0
    * - CPL
      - P
      - relaxed
-     - 252
-     - 214
-     - 38
-     - 26,018
+     - 355
+     - 303
+     - 52
+     - 34,699
    * - CPL
      - NP
      - pass
-     - 1,384
-     - 717
-     - 265
+     - 1,729
+     - 918
+     - 324
      - 0
    * - CPL
      - CPL
@@ -795,4 +828,4 @@ has since been corrected. Every cover point of the other checkers was hit.
      - 0
      - 0
      - 0
-     - 25,664
+     - 35,223
