@@ -688,6 +688,12 @@ module ukv_ctx_chk
       expire_valid ##1 expire_valid ##1 expire_valid);
   c_err_restart :
   cover property (@(posedge clk) disable iff (!rst_n) s2_err_restart);
+
+  // ERROR decided by a failed read with no error restart left
+  c_err_budget_spent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_update.resp_valid && s3_update.resp.status == ST_ERROR &&
+      s3_update.ctrl.err_seen && !s3_update.lifetime);
   c_lock_retry :
   cover property (@(posedge clk) disable iff (!rst_n)
       s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_RETRY);
