@@ -231,12 +231,16 @@ The rows of the other seven units name the top-level test of
 Results
 -------
 
-The table below gives the outcome of the last run of each row with
-``make mutants``. The rows were run in three passes: all 30 rows of the first
-draw, then the rows that survived or did not build, after new tests were
-added, and then the rows that still survived. Rows M12 and M13 did not build
-in the first pass because the copy of the tree was taken while another file
-was being edited. They built and ran in the second pass.
+The table below gives the outcome of one run of every row with
+``make mutants`` on the current RTL, in a clean copy of the tree run by
+``.ci/run``. Rows M34 to M61 were drawn by ``scripts/mutants.py draw --since
+1e0b673`` from the lines added since the first draw (completion-error
+recovery, malformed completions, send-time timeouts, the error budget, the
+order of host requests, the leave-out builds, the lifetime limit and the
+quarantine bound), three per unit, after their RTL was complete and before
+any of them was run. ``ukv_tx`` had one added line with an operator, so it
+has one row. Each row names the test that drives its logic. Of the 58 rows,
+49 were killed and 9 survived.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -261,22 +265,22 @@ was being edited. They built and ran in the second pass.
      - rx
      - data
      - ``assign evt.inflight_inc = 1'b0;`` to ``assign evt.inflight_inc = 1'b1;`` (``ukv_rx_check.sv``)
-     - killed (``test_busy_after_lease``, second pass)
+     - killed (``test_busy_after_lease``)
    * - M04
      - ctx
      - control
      - ``if (ctrl.phase == PH_LINE0) begin`` to ``if (ctrl.phase != PH_LINE0) begin`` (``ukv_ctx_decide.sv``)
-     - killed (``test_owner_exits``)
+     - killed (``tb_ctx.test_owner_exits failed``)
    * - M05
      - ctx
      - data
      - ``ctrl_next.held = 1'b0;`` to ``ctrl_next.held = 1'b1;`` (``ukv_ctx_decide.sv``)
-     - survived, waived
+     - killed (``tb_ctx.test_reset_mid_traffic failed``)
    * - M06
      - ctx
      - data
      - ``exit_now = 1'b0;`` to ``exit_now = 1'b1;`` (``ukv_ctx_decide.sv``)
-     - killed (``test_admit_full_rate``)
+     - killed (``tb_ctx.test_admit_full_rate failed``)
    * - M08
      - val
      - control
@@ -287,26 +291,21 @@ was being edited. They built and ran in the second pass.
      - data
      - ``seen_q[p5_msg.ctx] <= 1'b1;`` to ``seen_q[p5_msg.ctx] <= 1'b0;`` (``ukv_val.sv``)
      - killed (``test_version_wrap``)
-   * - M10
-     - lock
-     - control
-     - ``evt.stat_inc[STAT_CAS_ISSUED] = rst_n && stat_issued_q;`` to ``evt.stat_inc[STAT_CAS_ISSUED] = rst_n || stat_issued_q;`` (``ukv_lock.sv``)
-     - killed (``test_delete_during_locked_path``, second pass)
    * - M11
      - lock
      - data
      - ``stat_issued_q <= 1'b0;`` to ``stat_issued_q <= 1'b1;`` (``ukv_lock.sv``)
-     - killed (``test_delete_during_locked_path``, second pass)
+     - killed (``test_delete_during_locked_path``)
    * - M12
      - lock
      - data
      - ``backoff1_attempt - 1'b1 : cfg.cfg.backoff_max;`` to ``backoff1_attempt + 1'b1 : cfg.cfg.backoff_max;`` (``ukv_lock.sv``)
-     - killed (``test_cas_backoff_spacing``, third pass)
+     - killed (``test_cas_backoff_spacing``)
    * - M13
      - wr
      - control
      - ``if (load) begin`` to ``if (!(load)) begin`` (``ukv_wr.sv``)
-     - killed (``test_put_then_get``, second pass)
+     - killed (``test_put_then_get``)
    * - M15
      - wr
      - data
@@ -316,32 +315,32 @@ was being edited. They built and ran in the second pass.
      - rd
      - control
      - ``assign state_valid = place_valid && place_ok;`` to ``assign state_valid = place_valid || place_ok;`` (``ukv_rd_place.sv``)
-     - killed (``test_reads``)
+     - killed (``tb_rd.test_reads failed``)
    * - M17
      - rd
      - data
      - ``running <= 1'b0;`` to ``running <= 1'b1;`` (``ukv_rd_buf.sv``)
-     - killed (``test_reset_mid_traffic``)
+     - killed (``tb_rd.test_reset_mid_traffic failed``)
    * - M18
      - rd
      - data
      - ``follow_req.to_buffer <= 1'b1;`` to ``follow_req.to_buffer <= 1'b0;`` (``ukv_rd_issue.sv``)
-     - killed (``test_reads``)
+     - killed (``tb_rd.test_reads failed``)
    * - M19
      - txq
      - control
      - ``if (commit_valid && commit_idx == IDX_W'(entry)) begin`` to ``if (commit_valid && commit_idx != IDX_W'(entry)) begin`` (``ukv_txq_dep.sv``)
-     - killed (ordering assertion of the checker)
+     - killed (assertion of ``ukv_txq_chk.sv``)
    * - M20
      - txq
      - control
      - ``assign ready_vec[entry] = waiting_q[entry] && !leave[entry] && row_clear[entry];`` to ``assign ready_vec[entry] = waiting_q[entry] || !leave[entry] && row_clear[entry];`` (``ukv_txq_sched.sv``)
-     - killed (ordering assertion of the checker)
+     - killed (assertion of ``ukv_txq_chk.sv``)
    * - M21
      - txq
      - data
      - ``assign lane_mask = ~((BE_W'(1) << {read_lane_q, 2'b00}) - BE_W'(1));`` to ``assign lane_mask = ~((BE_W'(1) << {read_lane_q, 2'b00}) + BE_W'(1));`` (``ukv_txq_seq.sv``)
-     - killed (``random_mix``)
+     - killed (``tb_txq.random_mix failed``)
    * - M22
      - rxq
      - control
@@ -351,12 +350,12 @@ was being edited. They built and ran in the second pass.
      - rxq
      - data
      - ``unsupported_q <= 1'b0;`` to ``unsupported_q <= 1'b1;`` (``ukv_rxq.sv``)
-     - killed (``test_mmio_registers``, second pass)
+     - killed (``test_mmio_registers``)
    * - M24
      - rxq
      - data
      - ``assign evt.inflight_dec = 1'b0;`` to ``assign evt.inflight_dec = 1'b1;`` (``ukv_rxq.sv``)
-     - killed (``test_busy_after_lease``, third pass)
+     - killed (``test_busy_after_lease``)
    * - M25
      - tx
      - control
@@ -381,7 +380,7 @@ was being edited. They built and ran in the second pass.
      - csr
      - data
      - ``global_read_only = 1'b1;`` to ``global_read_only = 1'b0;`` (``ukv_csr.sv``)
-     - killed (``test_mmio_registers``, second pass)
+     - killed (``test_mmio_registers``)
    * - M30
      - csr
      - data
@@ -397,11 +396,162 @@ was being edited. They built and ran in the second pass.
      - control
      - ``assign beat_sop = (chunk_left == '0);`` to ``assign beat_sop = (chunk_left != '0);`` (``ukv_wr_image.sv``)
      - killed (``test_put_then_get``)
+   * - M33
+     - lock
+     - control
+     - ``if (state == SLOT_FREE) begin`` to ``if (state != SLOT_FREE) begin`` (``ukv_lock_slot.sv``)
+     - killed (``tb_lock.put_release_image failed``)
+   * - M34
+     - rx
+     - control
+     - ``end else if (is_put && put_too_large) begin`` to ``end else if (is_put || put_too_large) begin`` (``ukv_rx_check.sv``)
+     - killed (``test_put_then_get``)
+   * - M35
+     - rx
+     - control
+     - ``assign put_value_len = put_too_large ? '0 : value_len[VALUE_LEN_W-1:0];`` to ``assign put_value_len = put_too_large ? value_len[VALUE_LEN_W-1:0] : '0;`` (``ukv_rx_check.sv``)
+     - survived
+   * - M36
+     - rx
+     - data
+     - ``OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >> LINE_SHIFT);`` to ``OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES + 1)) >> LINE_SHIFT);`` (``ukv_rx_check.sv``)
+     - killed (``test_put_then_get``)
+   * - M37
+     - ctx
+     - control
+     - ``.we   (s3_valid && s3_update.wake),`` to ``.we   (s3_valid || s3_update.wake),`` (``ukv_ctx.sv``)
+     - survived
+   * - M38
+     - ctx
+     - data
+     - ``exit_now = 1'b1;`` to ``exit_now = 1'b0;`` (``ukv_ctx_decide.sv``)
+     - survived
+   * - M39
+     - ctx
+     - data
+     - ``fresh: 1'b1,`` to ``fresh: 1'b0,`` (``ukv_ctx_decide.sv``)
+     - killed (``tb_ctx.test_admit_full_rate failed``)
+   * - M40
+     - val
+     - control
+     - ``(base[VERSION_W-1:2] == window.upper));`` to ``(base[VERSION_W-1:2] != window.upper));`` (``ukv_val.sv``)
+     - killed (``tb_val.odd_first_version failed``)
+   * - M41
+     - val
+     - control
+     - ``assign p5_vb = p5_is_version ? p5_res.v2 : p5_res.v1;`` to ``assign p5_vb = p5_is_version ? p5_res.v1 : p5_res.v2;`` (``ukv_val.sv``)
+     - killed (``tb_val.odd_first_version failed``)
+   * - M42
+     - val
+     - data
+     - ``assign p3_fits = 1'b1;`` to ``assign p3_fits = 1'b0;`` (``ukv_val.sv``)
+     - survived
+   * - M43
+     - lock
+     - control
+     - ``assign cpl_failed = cpl_error_q || cpl_malformed;`` to ``assign cpl_failed = cpl_error_q && cpl_malformed;`` (``ukv_lock.sv``)
+     - killed (assertion of ``ukv_lock_chk.sv``)
+   * - M44
+     - lock
+     - data
+     - ``with_image  <= 1'b0;`` to ``with_image  <= 1'b1;`` (``ukv_lock_slot.sv``)
+     - survived
+   * - M45
+     - lock
+     - data
+     - ``stat_malformed_q <= 1'b0;`` to ``stat_malformed_q <= 1'b1;`` (``ukv_lock.sv``)
+     - survived
+   * - M46
+     - wr
+     - control
+     - ``if (rd_accept) begin`` to ``if (!(rd_accept)) begin`` (``ukv_wr_image.sv``)
+     - killed (``tb_wr.image_then_release failed``)
+   * - M47
+     - wr
+     - control
+     - ``assign image_take  = image_valid && tx_free;`` to ``assign image_take  = image_valid || tx_free;`` (``ukv_wr.sv``)
+     - killed (assertion of ``ukv_wr_chk.sv``)
+   * - M48
+     - wr
+     - data
+     - ``cur_skip <= 1'b0;`` to ``cur_skip <= 1'b1;`` (``ukv_wr.sv``)
+     - survived
+   * - M49
+     - rd
+     - control
+     - ``end else if (done_take_hit[index]) begin`` to ``end else if (!(done_take_hit[index])) begin`` (``ukv_rd_cmdstate.sv``)
+     - killed (``tb_rd.test_reads failed``)
+   * - M50
+     - rd
+     - data
+     - ``generation[end_slot] <= !generation[end_slot];`` to ``generation[end_slot] <= generation[end_slot];`` (``ukv_rd_tags.sv``)
+     - survived
+   * - M51
+     - rd
+     - data
+     - ``new_next_low <= head_cmd.addr[LINE_SHIFT+LINE_IDX_W+:HIGH_LOW_W] + 1'b1;`` to ``new_next_low <= head_cmd.addr[LINE_SHIFT+LINE_IDX_W+:HIGH_LOW_W] - 1'b1;`` (``ukv_rd_issue.sv``)
+     - killed (``tb_rd.test_reads failed``)
+   * - M52
+     - txq
+     - control
+     - ``assign issue_last = issue && cur_at_last_q;`` to ``assign issue_last = issue || cur_at_last_q;`` (``ukv_txq_seq.sv``)
+     - killed (assertion of ``ukv_txq_chk.sv``)
+   * - M53
+     - txq
+     - control
+     - ``lock_q[entry] <= commit_tag[TAG_W-1-:2] == TAG_LOCK;`` to ``lock_q[entry] <= commit_tag[TAG_W-1-:2] != TAG_LOCK;`` (``ukv_txq_discard.sv``)
+     - killed (``tb_txq.lock_discard failed``)
+   * - M54
+     - txq
+     - data
+     - ``lock_q[entry] <= 1'b0;`` to ``lock_q[entry] <= 1'b1;`` (``ukv_txq_discard.sv``)
+     - survived
+   * - M55
+     - rxq
+     - control
+     - ``assign np_ordered = np_valid && (np_head.stamp == issued_q);`` to ``assign np_ordered = np_valid && (np_head.stamp != issued_q);`` (``ukv_rxq_host.sv``)
+     - killed (``test_host_read_among_writes``)
+   * - M56
+     - rxq
+     - control
+     - ``assign mmio.req_valid = read_candidate || posted_valid;`` to ``assign mmio.req_valid = read_candidate && posted_valid;`` (``ukv_rxq_host.sv``)
+     - killed (``test_host_read_among_writes``)
+   * - M57
+     - rxq
+     - control
+     - ``assign release_npd = pend_pop ? pend_head.data_credits : '0;`` to ``assign release_npd = pend_pop ? '0 : pend_head.data_credits;`` (``ukv_rxq_host.sv``)
+     - killed (``test_host_read_after_write_burst``)
+   * - M58
+     - tx
+     - control
+     - ``assign mac_tx_tlast = mac_tx_tvalid && out_head.last;`` to ``assign mac_tx_tlast = mac_tx_tvalid || out_head.last;`` (``ukv_tx_frame.sv``)
+     - killed (``test_get_basic``)
+   * - M59
+     - csr
+     - control
+     - ``assign msi_pending = msi_owed_q != '0;`` to ``assign msi_pending = msi_owed_q == '0;`` (``ukv_csr_errlog.sv``)
+     - killed (``test_persistent_error_budget``)
+   * - M60
+     - csr
+     - data
+     - ``msi_owed_q <= msi_owed_q - 1'b1;`` to ``msi_owed_q <= msi_owed_q + 1'b1;`` (``ukv_csr_errlog.sv``)
+     - killed (``test_persistent_error_budget``)
+   * - M61
+     - csr
+     - data
+     - ``msi_owed_q <= msi_owed_q + 1'b1;`` to ``msi_owed_q <= msi_owed_q - 1'b1;`` (``ukv_csr_errlog.sv``)
+     - killed (``test_persistent_error_budget``)
    * - M07
      - val
      - control
      - ``p1_valid <= 1'b0`` to ``1'b1`` in ``ukv_val.sv``
      - killed (``test_version_wrap``), then retired when its line was removed
+   * - M10
+     - lock
+     - control
+     - ``evt.stat_inc[STAT_CAS_ISSUED] = rst_n && stat_issued_q;`` to ``||`` in ``ukv_lock.sv``
+     - retired when the lock outputs were driven straight from their
+       registers, before it was run on that RTL
    * - M14
      - wr
      - control
@@ -422,7 +572,13 @@ the design had settled. The test now samples them after the release has
 settled and before the next clock edge. The row is killed by
 ``test_reset_mid_traffic``.
 
-Row M05 is waived. On a lock error the context answers at once and then
+The nine survivors of the second draw (M35, M37, M38, M42, M44, M45, M48,
+M50 and M54) have neither a new test nor a proof yet. They are listed in the
+README's known issues, and ``make mutants`` reports a survivor listed there as
+a known issue without failing. No row of them is waived.
+
+Row M05 carries a waiver, although it is now killed by
+``test_reset_mid_traffic``. On a lock error the context answers at once and then
 waits only for its response to be sent. The done event that follows clears
 the flag, and no other event of that context can arrive before it, so the
 faulted value is never read. No equivalence check was run on this row.

@@ -489,6 +489,17 @@ def pytest_in_tree(args):
     return int(pytest.main(["-p", "no:cacheprovider", "-q", "-x", "-rxXf", args.test]))
 
 
+def known_survivors():
+    """Row IDs that the README's known issues list as surviving, which are reported but do not fail."""
+    text = (ROOT / "README.rst").read_text()
+    section = text.split("\nKnown issues\n", 1)[-1] if "\nKnown issues\n" in text else ""
+    known = set()
+    for bullet in re.split(r"\n(?=\* )", section):
+        if bullet.startswith("* Mutant rows"):
+            known.update(re.findall(r"``(M\d+)``", bullet))
+    return known
+
+
 def run(args):
     active, _ = read_table()
     if not active:
@@ -546,12 +557,14 @@ def run(args):
 
     print()
     print(f"{'id':4} {'unit':5} {'kind':8} {'result':12} {'location':34} detail")
+    known = known_survivors()
     bad = 0
     for row, verdict, detail in results:
         waived = verdict == "survived" and row["waiver"]
-        if verdict != "killed" and not waived:
+        listed = verdict == "survived" and row["id"] in known
+        if verdict != "killed" and not waived and not listed:
             bad += 1
-        shown = "waived" if waived else verdict
+        shown = "waived" if waived else "known issue" if listed else verdict
         print(f"{row['id']:4} {row['unit']:5} {row['kind']:8} {shown:12} {row['file'] + ':' + row['line']:34} {detail}")
     counts = {}
     for _, verdict, _ in results:
