@@ -178,6 +178,32 @@ module ukv_wr
     assign image_rd.req_line  = '0;
   end
 
+  // Take the MSI request into a holding register, so that its ready and the command pick read
+  // registers only
+  logic              msi_held;
+  logic [ADDR_W-1:2] msi_addr_q;
+  logic [      31:0] msi_data_q;
+  logic              msi_take;
+
+  assign msi.ready = rst_n && !msi_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      msi_held <= 1'b0;
+    end else if (msi.valid && msi.ready) begin
+      msi_held <= 1'b1;
+    end else if (msi_take) begin
+      msi_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (msi.valid && msi.ready) begin
+      msi_addr_q <= msi.addr[ADDR_W-1:2];
+      msi_data_q <= msi.data;
+    end
+  end
+
   // Next beat
   logic                  load;
   logic                  next_sop;
@@ -186,14 +212,12 @@ module ukv_wr
   logic     [DATA_W-1:0] next_data;
   logic     [  BE_W-1:0] next_be;
   logic                  next_release;
-  logic                  msi_take;
   logic     [       3:0] msi_lane;
 
-  assign msi_take  = (phase == PH_IDLE) && msi.valid && tx_free;
-  assign cmd_take  = (phase == PH_IDLE) && !msi.valid && cmdq_valid;
-  assign cmdq_pop  = cmd_take;
-  assign msi.ready = rst_n && (phase == PH_IDLE) && tx_free;
-  assign msi_lane  = msi.addr[5:2];
+  assign msi_take = (phase == PH_IDLE) && msi_held && tx_free;
+  assign cmd_take = (phase == PH_IDLE) && !msi_held && cmdq_valid;
+  assign cmdq_pop = cmd_take;
+  assign msi_lane = msi_addr_q[5:2];
 
   always_comb begin
     load                = 1'b0;
@@ -214,9 +238,9 @@ module ukv_wr
       PH_IDLE: begin
         // Interrupt write to the MSI address, data in its own lanes
         load = msi_take;
-        next_hdr.addr = {msi.addr[ADDR_W-1:2], 2'b00};
+        next_hdr.addr = {msi_addr_q, 2'b00};
         next_hdr.req_id = cfg.cfg.completer_id;
-        next_data = DATA_W'(msi.data) << (32 * msi_lane);
+        next_data = DATA_W'(msi_data_q) << (32 * msi_lane);
         next_be = DW_BE << (4 * msi_lane);
       end
 
