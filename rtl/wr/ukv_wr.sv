@@ -32,6 +32,14 @@ module ukv_wr
     PH_RELEASE
   } phase_e;
 
+  // Reset the unit from a registered copy of rst_n, so that the port drives only the gates that
+  // hold the outputs low. The copy also holds msi.ready low in the first cycle after reset.
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   // Command queue, one entry per lock slot
   logic                       cmdq_valid;
   logic [          CMD_W-1:0] cmdq_data;
@@ -43,7 +51,7 @@ module ukv_wr
       .WIDTH(CMD_W)
   ) u_cmdq (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n),
       .push      (wrcmd.cmd_valid),
       .push_data (wrcmd.cmd),
       .pop       (cmdq_pop),
@@ -141,7 +149,8 @@ module ukv_wr
 
     ukv_wr_image u_image (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_n          (unit_rst_n),
+        .port_rst_n     (rst_n),
         .start          (image_start),
         .start_line_addr(cur.line_addr),
         .start_lines    (cur_lines),
@@ -185,10 +194,10 @@ module ukv_wr
   logic [      31:0] msi_data_q;
   logic              msi_take;
 
-  assign msi.ready = rst_n && !msi_held;
+  assign msi.ready = rst_n && unit_rst_n && !msi_held;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       msi_held <= 1'b0;
     end else if (msi.valid && msi.ready) begin
       msi_held <= 1'b1;
@@ -277,7 +286,7 @@ module ukv_wr
 
   // Sequence the command
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       phase <= PH_IDLE;
     end else begin
       case (phase)
@@ -314,7 +323,7 @@ module ukv_wr
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       cur_skip <= 1'b0;
     end else if (cmd_take) begin
       cur_skip <= 1'b0;
@@ -325,7 +334,7 @@ module ukv_wr
 
   // Hold the beat until the transmit queue takes it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       tx_valid_q   <= 1'b0;
       tx_release_q <= 1'b0;
     end else if (load) begin
@@ -362,7 +371,7 @@ module ukv_wr
   logic             done_skipped_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       done_valid_q <= 1'b0;
     end else begin
       done_valid_q <= tx_accept && tx_release_q;

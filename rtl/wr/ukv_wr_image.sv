@@ -7,6 +7,7 @@ module ukv_wr_image
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
 
     // Command taken
     input logic                   start,
@@ -60,7 +61,7 @@ module ukv_wr_image
   logic [LINE_CNT_W-1:0] reserved;
   logic                  rd_accept;
 
-  assign image_rd.req_valid = rst_n && active && (rd_line < cur_lines) &&
+  assign image_rd.req_valid = port_rst_n && active && (rd_line < cur_lines) &&
       (reserved < LINE_CNT_W'(BUF_DEPTH));
   assign image_rd.req_ctx = ctx;
   assign image_rd.req_line = rd_line[LINE_IDX_W-1:0];

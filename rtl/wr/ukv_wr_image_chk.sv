@@ -41,7 +41,7 @@ endmodule
 
 bind ukv_wr_image ukv_wr_image_chk u_wr_image_chk (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (rst_n && port_rst_n),
     .linebuf_push (image_rd.rsp_valid),
     .linebuf_count(linebuf_count),
     .rd_req_valid (image_rd.req_valid),
