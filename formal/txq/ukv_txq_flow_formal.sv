@@ -110,6 +110,7 @@ module ukv_txq_flow_formal
   ) u_ingress (
       .clk            (clk),
       .rst_n          (rst_n),
+      .port_rst_n     (rst_n),
       .in_valid       (in_valid),
       .in_ready       (in_ready),
       .wr_eop         (wr_eop),
@@ -148,6 +149,7 @@ module ukv_txq_flow_formal
   ) u_sched (
       .clk          (clk),
       .rst_n        (rst_n),
+      .inc_rst_n    (rst_n),
       .commit_valid (commit_valid),
       .commit_idx   (commit_idx),
       .commit_ro    (commit_hdr.ro),
@@ -183,6 +185,7 @@ module ukv_txq_flow_formal
   ) u_seq (
       .clk            (clk),
       .rst_n          (rst_n),
+      .port_rst_n     (rst_n),
       .commit_valid   (commit_valid),
       .commit_idx     (commit_idx),
       .commit_hdr     (commit_hdr),

@@ -114,6 +114,19 @@ module ukv_txq
   logic     [  IDX_W-1:0]               release_idx;
   tlp_hdr_t                             out_hdr;
 
+  // Reset the unit from a registered copy of rst_n, so that the port drives only the gates that
+  // hold the readies and pcie_tx_valid low. The ingress and the credit increments are reset
+  // while rst_n and its copy are both low, because a writer may be taken and the link core may
+  // release credits in the first cycle after reset.
+  logic                                 unit_rst_n;
+  logic                                 early_rst_n;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
+  assign early_rst_n = rst_n || unit_rst_n;
+
   // Flatten the writer ports
   assign in_valid = {cpl_req.valid, wr_req.valid, lock_req.valid, rd_req.valid};
   assign in_sop = {cpl_req.sop, wr_req.sop, lock_req.sop, rd_req.sop};
@@ -133,7 +146,8 @@ module ukv_txq
       .IDO_EN(IDO_EN)
   ) u_ingress (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (early_rst_n),
+      .port_rst_n     (rst_n),
       .in_valid       (in_valid),
       .in_ready       (in_ready),
       .wr_eop         (in_eop[2]),
@@ -178,7 +192,7 @@ module ukv_txq
 
   ukv_txq_discard u_discard (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .cancel       (discard.cancel),
       .commit_valid (commit_valid),
       .commit_idx   (commit_idx),
@@ -194,7 +208,8 @@ module ukv_txq
       .IDO_EN(IDO_EN)
   ) u_sched (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
+      .inc_rst_n    (early_rst_n),
       .commit_valid (commit_valid),
       .commit_idx   (commit_idx),
       .commit_ro    (commit_hdr.ro),
@@ -224,7 +239,8 @@ module ukv_txq
 
   ukv_txq_seq u_seq (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
+      .port_rst_n     (rst_n),
       .commit_valid   (commit_valid),
       .commit_idx     (commit_idx),
       .commit_hdr     (commit_hdr),

@@ -9,6 +9,7 @@ module ukv_txq_credit
 ) (
     input logic clk,
     input logic rst_n,
+    input logic inc_rst_n,
 
     // Increments from the link core, per class
     input logic [2:0][CRED_H_W-1:0] inc_h,
@@ -32,7 +33,7 @@ module ukv_txq_credit
 
   // Register the increments
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!inc_rst_n) begin
       inc_h_q <= '0;
       inc_d_q <= '0;
     end else begin

@@ -16,6 +16,7 @@ module ukv_txq_ingress
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
 
     // Writer ports: 0 rd, 1 lock, 2 wr, 3 cpl
     input  logic     [3:0]             in_valid,
@@ -57,33 +58,46 @@ module ukv_txq_ingress
   localparam int unsigned PORT_WR = 2;
   localparam int unsigned PORT_CPL = 3;
 
-  logic       [       2:0]            alloc_valid;
-  logic       [       2:0]            free_any;
-  logic       [       2:0][IDX_W-1:0] free_idx;
+  logic     [       2:0]            alloc_valid;
+  logic     [       2:0]            free_any;
+  logic     [       2:0][IDX_W-1:0] free_idx;
 
-  logic       [       3:0]            request;
-  logic       [       3:0]            grant;
-  logic       [       1:0]            rr_q;
-  logic       [       1:0]            grant_port;
-  logic       [       3:0]            fire;
-  logic                               wr_fire;
-  logic                               commit_fire;
+  logic     [       3:0]            request;
+  logic     [       3:0]            blocked;
+  logic     [       3:0]            grant;
+  logic     [       1:0]            rr_q;
+  logic     [       1:0]            rr_next;
+  logic     [       1:0]            grant_port;
+  logic     [       3:0]            open;
+  logic     [       3:0][      3:0] ahead_q;
+  logic     [       3:0][      3:0] ahead_next;
+  logic     [       3:0]            take;
+  logic     [       3:0]            fire;
+  logic                             wr_fire;
+  logic                             commit_fire;
 
-  logic                               body_q;
-  logic       [SLOT_W-1:0]            body_slot_q;
-  logic       [BEAT_W-1:0]            body_beat_q;
-  tlp_hdr_t                           body_hdr_q;
-  logic       [SLOT_W-1:0]            wr_slot;
-  logic       [BEAT_W-1:0]            wr_beat;
-  tlp_hdr_t                           wr_hdr;
+  logic                             body_q;
+  logic     [SLOT_W-1:0]            body_slot_q;
+  logic     [BEAT_W-1:0]            body_beat_q;
+  tlp_hdr_t                         body_hdr_q;
+  logic     [SLOT_W-1:0]            wr_slot;
+  logic     [BEAT_W-1:0]            wr_beat;
+  tlp_hdr_t                         wr_hdr;
 
-  tlp_hdr_t                           sel_hdr;
-  logic       [DATA_W-1:0]            sel_data;
-  logic       [  BE_W-1:0]            sel_be;
-  logic       [ IDX_W-1:0]            sel_idx;
-  tlp_class_e                         sel_class;
-  logic       [       2:0]            sel_word_idx;
-  logic                               sel_payload;
+  typedef struct packed {
+    logic [IDX_W-1:0]   idx;
+    tlp_hdr_t           hdr;
+    logic [15:0]        ord_id;
+    logic [DNEED_W-1:0] dneed;
+    logic [BEAT_W-1:0]  beats;
+    logic [LANE_W-1:0]  lane;
+    logic [63:0]        word;
+    logic [7:0]         word_be;
+    logic [2:0]         word_idx;
+  } commit_t;
+
+  commit_t [3:0] offer;
+  commit_t       sel;
 
   ukv_txq_pool #(
       .NUM_P  (NUM_P),
@@ -103,20 +117,58 @@ module ukv_txq_ingress
   );
 
   // Ask for a commit slot on the last beat of a TLP
-  assign request[PORT_RD]   = in_valid[PORT_RD] && free_any[CLASS_NP];
-  assign request[PORT_LOCK] = in_valid[PORT_LOCK] && free_any[CLASS_NP];
-  assign request[PORT_WR]   = in_valid[PORT_WR] && wr_eop && (body_q || free_any[CLASS_P]);
-  assign request[PORT_CPL]  = in_valid[PORT_CPL] && free_any[CLASS_CPL];
+  assign open[PORT_RD]      = free_any[CLASS_NP];
+  assign open[PORT_LOCK]    = free_any[CLASS_NP];
+  assign open[PORT_WR]      = body_q || free_any[CLASS_P];
+  assign open[PORT_CPL]     = free_any[CLASS_CPL];
 
-  // Grant one commit per cycle, round robin
+  assign request[PORT_RD]   = in_valid[PORT_RD] && open[PORT_RD];
+  assign request[PORT_LOCK] = in_valid[PORT_LOCK] && open[PORT_LOCK];
+  assign request[PORT_WR]   = in_valid[PORT_WR] && wr_eop && open[PORT_WR];
+  assign request[PORT_CPL]  = in_valid[PORT_CPL] && open[PORT_CPL];
+
+  // Grant one commit per cycle, round robin. The round-robin order is kept decoded in ahead_q,
+  // so that a ready waits only on a gate or two behind the valids of the other writers.
   always_comb begin
-    grant = '0;
+    for (int port = 0; port < 4; port++) begin
+      blocked[port] = 1'b0;
+      for (int other = 0; other < 4; other++) begin
+        if (other != port && ahead_q[port][other] && request[other]) begin
+          blocked[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign grant = request & ~blocked;
+
+  always_comb begin
     grant_port = rr_q;
-    for (int offset = 3; offset >= 0; offset--) begin
-      if (request[2'(rr_q+2'(offset))]) begin
-        grant = '0;
-        grant[2'(rr_q+2'(offset))] = 1'b1;
-        grant_port = 2'(rr_q + 2'(offset));
+    for (int port = 0; port < 4; port++) begin
+      if (grant[port]) begin
+        grant_port = 2'(port);
+      end
+    end
+  end
+
+  // Drive the readies
+  assign take[PORT_RD] = open[PORT_RD] && !blocked[PORT_RD];
+  assign take[PORT_LOCK] = open[PORT_LOCK] && !blocked[PORT_LOCK];
+  assign take[PORT_CPL] = open[PORT_CPL] && !blocked[PORT_CPL];
+  assign take[PORT_WR] = open[PORT_WR] && (!wr_eop || !blocked[PORT_WR]);
+  assign in_ready = port_rst_n ? take : '0;
+
+  assign fire = in_valid & take;
+  assign wr_fire = fire[PORT_WR];
+  assign commit_fire = fire[PORT_RD] || fire[PORT_LOCK] || fire[PORT_CPL] || (wr_fire && wr_eop);
+
+  // Keep the order of the next cycle decoded
+  assign rr_next = |grant ? 2'(grant_port + 2'd1) : rr_q;
+
+  always_comb begin
+    for (int port = 0; port < 4; port++) begin
+      for (int other = 0; other < 4; other++) begin
+        ahead_next[port][other] = 2'(other - rr_next) < 2'(port - rr_next);
       end
     end
   end
@@ -124,30 +176,21 @@ module ukv_txq_ingress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rr_q <= '0;
-    end else if (|(grant & in_valid)) begin
-      rr_q <= 2'(grant_port + 2'd1);
+      for (int port = 0; port < 4; port++) begin
+        for (int other = 0; other < 4; other++) begin
+          ahead_q[port][other] <= other < port;
+        end
+      end
+    end else begin
+      rr_q    <= rr_next;
+      ahead_q <= ahead_next;
     end
   end
-
-  // Drive the readies
-  always_comb begin
-    in_ready = '0;
-    if (rst_n) begin
-      in_ready[PORT_RD]   = grant[PORT_RD];
-      in_ready[PORT_LOCK] = grant[PORT_LOCK];
-      in_ready[PORT_CPL]  = grant[PORT_CPL];
-      in_ready[PORT_WR]   = wr_eop ? grant[PORT_WR] : (body_q || free_any[CLASS_P]);
-    end
-  end
-
-  assign fire = in_valid & in_ready;
-  assign wr_fire = fire[PORT_WR];
-  assign commit_fire = fire[PORT_RD] || fire[PORT_LOCK] || fire[PORT_CPL] || (wr_fire && wr_eop);
 
   // Track the posted TLP being written
   assign wr_slot = body_q ? body_slot_q : free_idx[CLASS_P][SLOT_W-1:0];
   assign wr_beat = body_q ? body_beat_q : '0;
-  assign wr_hdr = body_q ? body_hdr_q : in_hdr[PORT_WR];
+  assign wr_hdr  = body_q ? body_hdr_q : in_hdr[PORT_WR];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -178,28 +221,37 @@ module ukv_txq_ingress
   assign alloc_valid[CLASS_NP] = fire[PORT_RD] || fire[PORT_LOCK];
   assign alloc_valid[CLASS_CPL] = fire[PORT_CPL];
 
-  // Select the committing TLP
-  always_comb begin
-    sel_hdr = wr_hdr;
-    sel_data = in_data[PORT_WR];
-    sel_be = in_be[PORT_WR];
-    sel_idx = IDX_W'(wr_slot);
-    sel_class = CLASS_P;
-    for (int port = 0; port < 4; port++) begin
-      if (grant[port] && port != PORT_WR) begin
-        sel_hdr = in_hdr[port];
-        sel_data = in_data[port];
-        sel_be = in_be[port];
-        sel_class = (port == PORT_CPL) ? CLASS_CPL : CLASS_NP;
-        sel_idx = free_idx[sel_class];
-      end
+  // Prepare the commit of every writer before the grant, so that the grant only selects
+  for (genvar port = 0; port < 4; port++) begin : g_offer
+    tlp_hdr_t   hdr;
+    tlp_class_e cls;
+    logic       payload;
+
+    assign hdr = (port == PORT_WR) ? wr_hdr : in_hdr[port];
+    assign cls = (port == PORT_WR) ? CLASS_P : (port == PORT_CPL) ? CLASS_CPL : CLASS_NP;
+    assign payload = (hdr.ttype == TLP_MWR) || (hdr.ttype == TLP_CAS) || (hdr.ttype == TLP_CPLD);
+
+    always_comb begin
+      offer[port].idx = (port == PORT_WR) ? IDX_W'(wr_slot) : free_idx[cls];
+      offer[port].hdr = hdr;
+      offer[port].hdr.ido = hdr.ido && IDO_EN;
+      offer[port].ord_id = (cls == CLASS_CPL) ? hdr.cpl_id : hdr.req_id;
+      offer[port].dneed = payload ? DNEED_W'((11'(hdr.len_dw) + 11'd3) >> 2) : '0;
+      offer[port].beats = (port == PORT_WR) ? BEAT_W'(wr_beat + 1'b1) : BEAT_W'(1);
+      offer[port].lane = hdr.addr[5:2];
+      offer[port].word_idx = (cls == CLASS_CPL) ? hdr.lower_addr[5:3] : hdr.addr[5:3];
+      offer[port].word = in_data[port][{offer[port].word_idx, 6'd0}+:64];
+      offer[port].word_be = in_be[port][{offer[port].word_idx, 3'd0}+:8];
     end
   end
 
-  // Derive the data credit need and the short payload word
-  assign sel_payload = (sel_hdr.ttype == TLP_MWR) || (sel_hdr.ttype == TLP_CAS) ||
-      (sel_hdr.ttype == TLP_CPLD);
-  assign sel_word_idx = (sel_class == CLASS_CPL) ? sel_hdr.lower_addr[5:3] : sel_hdr.addr[5:3];
+  // Select the committing TLP, the grant is one-hot
+  always_comb begin
+    sel = '0;
+    for (int port = 0; port < 4; port++) begin
+      sel = sel | (grant[port] ? offer[port] : '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -209,19 +261,18 @@ module ukv_txq_ingress
     end
   end
 
+  // Load the commit fields in every cycle, they are read only with commit_valid. An enable
+  // would put commit_fire and its fan-out behind the grant.
   always_ff @(posedge clk) begin
-    if (commit_fire) begin
-      commit_idx <= sel_idx;
-      commit_hdr <= sel_hdr;
-      commit_hdr.ido <= sel_hdr.ido && IDO_EN;
-      commit_ord_id <= (sel_class == CLASS_CPL) ? sel_hdr.cpl_id : sel_hdr.req_id;
-      commit_dneed <= sel_payload ? DNEED_W'((11'(sel_hdr.len_dw) + 11'd3) >> 2) : '0;
-      commit_beats <= (sel_class == CLASS_P) ? BEAT_W'(wr_beat + 1'b1) : BEAT_W'(1);
-      commit_lane <= sel_hdr.addr[5:2];
-      commit_word <= sel_data[{sel_word_idx, 6'd0}+:64];
-      commit_word_be <= sel_be[{sel_word_idx, 3'd0}+:8];
-      commit_word_idx <= sel_word_idx;
-    end
+    commit_idx      <= sel.idx;
+    commit_hdr      <= sel.hdr;
+    commit_ord_id   <= sel.ord_id;
+    commit_dneed    <= sel.dneed;
+    commit_beats    <= sel.beats;
+    commit_lane     <= sel.lane;
+    commit_word     <= sel.word;
+    commit_word_be  <= sel.word_be;
+    commit_word_idx <= sel.word_idx;
   end
 
 endmodule

@@ -15,6 +15,7 @@ module ukv_txq_sched
 ) (
     input logic clk,
     input logic rst_n,
+    input logic inc_rst_n,
 
     // Committed entry
     input logic               commit_valid,
@@ -156,6 +157,7 @@ module ukv_txq_sched
   ) u_credit (
       .clk       (clk),
       .rst_n     (rst_n),
+      .inc_rst_n (inc_rst_n),
       .inc_h     (inc_h),
       .inc_d     (inc_d),
       .take_valid(picked_take_q),

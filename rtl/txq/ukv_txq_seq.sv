@@ -16,6 +16,7 @@ module ukv_txq_seq
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
 
     // Committed entry
     input logic                  commit_valid,
@@ -240,7 +241,7 @@ module ukv_txq_seq
     end
   end
 
-  assign out_valid = rst_n && count_q != '0;
+  assign out_valid = port_rst_n && count_q != '0;
   assign out_sop = fifo_q[rd_ptr_q].sop;
   assign out_eop = fifo_q[rd_ptr_q].eop;
   assign out_hdr = fifo_q[rd_ptr_q].hdr;

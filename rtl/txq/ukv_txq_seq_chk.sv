@@ -27,7 +27,7 @@ endmodule
 
 bind ukv_txq_seq ukv_txq_seq_chk u_txq_seq_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n && port_rst_n),
     .cur_valid  (cur_q),
     .cur_beat   (cur_beat_q),
     .cur_last   (cur_last_q),
