@@ -28,6 +28,7 @@ module ukv_rx
   logic                        in_frame;
   logic [          BEAT_W-1:0] beat;
   logic [           CTX_W-1:0] frame_ctx;
+  logic                        open;
   logic                        accept;
   logic                        start;
   logic                        stage_room;
@@ -63,9 +64,13 @@ module ukv_rx
   // Claim the offered context on the first beat of every frame; after reset the
   // first beat is taken as a frame start because the MAC restarts at a boundary
   assign start = !in_frame;
-  assign mac_rx_tready = rst_n && running && stage_room &&
+  assign open = running && stage_room &&
       (in_frame || (admit.free_valid && admit_room && cfg.cfg.engine_enable));
-  assign accept = mac_rx_tvalid && mac_rx_tready;
+  assign mac_rx_tready = rst_n && open;
+
+  // Leave rst_n out of the accept and the claim to keep them off the reset tree. A beat taken in
+  // reset is dropped, because the unit and the context table are reset in the same cycle.
+  assign accept = mac_rx_tvalid && open;
   assign admit.claim = accept && start;
 
   always_ff @(posedge clk) begin
@@ -154,6 +159,7 @@ module ukv_rx
         .clk     (clk),
         .rst_n   (rst_n),
         .in_valid(in_valid),
+        .accept  (accept),
         .in_first(in_first),
         .in_last (in_last),
         .in_beat (in_beat),

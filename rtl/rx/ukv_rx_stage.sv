@@ -9,6 +9,7 @@ module ukv_rx_stage
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         in_valid,
+    input  logic                         accept,
     input  logic                         in_first,
     input  logic                         in_last,
     input  logic            [BEAT_W-1:0] in_beat,
@@ -21,6 +22,8 @@ module ukv_rx_stage
 );
 
   localparam int unsigned DEPTH = 8;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned DEST_W = CTX_W + LINE_IDX_W;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 2);
   localparam int unsigned OCC_W = COUNT_W + 2;
   localparam int unsigned REM_W = 17;
@@ -59,10 +62,15 @@ module ukv_rx_stage
 
   logic                         push;
   line_t                        push_line;
-  logic                         head_valid;
-  line_t                        head;
+  logic                         pop;
+  logic  [      PTR_W-1:0]      wr_ptr;
+  logic  [      PTR_W-1:0]      rd_ptr;
+  logic  [     DATA_W-1:0]      fifo_data      [DEPTH];
+  logic  [     DEST_W-1:0]      fifo_dest      [DEPTH];
   logic  [    COUNT_W-1:0]      fifo_count;
-  logic  [      OCC_W-1:0]      occupancy;
+  logic  [    COUNT_W-1:0]      count_next;
+  logic                         extra_next;
+  logic  [      OCC_W-1:0]      occupancy_next;
 
   // Thermometer mask of the bytes below a count
   function automatic logic [DATA_W-1:0] below(input logic [REM_W-1:0] count);
@@ -146,29 +154,47 @@ module ukv_rx_stage
   // Send the beat line first, the extra line in the next free cycle
   assign push = line_valid || extra_valid;
   assign push_line = line_valid ? line_q : extra_q;
+  assign pop = stage.valid && stage.ready;
 
-  ukv_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(line_t))
-  ) u_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (push),
-      .push_data (push_line),
-      .pop       (stage.valid && stage.ready),
-      .head_valid(head_valid),
-      .head_data (head),
-      .count     (fifo_count)
-  );
+  // Read the head straight from the queue registers, so that the port ready moves only the
+  // read pointer and the count
+  always_ff @(posedge clk) begin
+    if (push) begin
+      fifo_data[wr_ptr] <= push_line.data;
+      fifo_dest[wr_ptr] <= {push_line.ctx, push_line.line};
+    end
+  end
 
-  assign stage.valid = head_valid;
-  assign stage.ctx = head.ctx;
-  assign stage.line = head.line;
-  assign stage.data = head.data;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr     <= '0;
+      rd_ptr     <= '0;
+      fifo_count <= '0;
+    end else begin
+      wr_ptr     <= wr_ptr + PTR_W'(push);
+      rd_ptr     <= rd_ptr + PTR_W'(pop);
+      fifo_count <= count_next;
+    end
+  end
 
-  // Leave room for the two lines a beat can add
-  assign occupancy = OCC_W'(fifo_count) + OCC_W'(line_valid) + OCC_W'(extra_valid) +
-      (in_valid ? OCC_W'(2) : '0);
-  assign room = (occupancy + OCC_W'(2)) <= OCC_W'(DEPTH);
+  assign count_next = fifo_count + COUNT_W'(push) - COUNT_W'(pop);
+
+  assign stage.valid = fifo_count != '0;
+  assign {stage.ctx, stage.line} = fifo_dest[rd_ptr];
+  assign stage.data = fifo_data[rd_ptr];
+
+  // Leave room for the two lines a beat can add, counted a cycle ahead so that the MAC ready
+  // starts at a register
+  assign extra_next = make_extra || (extra_valid && !(push && !line_valid));
+  assign occupancy_next = OCC_W'(count_next) + OCC_W'(make_line) + OCC_W'(extra_next) +
+      (accept ? OCC_W'(2) : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room <= 1'b1;
+    end else begin
+      room <= (occupancy_next + OCC_W'(2)) <= OCC_W'(DEPTH);
+    end
+  end
 
 endmodule

@@ -13,7 +13,7 @@ module ukv_rx_stage_chk (
   a_extra_free :
   assert property (@(posedge clk) disable iff (!rst_n) make_extra |-> !extra_valid || !line_valid);
   a_stage_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_count <= 5'd9);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_count <= 5'd8);
 
 endmodule
 
