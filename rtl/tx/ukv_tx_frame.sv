@@ -107,6 +107,7 @@ module ukv_tx_frame
   logic   [           15:0]       cur_ip_csum;
   logic   [     BEAT_W-1:0]       beat;
   logic                           emit;
+  logic                           out_room;
   logic                           emit_last;
   logic   [  HDR_BYTES-1:0][ 7:0] header;
   logic   [     RING_W-1:0]       ring_rptr;
@@ -241,8 +242,18 @@ module ukv_tx_frame
     end
   end
 
-  // Send one beat per cycle while the output queue has room
-  assign emit = cur_valid && (32'(out_count) + 32'(s1_valid) < OUT_DEPTH - 1);
+  // Send one beat per cycle while the output queue has room. The room is worked out a cycle
+  // ahead from the queue count of the next cycle, which keeps the count off the stall path.
+  assign emit = cur_valid && out_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_room <= 1'b1;
+    end else begin
+      out_room <= 32'(out_count) + 32'(s1_valid) - 32'(out_pop) + 32'(emit) < OUT_DEPTH - 1;
+    end
+  end
+
   assign emit_last = (beat + 1'b1 == cur.beats);
   assign take = f4_valid && (!cur_valid || (emit && emit_last));
 
@@ -408,8 +419,10 @@ module ukv_tx_frame
   assign mac_tx_tdata = out_head.data;
   assign mac_tx_tkeep = out_head.keep;
   // Qualify tlast, because the queue RAM holds no reset value
-  assign mac_tx_tlast = mac_tx_tvalid && out_head.last;
-  assign out_pop = mac_tx_tvalid && mac_tx_tready;
+  assign mac_tx_tlast = rst_n && out_valid && out_head.last;
+
+  // Pop without rst_n, which keeps the reset tree off the queue. The queue is reset in that cycle.
+  assign out_pop = out_valid && mac_tx_tready;
 
   // Release the context after its last beat
   always_ff @(posedge clk) begin
