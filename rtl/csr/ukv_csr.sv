@@ -112,6 +112,14 @@ module ukv_csr
     rx_evt.inflight_dec_table
   };
 
+  // Reset the unit from a registered copy of rst_n, so that the port drives few gates. The
+  // request ready and the copy rise together, one cycle after rst_n.
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   // Accept a request every cycle out of reset
   logic ready_q;
 
@@ -133,7 +141,7 @@ module ukv_csr
   logic [             3:0] req_be_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       req_valid_q <= 1'b0;
     end else begin
       req_valid_q <= mmio.req_valid && ready_q;
@@ -295,7 +303,7 @@ module ukv_csr
   // Write the global registers
   // Retry budget and quarantine bound 0 are stored as 1 so that cfg is a plain register.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       engine_enable_q  <= 1'b0;
       mac_q            <= '0;
       ip_q             <= '0;
@@ -370,7 +378,7 @@ module ukv_csr
           .SOURCES(SOURCES)
       ) u_table (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (unit_rst_n),
           .write_en    (write_en && table_hit && (table_index == TABLE_W'(t))),
           .reg_offset  (table_reg),
           .write_data  (merged),
@@ -392,7 +400,7 @@ module ukv_csr
       .SOURCES(SOURCES)
   ) u_stats (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (unit_rst_n),
       .stat_inc(stat_inc),
       .rd_en   (req_valid_q && !req_write_q && stat_hit),
       .rd_index(stat_index),
@@ -417,7 +425,7 @@ module ukv_csr
       .SOURCES(ERR_SOURCES)
   ) u_errlog (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .report_valid  (err_valid),
       .report        (err_report),
       .clear_valid   (clear_valid),
@@ -435,7 +443,7 @@ module ukv_csr
       .msi_req_data  (msi_req_data)
   );
 
-  assign msi.valid = msi_valid;
+  assign msi.valid = unit_rst_n && msi_valid;
   assign msi.addr  = msi_req_addr;
   assign msi.data  = msi_req_data;
 
@@ -445,7 +453,7 @@ module ukv_csr
   logic [31:0] word_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       word_valid_q <= 1'b0;
     end else begin
       word_valid_q <= req_valid_q && !req_write_q;
@@ -462,7 +470,7 @@ module ukv_csr
   logic [31:0] rsp_rdata_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       rsp_valid_q <= 1'b0;
     end else begin
       rsp_valid_q <= word_valid_q;
@@ -473,7 +481,7 @@ module ukv_csr
     rsp_rdata_q <= word_stat_q ? stat_word : word_q;
   end
 
-  assign mmio.rsp_valid = rsp_valid_q;
+  assign mmio.rsp_valid = unit_rst_n && rsp_valid_q;
   assign mmio.rsp_rdata = rsp_rdata_q;
 
   // Drive the configuration straight from the registers
