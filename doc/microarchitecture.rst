@@ -438,8 +438,15 @@ until the write counter has passed the count taken at its last beat, so
 without PUT leaves out ``ukv_rx_stage``, the image sizing at D4 and this wait.
 
 The staging FIFO keeps room for the two lines a beat can add and throttles
-``mac_rx_tready``. The admission FIFO cannot overflow because a context is
-claimed only with a credit, and the credit returns when its entry pops.
+``mac_rx_tready``. Its room flag is a register, computed from the occupancy
+of the next cycle with the beat accepted in this one, so the ready starts at
+registers. The FIFO holds 8 lines in plain registers and the head is read
+through the read pointer, so the staging ready of ``ukv_rd`` moves only the
+pointer and the count. The admission FIFO cannot overflow because a context
+is claimed only with a credit, and the credit returns when its entry pops.
+The accept of a beat and ``admit.claim`` are not gated by ``rst_n``, which
+keeps them off the reset tree. A beat taken during reset is dropped because
+``ukv_rx`` and ``ukv_ctx`` are reset in the same cycle.
 
 ``ukv_rx`` counts ``RX_FRAMES``, the first failing ``DROP_*`` reason,
 ``GET_REQUESTS`` and ``PUT_REQUESTS`` at D8. A PUT that later answers at once
@@ -1352,8 +1359,11 @@ ukv_wr
 command queue has 16 places, one per lock slot, because a slot has at most
 one write outstanding.
 
-In the idle phase a pending MSI goes first. It is one DW at the MSI address
-with the data in its own lane, RO clear and requester ID ``pcie_completer_id``.
+An MSI request is taken into a holding register while the register is
+empty, so ``msi.ready`` and the choice between an MSI and a command depend on
+registers only. In the idle phase a held MSI goes first. It is one DW at the
+MSI address with the data in its own lane, RO clear and requester ID
+``pcie_completer_id``.
 A command with an image reads the context's region lines through
 ``image_rd_bus`` into an 8-line buffer and sends them as MWr TLPs with RO set,
 split at 256-byte boundaries. The first TLP starts at object offset 4 with one
@@ -1380,6 +1390,11 @@ build without PUT leaves out. Such a build sends only releases and MSI
 writes. With one table the requester ID and IDO come from descriptor 0, and
 without IDO the IDO bit of every write is clear.
 
+The registers of ``ukv_wr`` are reset from a registered copy of ``rst_n``, so
+the port drives only the gates that hold ``txreq``, the image reads, the done
+report and ``msi.ready`` low. The registers leave reset one cycle after the
+port, and ``msi.ready`` stays low for that cycle.
+
 ukv_txq
 -------
 
@@ -1398,7 +1413,8 @@ as entries 0 to 15 posted, 16 to 27 non-posted and 28 to 31 completion.
        go into the payload buffer as they arrive, and the entry commits on
        the last beat. Computes the ordering ID (requester ID, or completer
        ID for a completion), the data credits and the 8-byte payload word of
-       a single-beat TLP. Clears IDO in a build without IDO
+       a single-beat TLP for every writer, and the grant selects one. Clears
+       IDO in a build without IDO
    * - ``ukv_txq_pool``
      - Busy bits and the lowest free entry per class
    * - ``ukv_txq_dep``
@@ -1451,6 +1467,22 @@ sequencer accepts a new pick only when it is idle or issues the last beat of
 the current TLP. Its last-beat flag is registered a cycle ahead of the beat
 it marks, and the scheduler applies the sequencer's ready after the age
 matrix, so the ready costs only a gate at the end of the pick path.
+
+A writer's ready does not wait on the grant logic. The round-robin order is
+kept decoded in a register, and a ready is the free-entry flag of the
+writer's partition, cleared by the request of any writer that comes before
+it (for ``wr``, only its last beat requests). The ready is not gated by the
+writer's own valid. The commit fields of every writer are prepared before the
+grant, which only selects one of them, and the commit registers load in every
+cycle because they are read only with ``commit_valid``.
+
+The unit is reset from a registered copy of ``rst_n``, so the port drives
+only the gates that hold the readies and ``pcie_tx_valid`` low. The ingress,
+its pool and the registered credit increments are reset while ``rst_n`` and
+the copy are both low, so that a writer can be taken and the increments
+released by the link core are counted from the first cycle after reset. The
+rest of the unit leaves reset one cycle later, which assumes that ``rst_n``
+is held low for at least two cycles.
 
 ukv_rxq
 -------
@@ -1544,7 +1576,8 @@ masked to the value bytes and summed in a tree, and the value's sum waits in a
      - Folded and complemented checksums. A UDP checksum of zero is sent as
        0xFFFF
    * - emit
-     - One beat per cycle while the 8-beat output FIFO has room. Beat b reads
+     - One beat per cycle while the 8-beat output FIFO has room. The room
+       flag is registered from the FIFO count of the next cycle. Beat b reads
        value line b from the ring
    * - S1
      - Places the 58 header bytes in beat 0 and shifts the value by 18 bytes
@@ -1568,6 +1601,12 @@ without a log entry. ``RETRY_BUDGET`` 0 is stored as 1, and a ``GEOMETRY``
 write above 24 is stored as 24, so that ``cfg_t`` is plain registers.
 ``ERROR_BUDGET`` is stored as written, 0 included. In the one-table build the
 descriptors of tables 1 to 7 are not built.
+
+The registers of ``ukv_csr`` are reset from a registered copy of ``rst_n``,
+which takes the statistics and the error log off the reset tree. The request
+ready is the same copy, so a request is taken from the second cycle after
+reset, when the registers have left reset. The response valid and the MSI
+request are held low by the copy.
 
 Each counter is split into a 16-bit low part that adds the registered pulses
 of all units and a 32-bit high part that adds the low part's carry one cycle
@@ -1767,7 +1806,9 @@ only behind a flag or pending bit that reset clears.
 ``ukv_csr`` request ready are low during reset and in the first cycle after it
 (each unit keeps a running or ready register for this). Every valid toward
 the MAC and the link is gated by ``rst_n``, and the output FIFOs are empty
-after reset. ``ukv_rxq`` announces its receive credits in the third cycle
+after reset. ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and ``ukv_csr`` reset their
+registers from a registered copy of ``rst_n`` to keep the reset tree small.
+These units need ``rst_n`` held low for at least two cycles. ``ukv_rxq`` announces its receive credits in the third cycle
 after reset ends. The ``ukv_txq`` credit counters start at zero and count the
 increments the link core releases from the first cycle after reset.
 Statistics, the error log and the lock records start cleared, and the read tag
