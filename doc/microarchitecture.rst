@@ -443,10 +443,17 @@ of the next cycle with the beat accepted in this one, so the ready starts at
 registers. The FIFO holds 8 lines in plain registers and the head is read
 through the read pointer, so the staging ready of ``ukv_rd`` moves only the
 pointer and the count. The admission FIFO cannot overflow because a context
-is claimed only with a credit, and the credit returns when its entry pops.
-The accept of a beat and ``admit.claim`` are not gated by ``rst_n``, which
-keeps them off the reset tree. A beat taken during reset is dropped because
-``ukv_rx`` and ``ukv_ctx`` are reset in the same cycle.
+is claimed only with a credit, and the credit returns when its entry pops. The
+credit is taken a cycle after the claim, and the room counts it in that
+cycle. The write counts that the queued requests wait for are kept in a small
+register queue beside the admission FIFO, so that its pop does not wait on
+the wide queue head.
+The registers of ``ukv_rx`` are reset from a registered copy of ``rst_n``.
+The copy rises in the first cycle after reset and also enables
+``mac_rx_tready``, so the ready rises in the second cycle after reset as
+before. The accept of a beat and ``admit.claim`` are not gated by ``rst_n``,
+which keeps them off the reset tree. A beat taken in the first cycle of reset
+is dropped, because ``ukv_ctx`` and then ``ukv_rx`` are reset.
 
 ``ukv_rx`` counts ``RX_FRAMES``, the first failing ``DROP_*`` reason,
 ``GET_REQUESTS`` and ``PUT_REQUESTS`` at D8. A PUT that later answers at once
@@ -1806,10 +1813,11 @@ only behind a flag or pending bit that reset clears.
 ``ukv_csr`` request ready are low during reset and in the first cycle after it
 (each unit keeps a running or ready register for this). Every valid toward
 the MAC and the link is gated by ``rst_n``, and the output FIFOs are empty
-after reset. ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and ``ukv_csr`` reset their
-registers from a registered copy of ``rst_n`` to keep the reset tree small.
-These units need ``rst_n`` held low for at least two cycles. ``ukv_rxq`` announces its receive credits in the third cycle
-after reset ends. The ``ukv_txq`` credit counters start at zero and count the
+after reset. ``ukv_rx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and ``ukv_csr``
+reset their registers from a registered copy of ``rst_n`` to keep the reset
+tree small. These units need ``rst_n`` held low for at least two cycles.
+``ukv_rxq`` announces its receive credits in the third cycle after reset
+ends. The ``ukv_txq`` credit counters start at zero and count the
 increments the link core releases from the first cycle after reset.
 Statistics, the error log and the lock records start cleared, and the read tag
 generations start at 01.

@@ -24,11 +24,13 @@ module ukv_rx
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned KEY_HIGH_BYTES = FRAME_VALUE_OFFSET - BE_W;
 
-  logic                        running;
   logic                        in_frame;
   logic [          BEAT_W-1:0] beat;
   logic [           CTX_W-1:0] frame_ctx;
   logic                        open;
+  logic                        claim_open;
+  logic                        claim_q;
+  logic                        enable_q;
   logic                        accept;
   logic                        start;
   logic                        stage_room;
@@ -61,25 +63,44 @@ module ukv_rx
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        udp_ok;
 
+  // Reset the unit from a registered copy of rst_n, so that the port drives only the gates that
+  // hold mac_rx_tready and the outputs to other units low. The copy also stands for a running
+  // flag, because it rises in the first cycle after reset, when the registers are still in reset.
+  logic                        unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
+  // Register the engine enable, a write to CTRL takes effect a cycle later
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= cfg.cfg.engine_enable;
+    end
+  end
+
   // Claim the offered context on the first beat of every frame; after reset the
   // first beat is taken as a frame start because the MAC restarts at a boundary
   assign start = !in_frame;
-  assign open = running && stage_room &&
-      (in_frame || (admit.free_valid && admit_room && cfg.cfg.engine_enable));
+  assign open = unit_rst_n && stage_room &&
+      (in_frame || (admit.free_valid && admit_room && enable_q));
   assign mac_rx_tready = rst_n && open;
 
   // Leave rst_n out of the accept and the claim to keep them off the reset tree. A beat taken in
-  // reset is dropped, because the unit and the context table are reset in the same cycle.
+  // the first cycle of reset is dropped, because the context table and this unit are then reset.
+  // The claim is built apart and drives only claim_q, so that the two valids meet it at its
+  // last gate. The admission credits follow the claim a cycle later.
   assign accept = mac_rx_tvalid && open;
-  assign admit.claim = accept && start;
+  assign claim_open = start && unit_rst_n && stage_room && admit_room && enable_q;
+  assign admit.claim = mac_rx_tvalid && admit.free_valid && claim_open;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running  <= 1'b0;
+    if (!unit_rst_n) begin
       in_frame <= 1'b0;
       beat     <= '0;
     end else begin
-      running <= 1'b1;
       if (accept) begin
         in_frame <= !mac_rx_tlast;
         if (mac_rx_tlast) begin
@@ -92,29 +113,30 @@ module ukv_rx
   end
 
   always_ff @(posedge clk) begin
-    if (admit.claim) begin
+    if (start) begin
       frame_ctx <= admit.free_ctx;
     end
   end
 
-  // Register the accepted beat
+  // Register the beat in every cycle, it is read only with in_valid. This keeps the load of the
+  // beat registers off accept and so off the claim.
   always_ff @(posedge clk) begin
-    if (accept) begin
-      in_data  <= mac_rx_tdata;
-      in_keep  <= mac_rx_tkeep;
-      in_last  <= mac_rx_tlast;
-      in_error <= mac_rx_tuser;
-      in_first <= start;
-      in_beat  <= beat;
-      in_ctx   <= start ? admit.free_ctx : frame_ctx;
-    end
+    in_data  <= mac_rx_tdata;
+    in_keep  <= mac_rx_tkeep;
+    in_last  <= mac_rx_tlast;
+    in_error <= mac_rx_tuser;
+    in_first <= start;
+    in_beat  <= beat;
+    in_ctx   <= start ? admit.free_ctx : frame_ctx;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
+      claim_q  <= 1'b0;
       in_valid <= 1'b0;
       s2_valid <= 1'b0;
     end else begin
+      claim_q  <= admit.claim;
       in_valid <= accept;
       s2_valid <= in_valid;
     end
@@ -140,7 +162,7 @@ module ukv_rx
   // Sum the datagram
   ukv_rx_udp u_udp (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n),
       .in_valid (in_valid),
       .in_first (in_first),
       .in_last  (in_last),
@@ -156,19 +178,20 @@ module ukv_rx
         .BEAT_W(BEAT_W),
         .SEQ_W (SEQ_W)
     ) u_stage (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in_valid(in_valid),
-        .accept  (accept),
-        .in_first(in_first),
-        .in_last (in_last),
-        .in_beat (in_beat),
-        .in_ctx  (in_ctx),
-        .in_data (in_data),
-        .room    (stage_room),
-        .gen_seq (gen_seq),
-        .done_seq(done_seq),
-        .stage   (stage)
+        .clk       (clk),
+        .rst_n     (unit_rst_n),
+        .port_rst_n(rst_n),
+        .in_valid  (in_valid),
+        .accept    (accept),
+        .in_first  (in_first),
+        .in_last   (in_last),
+        .in_beat   (in_beat),
+        .in_ctx    (in_ctx),
+        .in_data   (in_data),
+        .room      (stage_room),
+        .gen_seq   (gen_seq),
+        .done_seq  (done_seq),
+        .stage     (stage)
     );
   end else begin : g_no_stage
     assign stage_room  = 1'b1;
@@ -188,7 +211,8 @@ module ukv_rx
       .SEQ_W (SEQ_W)
   ) u_check (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
+      .port_rst_n   (rst_n),
       .snap_valid   (s2_valid && s2_last),
       .snap_beat0   (beat0),
       .snap_key_high(key_high),
@@ -199,7 +223,7 @@ module ukv_rx
       .snap_seq     (gen_seq),
       .udp_ok       (udp_ok),
       .done_seq     (done_seq),
-      .claim        (admit.claim),
+      .claimed      (claim_q),
       .room         (admit_room),
       .cfg          (cfg),
       .admit        (admit),

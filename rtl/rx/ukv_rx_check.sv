@@ -11,6 +11,7 @@ module ukv_rx_check
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
+    input  logic                                   port_rst_n,
     input  logic                                   snap_valid,
     input  logic            [          DATA_W-1:0] snap_beat0,
     input  logic            [8*KEY_HIGH_BYTES-1:0] snap_key_high,
@@ -21,7 +22,7 @@ module ukv_rx_check
     input  logic            [           SEQ_W-1:0] snap_seq,
     input  logic                                   udp_ok,
     input  logic            [           SEQ_W-1:0] done_seq,
-    input  logic                                   claim,
+    input  logic                                   claimed,
     output logic                                   room,
            ukv_cfg_if.unit                         cfg,
            ukv_admit_if.rx                         admit,
@@ -61,7 +62,6 @@ module ukv_rx_check
     admit_t               admit;
     logic [KEY_REC_W-1:0] key_rec;
     reply_t               reply;
-    logic [SEQ_W-1:0]     seq;
   } entry_t;
 
   // Snapshot of the frame at its last beat
@@ -140,6 +140,7 @@ module ukv_rx_check
   logic                                 head_ready;
   logic                                 pop;
   logic    [        CREDIT_W-1:0]       credits;
+  logic                                 admit_valid_q;
   logic    [       NUM_STATS-1:0]       stat_next;
 
   function automatic logic [15:0] field16(input logic [DATA_W-1:0] data, input int unsigned at);
@@ -401,7 +402,6 @@ module ukv_rx_check
     };
     entry.key_rec = d8.key_rec;
     entry.reply = d8.reply;
-    entry.seq = d8.seq;
   end
 
   ukv_fifo #(
@@ -418,39 +418,64 @@ module ukv_rx_check
       .count     (queue_count)
   );
 
-  // Wait until every line counted at the last beat has been written
+  // Wait until every line counted at the last beat has been written. The counts are queued
+  // apart in plain registers, so that the pop does not wait on the wide queue head.
   if (PUT_EN) begin : g_wait_lines
+    localparam int unsigned PTR_W = $clog2(DEPTH);
+
+    logic [SEQ_W-1:0] seq_mem   [DEPTH];
+    logic [PTR_W-1:0] seq_wr_ptr;
+    logic [PTR_W-1:0] seq_rd_ptr;
     logic [SEQ_W-1:0] seq_gap;
 
-    assign seq_gap    = done_seq - head.seq;
+    always_ff @(posedge clk) begin
+      if (d8_valid) begin
+        seq_mem[seq_wr_ptr] <= d8.seq;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        seq_wr_ptr <= '0;
+        seq_rd_ptr <= '0;
+      end else begin
+        seq_wr_ptr <= seq_wr_ptr + PTR_W'(d8_valid);
+        seq_rd_ptr <= seq_rd_ptr + PTR_W'(pop);
+      end
+    end
+
+    assign seq_gap    = done_seq - seq_mem[seq_rd_ptr];
     assign head_ready = !seq_gap[SEQ_W-1];
   end else begin : g_no_lines
     logic unused_seq;
-    assign unused_seq = ^{done_seq, head.seq};
+    assign unused_seq = ^{done_seq, d8.seq};
     assign head_ready = 1'b1;
   end
 
   assign pop = head_valid && head_ready;
 
+  // Load the request in every cycle, it is read only with admit_valid. An enable would put
+  // the pop and its fan-out ahead of the queue fetch.
   always_ff @(posedge clk) begin
-    if (pop) begin
-      admit.admit   <= head.admit;
-      admit.key_rec <= head.key_rec;
-      admit.reply   <= head.reply;
-    end
+    admit.admit   <= head.admit;
+    admit.key_rec <= head.key_rec;
+    admit.reply   <= head.reply;
   end
 
-  // Bound the claimed contexts by the queue depth
+  // Bound the claimed contexts by the queue depth. A claim is taken off the credits a cycle
+  // late, with the registered first beat, and counted against the room in that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      admit.admit_valid <= 1'b0;
+      admit_valid_q <= 1'b0;
       credits <= CREDIT_W'(DEPTH);
     end else begin
-      admit.admit_valid <= pop;
-      credits <= credits - CREDIT_W'(claim) + CREDIT_W'(pop);
+      admit_valid_q <= pop;
+      credits <= credits - CREDIT_W'(claimed) + CREDIT_W'(pop);
     end
   end
 
-  assign room = (credits != '0);
+  assign admit.admit_valid = port_rst_n && admit_valid_q;
+
+  assign room = (credits != CREDIT_W'(claimed));
 
 endmodule

@@ -8,6 +8,7 @@ module ukv_rx_stage
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
+    input  logic                         port_rst_n,
     input  logic                         in_valid,
     input  logic                         accept,
     input  logic                         in_first,
@@ -179,7 +180,7 @@ module ukv_rx_stage
 
   assign count_next = fifo_count + COUNT_W'(push) - COUNT_W'(pop);
 
-  assign stage.valid = fifo_count != '0;
+  assign stage.valid = port_rst_n && fifo_count != '0;
   assign {stage.ctx, stage.line} = fifo_dest[rd_ptr];
   assign stage.data = fifo_data[rd_ptr];
 

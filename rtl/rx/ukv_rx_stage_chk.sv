@@ -19,7 +19,7 @@ endmodule
 
 bind ukv_rx_stage ukv_rx_stage_chk u_rx_stage_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n && port_rst_n),
     .make_extra (make_extra),
     .extra_valid(extra_valid),
     .line_valid (line_valid),
