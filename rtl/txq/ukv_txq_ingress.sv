@@ -65,9 +65,6 @@ module ukv_txq_ingress
   logic     [       3:0]            request;
   logic     [       3:0]            blocked;
   logic     [       3:0]            grant;
-  logic     [       1:0]            rr_q;
-  logic     [       1:0]            rr_next;
-  logic     [       1:0]            grant_port;
   logic     [       3:0]            open;
   logic     [       3:0][      3:0] ahead_q;
   logic     [       3:0][      3:0] ahead_next;
@@ -142,15 +139,6 @@ module ukv_txq_ingress
 
   assign grant = request & ~blocked;
 
-  always_comb begin
-    grant_port = rr_q;
-    for (int port = 0; port < 4; port++) begin
-      if (grant[port]) begin
-        grant_port = 2'(port);
-      end
-    end
-  end
-
   // Drive the readies
   assign take[PORT_RD] = open[PORT_RD] && !blocked[PORT_RD];
   assign take[PORT_LOCK] = open[PORT_LOCK] && !blocked[PORT_LOCK];
@@ -162,27 +150,31 @@ module ukv_txq_ingress
   assign wr_fire = fire[PORT_WR];
   assign commit_fire = fire[PORT_RD] || fire[PORT_LOCK] || fire[PORT_CPL] || (wr_fire && wr_eop);
 
-  // Keep the order of the next cycle decoded
-  assign rr_next = |grant ? 2'(grant_port + 2'd1) : rr_q;
-
+  // Keep the order of the next cycle decoded. After a grant the order starts at the next writer.
   always_comb begin
+    ahead_next = '0;
     for (int port = 0; port < 4; port++) begin
       for (int other = 0; other < 4; other++) begin
-        ahead_next[port][other] = 2'(other - rr_next) < 2'(port - rr_next);
+        for (int granted = 0; granted < 4; granted++) begin
+          if (grant[granted] && 2'(other - granted - 1) < 2'(port - granted - 1)) begin
+            ahead_next[port][other] = 1'b1;
+          end
+        end
+        if (!(|grant)) begin
+          ahead_next[port][other] = ahead_q[port][other];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rr_q <= '0;
       for (int port = 0; port < 4; port++) begin
         for (int other = 0; other < 4; other++) begin
           ahead_q[port][other] <= other < port;
         end
       end
     end else begin
-      rr_q    <= rr_next;
       ahead_q <= ahead_next;
     end
   end
