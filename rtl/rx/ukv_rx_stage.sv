@@ -155,7 +155,7 @@ module ukv_rx_stage
   // Send the beat line first, the extra line in the next free cycle
   assign push = line_valid || extra_valid;
   assign push_line = line_valid ? line_q : extra_q;
-  assign pop = stage.valid && stage.ready;
+  assign pop = (fifo_count != '0) && stage.ready;
 
   // Read the head straight from the queue registers, so that the port ready moves only the
   // read pointer and the count
