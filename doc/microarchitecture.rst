@@ -448,12 +448,15 @@ credit is taken a cycle after the claim, and the room counts it in that
 cycle. The write counts that the queued requests wait for are kept in a small
 register queue beside the admission FIFO, so that its pop does not wait on
 the wide queue head.
-The registers of ``ukv_rx`` are reset from a registered copy of ``rst_n``.
-The copy rises in the first cycle after reset and also enables
-``mac_rx_tready``, so the ready rises in the second cycle after reset as
-before. The accept of a beat and ``admit.claim`` are not gated by ``rst_n``,
-which keeps them off the reset tree. A beat taken in the first cycle of reset
-is dropped, because ``ukv_ctx`` and then ``ukv_rx`` are reset.
+
+``admit.claim`` is built from the two valids and registers only, with
+``CTRL.ENABLE`` registered in ``ukv_rx``, and it drives no other logic of the
+unit. The registers of ``ukv_rx`` are reset from a registered copy of
+``rst_n``. The copy rises in the first cycle after reset and also enables
+``mac_rx_tready``, so the ready rises in the second cycle after reset. The
+accept of a beat and the claim are not gated by ``rst_n``, which keeps them
+off the reset tree. A beat taken in the first cycle of reset is dropped,
+because ``ukv_ctx`` and then ``ukv_rx`` are reset.
 
 ``ukv_rx`` counts ``RX_FRAMES``, the first failing ``DROP_*`` reason,
 ``GET_REQUESTS`` and ``PUT_REQUESTS`` at D8. A PUT that later answers at once
@@ -1488,8 +1491,7 @@ only the gates that hold the readies and ``pcie_tx_valid`` low. The ingress,
 its pool and the registered credit increments are reset while ``rst_n`` and
 the copy are both low, so that a writer can be taken and the increments
 released by the link core are counted from the first cycle after reset. The
-rest of the unit leaves reset one cycle later, which assumes that ``rst_n``
-is held low for at least two cycles.
+rest of the unit leaves reset one cycle later.
 
 ukv_rxq
 -------
