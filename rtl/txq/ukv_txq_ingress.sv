@@ -215,23 +215,24 @@ module ukv_txq_ingress
 
   // Prepare the commit of every writer before the grant, so that the grant only selects
   for (genvar port = 0; port < 4; port++) begin : g_offer
-    tlp_hdr_t   hdr;
-    tlp_class_e cls;
-    logic       payload;
+    localparam tlp_class_e CLS = (port == PORT_WR) ? CLASS_P :
+        (port == PORT_CPL) ? CLASS_CPL : CLASS_NP;
+
+    tlp_hdr_t hdr;
+    logic     payload;
 
     assign hdr = (port == PORT_WR) ? wr_hdr : in_hdr[port];
-    assign cls = (port == PORT_WR) ? CLASS_P : (port == PORT_CPL) ? CLASS_CPL : CLASS_NP;
     assign payload = (hdr.ttype == TLP_MWR) || (hdr.ttype == TLP_CAS) || (hdr.ttype == TLP_CPLD);
 
     always_comb begin
-      offer[port].idx = (port == PORT_WR) ? IDX_W'(wr_slot) : free_idx[cls];
+      offer[port].idx = (port == PORT_WR) ? IDX_W'(wr_slot) : free_idx[CLS];
       offer[port].hdr = hdr;
       offer[port].hdr.ido = hdr.ido && IDO_EN;
-      offer[port].ord_id = (cls == CLASS_CPL) ? hdr.cpl_id : hdr.req_id;
+      offer[port].ord_id = (CLS == CLASS_CPL) ? hdr.cpl_id : hdr.req_id;
       offer[port].dneed = payload ? DNEED_W'((11'(hdr.len_dw) + 11'd3) >> 2) : '0;
       offer[port].beats = (port == PORT_WR) ? BEAT_W'(wr_beat + 1'b1) : BEAT_W'(1);
       offer[port].lane = hdr.addr[5:2];
-      offer[port].word_idx = (cls == CLASS_CPL) ? hdr.lower_addr[5:3] : hdr.addr[5:3];
+      offer[port].word_idx = (CLS == CLASS_CPL) ? hdr.lower_addr[5:3] : hdr.addr[5:3];
       offer[port].word = in_data[port][{offer[port].word_idx, 6'd0}+:64];
       offer[port].word_be = in_be[port][{offer[port].word_idx, 3'd0}+:8];
     end
