@@ -32,6 +32,14 @@ module ukv_wr
     PH_RELEASE
   } phase_e;
 
+  // Reset the unit from a registered copy of rst_n, so that the port drives only the gates that
+  // hold the outputs low. The copy also holds msi.ready low in the first cycle after reset.
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   // Command queue, one entry per lock slot
   logic                       cmdq_valid;
   logic [          CMD_W-1:0] cmdq_data;
@@ -43,7 +51,7 @@ module ukv_wr
       .WIDTH(CMD_W)
   ) u_cmdq (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n),
       .push      (wrcmd.cmd_valid),
       .push_data (wrcmd.cmd),
       .pop       (cmdq_pop),
@@ -141,7 +149,8 @@ module ukv_wr
 
     ukv_wr_image u_image (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_n          (unit_rst_n),
+        .port_rst_n     (rst_n),
         .start          (image_start),
         .start_line_addr(cur.line_addr),
         .start_lines    (cur_lines),
@@ -178,6 +187,32 @@ module ukv_wr
     assign image_rd.req_line  = '0;
   end
 
+  // Take the MSI request into a holding register, so that its ready and the command pick read
+  // registers only
+  logic              msi_held;
+  logic [ADDR_W-1:2] msi_addr_q;
+  logic [      31:0] msi_data_q;
+  logic              msi_take;
+
+  assign msi.ready = rst_n && unit_rst_n && !msi_held;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      msi_held <= 1'b0;
+    end else if (msi.valid && msi.ready) begin
+      msi_held <= 1'b1;
+    end else if (msi_take) begin
+      msi_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (msi.valid && msi.ready) begin
+      msi_addr_q <= msi.addr[ADDR_W-1:2];
+      msi_data_q <= msi.data;
+    end
+  end
+
   // Next beat
   logic                  load;
   logic                  next_sop;
@@ -186,14 +221,12 @@ module ukv_wr
   logic     [DATA_W-1:0] next_data;
   logic     [  BE_W-1:0] next_be;
   logic                  next_release;
-  logic                  msi_take;
   logic     [       3:0] msi_lane;
 
-  assign msi_take  = (phase == PH_IDLE) && msi.valid && tx_free;
-  assign cmd_take  = (phase == PH_IDLE) && !msi.valid && cmdq_valid;
-  assign cmdq_pop  = cmd_take;
-  assign msi.ready = rst_n && (phase == PH_IDLE) && tx_free;
-  assign msi_lane  = msi.addr[5:2];
+  assign msi_take = (phase == PH_IDLE) && msi_held && tx_free;
+  assign cmd_take = (phase == PH_IDLE) && !msi_held && cmdq_valid;
+  assign cmdq_pop = cmd_take;
+  assign msi_lane = msi_addr_q[5:2];
 
   always_comb begin
     load                = 1'b0;
@@ -214,9 +247,9 @@ module ukv_wr
       PH_IDLE: begin
         // Interrupt write to the MSI address, data in its own lanes
         load = msi_take;
-        next_hdr.addr = {msi.addr[ADDR_W-1:2], 2'b00};
+        next_hdr.addr = {msi_addr_q, 2'b00};
         next_hdr.req_id = cfg.cfg.completer_id;
-        next_data = DATA_W'(msi.data) << (32 * msi_lane);
+        next_data = DATA_W'(msi_data_q) << (32 * msi_lane);
         next_be = DW_BE << (4 * msi_lane);
       end
 
@@ -253,7 +286,7 @@ module ukv_wr
 
   // Sequence the command
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       phase <= PH_IDLE;
     end else begin
       case (phase)
@@ -290,7 +323,7 @@ module ukv_wr
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       cur_skip <= 1'b0;
     end else if (cmd_take) begin
       cur_skip <= 1'b0;
@@ -301,7 +334,7 @@ module ukv_wr
 
   // Hold the beat until the transmit queue takes it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       tx_valid_q   <= 1'b0;
       tx_release_q <= 1'b0;
     end else if (load) begin
@@ -338,7 +371,7 @@ module ukv_wr
   logic             done_skipped_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       done_valid_q <= 1'b0;
     end else begin
       done_valid_q <= tx_accept && tx_release_q;
