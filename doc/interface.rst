@@ -1322,8 +1322,9 @@ Where requests meet
 Reset
 -----
 
-``rst_n`` resets all control state of the engine. No RAM content is relied on
-after reset, because every RAM word is written before it is read. While
+``rst_n`` resets all control state of the engine. It must be held low for at
+least two cycles. No RAM content is relied on after reset, because every RAM
+word is written before it is read. While
 ``rst_n`` is low, and in the first cycle after it rises, the engine holds every
 ready and every valid low and releases no credit. Requests in flight are
 dropped without a response.

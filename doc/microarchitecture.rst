@@ -1835,7 +1835,10 @@ only behind a flag or pending bit that reset clears.
 the MAC and the link is gated by ``rst_n``, and the output FIFOs are empty
 after reset. ``ukv_rx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and ``ukv_csr``
 reset their registers from a registered copy of ``rst_n`` to keep the reset
-tree small. These units need ``rst_n`` held low for at least two cycles.
+tree small. ``ukv_ctx``, ``ukv_val`` and ``ukv_lock`` share one copy, which is
+registered in ``ukv_top``. The port then drives only these copies, ``ukv_rxq``,
+``ukv_tx`` and the gates on the port outputs. The units need ``rst_n`` held
+low for at least two cycles.
 ``ukv_rxq`` announces its receive credits in the third cycle after reset
 ends. The ``ukv_txq`` credit counters start at zero and count the
 increments the link core releases from the first cycle after reset.
