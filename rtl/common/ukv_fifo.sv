@@ -25,6 +25,8 @@ module ukv_fifo #(
   logic [  PTR_W-1:0] wr_ptr;
   logic [  PTR_W-1:0] rd_ptr;
   logic [COUNT_W-1:0] ram_count;
+  logic [COUNT_W-1:0] ram_count_up;
+  logic [COUNT_W-1:0] ram_count_down;
   logic               fetch;
   logic               fetched;
   logic [  PAD_W-1:0] wdata_pad;
@@ -59,6 +61,10 @@ module ukv_fifo #(
 
   assign head_data = fetched ? rdata_pad[WIDTH-1:0] : head_hold;
 
+  // Form both count steps ahead of the late pop, which then only selects one
+  assign ram_count_up = ram_count + 1'b1;
+  assign ram_count_down = ram_count - 1'b1;
+
   // Advance pointers and counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,7 +80,11 @@ module ukv_fifo #(
       if (fetch) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      ram_count  <= ram_count + COUNT_W'(push) - COUNT_W'(fetch);
+      if (push && !fetch) begin
+        ram_count <= ram_count_up;
+      end else if (fetch && !push) begin
+        ram_count <= ram_count_down;
+      end
       head_valid <= fetch || (head_valid && !pop);
       fetched    <= fetch;
     end
