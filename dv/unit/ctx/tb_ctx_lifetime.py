@@ -514,6 +514,66 @@ async def test_release_handoff(dut):
 
 
 @cocotb.test()
+async def test_release_record_traffic(dut):
+    """Events of other contexts between a wake-up and its decision leave the release record alone."""
+    bench = await new_bench(dut, seed=39, lifetime=100000)
+    key = 0x9191_0C0C
+    others_key = 0x2323_4545
+
+    # Put the waiter on context 0, where a decision that wakes nobody carries its wake index
+    contexts = await claim_contexts(bench, 5)
+    if contexts[0] != 0:
+        raise AssertionError(f"free list offered {contexts} after reset, the waiter must be context 0")
+    waiter, owner, *others = contexts
+    bench.admit(owner, get_req(key))
+    bench.admit(waiter, get_req(key), latency=2)
+    await locked_get_to_acquire(bench, owner, LINE_X, 0x500)
+    await locked_get_to_acquire(bench, waiter, LINE_X, 0x4F0)
+    for ctx in others:
+        bench.admit(ctx, get_req(others_key + ctx))
+    for ctx in others:
+        await next_read(bench, ctx, RD_BUCKET)
+
+    # Take the owner to its final release
+    await next_lock(bench, owner, LK_ACQUIRE)
+    bench.send_lock_evt(owner, LE_GRANTED, 0x500)
+    await next_read(bench, owner, RD_OBJECT, locked=True)
+    bench.send_verdict(owner, verdict=VD_CHECK_OK, value_len=16)
+    await next_lock(bench, owner, LK_RELEASE)
+
+    # Follow the release with one verdict per cycle for the other contexts
+    since = bench.cycle
+    bench.send_lock_evt(owner, LE_RELEASED, 0x502)
+    for offset, ctx in enumerate(others):
+        bench.send_verdict(ctx, latency=2 + offset, verdict=VD_NOT_FOUND)
+    cmd = await next_lock(bench, waiter, LK_ACQUIRE)
+    decided = sorted(c for c, x, s in bench.trace_log
+                     if c >= since and x in others and s == SRC_VERDICT)
+    woken = [c for c, x, s in bench.trace_log if c >= since and x == waiter and s == SRC_WAKE]
+    if not decided or not woken or decided[0] >= woken[0]:
+        raise AssertionError(f"no other verdict decided before the wake-up: {decided}, wake {woken}")
+    bench.log.info("verdicts of ctx %s decided at %s, wake-up of ctx %d at %d",
+                   others, decided, waiter, woken[0])
+    if cmd["version"] != 0x502:
+        raise AssertionError(f"woken GET acquires with {cmd['version']:#x}, the release wrote 0x502")
+
+    # Finish the waiter and check the answers
+    bench.send_lock_evt(waiter, LE_GRANTED, 0x502)
+    await next_read(bench, waiter, RD_OBJECT, locked=True)
+    bench.send_verdict(waiter, verdict=VD_CHECK_OK, value_len=16)
+    await next_lock(bench, waiter, LK_RELEASE)
+    bench.send_lock_evt(waiter, LE_RELEASED, 0x504)
+    await bench.drain()
+    for ctx in others:
+        if answers(bench, ctx, since) != [ST_NOT_FOUND]:
+            raise AssertionError(f"ctx {ctx} answered {answers(bench, ctx, since)}")
+    if answers(bench, waiter, since) != [ST_OK]:
+        raise AssertionError(f"woken GET answered {answers(bench, waiter, since)}")
+    bench.log.info("woken GET on ctx %d acquired with the released version amid other traffic", waiter)
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
 async def test_lifetime_wrap(dut):
     """Deadlines across the stamp's wrap, and the longest lifetime."""
     bench = await new_bench(dut, seed=37, lifetime=300, stamp_start=0xFFFF_FF00)

@@ -4,9 +4,9 @@ import cocotb
 
 import tb_ctx
 from ctx_model import (
-    LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_RELEASE, LK_RESTART,
-    RD_BUCKET, RD_LINE0, RD_OBJECT, RD_VERSION, SRC_EXPIRY, SRC_LOCK, ST_ERROR, ST_OK,
-    VD_CANDIDATE, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND,
+    LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_FINISH, LK_RELEASE, LK_RESTART,
+    RD_BUCKET, RD_LINE0, RD_OBJECT, RD_VERSION, SRC_EXPIRY, SRC_LOCK, ST_ERROR, ST_NOT_FOUND, ST_OK,
+    VD_BUSY, VD_CANDIDATE, VD_CHECK_FAIL, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND,
     VD_OBJECT_OK, VD_RETRY, Outcome, SeqModel, backoff_delay,
 )
 from tb_ctx import Bench, RandomTraffic, claim_contexts, get_req, put_req
@@ -117,6 +117,10 @@ async def next_lock(bench, ctx, op, limit=200):
 
 def answers(bench, ctx, since):
     return [s for c, x, s in bench.resp_log if x == ctx and c >= since]
+
+
+def lock_ops(bench, ctx, since):
+    return [cmd["op"] for c, x, cmd in bench.lock_log if x == ctx and c >= since]
 
 
 def last_rd(bench, ctx):
@@ -311,6 +315,106 @@ async def test_exhausted_under_lock(dut):
     if answers(bench, ctx, start) != [ST_ERROR]:
         raise AssertionError(f"answered {answers(bench, ctx, start)}")
     bench.log.info("locked GET released and answered ERROR with no restart left")
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_undefined_verdict(dut):
+    """A verdict code above VD_BUSY ends the request with ERROR at every step."""
+    bench = await new_bench(dut, seed=17, error_budget=2)
+    codes = iter(range(VD_BUSY + 1, 16))
+
+    # Plain GET at its bucket read
+    (ctx,) = await claim_contexts(bench, 1)
+    start = bench.cycle
+    bench.admit(ctx, get_req(0x6161_0001))
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=next(codes))
+    await bench.drain()
+    if answers(bench, ctx, start) != [ST_ERROR] or lock_ops(bench, ctx, start):
+        raise AssertionError(f"bucket read: answered {answers(bench, ctx, start)}, "
+                             f"lock commands {lock_ops(bench, ctx, start)}")
+    bench.log.info("undefined verdict at a bucket read answered ERROR")
+
+    # Plain GET at its version read
+    (ctx,) = await claim_contexts(bench, 1)
+    start = bench.cycle
+    bench.admit(ctx, get_req(0x6161_0002))
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x5_0000, lines=2)
+    await next_read(bench, ctx, RD_OBJECT)
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x30, value_len=40)
+    await next_read(bench, ctx, RD_VERSION)
+    bench.send_verdict(ctx, verdict=next(codes))
+    await bench.drain()
+    if answers(bench, ctx, start) != [ST_ERROR]:
+        raise AssertionError(f"version read: answered {answers(bench, ctx, start)}")
+    bench.log.info("undefined verdict at a version read answered ERROR")
+
+    # Locked GET with the lock held releases first
+    (ctx,) = await claim_contexts(bench, 1)
+    start = bench.cycle
+    bench.admit(ctx, get_req(0x6161_0003))
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x5_0040, lines=2)
+    await next_read(bench, ctx, RD_OBJECT)
+    bench.send_verdict(ctx, verdict=VD_FALLBACK, line_addr=0x5_0040, lines=2, version=0x80,
+                       attempt=4)
+    await next_lock(bench, ctx, LK_ACQUIRE)
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x80)
+    await next_read(bench, ctx, RD_OBJECT, locked=True)
+    bench.send_verdict(ctx, verdict=next(codes))
+    cmd = await next_lock(bench, ctx, LK_RELEASE)
+    if cmd["lines"] != 0:
+        raise AssertionError("release with an image after an undefined verdict")
+    bench.send_lock_evt(ctx, LE_RELEASED, 0x82)
+    await bench.drain()
+    if answers(bench, ctx, start) != [ST_ERROR]:
+        raise AssertionError(f"locked read: answered {answers(bench, ctx, start)}")
+    bench.log.info("undefined verdict under the lock released it and answered ERROR")
+
+    # PUT after a restart release finishes its lock slot
+    (ctx,) = await claim_contexts(bench, 1)
+    start = bench.cycle
+    bench.admit(ctx, put_req(0x6161_0004, new_lines=2))
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x5_0080, lines=2)
+    await next_read(bench, ctx, RD_LINE0)
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x90)
+    await next_lock(bench, ctx, LK_ACQUIRE)
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x90)
+    await next_read(bench, ctx, RD_LINE0, locked=True)
+    bench.send_verdict(ctx, verdict=VD_CHECK_FAIL)
+    await next_lock(bench, ctx, LK_RESTART)
+    bench.send_lock_evt(ctx, LE_RELEASED, 0x92)
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=next(codes))
+    await bench.drain()
+    if lock_ops(bench, ctx, start) != [LK_ACQUIRE, LK_RESTART, LK_FINISH]:
+        raise AssertionError(f"restarted PUT: lock commands {lock_ops(bench, ctx, start)}")
+    if answers(bench, ctx, start) != [ST_ERROR]:
+        raise AssertionError(f"restarted PUT: answered {answers(bench, ctx, start)}")
+    bench.log.info("undefined verdict after a restart finished the slot and answered ERROR")
+
+    # PUT owner hands its entry to a waiting GET
+    owner, waiter = await claim_contexts(bench, 2)
+    start = bench.cycle
+    bench.admit(owner, put_req(0x6161_0005, new_lines=1))
+    await next_read(bench, owner, RD_BUCKET)
+    bench.admit(waiter, get_req(0x6161_0005))
+    await bench.wait_cycles(10)
+    if waiter in bench.held_reads:
+        raise AssertionError("waiter started while the PUT owns the entry")
+    bench.send_verdict(owner, verdict=VD_CANDIDATE, line_addr=0x5_00C0, lines=1)
+    await next_read(bench, owner, RD_LINE0)
+    bench.send_verdict(owner, verdict=next(codes))
+    await next_read(bench, waiter, RD_BUCKET, limit=100)
+    bench.send_verdict(waiter, verdict=VD_NOT_FOUND)
+    await bench.drain()
+    if answers(bench, owner, start) != [ST_ERROR] or answers(bench, waiter, start) != [ST_NOT_FOUND]:
+        raise AssertionError(f"owner answered {answers(bench, owner, start)}, "
+                             f"waiter {answers(bench, waiter, start)}")
+    bench.log.info("undefined verdict of a PUT owner answered ERROR and woke its waiter")
     await bench.check_free_list_full()
 
 

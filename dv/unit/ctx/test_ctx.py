@@ -31,6 +31,7 @@ RECOVERY_TESTS = [
     "test_put_recovery",
     "test_lease_expired_retry",
     "test_exhausted_under_lock",
+    "test_undefined_verdict",
     "test_recovery_random_budget2",
     "test_recovery_random_budget7",
 ]
@@ -42,6 +43,7 @@ LIFETIME_TESTS = [
     "test_lock_expired",
     "test_put_retry_busy",
     "test_release_handoff",
+    "test_release_record_traffic",
     "test_lifetime_wrap",
     "test_random_lifetime",
 ]
