@@ -851,3 +851,56 @@ async def image_skipped_expired(dut):
     await bench.wait(5)
     expect(slots_owned(bench) == 0, f"slots still owned: {slots_owned(bench):#x}")
     expect(bench.memory[0x180] == 32, "the release was not written")
+
+
+QUIET_OUTPUTS = ("evt_valid", "tx_valid", "wr_valid", "err_valid", "stat_inc", "cancel")
+
+
+async def watch_reset(dut, seen):
+    """Record the outputs after every clock edge taken with rst_n low. The registers hold these
+    values until the next edge, so they cover the first cycle after reset as well."""
+    reset_edge = False
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if reset_edge:
+            seen.append({name: int(getattr(dut, name).value) for name in QUIET_OUTPUTS})
+        reset_edge = not int(dut.rst_n.value)
+
+
+@cocotb.test()
+async def outputs_quiet_in_reset(dut):
+    seen = []
+    cocotb.start_soon(watch_reset(dut, seen))
+    bench = Bench(dut, seed=11)
+    await bench.start(100000)
+
+    dut._log.info("checking every valid and statistic pulse through the power-on reset")
+    busy = [outputs for outputs in seen if any(outputs.values())]
+    expect(len(seen) >= 4 and not busy, f"outputs raised in reset or the cycle after it: {busy}")
+    await bench.wait(20)
+    expect(not any(bench.stats.values()) and not bench.errors,
+           f"idle unit counted {bench.stats}, reported {bench.errors}")
+
+    dut._log.info("acquiring and releasing a lock, then resetting the idle unit")
+    bench.memory[0x240] = 50
+    await acquire(bench, 1, 0x240, 50)
+    bench.send(1, "LK_RELEASE")
+    kind, got = await bench.next_event(1)
+    expect((kind, got) == ("LE_RELEASED", 52), f"release answered {kind} {got}")
+    await bench.wait(10)
+    before = dict(bench.stats)
+    expect(before["STAT_CAS_ISSUED"] == 1 and before["STAT_CPL_MALFORMED"] == 0, f"statistics {before}")
+    seen.clear()
+    dut.rst_n.value = 0
+    await bench.wait(3)
+    dut.rst_n.value = 1
+    await bench.wait(20)
+    busy = [outputs for outputs in seen if any(outputs.values())]
+    expect(len(seen) == 3 and not busy, f"outputs raised in the second reset or the cycle after it: {busy}")
+    expect(bench.stats == before and not bench.errors, f"reset counted {bench.stats}, reported {bench.errors}")
+
+    dut._log.info("acquiring after the reset")
+    bench.active.clear()
+    bench.memory[0x280] = 60
+    await acquire(bench, 2, 0x280, 60)

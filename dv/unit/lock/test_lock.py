@@ -9,7 +9,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 TESTS = ("retry_under_held_lock", "put_release_image", "cas_pick_all_slots", "cas_send_held_past_timeout",
          "cas_timeout_from_send", "cas_timeout_beside_other_slot",
          "cas_malformed_completion", "cas_refused_at_deadline", "cas_discarded_in_queue",
-         "image_skipped_expired")
+         "image_skipped_expired", "outputs_quiet_in_reset")
 MINIMAL = {"PUT_EN": 0, "IDO_EN": 0, "TABLES": 1}
 FULL = {"PUT_EN": 1, "IDO_EN": 1, "TABLES": 8}
 

@@ -1313,3 +1313,61 @@ async def test_follow_up_carry(dut):
         dut._log.info("object at %#x read as %s", cmd.addr, " ".join(f"{addr:#x}" for addr in addresses))
         assert addresses == [addr for addr, *_ in cmd.split()]
     await bench.check_regions([cmd.ctx for cmd in cases])
+
+
+@cocotb.test()
+async def test_malformed_slot_reused(dut):
+    """A slot freed after a malformed completion comes back with the other generation, so a late piece of the old read is stale."""
+    bench = Bench(dut, 27)
+    timeout = 400
+    bench.set_timeout(timeout)
+    await bench.start()
+    bench.split_prob = 0.0
+    bench.latency = (5, 20)
+
+    # End a bucket read with a malformed completion and keep its good piece
+    old = bench.send(Command(ctx=30, kind=RD_BUCKET, table=2, addr=0xE000_0000, expect_status=RS_MALFORMED,
+                             expect_line=False))
+    bench.hold_new = lambda request: 0
+    await bench.wait_for(lambda: old.requests and old.requests[0].sent_cycle is not None, 200, "first request")
+    bench.hold_new = None
+    first = old.requests[0]
+    slot = first.tag & 0xFF
+    del bench.requests[first.tag]
+    bench.inject_queue.append(first.malformed_piece(0, "no_data", bench.rng))
+    await bench.wait_for(lambda: old.done_cycle is not None, 200, "malformed read done")
+    assert bench.slot_state(slot) == SLOT_MALFORMED
+    await bench.wait_for(lambda: bench.slot_state(slot) == SLOT_FREE, 2 * timeout + 300, "slot release")
+    dut._log.info("slot %d freed after a malformed completion of tag %#x", slot, first.tag)
+
+    # Read until the slot is taken again, holding the completion of that read
+    reused = None
+    for number in range(8):
+        cmd = Command(ctx=31 + number, kind=RD_BUCKET, table=2, addr=0xE100_0000 + number * 0x1000)
+        bench.hold_new = lambda request: 0 if request.tag & 0xFF == slot else None
+        bench.send(cmd)
+        await bench.wait_for(lambda: cmd.requests and cmd.requests[0].sent_cycle is not None, 200, "request")
+        if cmd.requests[0].tag & 0xFF == slot:
+            reused = cmd
+            break
+        await bench.wait_for(lambda: cmd.done_cycle is not None, 300, "read on another slot")
+    bench.hold_new = None
+    assert reused is not None, f"slot {slot} was not taken again in 8 reads"
+    second = reused.requests[0]
+    dut._log.info("slot %d taken again with tag %#x", slot, second.tag)
+    assert second.tag != first.tag and second.tag >> 8 in (1, 2), (
+        f"slot {slot} reused tag {second.tag:#x} without a change of generation")
+
+    # A late good piece of the old read is dropped as stale and leaves the new read open
+    before = dict(bench.stats)
+    quiet_from = len(bench.messages)
+    bench.inject_queue.append(first.completions[0])
+    await bench.cycles(30)
+    assert bench.stats["stale"] == before["stale"] + 1, f"late piece of tag {first.tag:#x} not stale: {bench.stats}"
+    assert reused.ctx in bench.open and len(bench.messages) == quiet_from, "late piece answered the new read"
+
+    # The new read completes with its own data
+    bench.release(second)
+    await bench.wait_for(bench.idle, 500, "reused slot read done")
+    assert reused.done_cycle is not None and len(bench.errors) == 1, f"errors {bench.errors}"
+    assert bench.stats["malformed"] == 1 and bench.stats["timeout"] == 0 and bench.stats["error"] == 0

@@ -29,6 +29,7 @@ TESTS = [
     "test_quarantine_count",
     "test_quarantine_release",
     "test_follow_up_carry",
+    "test_malformed_slot_reused",
 ]
 
 
