@@ -1833,12 +1833,11 @@ only behind a flag or pending bit that reset clears.
 ``ukv_csr`` request ready are low during reset and in the first cycle after it
 (each unit keeps a running or ready register for this). Every valid toward
 the MAC and the link is gated by ``rst_n``, and the output FIFOs are empty
-after reset. ``ukv_rx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and ``ukv_csr``
-reset their registers from a registered copy of ``rst_n`` to keep the reset
-tree small. ``ukv_ctx``, ``ukv_val`` and ``ukv_lock`` share one copy, which is
-registered in ``ukv_top``. The port then drives only these copies, ``ukv_rxq``,
-``ukv_tx`` and the gates on the port outputs. The units need ``rst_n`` held
-low for at least two cycles.
+after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and
+``ukv_csr`` reset their registers from a registered copy of ``rst_n`` to keep
+the reset tree small. The units need ``rst_n`` held low for at least two
+cycles. ``ukv_ctx`` gates its output valids with ``rst_n`` itself, and offers
+its first free context in the third cycle after reset.
 ``ukv_rxq`` announces its receive credits in the third cycle after reset
 ends. The ``ukv_txq`` credit counters start at zero and count the
 increments the link core releases from the first cycle after reset.

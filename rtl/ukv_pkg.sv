@@ -337,8 +337,6 @@ package ukv_pkg;
     logic                   is_put;
     logic [TABLE_W-1:0]     table_id;
     logic [HASH_W-1:0]      hash;
-    logic [KEY_LEN_W-1:0]   key_len;
-    logic [VALUE_LEN_W-1:0] value_len;
     logic [OBJ_LINES_W-1:0] new_lines;
     status_e                status;
   } admit_t;

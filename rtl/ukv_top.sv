@@ -216,14 +216,6 @@ module ukv_top
       .rst_n(rst_n)
   );
 
-  // Reset the context, validator and lock units from a registered copy of rst_n. The port then
-  // drives only the units that keep their own copy and the gates on the port outputs.
-  logic core_rst_n;
-
-  always_ff @(posedge clk) begin
-    core_rst_n <= rst_n;
-  end
-
   // Frame receive and admission
   ukv_rx #(
       .PUT_EN(PUT_EN),
@@ -249,7 +241,7 @@ module ukv_top
       .TABLES(TABLES)
   ) u_ctx (
       .clk    (clk),
-      .rst_n  (core_rst_n),
+      .rst_n  (rst_n),
       .stamp  (lockrec_bus.stamp),
       .cfg    (cfg_bus.unit),
       .admit  (admit_bus.ctx),
@@ -267,7 +259,7 @@ module ukv_top
       .PUT_EN(PUT_EN)
   ) u_val (
       .clk    (clk),
-      .rst_n  (core_rst_n),
+      .rst_n  (rst_n),
       .cfg    (cfg_bus.unit),
       .rdval  (rdval_bus.dst),
       .key_rd (key_rd_bus.src),
@@ -283,7 +275,7 @@ module ukv_top
       .TABLES(TABLES)
   ) u_lock (
       .clk    (clk),
-      .rst_n  (core_rst_n),
+      .rst_n  (rst_n),
       .cfg    (cfg_bus.unit),
       .lock   (lock_bus.lock),
       .txreq  (lock_txreq_bus.src),

@@ -24,6 +24,15 @@ module ukv_ctx
     ukv_event_if.src   evt
 );
 
+  // Reset the unit from a registered copy of rst_n, which keeps the reset port off the unit's
+  // reset tree
+  logic unit_rst_n;
+  logic free_offer;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   if (TABLES != 1 && TABLES != NUM_TABLES) begin : g_bad_tables
     $error("ukv_ctx: TABLES must be 1 or %0d", NUM_TABLES);
   end
@@ -128,13 +137,6 @@ module ukv_ctx
   release_rec_t s1_release_rec;
   release_rec_t s2_release_rec;
 
-  // Only the admission fields below are kept, the rest travel in the key and
-  // reply records or are not needed after the frame checks
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_admit;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_admit = ^{admit.admit.key_len, admit.admit.value_len};
-
   // Take admitted requests
   assign admit_take   = admit.admit_valid && !admit.admit.drop;
   assign admit_drop   = admit.admit_valid && admit.admit.drop;
@@ -217,8 +219,8 @@ module ukv_ctx
   // Offer free contexts
   ukv_ctx_free u_free (
       .clk        (clk),
-      .rst_n      (rst_n),
-      .offer_valid(admit.free_valid),
+      .rst_n      (unit_rst_n),
+      .offer_valid(free_offer),
       .offer_ctx  (admit.free_ctx),
       .claim      (admit.claim),
       .drop_valid (admit_drop),
@@ -257,7 +259,7 @@ module ukv_ctx
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       key_rd.rsp_valid   <= 1'b0;
       reply_rd.rsp_valid <= 1'b0;
     end else begin
@@ -269,7 +271,7 @@ module ukv_ctx
   // Buffer events and pick one per cycle
   ukv_ctx_events u_events (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .admit_valid  (admit_take),
       .admit_ctx    (admit.admit.ctx),
       .verdict_valid(verdict.valid),
@@ -312,7 +314,7 @@ module ukv_ctx
 
   // Stage S0, arbitration
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       s0_valid <= 1'b0;
     end else if (!s0_valid || s0_go) begin
       s0_valid <= pick_valid;
@@ -330,7 +332,7 @@ module ukv_ctx
   // Read the conflict entry as the event leaves S0
   ukv_ctx_conflict u_conflict (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n),
       .read_valid (s0_go),
       .read_index (s0_entry),
       .read_entry (s1_entry_data),
@@ -373,7 +375,7 @@ module ukv_ctx
 
   // Stage S1, admission fields and candidate from the RAMs
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       s1_valid <= 1'b0;
     end else begin
       s1_valid <= s0_go;
@@ -443,7 +445,7 @@ module ukv_ctx
       (s1_release_rec.line_addr == s1_data.line_addr) && s1_version_gap[VERSION_W-1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       s2_valid <= 1'b0;
     end else begin
       s2_valid <= s1_valid;
@@ -514,7 +516,7 @@ module ukv_ctx
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       s3_valid <= 1'b0;
     end else begin
       s3_valid <= s2_valid;
@@ -530,7 +532,7 @@ module ukv_ctx
 
   // Stage S3, write the context state
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       ctrl <= '{default: CTRL_IDLE};
     end else if (s3_valid) begin
       ctrl[s3_ctx] <= s3_update.ctrl;
@@ -546,7 +548,7 @@ module ukv_ctx
   // Step the jitter source once per backoff as S2 uses it, so that back-to-back
   // backoffs draw different values
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       lfsr <= LFSR_SEED;
     end else if (s2_valid && s2_update.backoff) begin
       lfsr <= {1'b0, lfsr[LFSR_W-1:1]} ^ (lfsr[0] ? LFSR_TAPS : '0);
@@ -556,7 +558,7 @@ module ukv_ctx
   // Wait out backoffs
   ukv_ctx_wheel u_wheel (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .insert_valid(s3_valid && s3_update.backoff),
       .insert_ctx  (s3_ctx),
       .insert_delay(s3_update.delay),
@@ -564,12 +566,14 @@ module ukv_ctx
       .expire_ctx  (expire_ctx)
   );
 
-  // Emit commands
-  assign rdcmd.valid    = s3_valid && s3_update.rd_valid;
+  // Emit commands. The valids are gated with rst_n itself, because the unit's registers are
+  // reset a cycle after it falls.
+  assign admit.free_valid = rst_n && free_offer;
+  assign rdcmd.valid    = rst_n && s3_valid && s3_update.rd_valid;
   assign rdcmd.cmd      = s3_update.rd;
-  assign lock.cmd_valid = s3_valid && s3_update.lock_valid;
+  assign lock.cmd_valid = rst_n && s3_valid && s3_update.lock_valid;
   assign lock.cmd       = s3_update.lock;
-  assign resp.valid     = s3_valid && s3_update.resp_valid;
+  assign resp.valid     = rst_n && s3_valid && s3_update.resp_valid;
   assign resp.resp      = s3_update.resp;
 
   // Count responses and conflict events
@@ -615,7 +619,7 @@ module ukv_ctx
   // response, not at the free, because the done comes only after the frame
   // has left and a host may read INFLIGHT as soon as it sees the frame.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       evt.inflight_inc       <= 1'b0;
       evt.inflight_inc_table <= '0;
     end else begin

@@ -49,8 +49,6 @@ module ukv_rx_check
     logic                   is_get;
     logic                   is_put;
     logic [TABLE_W-1:0]     table_id;
-    logic [KEY_LEN_W-1:0]   key_len;
-    logic [VALUE_LEN_W-1:0] value_len;
     logic [OBJ_LINES_W-1:0] new_lines;
     status_e                status;
     logic [SEQ_W-1:0]       seq;
@@ -213,13 +211,11 @@ module ukv_rx_check
   // Size the image of a PUT
   logic                   put_ok;
   logic                   put_too_large;
-  logic [VALUE_LEN_W-1:0] put_value_len;
   logic [OBJ_LINES_W-1:0] put_new_lines;
 
   if (PUT_EN) begin : g_put
     assign put_ok = table_present && table_put_enable;
     assign put_too_large = (value_len > 16'(VALUE_MAX_BYTES));
-    assign put_value_len = put_too_large ? '0 : value_len[VALUE_LEN_W-1:0];
     assign put_new_lines = put_too_large ? '0 :
         OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >> LINE_SHIFT);
   end else begin : g_no_put
@@ -227,7 +223,6 @@ module ukv_rx_check
     assign unused_put    = table_put_enable;
     assign put_ok        = 1'b0;
     assign put_too_large = 1'b0;
-    assign put_value_len = '0;
     assign put_new_lines = '0;
   end
 
@@ -280,8 +275,6 @@ module ukv_rx_check
     d4.is_get <= is_get;
     d4.is_put <= is_put;
     d4.table_id <= table_byte[TABLE_W-1:0];
-    d4.key_len <= key_len[KEY_LEN_W-1:0];
-    d4.value_len <= is_put ? put_value_len : '0;
     d4.new_lines <= is_put ? put_new_lines : '0;
     d4.status <= status;
     d4.seq <= d3_seq;
@@ -395,8 +388,6 @@ module ukv_rx_check
         is_put: d8.is_put,
         table_id: d8.table_id,
         hash: d8_hash,
-        key_len: d8.key_len,
-        value_len: d8.value_len,
         new_lines: d8.new_lines,
         status: d8.status
     };

@@ -128,7 +128,7 @@ class Bench:
         self.drive_config()
         self.idle_inputs()
         for name in ("admit_ctx", "admit_drop", "admit_is_put", "admit_table", "admit_hash",
-                     "admit_key_len", "admit_value_len", "admit_new_lines", "admit_status",
+                     "admit_new_lines", "admit_status",
                      "admit_key_rec", "admit_reply", "key_req_ctx", "reply_req_ctx",
                      "verdict_ctx", "verdict_kind", "verdict_line_addr", "verdict_lines",
                      "verdict_version", "verdict_value_len", "verdict_attempt",
@@ -462,8 +462,6 @@ class Bench:
             dut.admit_is_put.value = int(req.is_put)
             dut.admit_table.value = req.table
             dut.admit_hash.value = req.hash
-            dut.admit_key_len.value = self.rng.randint(1, 32)
-            dut.admit_value_len.value = self.rng.randint(0, 472)
             dut.admit_new_lines.value = req.new_lines
             dut.admit_status.value = req.status
             dut.admit_key_rec.value = key_rec
@@ -1062,7 +1060,8 @@ async def test_reset_mid_traffic(dut):
     await bench.reset(5)
     bench.log.info("reset with %d requests in flight", busy_before)
 
-    # The first offer comes in the second cycle after reset
+    # The first offer comes in the third cycle after reset, because the unit resets from a
+    # registered copy of rst_n
     traffic.admitting = False
     bench.claim_policy = lambda: True
     bench.on_claim = None
@@ -1070,7 +1069,7 @@ async def test_reset_mid_traffic(dut):
     bench.lock_policy = bench.scripted_lock
     await bench.wait_until(lambda: bench.free_log, 5, "first offer")
     cycle, ctx = bench.free_log[0]
-    if cycle != bench.release_cycle + 1:
+    if cycle != bench.release_cycle + 2:
         raise AssertionError(f"first offer {cycle - bench.release_cycle} cycles after reset")
     bench.claim_policy = lambda: False
     bench.admit(ctx, get_req(0x3131_3131), latency=0)

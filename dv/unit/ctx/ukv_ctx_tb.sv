@@ -29,8 +29,6 @@ module ukv_ctx_tb
     input  logic                   admit_is_put,
     input  logic [    TABLE_W-1:0] admit_table,
     input  logic [     HASH_W-1:0] admit_hash,
-    input  logic [  KEY_LEN_W-1:0] admit_key_len,
-    input  logic [VALUE_LEN_W-1:0] admit_value_len,
     input  logic [OBJ_LINES_W-1:0] admit_new_lines,
     input  logic [            2:0] admit_status,
     input  logic [  KEY_REC_W-1:0] admit_key_rec,
@@ -185,8 +183,6 @@ module ukv_ctx_tb
           is_put: admit_is_put,
           table_id: admit_table,
           hash: admit_hash,
-          key_len: admit_key_len,
-          value_len: admit_value_len,
           new_lines: admit_new_lines,
           status: status_e'(admit_status)
       };
