@@ -30,16 +30,25 @@ module ukv_lock
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
 
   // Round-robin pick, starting at the slot after the last one served
+  // The lowest request above the last slot wins, else the lowest request. Both are fixed-index
+  // priority encoders, which keeps the pick shallow.
   function automatic logic [SLOT_W-1:0] rr_pick(input logic [SLOTS-1:0] req,
                                                 input logic [SLOT_W-1:0] last);
-    logic [SLOT_W-1:0] pick;
-    pick = last;
-    for (int offset = SLOTS; offset >= 1; offset--) begin
-      if (req[SLOT_W'(last+SLOT_W'(offset))]) begin
-        pick = SLOT_W'(last + SLOT_W'(offset));
+    logic [SLOTS-1:0] after;
+    logic [SLOT_W-1:0] pick_after;
+    logic [SLOT_W-1:0] pick_any;
+    after = req & ~((SLOTS'(2) << last) - SLOTS'(1));
+    pick_after = last;
+    pick_any = last;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (after[slot]) begin
+        pick_after = SLOT_W'(slot);
+      end
+      if (req[slot]) begin
+        pick_any = SLOT_W'(slot);
       end
     end
-    return pick;
+    return (|after) ? pick_after : pick_any;
   endfunction
 
   // Slot signals
