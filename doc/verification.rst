@@ -400,6 +400,65 @@ fails on any other.
    * - Exact header and data credits, full partitions
      - No TLP without its credits, one class full does not stop another
      - ``tb_txq.credit_accounting``, ``tb_txq.full_partitions``
+   * - Host writes queued ahead of host reads while the register block holds
+       its ready low, then takes about one request in four
+     - No read is offered before every earlier write has been taken, the
+       requests reach the register block in arrival order, and each read
+       returns the value of the last write received before it
+     - ``tb_rxq.reads_wait_for_writes``
+   * - A host read held at the head by the register block or behind a held
+       write, and host completions held by the transmit side
+     - Engine completions with no unapplied write ahead of them are
+       delivered while the read waits, and a completion behind a write is
+       delivered only after the write has been applied
+     - ``tb_rxq.completions_pass_waiting_reads``
+   * - An unsupported request at the head behind a held write, with a
+       supported read and a later write behind it
+     - The later write is not taken before the read. This test fails on the
+       current RTL, as described below
+     - ``tb_rxq.read_behind_unsupported_head``
+   * - A UR completion held by the transmit side while the data of a later
+       read returns
+     - The held completion stays unchanged until it is taken. This test
+       fails on the current RTL, as described below
+     - ``tb_rxq.ur_completion_held_by_transmit``
+   * - Random mix of host writes, reads, unsupported requests and engine
+       completions, with random ready on the register and transmit sides
+     - Arrival order at the register block, read values, completion fields,
+       delivery of every completion beat after the writes ahead of it,
+       credits and counted events
+     - ``tb_rxq.random_mix``, with and without unsupported requests
+
+The unit testbench of ``ukv_rxq`` (``dv/unit/rxq``) plays the link core, the
+register block and the transmit queue. In the engine ``ukv_csr`` takes a
+request in every cycle, so a host read never waits for it. The testbench
+holds the register block's ready low or drops it at random, which makes reads
+wait behind writes. Because ``mmio_bus`` carries no acknowledgement of an
+applied write, a write counts as applied two cycles after it was taken, as in
+``ukv_csr``. Read data returns three to six cycles after the read is taken.
+The 4-entry hold FIFO is sized for a register block that never stalls, so
+the testbench sends an engine completion only while no host write waits to
+be taken, or at most one while the register block takes every cycle. The
+random mix runs ``RXQ_COUNT`` TLPs (3,000 by default) on seed ``RXQ_SEED`` (1,
+and 2 for the run without unsupported requests) and prints both.
+
+``tb_rxq.read_behind_unsupported_head`` fails on the current RTL, and the
+random mix with unsupported requests stops on the same fault. An unsupported
+request that reaches the head behind a held write leaves the non-posted
+buffer in the cycle after that write is taken, and in that cycle the next
+posted write is offered, although a supported read received before it is
+now at the head. The later write is taken first, so the read would return
+its value. The read's count of earlier writes then no longer matches the
+writes taken, ``a_earlier_writes_range`` fails, and the read would never be
+offered. When the register block's ready is low in that cycle,
+``a_mmio_hold`` fails instead. The engine does not reach this state, because
+``ukv_csr`` takes every request in the cycle after it arrives.
+
+``tb_rxq.ur_completion_held_by_transmit`` fails on the current RTL as well,
+and the engine can reach it. A UR completion carries the head of the read
+data buffer as its data, so when the transmit side holds it and the data of a
+later read enters the empty buffer, the held data changes and
+``a_txreq_hold`` fails. The header and byte enables stay unchanged.
 
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -711,6 +770,10 @@ Cover points
    * - ``c_read_behind_write`` (``ukv_rxq`` checker)
      - A host read at the head of its queue while an earlier host write is
        not yet applied
+   * - ``c_read_held_behind_write`` (``ukv_rxq`` checker)
+     - A host read waits at the head of its queue, and is not taken, while an
+       earlier host write has not yet been taken. Only the unit testbench of
+       ``ukv_rxq`` reaches it
 
 Measured coverage
 -----------------

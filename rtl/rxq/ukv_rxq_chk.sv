@@ -190,6 +190,10 @@ module ukv_rxq_chk
   c_read_behind_write :
   cover property (np_valid && np_supported && (np_stamp != write_applied));
 
+  // Host read waiting at the head behind a host write not yet taken
+  c_read_held_behind_write :
+  cover property (np_valid && np_supported && (earlier_writes != '0) && !np_pop);
+
   // Bound the wait of the request at the head
   localparam int unsigned HEAD_BOUND = RXQ_POSTED_ENTRIES;
   logic [7:0] head_wait_q;
