@@ -1550,6 +1550,17 @@ goes straight to the pending buffer without using ``mmio_bus`` and is
 answered with a UR completion. An MWr of more than one DW or outside BAR 0 is
 dropped at once and its credits released.
 
+No write is offered while the head of the non-posted buffer has no earlier
+write left to wait for, even when that head is an unsupported request. A read
+behind an unsupported request can carry the same count of earlier writes, and
+a write taken in the cycle the unsupported request leaves would pass that
+read. The unsupported request leaves in one cycle, so the writes lose at most
+that cycle.
+
+A completion is held on ``txreq`` unchanged until ``ukv_txq`` takes it. The
+data of a UR completion is driven to zero, because the head of the read data
+buffer it would otherwise show changes when a later read's data returns.
+
 A posted credit is released when its write is taken by ``ukv_csr``. A
 non-posted credit is held until the completion has been taken by
 ``ukv_txq``, so the non-posted and pending buffers together never hold more

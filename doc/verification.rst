@@ -414,13 +414,13 @@ fails on any other.
      - ``tb_rxq.completions_pass_waiting_reads``
    * - An unsupported request at the head behind a held write, with a
        supported read and a later write behind it
-     - The later write is not taken before the read. This test fails on the
-       current RTL, as described below
+     - The later write is not taken before the read, and the read returns
+       the value of the write before it
      - ``tb_rxq.read_behind_unsupported_head``
    * - A UR completion held by the transmit side while the data of a later
        read returns
-     - The held completion stays unchanged until it is taken. This test
-       fails on the current RTL, as described below
+     - The held completion, data included, stays unchanged until it is
+       taken
      - ``tb_rxq.ur_completion_held_by_transmit``
    * - Random mix of host writes, reads, unsupported requests and engine
        completions, with random ready on the register and transmit sides
@@ -441,24 +441,6 @@ the testbench sends an engine completion only while no host write waits to
 be taken, or at most one while the register block takes every cycle. The
 random mix runs ``RXQ_COUNT`` TLPs (3,000 by default) on seed ``RXQ_SEED`` (1,
 and 2 for the run without unsupported requests) and prints both.
-
-``tb_rxq.read_behind_unsupported_head`` fails on the current RTL, and the
-random mix with unsupported requests stops on the same fault. An unsupported
-request that reaches the head behind a held write leaves the non-posted
-buffer in the cycle after that write is taken, and in that cycle the next
-posted write is offered, although a supported read received before it is
-now at the head. The later write is taken first, so the read would return
-its value. The read's count of earlier writes then no longer matches the
-writes taken, ``a_earlier_writes_range`` fails, and the read would never be
-offered. When the register block's ready is low in that cycle,
-``a_mmio_hold`` fails instead. The engine does not reach this state, because
-``ukv_csr`` takes every request in the cycle after it arrives.
-
-``tb_rxq.ur_completion_held_by_transmit`` fails on the current RTL as well,
-and the engine can reach it. A UR completion carries the head of the read
-data buffer as its data, so when the transmit side holds it and the data of a
-later read enters the empty buffer, the held data changes and
-``a_txreq_hold`` fails. The header and byte enables stay unchanged.
 
 Corner cases and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -157,7 +157,7 @@ module ukv_rxq_host
   // Posted buffer
   posted_t posted_in;
   posted_t posted_head;
-  logic    posted_valid;
+  logic    posted_waiting;
   logic    posted_full;
 
   assign posted_in = '{
@@ -176,7 +176,7 @@ module ukv_rxq_host
       .push_data(posted_in),
       .pop      (write_taken),
       .head     (posted_head),
-      .not_empty(posted_valid),
+      .not_empty(posted_waiting),
       .full     (posted_full)
   );
 
@@ -231,9 +231,11 @@ module ukv_rxq_host
   // Serve the register block in arrival order
   // A read goes once every write received before it was taken, ahead of any write received
   // after it. The posted head is then always a later write, since np_head.stamp counts the
-  // writes received before the read.
+  // writes received before the read. Writes also wait while an unsupported request is the
+  // ordered head, because a read behind it can carry the same stamp.
   logic pend_full;
   logic np_ordered;
+  logic posted_valid;
   logic read_candidate;
   logic use_read;
   logic read_taken;
@@ -243,6 +245,7 @@ module ukv_rxq_host
   assign np_ordered = np_valid && (np_head.stamp == issued_q);
   assign read_candidate = np_ordered && np_head.supported && !pend_full;
   assign unsupported_go = np_ordered && !np_head.supported && !pend_full;
+  assign posted_valid = posted_waiting && !np_ordered;
 
   assign use_read = read_candidate;
   assign mmio.req_valid = read_candidate || posted_valid;
@@ -328,7 +331,8 @@ module ukv_rxq_host
           byte_count: pend_head.byte_count,
           lower_addr: pend_head.lower_addr
       };
-  assign txreq.data = {(DATA_W / 32) {rdata_head}};
+  // Send zero data with a UR completion, since the read data head can change while it is held
+  assign txreq.data = pend_head.supported ? {(DATA_W / 32) {rdata_head}} : '0;
   assign txreq.be = pend_head.supported ? (BE_W'(4'hF) << {lane, 2'b00}) : '0;
 
   assign pend_pop = txreq.valid && txreq.ready;
