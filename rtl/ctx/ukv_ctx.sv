@@ -27,7 +27,6 @@ module ukv_ctx
   // Reset the unit from a registered copy of rst_n, which keeps the reset port off the unit's
   // reset tree
   logic unit_rst_n;
-  logic free_offer;
 
   always_ff @(posedge clk) begin
     unit_rst_n <= rst_n;
@@ -117,7 +116,10 @@ module ukv_ctx
   logic      [  CONFLICT_W-1:0] s3_entry;
   logic      [     TABLE_W-1:0] s3_table;
   update_t                      s3_update;
+  logic      [WHEEL_SLOT_W-1:0] s3_insert_slot;
 
+  logic      [WHEEL_SLOT_W-1:0] wheel_now;
+  logic                         free_offer;
   logic      [      LFSR_W-1:0] lfsr;
   logic      [NUM_CONFLICT-1:0] entry_owned;
   logic      [NUM_CONFLICT-1:0] entry_handoff;
@@ -528,6 +530,9 @@ module ukv_ctx
     s3_entry  <= s2_entry;
     s3_table  <= s2_info.table_id;
     s3_update <= s2_update;
+
+    // The wheel has moved on by one slot when the backoff reaches it
+    s3_insert_slot <= wheel_now + 1'b1 + s2_update.delay[WHEEL_SLOT_W-1:0];
   end
 
   // Stage S3, write the context state
@@ -562,6 +567,8 @@ module ukv_ctx
       .insert_valid(s3_valid && s3_update.backoff),
       .insert_ctx  (s3_ctx),
       .insert_delay(s3_update.delay),
+      .insert_slot (s3_insert_slot),
+      .now         (wheel_now),
       .expire_valid(expire_valid),
       .expire_ctx  (expire_ctx)
   );

@@ -7,16 +7,19 @@ module ukv_ctx_wheel
     input logic clk,
     input logic rst_n,
 
-    input logic               insert_valid,
-    input logic [  CTX_W-1:0] insert_ctx,
-    input logic [DELAY_W-1:0] insert_delay,
+    input logic                    insert_valid,
+    input logic [       CTX_W-1:0] insert_ctx,
+    input logic [     DELAY_W-1:0] insert_delay,
+    input logic [WHEEL_SLOT_W-1:0] insert_slot,
+
+    // Slot taken in this cycle
+    output logic [WHEEL_SLOT_W-1:0] now,
 
     output logic             expire_valid,
     output logic [CTX_W-1:0] expire_ctx
 );
 
   // Slot lists and the due list
-  logic [WHEEL_SLOT_W-1:0] now;
   logic [ WHEEL_SLOTS-1:0] slot_busy;
   logic [       CTX_W-1:0] slot_head    [WHEEL_SLOTS];
   logic [       CTX_W-1:0] slot_tail    [WHEEL_SLOTS];
@@ -38,7 +41,6 @@ module ukv_ctx_wheel
 
   logic                    head_requeue;
   logic                    pop;
-  logic [WHEEL_SLOT_W-1:0] insert_slot;
   logic [WHEEL_SLOT_W-1:0] requeue_slot;
   logic                    put_valid;
   logic [       CTX_W-1:0] put_ctx;
@@ -64,8 +66,8 @@ module ukv_ctx_wheel
   assign expire_valid = check_valid && (check_rounds == '0);
   assign expire_ctx   = check_ctx;
 
-  // Choose the insertion
-  assign insert_slot  = now + insert_delay[WHEEL_SLOT_W-1:0];
+  // Choose the insertion. Its slot, now plus the delay, comes formed from the stage before, so
+  // that no adder sits in front of the slot reads and the list writes.
   assign requeue_slot = check_home;
   assign put_valid    = insert_valid || head_requeue;
   assign put_ctx      = insert_valid ? insert_ctx : check_ctx;
