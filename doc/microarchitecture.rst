@@ -793,7 +793,10 @@ afterwards, to keep that choice out of the slot reads in front of the link
 write. The delay is span plus jitter, where span is ``BACKOFF_BASE``
 shifted left by min(attempt - 1, ``BACKOFF_MAX``) and the jitter is a 32-bit
 Galois LFSR ANDed with span - 1. Span and span - 1 are formed in S1 and the
-jitter is added in S2. The LFSR steps once per backoff.
+jitter is added in S2. The LFSR steps once per backoff. The insertion slot is
+formed on the way into S3 from the wheel position plus one, because the wheel
+has moved on by the time the insertion reaches it, so no adder sits in front
+of the slot reads.
 
 ``ukv_ctx`` counts ``RESP_*`` when it issues a response, ``LOCKED_PATH`` at
 ``VD_FALLBACK`` and ``CONFLICT_WAIT`` at each append. With the response it
