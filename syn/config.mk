@@ -25,6 +25,7 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
+export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))macro_pin_tracks.tcl
 
 # Pins on two layers each way for the lock and receive queue units, which have
 # more ports than one layer of their die edge can hold. The other units keep
