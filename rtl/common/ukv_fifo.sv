@@ -61,18 +61,17 @@ module ukv_fifo #(
 
   assign head_data = fetched ? rdata_pad[WIDTH-1:0] : head_hold;
 
-  // Form both count steps ahead of the late pop, which then only selects one
-  assign ram_count_up = ram_count + 1'b1;
-  assign ram_count_down = ram_count - 1'b1;
-
-  // Advance pointers and counts
+  // Advance pointers and counts. The count keeps its neighbours one up and one down in
+  // registers, so a late pop only selects among registers and no adder follows it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr     <= '0;
-      rd_ptr     <= '0;
-      ram_count  <= '0;
-      head_valid <= 1'b0;
-      fetched    <= 1'b0;
+      wr_ptr         <= '0;
+      rd_ptr         <= '0;
+      ram_count      <= '0;
+      ram_count_up   <= COUNT_W'(1);
+      ram_count_down <= '1;
+      head_valid     <= 1'b0;
+      fetched        <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr <= wr_ptr + 1'b1;
@@ -81,9 +80,13 @@ module ukv_fifo #(
         rd_ptr <= rd_ptr + 1'b1;
       end
       if (push && !fetch) begin
-        ram_count <= ram_count_up;
+        ram_count      <= ram_count_up;
+        ram_count_up   <= ram_count_up + 1'b1;
+        ram_count_down <= ram_count;
       end else if (fetch && !push) begin
-        ram_count <= ram_count_down;
+        ram_count      <= ram_count_down;
+        ram_count_up   <= ram_count;
+        ram_count_down <= ram_count_down - 1'b1;
       end
       head_valid <= fetch || (head_valid && !pop);
       fetched    <= fetch;

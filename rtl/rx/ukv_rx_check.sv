@@ -457,15 +457,23 @@ module ukv_rx_check
   // late, with the registered first beat, and counted against the room in that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      admit_valid_q <= 1'b0;
       credits <= CREDIT_W'(DEPTH);
     end else begin
-      admit_valid_q <= pop;
       credits <= credits - CREDIT_W'(claimed) + CREDIT_W'(pop);
     end
   end
 
-  assign admit.admit_valid = port_rst_n && admit_valid_q;
+  // Reset the valid from rst_n itself, which holds it low from the cycle after rst_n falls
+  // without a gate on its wide fan-out in the context unit
+  always_ff @(posedge clk) begin
+    if (!port_rst_n) begin
+      admit_valid_q <= 1'b0;
+    end else begin
+      admit_valid_q <= pop;
+    end
+  end
+
+  assign admit.admit_valid = admit_valid_q;
 
   assign room = (credits != CREDIT_W'(claimed));
 
