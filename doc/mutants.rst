@@ -29,7 +29,8 @@ The table has one row per mutant:
    * - ``old``, ``new``
      - The whole line before and after the fault, without indentation
    * - ``test``
-     - Pytest node ID of the test that must catch the fault
+     - Pytest node ID of the test that must catch the fault, or an equivalence
+       proof of the form ``eqy:<module>[:NAME=value,...]``
    * - ``waiver``
      - Empty, or the reason a survivor is accepted
 
@@ -181,7 +182,9 @@ except where the fault changes it, and the compiler cache (``ccache``, in
      - The test failed: a check in the testbench, a bound assertion or the
        testbench's cycle watchdog
    * - survived
-     - The test passed with the fault in place
+     - The test passed with the fault in place, or the proof did not succeed
+   * - equivalent
+     - eqy proved the faulted module equivalent to the original
    * - build-error
      - The simulator build of the copy failed. This is not a kill, and the row
        leaves the table.
@@ -192,9 +195,9 @@ except where the fault changes it, and the compiler cache (``ccache``, in
    * - not-run
      - The test does not pass without the fault
 
-The target fails unless every row that was run is killed or carries a waiver,
-and it fails if more than two rows carry a waiver. Logs are kept in
-``build/mutants/logs/``. The copies of killed and surviving rows are removed
+The target fails unless every row that was run is killed, proved equivalent
+or carries a waiver, and it fails if more than two rows carry a waiver. Logs
+are kept in ``build/mutants/logs/``. The copies of killed and surviving rows are removed
 unless ``--keep`` is given to the script.
 
 .. list-table:: Make variables
@@ -216,6 +219,48 @@ unless ``--keep`` is given to the script.
    * - ``MUTANT_ONLY``
      - empty
      - Row IDs to run, for example ``"M19 M20"``
+
+Proving a row equivalent
+------------------------
+
+A row whose fault cannot be observed is settled by a proof instead of a test.
+Its ``test`` column names the module to compare and, after a second colon, the
+parameter overrides of the build in which the fault stands, separated by
+commas. For example, ``eqy:ukv_val:PUT_EN=0`` compares the validator of the
+build without PUT.
+
+The script applies the fault in the row's copy as for a test, and then runs eqy
+in ``build/eqy/`` of that copy. The original RTL (gold) and the faulted copy
+(gate) are read with the same front end as the formal proofs, yosys with
+``read_slang``, together with the RAM macro models of ``rtl/ukv_models.f``. The
+module is the top, and its interface ports become plain ports. Each side is
+flattened, its memories are mapped to flops and its cells are split into
+single-bit gates. Every gate outside the fan-in cone of the outputs is then
+deleted, and the bits this leaves undriven are tied to zero. This removes dead
+loops as well, such as a memory column that is only written back into itself,
+which the usual clean-up keeps.
+
+Every flop of both sides starts at zero, so the two sides start in the same
+state. Nets are matched by name, and every matched net is placed in one
+partition, because the mapped memories would otherwise give thousands of
+partitions. The partition is proved by induction with eqy's ``sby`` strategy
+at depth 2. Because the registers are matched, the induction step holds
+wherever the two sides agree on every register.
+
+A row is equivalent only if eqy reports that the designs were proved
+equivalent. A difference, an unproved partition, an error and a time-out after
+``MUTANT_TIMEOUT`` all leave the row survived, and the eqy output is kept as
+``build/mutants/logs/<id>.log``.
+
+A fault in a reset value is found as a difference even where the value is
+overwritten before it is read, because the faulted register no longer agrees
+with its match after reset. Such a row needs a test or a waiver.
+
+To check that a proof can fail, copy the header and a killed row into a table
+of your own, put a proof in its ``test`` column and run it with ``--table``.
+The row must be reported as survived::
+
+    python3 scripts/mutants.py run --only M53 --jobs 1 --table build/proof-check.csv
 
 ``make -f mk/verify.mk mutants-check`` confirms that every row's old text is
 still in its file, without running anything.
@@ -573,12 +618,24 @@ settled and before the next clock edge. The row is killed by
 ``test_reset_mid_traffic``.
 
 The nine survivors of the second draw (M35, M37, M38, M42, M44, M45, M48,
-M50 and M54) have neither a new test nor a proof yet. They are listed in the
-README's known issues, and ``make mutants`` reports a survivor listed there as
-a known issue without failing. No row of them is waived.
+M50 and M54) had neither a new test nor a proof when they were first run.
+They are listed in the README's known issues, and ``make mutants`` reports a
+survivor listed there as a known issue without failing.
 
-Row M05 carries a waiver, although it is now killed by
-``test_reset_mid_traffic``. On a lock error the context answers at once and then
-waits only for its response to be sent. The done event that follows clears
-the flag, and no other event of that context can arrive before it, so the
-faulted value is never read. No equivalence check was run on this row.
+Row M05 is killed by ``test_reset_mid_traffic`` of the context testbench and
+names that test. It carries no waiver.
+
+Row M42 names a proof on ``ukv_val`` in the build without PUT
+(``eqy:ukv_val:PUT_EN=0``), the one build that elaborates its line, and
+carries no waiver. The proof has not yet succeeded, so the row stays in the
+README's known issues. The same form of proof on row M53 (``eqy:ukv_txq_discard``), which
+the transmit queue's test kills, reports a difference.
+
+Rows M44 and M54 change a reset value and keep their waivers. The proof
+described above reports a difference for both (``eqy:ukv_lock_slot`` and
+``eqy:ukv_txq_discard``), because the faulted register differs from the
+original from reset until it is first written. At the ports of
+``ukv_txq_discard`` the fault of M54 can be seen, and only the scheduler of
+``ukv_txq`` masks it. An induction that proves these rows would need an
+invariant that ties the register to the state that guards its reader, which
+the proof does not supply.

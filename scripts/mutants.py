@@ -265,12 +265,12 @@ def shuffled(items, stream):
     return result.stdout.split()
 
 
-def read_table():
+def read_table(table=TABLE):
     """Return the active rows and the retired ones (lines starting with '#')."""
-    if not TABLE.exists():
+    if not table.exists():
         return [], []
     active, retired = [], []
-    text = TABLE.read_text().splitlines()
+    text = table.read_text().splitlines()
     body = [line for line in text if line and not line.startswith("#")]
     for row in csv.DictReader(body):
         active.append(row)
@@ -456,6 +456,99 @@ def run_test(tree, test, log, timeout, build_jobs):
     return "error", elapsed
 
 
+def source_files():
+    """List the RTL of the engine and the RAM macro models in compile order, as the formal proofs read them."""
+    files = []
+
+    def expand(listing):
+        for entry in (ROOT / listing).read_text().split():
+            if entry.startswith("-f"):
+                continue
+            if entry.endswith(".f"):
+                expand(entry)
+            elif entry.endswith(".sv") and entry not in files:
+                files.append(entry)
+
+    expand("rtl/ukv_models.f")
+    for entry in (ROOT / "rtl/ukv.f").read_text().split():
+        if entry.endswith(".f"):
+            expand(entry)
+        elif entry.endswith(".sv") and entry not in files:
+            files.append(entry)
+    files.remove("rtl/ukv_pkg.sv")
+    return ["rtl/ukv_pkg.sv"] + files
+
+
+def parse_proof(test):
+    """Split a proof row's test column, eqy:<module>[:NAME=value,...], into the module and its overrides."""
+    fields = test.split(":")
+    module = fields[1]
+    overrides = [item for item in ",".join(fields[2:]).split(",") if item]
+    return module, overrides
+
+
+def front_end(module, overrides, files):
+    """Read one side of the proof with slang, flattened, with memories as flops and dead logic removed."""
+    parameters = " ".join(f"-G {item}" for item in overrides)
+    # Turn interface ports into plain ports, so that the module itself is the top
+    # Keep only the bits that reach an output; opt_clean keeps a dead loop, such as a memory column written from itself
+    # Tie the bits left undriven by the deletion to zero, because eqy would give each side its own free value
+    # Start every flop of both sides at zero, because eqy otherwise gives the two sides unrelated first states
+    return (f"read_slang --allow-toplevel-iface-ports --top {module} {parameters} {' '.join(files)}\n"
+            f"prep -flatten -top {module}\n"
+            "memory_map\n"
+            "opt -full\n"
+            "simplemap\n"
+            "delete o:* %ci* i:* %u %n\n"
+            "setundef -undriven -zero\n"
+            "opt_clean -purge\n"
+            "opt -full -purge\n"
+            "zinit -all\n")
+
+
+def run_proof(row, tree, log, timeout):
+    """Prove the mutated module equivalent to the original with eqy; return (outcome, seconds)."""
+    module, overrides = parse_proof(row["test"])
+    work = tree / "build" / "eqy"
+    gold = work / "gold"
+    (gold / row["file"]).parent.mkdir(parents=True, exist_ok=True)
+    shutil.copy2(ROOT / row["file"], gold / row["file"])
+    files = source_files()
+    gold_files = [str(gold / name) if name == row["file"] else str(tree / name) for name in files]
+    gate_files = [str(tree / name) for name in files]
+
+    # Group every matched net into one partition, because a partition per memory bit takes hours
+    config = work / f"{row['id']}.eqy"
+    config.write_text(f"[gold]\n{front_end(module, overrides, gold_files)}\n"
+                      f"[gate]\n{front_end(module, overrides, gate_files)}\n"
+                      "[collect *]\ngroup *\n\n"
+                      "[strategy sby]\nuse sby\ndepth 2\nxprop off\nengine smtbmc yices\n")
+    started = time.time()
+    with log.open("w") as out:
+        try:
+            process = subprocess.Popen(["eqy", "-f", config.name], cwd=work, stdout=out, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+        except FileNotFoundError:
+            out.write("eqy is not installed\n")
+            return "error", time.time() - started
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", time.time() - started
+    elapsed = time.time() - started
+    text = log.read_text(errors="replace")
+    proved = (code == 0 and (work / row["id"] / "PASS").exists()
+              and "Successfully proved designs equivalent" in text)
+    if proved:
+        return "proved", elapsed
+    done = re.findall(r"DONE \((\w+), rc=\d+\)", text)
+    if done:
+        return f"eqy {done[-1]}", elapsed
+    return "error", elapsed
+
+
 def first_failure(log):
     """Return the first assertion, error or failed test named in a log."""
     for line in log.read_text(errors="replace").splitlines():
@@ -501,7 +594,7 @@ def known_survivors():
 
 
 def run(args):
-    active, _ = read_table()
+    active, _ = read_table(Path(args.table).resolve())
     if not active:
         print("mutants: the table has no rows")
         return 1
@@ -512,16 +605,17 @@ def run(args):
         if row["unit"] not in units:
             print(f"mutants: {row['id']} {row['unit']}: not run, unit not in the mutant run list")
 
-    # Run each catching test once without a mutant
-    tests = sorted({row["test"] for row in to_run})
+    # Run each catching test once without a mutant; a proof row needs no baseline
+    tests = sorted({row["test"] for row in to_run if not row["test"].startswith("eqy:")})
     (BUILD / "logs").mkdir(parents=True, exist_ok=True)
     build_jobs = max(1, 2 * cores() // args.jobs)
     print(f"mutants: {len(to_run)} rows, {args.jobs} at a time, {build_jobs} C++ jobs per build", flush=True)
 
     # Run the baselines in one copy, where the tests of a model wait for its one build
     base_tree = BUILD / "base"
-    print(f"mutants: baselines of {len(tests)} tests in {base_tree.relative_to(ROOT)}", flush=True)
-    copy_tree(base_tree)
+    if tests:
+        print(f"mutants: baselines of {len(tests)} tests in {base_tree.relative_to(ROOT)}", flush=True)
+        copy_tree(base_tree)
 
     def base(test):
         name = re.sub(r"[^\w.-]", "_", test)
@@ -535,6 +629,8 @@ def run(args):
     def one(row):
         tree = BUILD / row["id"]
         log = BUILD / "logs" / f"{row['id']}.log"
+        if row["test"].startswith("eqy:"):
+            return prove(row, tree, log)
         if baseline[row["test"]] != "passed":
             return row, "not-run", f"test does not pass without the mutant ({baseline[row['test']]})"
         copy_tree(tree)
@@ -552,6 +648,26 @@ def run(args):
         print(f"mutants: {row['id']} {verdict} ({detail})", flush=True)
         return row, verdict, detail
 
+    def prove(row, tree, log):
+        copy_tree(tree)
+        applied, note = apply_mutant(row, tree)
+        if not applied:
+            return row, "line-gone", note
+        print(f"mutants: {row['id']} {row['file']}:{row['line']} proving {row['test']}", flush=True)
+        try:
+            parse_proof(row["test"])
+        except IndexError:
+            return row, "error", f"no module in {row['test']}"
+        outcome, seconds = run_proof(row, tree, log, args.timeout)
+        verdict = "equivalent" if outcome == "proved" else "survived"
+        detail = f"{seconds:.0f} s" + (f", {note}" if note else "")
+        if outcome != "proved":
+            detail += f", not proved: {outcome}, see {log.relative_to(ROOT)}"
+        if not args.keep:
+            shutil.rmtree(tree, ignore_errors=True)
+        print(f"mutants: {row['id']} {verdict} ({detail})", flush=True)
+        return row, verdict, detail
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(one, to_run))
 
@@ -562,7 +678,7 @@ def run(args):
     for row, verdict, detail in results:
         waived = verdict == "survived" and row["waiver"]
         listed = verdict == "survived" and row["id"] in known
-        if verdict != "killed" and not waived and not listed:
+        if verdict not in ("killed", "equivalent") and not waived and not listed:
             bad += 1
         shown = "waived" if waived else "known issue" if listed else verdict
         print(f"{row['id']:4} {row['unit']:5} {row['kind']:8} {shown:12} {row['file'] + ':' + row['line']:34} {detail}")
@@ -603,6 +719,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=cores(), help="rows run at the same time")
     run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed and survived rows")
+    run_parser.add_argument("--table", default=str(TABLE), help="mutant table to run")
     commands.add_parser("check", help="confirm each row's old text is still in place")
     pytest_parser = commands.add_parser("pytest", help="run one test inside a copy (used by run)")
     pytest_parser.add_argument("tree")
