@@ -240,8 +240,8 @@ deleted, and the bits this leaves undriven are tied to zero. This removes dead
 loops as well, such as a memory column that is only written back into itself,
 which the usual clean-up keeps.
 
-Every flop of both sides starts at zero, so the two sides start in the same
-state. Nets are matched by name, and every matched net is placed in one
+The front end gives every flop of both sides a zero initial value. Nets are
+matched by name, and every matched net is placed in one
 partition, because the mapped memories would otherwise give thousands of
 partitions. The partition is proved by induction with eqy's ``sby`` strategy
 at depth 2. Because the registers are matched, the induction step holds
@@ -628,7 +628,10 @@ names that test. It carries no waiver.
 Row M42 names a proof on ``ukv_val`` in the build without PUT
 (``eqy:ukv_val:PUT_EN=0``), the one build that elaborates its line, and
 carries no waiver. The proof has not yet succeeded, so the row stays in the
-README's known issues. The same form of proof on row M53 (``eqy:ukv_txq_discard``), which
+README's known issues. The front end reduces both sides of this row to the
+same netlist, yet eqy reports a difference in the base case on data registers
+such as ``p3_msg`` and ``bypass_res``, which suggests that the zero initial
+values do not reach the partition that eqy proves. The same form of proof on row M53 (``eqy:ukv_txq_discard``), which
 the transmit queue's test kills, reports a difference.
 
 Rows M44 and M54 change a reset value and keep their waivers. The proof
