@@ -47,13 +47,20 @@ UKV_SHARED_SOURCES := $(filter-out -f %.f rtl/ukv_top.sv,$(UKV_LIST))
 UKV_SHARED_LISTS := $(filter-out $(UNIT_LISTS),$(filter %.f,$(UKV_LIST)))
 UNITS_PRESENT = $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
 
-# Synthesize the full design at the slow corner
+# Synthesize the full design at the slow corner, with the inner stages and the
+# reference that the equivalence check of the top reads
 synth:
 	@mkdir -p $(SYN_DIR)/ukv_top
+	@rm -rf $(SYN_DIR)/ukv_top/stages
 	@echo "synth: ukv_top, build $(BUILD)"
-	set -o pipefail; gatesyn $(SYN_ARGS) -top ukv_top -out $(SYN_DIR)/ukv_top \
+	set -o pipefail; gatesyn $(SYN_ARGS) -top ukv_top -out $(SYN_DIR)/ukv_top -stages $(SYN_DIR)/ukv_top/stages \
 	  $(addprefix -param ,$(filter-out -G,$(BUILD_PARAMS_$(BUILD)))) -f rtl/ukv.f \
 	  2>&1 | tee $(SYN_DIR)/ukv_top/synth.log
+	@echo "synth: writing the reference of ukv_top"
+	gatesyn ref --top ukv_top $(REF_BOXES) $(BUILD_PARAMS_$(BUILD)) -o $(SYN_DIR)/ukv_top/ukv_top_ref.v \
+	  --findings $(SYN_DIR)/ukv_top/ukv_top_ref.findings $(MACRO_MODELS) -f rtl/ukv.f \
+	  > $(SYN_DIR)/ukv_top/ref.log 2>&1 || { cat $(SYN_DIR)/ukv_top/ref.log; exit 1; }
+	@echo "$(BUILD)" > $(SYN_DIR)/ukv_top/build.txt
 	@grep -h -e FLOW-04 $(SYN_DIR)/ukv_top/synth.log
 
 # Synthesize one unit alone, with its interface ports flattened into plain ports
@@ -107,6 +114,46 @@ pnr:
 	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl \
 	  $(PNR_TARGET) 2>&1 | tee $(PNR_DIR)/$(UNIT)/pnr.log
 	@if [ "$(PNR_TARGET)" = finish ]; then tclsh tools/pnr_check.tcl $(PNR_DIR)/$(UNIT) ukv_$(UNIT); fi
+
+# Lay out the whole engine as one block from the netlist of make synth, which is
+# made again when it is missing, older than its sources or of another build
+PNR_TOP_DIR := $(PNR_DIR)/top
+TOP_NETLIST := $(SYN_DIR)/ukv_top/ukv_top.v
+TOP_SYNTH_INPUTS := $(shell find rtl -name '*.sv' -o -name '*.f') $(SYN_SDC) tools/synth.tcl
+TOP_ROUTED_NETLIST := $(PNR_TOP_DIR)/results/asap7/ukv_top/base/6_final.v
+
+.PHONY: pnr-top pnr-top-figures
+
+# Give each corner its own timing mode in every stage that times the design
+PNR_MODE_STEPS := FLOORPLAN MACRO_PLACE GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
+  GLOBAL_ROUTE DETAIL_ROUTE FILLCELL FINAL_REPORT
+PNR_MODE_HOOKS := $(foreach step,$(PNR_MODE_STEPS),PRE_$(step)_TCL=$(CURDIR)/tools/pnr_modes.tcl)
+
+pnr-top:
+	@if [ ! -f $(TOP_NETLIST) ] || [ "$$(cat $(SYN_DIR)/ukv_top/build.txt 2>/dev/null)" != full ] || \
+	  [ -n "$$(find $(TOP_SYNTH_INPUTS) -newer $(TOP_NETLIST) -print -quit)" ]; then \
+	  echo "pnr-top: synthesizing the default build first"; \
+	  $(MAKE) --no-print-directory synth BUILD=full || exit 1; \
+	fi
+	@test -x "$(PNR_EXE)" || { echo "pnr-top: the router is not installed"; exit 1; }
+	@rm -rf $(PNR_TOP_DIR)
+	@mkdir -p $(PNR_TOP_DIR)
+	@echo "pnr-top: ukv_top, log in $(PNR_TOP_DIR)/pnr.log"
+	set -o pipefail; $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top.mk \
+	  WORK_HOME=$(CURDIR)/$(PNR_TOP_DIR) DESIGN_NAME=ukv_top \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(TOP_NETLIST) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) \
+	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl \
+	  $(PNR_MODE_HOOKS) $(PNR_TARGET) 2>&1 | tee $(PNR_TOP_DIR)/pnr.log | grep --line-buffered -E '^[0-9]_[0-9a-z_]+ +[0-9]+ +[0-9]+ ' \
+	  || { tail -20 $(PNR_TOP_DIR)/pnr.log; exit 1; }
+	@if [ "$(PNR_TARGET)" = finish ]; then \
+	  python3 tools/pnr_figures.py $(PNR_TOP_DIR) ukv_top; \
+	  tclsh tools/pnr_check.tcl $(PNR_TOP_DIR) ukv_top; \
+	fi
+
+# Print the figures of the last layout of the top again
+pnr-top-figures:
+	python3 tools/pnr_figures.py $(PNR_TOP_DIR) ukv_top
 
 # Prove a unit netlist equal to its RTL, the synthesized one or the routed one
 EQ_DIR := build/eq
