@@ -161,7 +161,7 @@ EQ_WALL ?= 3600
 EQ_LIBS := $(SYN_LIBS)
 PNR_NETLIST = $(PNR_DIR)/$(UNIT)/results/asap7/ukv_$(UNIT)/base/6_final.v
 
-.PHONY: equiv-syn equiv-pnr signoff-units signoff-table gates-top gates-reset sva-top
+.PHONY: equiv-syn equiv-pnr equiv-syn-top equiv-pnr-top signoff-units signoff-table gates-top gates-reset sva-top
 
 equiv-syn:
 	@test -n "$(UNIT)" || { echo "eqcheck: give UNIT, one of $(UNITS)"; exit 1; }
@@ -172,6 +172,15 @@ equiv-pnr:
 	@test -n "$(UNIT)" || { echo "eqcheck: give UNIT, one of $(UNITS)"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "eqcheck: no routed netlist, run make pnr UNIT=$(UNIT)"; exit 1; }
 	tools/equiv.sh ukv_$(UNIT) $(PNR_NETLIST) $(SYN_DIR)/$(UNIT) $(EQ_DIR)/$(UNIT)/pnr $(EQ_WALL) $(EQ_LIBS)
+
+# Prove the netlist of the whole engine, synthesized or routed, equal to its RTL
+equiv-syn-top:
+	@test -f $(TOP_NETLIST) || { echo "eqcheck: no netlist, run make synth"; exit 1; }
+	tools/equiv.sh ukv_top $(TOP_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/syn $(EQ_WALL) $(EQ_LIBS)
+
+equiv-pnr-top:
+	@test -f $(TOP_ROUTED_NETLIST) || { echo "eqcheck: no routed netlist, run make pnr-top"; exit 1; }
+	tools/equiv.sh ukv_top $(TOP_ROUTED_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/pnr $(EQ_WALL) $(EQ_LIBS)
 
 # Synthesize, lay out and prove every unit in turn, one layout at a time, then
 # print the figures of all; a unit's later steps are skipped once one fails
