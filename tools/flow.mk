@@ -208,9 +208,15 @@ signoff-units:
 signoff-table:
 	python3 tools/signoff_table.py --pnr $(PNR_DIR) --steps $(SIGNOFF_DIR) $(SIGNOFF_UNITS)
 
-# Gate-level runs of the full netlist of make synth, with the cell and macro models
+# Gate-level runs of the full netlist, with the cell and macro models; GATES_FROM picks
+# the netlist of make synth (syn) or the routed one of make pnr-top (pnr)
 CELL_MODELS := $(sort $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*_RVT_*.v)) $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
-GATES_NETLIST := $(SYN_DIR)/ukv_top/ukv_top.v
+GATES_FROM ?= syn
+GATES_NETLIST_syn := $(TOP_NETLIST)
+GATES_NETLIST_pnr := $(TOP_ROUTED_NETLIST)
+GATES_NETLIST = $(GATES_NETLIST_$(GATES_FROM))
+GATES_MAKER_syn := make synth
+GATES_MAKER_pnr := make pnr-top
 SIM_DIR := build/sim
 GATES_TEST ?= PutThenGet
 GATES_TIMEOUT ?= 7200
@@ -222,26 +228,29 @@ SEED_GetBasic := 13
 SEED_PutThenGet := 15
 
 gates-top:
-	@test -f $(GATES_NETLIST) || { echo "gates-top: no netlist, run make synth"; exit 1; }
+	@test -n "$(GATES_NETLIST)" || { echo "gates-top: GATES_FROM is syn or pnr"; exit 1; }
+	@test -f $(GATES_NETLIST) || { echo "gates-top: no netlist, run $(GATES_MAKER_$(GATES_FROM))"; exit 1; }
 	@test -n "$(CELL_MODELS)" || { echo "gates-top: no cell models in $(ASAP7_PLATFORM)"; exit 1; }
-	@mkdir -p $(SIM_DIR)/gates_top
+	@mkdir -p $(SIM_DIR)/gates_top_$(GATES_FROM)
+	@echo "gates-top: $(GATES_NETLIST)"
 	@printf '%s\n' rtl/ukv_pkg.sv $(CELL_MODELS) $(MACRO_MODELS) $(GATES_NETLIST) dv/top/ukv_top_tb.sv \
-	  > $(SIM_DIR)/gates_top/files.f
-	python3 tools/poppy_cocotb.py --files $(SIM_DIR)/gates_top/files.f --top ukv_top_tb --module dv.top.tb_top \
-	  --test $(GATES_TEST) --seed $(or $(SEED_$(GATES_TEST)),1) --out $(SIM_DIR)/gates_top --timeout $(GATES_TIMEOUT) \
+	  > $(SIM_DIR)/gates_top_$(GATES_FROM)/files.f
+	python3 tools/poppy_cocotb.py --files $(SIM_DIR)/gates_top_$(GATES_FROM)/files.f --top ukv_top_tb --module dv.top.tb_top \
+	  --test $(GATES_TEST) --seed $(or $(SEED_$(GATES_TEST)),1) --out $(SIM_DIR)/gates_top_$(GATES_FROM) --timeout $(GATES_TIMEOUT) \
 	  -- -nospecify -DUKV_GATES --threads $(GATES_THREADS)
 
 gates-reset:
-	@test -f $(GATES_NETLIST) || { echo "gates-reset: no netlist, run make synth"; exit 1; }
+	@test -n "$(GATES_NETLIST)" || { echo "gates-reset: GATES_FROM is syn or pnr"; exit 1; }
+	@test -f $(GATES_NETLIST) || { echo "gates-reset: no netlist, run $(GATES_MAKER_$(GATES_FROM))"; exit 1; }
 	@test -n "$(CELL_MODELS)" || { echo "gates-reset: no cell models in $(ASAP7_PLATFORM)"; exit 1; }
-	@mkdir -p $(SIM_DIR)/gates_reset
+	@mkdir -p $(SIM_DIR)/gates_reset_$(GATES_FROM)
 	@printf '%s\n' rtl/ukv_pkg.sv $(CELL_MODELS) $(MACRO_MODELS) $(GATES_NETLIST) dv/gates/ukv_reset_x_tb.sv \
-	  > $(SIM_DIR)/gates_reset/files.f
-	@echo "gates-reset: log in $(SIM_DIR)/gates_reset/sim.log"
-	set -o pipefail; timeout $(RESET_X_TIMEOUT) poppy sim -f $(SIM_DIR)/gates_reset/files.f --top ukv_reset_x_tb \
+	  > $(SIM_DIR)/gates_reset_$(GATES_FROM)/files.f
+	@echo "gates-reset: $(GATES_NETLIST), log in $(SIM_DIR)/gates_reset_$(GATES_FROM)/sim.log"
+	set -o pipefail; timeout $(RESET_X_TIMEOUT) poppy sim -f $(SIM_DIR)/gates_reset_$(GATES_FROM)/files.f --top ukv_reset_x_tb \
 	  --timescale 1ns/1ps -nospecify $(if $(RESET_CYCLES),-G RESET_CYCLES=$(RESET_CYCLES)) \
-	  2>&1 | tee $(SIM_DIR)/gates_reset/sim.log
-	@grep -q "reset_x: PASS" $(SIM_DIR)/gates_reset/sim.log || { echo "gates-reset: no pass line in the log"; exit 1; }
+	  2>&1 | tee $(SIM_DIR)/gates_reset_$(GATES_FROM)/sim.log
+	@grep -q "reset_x: PASS" $(SIM_DIR)/gates_reset_$(GATES_FROM)/sim.log || { echo "gates-reset: no pass line in the log"; exit 1; }
 
 # The concurrent assertions of the bound checkers on RTL top-level tests
 SVA_TESTS ?= GetBasic PutThenGet
