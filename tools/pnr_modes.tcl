@@ -16,6 +16,17 @@ if {[llength [get_modes]] == 1} {
   }
   set_scene WC
 
+  # Report power at WC where the flow names no scene, which two scenes require
+  foreach command {report_power report_power_metric} {
+    rename $command ukv_$command
+    proc $command {args} "
+      if {\[lsearch -regexp \$args {^-(scene|corner)\$}\] < 0} {
+        set args \[linsert \$args 0 -corner WC\]
+      }
+      ukv_$command {*}\$args
+    "
+  }
+
   # The flow propagates the clocks of the mode of commands alone, so propagate
   # those of both modes
   rename set_propagated_clock ukv_set_propagated_clock
