@@ -139,17 +139,20 @@ pnr-top:
 	@rm -rf $(PNR_TOP_DIR)
 	@mkdir -p $(PNR_TOP_DIR)
 	@echo "pnr-top: ukv_top, log in $(PNR_TOP_DIR)/pnr.log"
+	@status=0; \
 	set -o pipefail; $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_TOP_DIR) DESIGN_NAME=ukv_top \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(TOP_NETLIST) \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) \
-	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl \
-	  $(PNR_MODE_HOOKS) $(PNR_TARGET) 2>&1 | tee $(PNR_TOP_DIR)/pnr.log | grep --line-buffered -E '^[0-9]_[0-9a-z_]+ +[0-9]+ +[0-9]+ ' \
-	  || { tail -20 $(PNR_TOP_DIR)/pnr.log; exit 1; }
-	@if [ "$(PNR_TARGET)" = finish ]; then \
-	  python3 tools/pnr_figures.py $(PNR_TOP_DIR) ukv_top; \
-	  tclsh tools/pnr_check.tcl $(PNR_TOP_DIR) ukv_top; \
-	fi
+	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl POST_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/grt_report.tcl \
+	  POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl $(PNR_MODE_HOOKS) $(PNR_TARGET) 2>&1 \
+	  | tee $(PNR_TOP_DIR)/pnr.log | grep --line-buffered -E '^[0-9]_[0-9a-z_]+ +[0-9]+ +[0-9]+ ' \
+	  || { tail -20 $(PNR_TOP_DIR)/pnr.log; status=1; }; \
+	if [ "$(PNR_TARGET)" = finish ]; then \
+	  python3 tools/pnr_figures.py $(PNR_TOP_DIR) ukv_top || status=1; \
+	  tclsh tools/pnr_check.tcl $(PNR_TOP_DIR) ukv_top || status=1; \
+	fi; \
+	exit $$status
 
 # Print the figures of the last layout of the top again
 pnr-top-figures:
