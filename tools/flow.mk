@@ -122,7 +122,7 @@ TOP_NETLIST := $(SYN_DIR)/ukv_top/ukv_top.v
 TOP_SYNTH_INPUTS := $(shell find rtl -name '*.sv' -o -name '*.f') $(SYN_SDC) tools/synth.tcl
 TOP_ROUTED_NETLIST := $(PNR_TOP_DIR)/results/asap7/ukv_top/base/6_final.v
 
-.PHONY: pnr-top pnr-top-figures
+.PHONY: pnr-top pnr-top-figures pnr-top-netlist
 
 # Give each corner its own timing mode in every stage that times the design
 PNR_MODE_STEPS := FLOORPLAN MACRO_PLACE GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
@@ -158,6 +158,19 @@ pnr-top:
 pnr-top-figures:
 	python3 tools/pnr_figures.py $(PNR_TOP_DIR) ukv_top
 
+# Write the netlist of one saved stage of the top layout, for the proof and the
+# gate-level run of a layout that stopped before its end
+PNR_TOP_STAGE ?=
+TOP_LAYOUT_NETLIST = $(if $(PNR_TOP_STAGE),$(PNR_TOP_DIR)/results/asap7/ukv_top/base/$(PNR_TOP_STAGE).v,$(TOP_ROUTED_NETLIST))
+
+pnr-top-netlist:
+	@test -n "$(PNR_TOP_STAGE)" || { echo "pnr-top-netlist: give PNR_TOP_STAGE, for example 5_1_grt"; exit 1; }
+	@test -f $(PNR_TOP_DIR)/results/asap7/ukv_top/base/$(PNR_TOP_STAGE).odb || \
+	  { echo "pnr-top-netlist: no $(PNR_TOP_STAGE).odb, run make pnr-top"; exit 1; }
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top.mk WORK_HOME=$(CURDIR)/$(PNR_TOP_DIR) \
+	  DESIGN_NAME=ukv_top OPENROAD_EXE=$(PNR_EXE) PNR_TOP_STAGE=$(PNR_TOP_STAGE) \
+	  RUN_SCRIPT=$(CURDIR)/syn/stage_netlist.tcl RUN_LOG_NAME_STEM=netlist_$(PNR_TOP_STAGE) run
+
 # Prove a unit netlist equal to its RTL, the synthesized one or the routed one
 EQ_DIR := build/eq
 EQ_WALL ?= 3600
@@ -182,8 +195,8 @@ equiv-syn-top:
 	tools/equiv.sh ukv_top $(TOP_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/syn $(EQ_WALL) $(EQ_LIBS)
 
 equiv-pnr-top:
-	@test -f $(TOP_ROUTED_NETLIST) || { echo "eqcheck: no routed netlist, run make pnr-top"; exit 1; }
-	tools/equiv.sh ukv_top $(TOP_ROUTED_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/pnr $(EQ_WALL) $(EQ_LIBS)
+	@test -f $(TOP_LAYOUT_NETLIST) || { echo "eqcheck: no netlist $(TOP_LAYOUT_NETLIST), run make pnr-top"; exit 1; }
+	tools/equiv.sh ukv_top $(TOP_LAYOUT_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/pnr$(PNR_TOP_STAGE) $(EQ_WALL) $(EQ_LIBS)
 
 # Synthesize, lay out and prove every unit in turn, one layout at a time, then
 # print the figures of all; a unit's later steps are skipped once one fails
@@ -212,11 +225,12 @@ signoff-table:
 	python3 tools/signoff_table.py --pnr $(PNR_DIR) --steps $(SIGNOFF_DIR) $(SIGNOFF_UNITS)
 
 # Gate-level runs of the full netlist, with the cell and macro models; GATES_FROM picks
-# the netlist of make synth (syn) or the routed one of make pnr-top (pnr)
+# the netlist of make synth (syn) or the routed one of make pnr-top (pnr), or with
+# PNR_TOP_STAGE that of a saved stage
 CELL_MODELS := $(sort $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*_RVT_*.v)) $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
 GATES_FROM ?= syn
 GATES_NETLIST_syn := $(TOP_NETLIST)
-GATES_NETLIST_pnr := $(TOP_ROUTED_NETLIST)
+GATES_NETLIST_pnr = $(TOP_LAYOUT_NETLIST)
 GATES_NETLIST = $(GATES_NETLIST_$(GATES_FROM))
 GATES_MAKER_syn := make synth
 GATES_MAKER_pnr := make pnr-top
