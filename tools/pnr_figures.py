@@ -8,6 +8,7 @@ import sys
 from pathlib import Path
 
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+STDCELL = re.compile(r"^\s+\w+_ASAP7_75t_\w+ ")
 BBOX = re.compile(r"bbox = \(\s*([\d.-]+),\s*([\d.-]+)\s*\) - \(\s*([\d.-]+),\s*([\d.-]+)\s*\) on Layer (\S+)")
 
 # Stage metrics that hold the cells, area and power, latest first, with their key prefix
@@ -41,14 +42,14 @@ def macro_boxes(path):
     for line in path.read_text().splitlines():
         words = line.split()
         if len(words) == 6:
-            boxes.append(tuple(float(value) for value in words[2:]))
+            boxes.append((words[1], *(float(value) for value in words[2:])))
     return boxes
 
 
 def router_violations(report, boxes, margin=1.0):
-    """Count the router's violations by kind and layer, and those within a margin of a macro."""
+    """Count the router's violations by kind and layer, and those within a margin of each macro type."""
     kinds = {}
-    at_macros = 0
+    at_macros = {}
     kind = None
     for line in report.read_text(errors="replace").splitlines():
         if line.startswith("violation type:"):
@@ -60,9 +61,9 @@ def router_violations(report, boxes, margin=1.0):
         x1, y1, x2, y2 = (float(value) for value in match.groups()[:4])
         name = f"{kind} on {match.group(5)}"
         kinds[name] = kinds.get(name, 0) + 1
-        for left, bottom, right, top in boxes:
+        for master, left, bottom, right, top in boxes:
             if x1 <= right + margin and x2 >= left - margin and y1 <= top + margin and y2 >= bottom - margin:
-                at_macros += 1
+                at_macros[master] = at_macros.get(master, 0) + 1
                 break
         kind = None
     return kinds, at_macros
@@ -75,6 +76,7 @@ def main():
     args = parser.parse_args()
     logs = args.work_home / "logs/asap7" / args.design / "base"
     reports = args.work_home / "reports/asap7" / args.design / "base"
+    results = args.work_home / "results/asap7" / args.design / "base"
     rows = []
     missing = []
 
@@ -98,8 +100,15 @@ def main():
             report = json.loads((logs / f"{stem}.json").read_text())
             cells = report[f"{prefix}__design__instance__count__stdcell"]
             taps = report.get(f"{prefix}__design__instance__count__class:tap_cell")
-            label = "standard cells without fill and tap cells" if taps is not None else "standard cells with tap cells"
-            rows.append((f"{label} ({stem})", f"{cells - (taps or 0):,}"))
+            netlist = results / f"{stem}.v"
+            if taps is not None:
+                rows.append((f"standard cells without fill and tap cells ({stem})", f"{cells - taps:,}"))
+            elif netlist.is_file():
+                logic = sum(1 for line in netlist.open() if STDCELL.match(line))
+                rows.append((f"standard cells without tap cells ({stem} netlist)", f"{logic:,}"))
+                rows.append((f"tap cells ({stem})", f"{cells - logic:,}"))
+            else:
+                rows.append((f"standard cells with tap cells ({stem})", f"{cells:,}"))
             rows.append(("macros", str(report[f"{prefix}__design__instance__count__macros"])))
             rows.append(("die area", f"{report[f'{prefix}__design__die__area']:,.0f} um2"))
             rows.append(("core area", f"{report[f'{prefix}__design__core__area']:,.0f} um2"))
@@ -134,7 +143,9 @@ def main():
         rows.append(("router violations", str(violations)))
         if violations:
             kinds, at_macros = router_violations(reports / "5_route_drc.rpt", macro_boxes(reports / "macros.txt"))
-            rows.append(("router violations within 1 um of a RAM macro", str(at_macros)))
+            rows.append(("router violations within 1 um of a RAM macro", str(sum(at_macros.values()))))
+            for master, count in sorted(at_macros.items()):
+                rows.append((f"router violations within 1 um of a {master}", str(count)))
             for kind, count in sorted(kinds.items(), key=lambda item: -item[1])[:8]:
                 rows.append((f"router violations, {kind}", str(count)))
     except (OSError, KeyError, ValueError) as error:
