@@ -1,7 +1,7 @@
 # Global route hook of the top layout
 
-# Record the slack of each corner on global route wires, and the outline of
-# every macro, which are the last figures when detailed routing stops
+# Record the slack of each corner on global route wires, which is the last
+# timing when detailed routing stops
 set handle [open $::env(REPORTS_DIR)/grt_slack.txt w]
 foreach scene [get_scenes] {
   set corner [get_name $scene]
@@ -10,6 +10,7 @@ foreach scene [get_scenes] {
 }
 close $handle
 
+# Write the outline of every macro, to place the router's violations
 set block [ord::get_db_block]
 set units [$block getDbUnitsPerMicron]
 set handle [open $::env(REPORTS_DIR)/macros.txt w]

@@ -8,9 +8,9 @@ include $(dir $(DESIGN_CONFIG))config.mk
 export CORNERS =
 export LIB_FILES = $(WC_LIB_FILES) $(BC_NLDM_LIB_FILES)
 
-# Floorplan of the whole die. At 40% and with the units' 2 um halo, the macro
-# placer left 2 um channels between facing pin columns, and the global route
-# ended with its overflow around the macros of the lower left, so the core is
-# larger and each macro keeps 5 um clear.
+# Enlarge the core and keep 5 um clear around each macro. At 40% and with the
+# units' 2 um halo, the macro placer left 2 um channels between facing pin
+# columns, and the global route ended with its overflow around the macros of
+# the lower left.
 export CORE_UTILIZATION = 35
 export MACRO_PLACE_HALO = 5 5
