@@ -1,4 +1,4 @@
-# Stage hook of the top layout: one timing mode for each corner
+# Timing modes of the top layout
 
 # One virtual clock latency would span both corners, whose trees differ by some
 # 200 ps on a die of this size. Each corner therefore gets a mode of its own,
@@ -27,8 +27,8 @@ if {[llength [get_modes]] == 1} {
     "
   }
 
-  # The flow propagates the clocks of the mode of commands alone, so propagate
-  # those of both modes
+  # Propagate the clocks of both modes, because the flow propagates those of
+  # the mode of commands alone
   rename set_propagated_clock ukv_set_propagated_clock
   proc set_propagated_clock {clocks} {
     foreach corner {BC WC} {
