@@ -47,13 +47,20 @@ UKV_SHARED_SOURCES := $(filter-out -f %.f rtl/ukv_top.sv,$(UKV_LIST))
 UKV_SHARED_LISTS := $(filter-out $(UNIT_LISTS),$(filter %.f,$(UKV_LIST)))
 UNITS_PRESENT = $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/$(unit).f),$(unit)))
 
-# Synthesize the full design at the slow corner
+# Synthesize the full design at the slow corner, with the inner stages and the
+# reference that the equivalence check of the top reads
 synth:
 	@mkdir -p $(SYN_DIR)/ukv_top
+	@rm -rf $(SYN_DIR)/ukv_top/stages
 	@echo "synth: ukv_top, build $(BUILD)"
-	set -o pipefail; gatesyn $(SYN_ARGS) -top ukv_top -out $(SYN_DIR)/ukv_top \
+	set -o pipefail; gatesyn $(SYN_ARGS) -top ukv_top -out $(SYN_DIR)/ukv_top -stages $(SYN_DIR)/ukv_top/stages \
 	  $(addprefix -param ,$(filter-out -G,$(BUILD_PARAMS_$(BUILD)))) -f rtl/ukv.f \
 	  2>&1 | tee $(SYN_DIR)/ukv_top/synth.log
+	@echo "synth: writing the reference of ukv_top"
+	gatesyn ref --top ukv_top $(REF_BOXES) $(BUILD_PARAMS_$(BUILD)) -o $(SYN_DIR)/ukv_top/ukv_top_ref.v \
+	  --findings $(SYN_DIR)/ukv_top/ukv_top_ref.findings $(MACRO_MODELS) -f rtl/ukv.f \
+	  > $(SYN_DIR)/ukv_top/ref.log 2>&1 || { cat $(SYN_DIR)/ukv_top/ref.log; exit 1; }
+	@echo "$(BUILD)" > $(SYN_DIR)/ukv_top/build.txt
 	@grep -h -e FLOW-04 $(SYN_DIR)/ukv_top/synth.log
 
 # Synthesize one unit alone, with its interface ports flattened into plain ports
@@ -109,13 +116,69 @@ pnr:
 	  $(PNR_TARGET) 2>&1 | tee $(PNR_DIR)/$(UNIT)/pnr.log
 	@if [ "$(PNR_TARGET)" = finish ]; then tclsh tools/pnr_check.tcl $(PNR_DIR)/$(UNIT) ukv_$(UNIT); fi
 
+# Lay out the whole engine as one block from the netlist of make synth, which is
+# made again when it is missing, older than its sources or of another build
+PNR_TOP_DIR := $(PNR_DIR)/top
+TOP_NETLIST := $(SYN_DIR)/ukv_top/ukv_top.v
+TOP_SYNTH_INPUTS := $(shell find rtl -name '*.sv' -o -name '*.f') $(SYN_SDC) tools/synth.tcl
+TOP_ROUTED_NETLIST := $(PNR_TOP_DIR)/results/asap7/ukv_top/base/6_final.v
+
+.PHONY: pnr-top pnr-top-figures pnr-top-netlist
+
+# Give each corner its own timing mode in every stage that times the design
+PNR_MODE_STEPS := FLOORPLAN MACRO_PLACE GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
+  GLOBAL_ROUTE DETAIL_ROUTE FILLCELL FINAL_REPORT
+PNR_MODE_HOOKS := $(foreach step,$(PNR_MODE_STEPS),PRE_$(step)_TCL=$(CURDIR)/tools/pnr_modes.tcl)
+
+pnr-top:
+	@if [ ! -f $(TOP_NETLIST) ] || [ "$$(cat $(SYN_DIR)/ukv_top/build.txt 2>/dev/null)" != full ] || \
+	  [ -n "$$(find $(TOP_SYNTH_INPUTS) -newer $(TOP_NETLIST) -print -quit)" ]; then \
+	  echo "pnr-top: synthesizing the default build first"; \
+	  $(MAKE) --no-print-directory synth BUILD=full || exit 1; \
+	fi
+	@test -x "$(PNR_EXE)" || { echo "pnr-top: the router is not installed"; exit 1; }
+	@rm -rf $(PNR_TOP_DIR)
+	@mkdir -p $(PNR_TOP_DIR)
+	@echo "pnr-top: ukv_top, log in $(PNR_TOP_DIR)/pnr.log"
+	@status=0; \
+	set -o pipefail; $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top.mk \
+	  WORK_HOME=$(CURDIR)/$(PNR_TOP_DIR) DESIGN_NAME=ukv_top \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(TOP_NETLIST) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) \
+	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl POST_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/grt_report.tcl \
+	  POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl $(PNR_MODE_HOOKS) $(PNR_TARGET) 2>&1 \
+	  | tee $(PNR_TOP_DIR)/pnr.log | grep --line-buffered -E '^[0-9]_[0-9a-z_]+ +[0-9]+ +[0-9]+ ' \
+	  || { tail -20 $(PNR_TOP_DIR)/pnr.log; status=1; }; \
+	if [ "$(PNR_TARGET)" = finish ]; then \
+	  python3 tools/pnr_figures.py $(PNR_TOP_DIR) ukv_top || status=1; \
+	  tclsh tools/pnr_check.tcl $(PNR_TOP_DIR) ukv_top || status=1; \
+	fi; \
+	exit $$status
+
+# Print the figures of the last layout of the top again
+pnr-top-figures:
+	python3 tools/pnr_figures.py $(PNR_TOP_DIR) ukv_top
+
+# Write the netlist of one saved stage of the top layout, for the proof and the
+# gate-level run of a layout that stopped before its end
+PNR_TOP_STAGE ?=
+TOP_LAYOUT_NETLIST = $(if $(PNR_TOP_STAGE),$(PNR_TOP_DIR)/results/asap7/ukv_top/base/$(PNR_TOP_STAGE).v,$(TOP_ROUTED_NETLIST))
+
+pnr-top-netlist:
+	@test -n "$(PNR_TOP_STAGE)" || { echo "pnr-top-netlist: give PNR_TOP_STAGE, for example 5_1_grt"; exit 1; }
+	@test -f $(PNR_TOP_DIR)/results/asap7/ukv_top/base/$(PNR_TOP_STAGE).odb || \
+	  { echo "pnr-top-netlist: no $(PNR_TOP_STAGE).odb, run make pnr-top"; exit 1; }
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top.mk WORK_HOME=$(CURDIR)/$(PNR_TOP_DIR) \
+	  DESIGN_NAME=ukv_top OPENROAD_EXE=$(PNR_EXE) PNR_TOP_STAGE=$(PNR_TOP_STAGE) \
+	  RUN_SCRIPT=$(CURDIR)/syn/stage_netlist.tcl RUN_LOG_NAME_STEM=netlist_$(PNR_TOP_STAGE) run
+
 # Prove a unit netlist equal to its RTL, the synthesized one or the routed one
 EQ_DIR := build/eq
 EQ_WALL ?= 3600
 EQ_LIBS := $(SYN_LIBS)
 PNR_NETLIST = $(PNR_DIR)/$(UNIT)/results/asap7/ukv_$(UNIT)/base/6_final.v
 
-.PHONY: equiv-syn equiv-pnr signoff-units signoff-table gates-top gates-reset sva-top
+.PHONY: equiv-syn equiv-pnr equiv-syn-top equiv-pnr-top signoff-units signoff-table gates-top gates-reset sva-top
 
 equiv-syn:
 	@test -n "$(UNIT)" || { echo "eqcheck: give UNIT, one of $(UNITS)"; exit 1; }
@@ -126,6 +189,15 @@ equiv-pnr:
 	@test -n "$(UNIT)" || { echo "eqcheck: give UNIT, one of $(UNITS)"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "eqcheck: no routed netlist, run make pnr UNIT=$(UNIT)"; exit 1; }
 	tools/equiv.sh ukv_$(UNIT) $(PNR_NETLIST) $(SYN_DIR)/$(UNIT) $(EQ_DIR)/$(UNIT)/pnr $(EQ_WALL) $(EQ_LIBS)
+
+# Prove the netlist of the whole engine, synthesized or routed, equal to its RTL
+equiv-syn-top:
+	@test -f $(TOP_NETLIST) || { echo "eqcheck: no netlist, run make synth"; exit 1; }
+	tools/equiv.sh ukv_top $(TOP_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/syn $(EQ_WALL) $(EQ_LIBS)
+
+equiv-pnr-top:
+	@test -f $(TOP_LAYOUT_NETLIST) || { echo "eqcheck: no netlist $(TOP_LAYOUT_NETLIST), run make pnr-top"; exit 1; }
+	tools/equiv.sh ukv_top $(TOP_LAYOUT_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/pnr$(PNR_TOP_STAGE) $(EQ_WALL) $(EQ_LIBS)
 
 # Synthesize, lay out and prove every unit in turn, one layout at a time, then
 # print the figures of all; a unit's later steps are skipped once one fails
@@ -153,9 +225,16 @@ signoff-units:
 signoff-table:
 	python3 tools/signoff_table.py --pnr $(PNR_DIR) --steps $(SIGNOFF_DIR) $(SIGNOFF_UNITS)
 
-# Gate-level runs of the full netlist of make synth, with the cell and macro models
+# Gate-level runs of the full netlist, with the cell and macro models; GATES_FROM picks
+# the netlist of make synth (syn) or the routed one of make pnr-top (pnr), or with
+# PNR_TOP_STAGE that of a saved stage
 CELL_MODELS := $(sort $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*_RVT_*.v)) $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
-GATES_NETLIST := $(SYN_DIR)/ukv_top/ukv_top.v
+GATES_FROM ?= syn
+GATES_NETLIST_syn := $(TOP_NETLIST)
+GATES_NETLIST_pnr = $(TOP_LAYOUT_NETLIST)
+GATES_NETLIST = $(GATES_NETLIST_$(GATES_FROM))
+GATES_MAKER_syn := make synth
+GATES_MAKER_pnr := make pnr-top
 SIM_DIR := build/sim
 GATES_TEST ?= PutThenGet
 GATES_TIMEOUT ?= 7200
@@ -167,26 +246,29 @@ SEED_GetBasic := 13
 SEED_PutThenGet := 15
 
 gates-top:
-	@test -f $(GATES_NETLIST) || { echo "gates-top: no netlist, run make synth"; exit 1; }
+	@test -n "$(GATES_NETLIST)" || { echo "gates-top: GATES_FROM is syn or pnr"; exit 1; }
+	@test -f $(GATES_NETLIST) || { echo "gates-top: no netlist, run $(GATES_MAKER_$(GATES_FROM))"; exit 1; }
 	@test -n "$(CELL_MODELS)" || { echo "gates-top: no cell models in $(ASAP7_PLATFORM)"; exit 1; }
-	@mkdir -p $(SIM_DIR)/gates_top
+	@mkdir -p $(SIM_DIR)/gates_top_$(GATES_FROM)
+	@echo "gates-top: $(GATES_NETLIST)"
 	@printf '%s\n' rtl/ukv_pkg.sv $(CELL_MODELS) $(MACRO_MODELS) $(GATES_NETLIST) dv/top/ukv_top_tb.sv \
-	  > $(SIM_DIR)/gates_top/files.f
-	python3 tools/poppy_cocotb.py --files $(SIM_DIR)/gates_top/files.f --top ukv_top_tb --module dv.top.tb_top \
-	  --test $(GATES_TEST) --seed $(or $(SEED_$(GATES_TEST)),1) --out $(SIM_DIR)/gates_top --timeout $(GATES_TIMEOUT) \
+	  > $(SIM_DIR)/gates_top_$(GATES_FROM)/files.f
+	python3 tools/poppy_cocotb.py --files $(SIM_DIR)/gates_top_$(GATES_FROM)/files.f --top ukv_top_tb --module dv.top.tb_top \
+	  --test $(GATES_TEST) --seed $(or $(SEED_$(GATES_TEST)),1) --out $(SIM_DIR)/gates_top_$(GATES_FROM) --timeout $(GATES_TIMEOUT) \
 	  -- -nospecify -DUKV_GATES --threads $(GATES_THREADS)
 
 gates-reset:
-	@test -f $(GATES_NETLIST) || { echo "gates-reset: no netlist, run make synth"; exit 1; }
+	@test -n "$(GATES_NETLIST)" || { echo "gates-reset: GATES_FROM is syn or pnr"; exit 1; }
+	@test -f $(GATES_NETLIST) || { echo "gates-reset: no netlist, run $(GATES_MAKER_$(GATES_FROM))"; exit 1; }
 	@test -n "$(CELL_MODELS)" || { echo "gates-reset: no cell models in $(ASAP7_PLATFORM)"; exit 1; }
-	@mkdir -p $(SIM_DIR)/gates_reset
+	@mkdir -p $(SIM_DIR)/gates_reset_$(GATES_FROM)
 	@printf '%s\n' rtl/ukv_pkg.sv $(CELL_MODELS) $(MACRO_MODELS) $(GATES_NETLIST) dv/gates/ukv_reset_x_tb.sv \
-	  > $(SIM_DIR)/gates_reset/files.f
-	@echo "gates-reset: log in $(SIM_DIR)/gates_reset/sim.log"
-	set -o pipefail; timeout $(RESET_X_TIMEOUT) poppy sim -f $(SIM_DIR)/gates_reset/files.f --top ukv_reset_x_tb \
+	  > $(SIM_DIR)/gates_reset_$(GATES_FROM)/files.f
+	@echo "gates-reset: $(GATES_NETLIST), log in $(SIM_DIR)/gates_reset_$(GATES_FROM)/sim.log"
+	set -o pipefail; timeout $(RESET_X_TIMEOUT) poppy sim -f $(SIM_DIR)/gates_reset_$(GATES_FROM)/files.f --top ukv_reset_x_tb \
 	  --timescale 1ns/1ps -nospecify $(if $(RESET_CYCLES),-G RESET_CYCLES=$(RESET_CYCLES)) \
-	  2>&1 | tee $(SIM_DIR)/gates_reset/sim.log
-	@grep -q "reset_x: PASS" $(SIM_DIR)/gates_reset/sim.log || { echo "gates-reset: no pass line in the log"; exit 1; }
+	  2>&1 | tee $(SIM_DIR)/gates_reset_$(GATES_FROM)/sim.log
+	@grep -q "reset_x: PASS" $(SIM_DIR)/gates_reset_$(GATES_FROM)/sim.log || { echo "gates-reset: no pass line in the log"; exit 1; }
 
 # The concurrent assertions of the bound checkers on RTL top-level tests
 SVA_TESTS ?= GetBasic PutThenGet
