@@ -125,11 +125,6 @@ TOP_ROUTED_NETLIST := $(PNR_TOP_DIR)/results/asap7/ukv_top/base/6_final.v
 
 .PHONY: pnr-top pnr-top-figures pnr-top-netlist
 
-# Give each corner its own timing mode in every stage that times the design
-PNR_MODE_STEPS := FLOORPLAN MACRO_PLACE GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
-  GLOBAL_ROUTE DETAIL_ROUTE FILLCELL FINAL_REPORT
-PNR_MODE_HOOKS := $(foreach step,$(PNR_MODE_STEPS),PRE_$(step)_TCL=$(CURDIR)/tools/pnr_modes.tcl)
-
 pnr-top:
 	@if [ ! -f $(TOP_NETLIST) ] || [ "$$(cat $(SYN_DIR)/ukv_top/build.txt 2>/dev/null)" != full ] || \
 	  [ -n "$$(find $(TOP_SYNTH_INPUTS) -newer $(TOP_NETLIST) -print -quit)" ]; then \
@@ -144,9 +139,9 @@ pnr-top:
 	set -o pipefail; $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/top.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_TOP_DIR) DESIGN_NAME=ukv_top \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(TOP_NETLIST) \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) PLATFORM_TCL=$(CURDIR)/tools/pnr_modes.tcl \
 	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl POST_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/grt_report.tcl \
-	  POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl $(PNR_MODE_HOOKS) $(PNR_TARGET) 2>&1 \
+	  POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl $(PNR_TARGET) 2>&1 \
 	  | tee $(PNR_TOP_DIR)/pnr.log | grep --line-buffered -E '^[0-9]_[0-9a-z_]+ +[0-9]+ +[0-9]+ ' \
 	  || { tail -20 $(PNR_TOP_DIR)/pnr.log; status=1; }; \
 	if [ "$(PNR_TARGET)" = finish ]; then \
