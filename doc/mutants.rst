@@ -284,8 +284,15 @@ recovery, malformed completions, send-time timeouts, the error budget, the
 order of host requests, the leave-out builds, the lifetime limit and the
 quarantine bound), three per unit, after their RTL was complete and before
 any of them was run. ``ukv_tx`` had one added line with an operator, so it
-has one row. Each row names the test that drives its logic. Of the 58 rows,
-49 were killed and 9 survived.
+has one row. Each row names the test that drives its logic. Row M35 was
+later retired, because removing the unused length fields of the admission
+record removed its line. Of the 57 rows left, the run of ``.ci/run`` on
+commit ``6995590`` (the current RTL) killed 52. M11 and M23 survived there,
+because the register unit now resets from a registered copy of ``rst_n`` and
+no longer counts a statistic pulse in the first cycle after reset. They now
+name the lock and receive queue unit tests that check those outputs in that
+cycle, and ``make mutants MUTANT_ONLY=...`` killed both. M42 survived, and
+M44 and M54 are waived.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -300,17 +307,17 @@ has one row. Each row names the test that drives its logic. Of the 58 rows,
      - rx
      - control
      - ``sum_valid <= 1'b0;`` to ``sum_valid <= 1'b1;`` (``ukv_rx_udp.sv``)
-     - killed (``test_frame_checks``)
+     - killed (``test_frame_checks)``)
    * - M02
      - rx
      - control
      - ``assign accept = mac_rx_tvalid && mac_rx_tready;`` to ``assign accept = mac_rx_tvalid || mac_rx_tready;`` (``ukv_rx.sv``)
-     - killed (``test_frame_checks``)
+     - killed (``test_frame_checks)``)
    * - M03
      - rx
      - data
      - ``assign evt.inflight_inc = 1'b0;`` to ``assign evt.inflight_inc = 1'b1;`` (``ukv_rx_check.sv``)
-     - killed (``test_busy_after_lease``)
+     - killed (``test_busy_after_lease)``)
    * - M04
      - ctx
      - control
@@ -330,32 +337,32 @@ has one row. Each row names the test that drives its logic. Of the 58 rows,
      - val
      - control
      - ``p6_valid <= 1'b0;`` to ``p6_valid <= 1'b1;`` (``ukv_val.sv``)
-     - killed (``test_version_wrap``)
+     - killed (``test_version_wrap)``)
    * - M09
      - val
      - data
      - ``seen_q[p5_msg.ctx] <= 1'b1;`` to ``seen_q[p5_msg.ctx] <= 1'b0;`` (``ukv_val.sv``)
-     - killed (``test_version_wrap``)
+     - killed (``test_version_wrap)``)
    * - M11
      - lock
      - data
      - ``stat_issued_q <= 1'b0;`` to ``stat_issued_q <= 1'b1;`` (``ukv_lock.sv``)
-     - killed (``test_delete_during_locked_path``)
+     - killed (``tb_lock.outputs_quiet_in_reset failed``)
    * - M12
      - lock
      - data
      - ``backoff1_attempt - 1'b1 : cfg.cfg.backoff_max;`` to ``backoff1_attempt + 1'b1 : cfg.cfg.backoff_max;`` (``ukv_lock.sv``)
-     - killed (``test_cas_backoff_spacing``)
+     - killed (``test_cas_backoff_spacing)``)
    * - M13
      - wr
      - control
      - ``if (load) begin`` to ``if (!(load)) begin`` (``ukv_wr.sv``)
-     - killed (``test_put_then_get``)
+     - killed (``test_put_then_get)``)
    * - M15
      - wr
      - data
      - ``next_hdr.ro = 1'b1;`` to ``next_hdr.ro = 1'b0;`` (``ukv_wr.sv``)
-     - killed (``test_put_then_get``)
+     - killed (``test_put_then_get)``)
    * - M16
      - rd
      - control
@@ -375,12 +382,12 @@ has one row. Each row names the test that drives its logic. Of the 58 rows,
      - txq
      - control
      - ``if (commit_valid && commit_idx == IDX_W'(entry)) begin`` to ``if (commit_valid && commit_idx != IDX_W'(entry)) begin`` (``ukv_txq_dep.sv``)
-     - killed (assertion of ``ukv_txq_chk.sv``)
+     - killed
    * - M20
      - txq
      - control
      - ``assign ready_vec[entry] = waiting_q[entry] && !leave[entry] && row_clear[entry];`` to ``assign ready_vec[entry] = waiting_q[entry] || !leave[entry] && row_clear[entry];`` (``ukv_txq_sched.sv``)
-     - killed (assertion of ``ukv_txq_chk.sv``)
+     - killed
    * - M21
      - txq
      - data
@@ -390,57 +397,57 @@ has one row. Each row names the test that drives its logic. Of the 58 rows,
      - rxq
      - control
      - ``started_q   <= 1'b1;`` to ``started_q   <= 1'b0;`` (``ukv_rxq.sv``)
-     - killed (``test_host_read_after_write_burst``)
+     - killed (``test_host_read_after_write_burst)``)
    * - M23
      - rxq
      - data
      - ``unsupported_q <= 1'b0;`` to ``unsupported_q <= 1'b1;`` (``ukv_rxq.sv``)
-     - killed (``test_mmio_registers``)
+     - killed (``tb_rxq.reads_wait_for_writes failed``)
    * - M24
      - rxq
      - data
      - ``assign evt.inflight_dec = 1'b0;`` to ``assign evt.inflight_dec = 1'b1;`` (``ukv_rxq.sv``)
-     - killed (``test_busy_after_lease``)
+     - killed (``test_busy_after_lease)``)
    * - M25
      - tx
      - control
      - ``tag_rptr <= tag_rptr + 1'b1;`` to ``tag_rptr <= tag_rptr - 1'b1;`` (``ukv_tx_fetch.sv``)
-     - killed (``test_get_basic``)
+     - killed (``test_get_basic)``)
    * - M26
      - tx
      - control
      - ``done_valid <= out_pop && out_head.last;`` to ``done_valid <= out_pop || out_head.last;`` (``ukv_tx_frame.sv``)
-     - killed (``test_get_basic``)
+     - killed (``test_get_basic)``)
    * - M27
      - tx
      - data
      - ``assign evt.inflight_inc = 1'b0;`` to ``assign evt.inflight_inc = 1'b1;`` (``ukv_tx.sv``)
-     - killed (``test_get_basic``)
+     - killed (``test_get_basic)``)
    * - M28
      - csr
      - control
      - ``assign write_en = req_valid_q && req_write_q && mapped && !read_only;`` to ``assign write_en = req_valid_q || req_write_q && mapped && !read_only;`` (``ukv_csr.sv``)
-     - killed (``test_mmio_registers``)
+     - killed (``test_mmio_registers)``)
    * - M29
      - csr
      - data
      - ``global_read_only = 1'b1;`` to ``global_read_only = 1'b0;`` (``ukv_csr.sv``)
-     - killed (``test_mmio_registers``)
+     - killed (``test_mmio_registers)``)
    * - M30
      - csr
      - data
      - ``put_q       <= 1'b0;`` to ``put_q       <= 1'b1;`` (``ukv_csr_table.sv``)
-     - killed (``test_mmio_registers``)
+     - killed (``test_mmio_registers)``)
    * - M31
      - val
      - control
      - ``p3_chunk_eq[chunk] = p3_msg.data[8*OBJ_KEY_OFFSET+32*chunk+:32] == p3_key[32*chunk+:32];`` to ``p3_chunk_eq[chunk] = p3_msg.data[8*OBJ_KEY_OFFSET+32*chunk+:32] != p3_key[32*chunk+:32];`` (``ukv_val.sv``)
-     - killed (``test_version_wrap``)
+     - killed (``test_version_wrap)``)
    * - M32
      - wr
      - control
      - ``assign beat_sop = (chunk_left == '0);`` to ``assign beat_sop = (chunk_left != '0);`` (``ukv_wr_image.sv``)
-     - killed (``test_put_then_get``)
+     - killed (``test_put_then_get)``)
    * - M33
      - lock
      - control
@@ -450,27 +457,27 @@ has one row. Each row names the test that drives its logic. Of the 58 rows,
      - rx
      - control
      - ``end else if (is_put && put_too_large) begin`` to ``end else if (is_put || put_too_large) begin`` (``ukv_rx_check.sv``)
-     - killed (``test_put_then_get``)
+     - killed (``test_put_then_get)``)
    * - M35
      - rx
      - control
      - ``assign put_value_len = put_too_large ? '0 : value_len[VALUE_LEN_W-1:0];`` to ``assign put_value_len = put_too_large ? value_len[VALUE_LEN_W-1:0] : '0;`` (``ukv_rx_check.sv``)
-     - survived
+     - retired when the unused length fields left the admission record, which removed its line
    * - M36
      - rx
      - data
      - ``OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >> LINE_SHIFT);`` to ``OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES + 1)) >> LINE_SHIFT);`` (``ukv_rx_check.sv``)
-     - killed (``test_put_then_get``)
+     - killed (``test_put_then_get)``)
    * - M37
      - ctx
      - control
      - ``.we   (s3_valid && s3_update.wake),`` to ``.we   (s3_valid || s3_update.wake),`` (``ukv_ctx.sv``)
-     - survived
+     - killed (``tb_ctx_lifetime.test_release_record_traffic failed``)
    * - M38
      - ctx
      - data
      - ``exit_now = 1'b1;`` to ``exit_now = 1'b0;`` (``ukv_ctx_decide.sv``)
-     - survived
+     - killed (``tb_ctx_recovery.test_undefined_verdict failed``)
    * - M39
      - ctx
      - data
@@ -490,22 +497,22 @@ has one row. Each row names the test that drives its logic. Of the 58 rows,
      - val
      - data
      - ``assign p3_fits = 1'b1;`` to ``assign p3_fits = 1'b0;`` (``ukv_val.sv``)
-     - survived
+     - survived: the proof ``eqy:ukv_val:PUT_EN=0`` ran out of its 1,200 s, listed in the README's known issues
    * - M43
      - lock
      - control
      - ``assign cpl_failed = cpl_error_q || cpl_malformed;`` to ``assign cpl_failed = cpl_error_q && cpl_malformed;`` (``ukv_lock.sv``)
-     - killed (assertion of ``ukv_lock_chk.sv``)
+     - killed
    * - M44
      - lock
      - data
      - ``with_image  <= 1'b0;`` to ``with_image  <= 1'b1;`` (``ukv_lock_slot.sv``)
-     - survived
+     - survived, waived (reason in ``dv/mutants.csv``)
    * - M45
      - lock
      - data
      - ``stat_malformed_q <= 1'b0;`` to ``stat_malformed_q <= 1'b1;`` (``ukv_lock.sv``)
-     - survived
+     - killed (``tb_lock.outputs_quiet_in_reset failed``)
    * - M46
      - wr
      - control
@@ -515,12 +522,12 @@ has one row. Each row names the test that drives its logic. Of the 58 rows,
      - wr
      - control
      - ``assign image_take  = image_valid && tx_free;`` to ``assign image_take  = image_valid || tx_free;`` (``ukv_wr.sv``)
-     - killed (assertion of ``ukv_wr_chk.sv``)
+     - killed
    * - M48
      - wr
      - data
      - ``cur_skip <= 1'b0;`` to ``cur_skip <= 1'b1;`` (``ukv_wr.sv``)
-     - survived
+     - killed (``tb_wr.image_skipped_late failed``)
    * - M49
      - rd
      - control
@@ -530,7 +537,7 @@ has one row. Each row names the test that drives its logic. Of the 58 rows,
      - rd
      - data
      - ``generation[end_slot] <= !generation[end_slot];`` to ``generation[end_slot] <= generation[end_slot];`` (``ukv_rd_tags.sv``)
-     - survived
+     - killed (``tb_rd.test_malformed_slot_reused failed``)
    * - M51
      - rd
      - data
@@ -540,7 +547,7 @@ has one row. Each row names the test that drives its logic. Of the 58 rows,
      - txq
      - control
      - ``assign issue_last = issue && cur_at_last_q;`` to ``assign issue_last = issue || cur_at_last_q;`` (``ukv_txq_seq.sv``)
-     - killed (assertion of ``ukv_txq_chk.sv``)
+     - killed
    * - M53
      - txq
      - control
@@ -550,42 +557,42 @@ has one row. Each row names the test that drives its logic. Of the 58 rows,
      - txq
      - data
      - ``lock_q[entry] <= 1'b0;`` to ``lock_q[entry] <= 1'b1;`` (``ukv_txq_discard.sv``)
-     - survived
+     - survived, waived (reason in ``dv/mutants.csv``)
    * - M55
      - rxq
      - control
      - ``assign np_ordered = np_valid && (np_head.stamp == issued_q);`` to ``assign np_ordered = np_valid && (np_head.stamp != issued_q);`` (``ukv_rxq_host.sv``)
-     - killed (``test_host_read_among_writes``)
+     - killed (``test_host_read_among_writes)``)
    * - M56
      - rxq
      - control
      - ``assign mmio.req_valid = read_candidate || posted_valid;`` to ``assign mmio.req_valid = read_candidate && posted_valid;`` (``ukv_rxq_host.sv``)
-     - killed (``test_host_read_among_writes``)
+     - killed (``test_host_read_among_writes)``)
    * - M57
      - rxq
      - control
      - ``assign release_npd = pend_pop ? pend_head.data_credits : '0;`` to ``assign release_npd = pend_pop ? '0 : pend_head.data_credits;`` (``ukv_rxq_host.sv``)
-     - killed (``test_host_read_after_write_burst``)
+     - killed (``test_host_read_after_write_burst)``)
    * - M58
      - tx
      - control
      - ``assign mac_tx_tlast = mac_tx_tvalid && out_head.last;`` to ``assign mac_tx_tlast = mac_tx_tvalid || out_head.last;`` (``ukv_tx_frame.sv``)
-     - killed (``test_get_basic``)
+     - killed (``test_get_basic)``)
    * - M59
      - csr
      - control
      - ``assign msi_pending = msi_owed_q != '0;`` to ``assign msi_pending = msi_owed_q == '0;`` (``ukv_csr_errlog.sv``)
-     - killed (``test_persistent_error_budget``)
+     - killed (``test_persistent_error_budget)``)
    * - M60
      - csr
      - data
      - ``msi_owed_q <= msi_owed_q - 1'b1;`` to ``msi_owed_q <= msi_owed_q + 1'b1;`` (``ukv_csr_errlog.sv``)
-     - killed (``test_persistent_error_budget``)
+     - killed (``test_persistent_error_budget)``)
    * - M61
      - csr
      - data
      - ``msi_owed_q <= msi_owed_q + 1'b1;`` to ``msi_owed_q <= msi_owed_q - 1'b1;`` (``ukv_csr_errlog.sv``)
-     - killed (``test_persistent_error_budget``)
+     - killed (``test_persistent_error_budget)``)
    * - M07
      - val
      - control
@@ -619,16 +626,18 @@ settled and before the next clock edge. The row is killed by
 
 The nine survivors of the second draw (M35, M37, M38, M42, M44, M45, M48,
 M50 and M54) had neither a new test nor a proof when they were first run.
-They are listed in the README's known issues, and ``make mutants`` reports a
-survivor listed there as a known issue without failing.
+M37, M38, M45, M48 and M50 are now killed by new unit tests, M35 is retired
+with its line, M44 and M54 are waived, and M42 is listed in the README's
+known issues, which ``make mutants`` reports without failing.
 
 Row M05 is killed by ``test_reset_mid_traffic`` of the context testbench and
 names that test. It carries no waiver.
 
 Row M42 names a proof on ``ukv_val`` in the build without PUT
 (``eqy:ukv_val:PUT_EN=0``), the one build that elaborates its line, and
-carries no waiver. The proof has not yet succeeded, so the row stays in the
-README's known issues. The front end reduces both sides of this row to the
+carries no waiver. The proof has not succeeded, so the row stays in the
+README's known issues. In the run on commit ``6995590`` it ran out of its
+1,200 s. The front end reduces both sides of this row to the
 same netlist, yet eqy reports a difference in the base case on data registers
 such as ``p3_msg`` and ``bypass_res``, which suggests that the zero initial
 values do not reach the partition that eqy proves. The same form of proof on row M53 (``eqy:ukv_txq_discard``), which

@@ -108,6 +108,11 @@ class Bench:
         for _ in range(5):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
+
+        # Check that no statistic or error report pulses in the first cycle after reset
+        await ReadOnly()
+        quiet = not (int(dut.stat_mmio_unsupp.value) or int(dut.stat_cpl_stale.value) or int(dut.err_valid.value))
+        self.check(quiet, "a statistic or an error report pulsed in the first cycle after reset")
         cocotb.start_soon(self.run())
         await self.wait(6)
         expected = {"ph": POSTED_CREDITS, "pd": POSTED_DATA_CREDITS, "nph": NONPOSTED_CREDITS,
