@@ -633,11 +633,13 @@ known issues, which ``make mutants`` reports without failing.
 Row M05 is killed by ``test_reset_mid_traffic`` of the context testbench and
 names that test. It carries no waiver.
 
-Row M42 names a proof on ``ukv_val`` in the build without PUT
+Row M42 was given a proof on ``ukv_val`` in the build without PUT
 (``eqy:ukv_val:PUT_EN=0``), the one build that elaborates its line, and
 carries no waiver. The proof has not succeeded, so the row stays in the
 README's known issues. In the run on commit ``6995590`` it ran out of its
-1,200 s. The front end reduces both sides of this row to the
+1,200 s, which made it the last job of the mutant step. The row therefore
+names its unit test again (``dv/unit/val/test_val.py``), which it survives,
+and the proof is run by hand with a scratch table (``--table``). The front end reduces both sides of this row to the
 same netlist, yet eqy reports a difference in the base case on data registers
 such as ``p3_msg`` and ``bypass_res``, which suggests that the zero initial
 values do not reach the partition that eqy proves. The same form of proof on row M53 (``eqy:ukv_txq_discard``), which
