@@ -142,7 +142,6 @@ module ukv_val
   logic                   p3_len_eq;
   logic                   p3_vlen_ok;
   logic                   p3_size_ok;
-  logic                   p3_fits;
   logic [      SIG_W-1:0] p3_sig;
 
   assign p3_obj_key_len = p3_msg.data[8*OBJ_KEY_LEN_OFFSET+:8];
@@ -162,13 +161,6 @@ module ukv_val
       SIZE_W'({p3_cur_lines, LINE_SHIFT'(0)});
   assign p3_sig = p3_msg.meta.sig;
 
-  // Check the new PUT object against the slot size
-  if (PUT_EN) begin : g_put_size
-    assign p3_fits = p3_msg.meta.new_lines <= p3_cur_lines;
-  end else begin : g_no_put_size
-    assign p3_fits = 1'b1;
-  end
-
   // Slot match stage
   logic  [         STAMP_W-1:0] p4_stamp;
   logic  [           SIG_W-1:0] p4_sig;
@@ -177,7 +169,6 @@ module ukv_val
   logic                         p4_live;
   logic                         p4_vlen_ok;
   logic                         p4_size_ok;
-  logic                         p4_fits;
   logic  [     VALUE_LEN_W-1:0] p4_vlen;
   logic  [SLOTS_PER_BUCKET-1:0] p4_mask;
   slot_t [SLOTS_PER_BUCKET-1:0] p4_slots;
@@ -199,7 +190,6 @@ module ukv_val
     p4_live     <= p3_obj_flags[OBJ_FLAG_LIVE];
     p4_vlen_ok  <= p3_vlen_ok;
     p4_size_ok  <= p3_size_ok;
-    p4_fits     <= p3_fits;
     p4_vlen     <= p3_obj_vlen[VALUE_LEN_W-1:0];
   end
 
@@ -239,7 +229,6 @@ module ukv_val
   logic                             p5_key_match;
   logic                             p5_sane;
   logic                             p5_live;
-  logic                             p5_fits;
   logic      [     VALUE_LEN_W-1:0] p5_vlen;
   logic                             p5_line_v1;
   logic                             p5_line_v2;
@@ -247,6 +236,7 @@ module ukv_val
   logic                             p5_bypass_hit;
   line_res_t                        bypass_res;
   line_res_t                        p5_res_old;
+  line_res_t                        p5_res_line;
   line_res_t                        p5_res;
   logic                             p5_seen;
   logic                             p5_line_ok;
@@ -272,7 +262,6 @@ module ukv_val
     p5_key_match  <= (&p4_chunk_eq) && p4_len_eq;
     p5_sane       <= p4_live && p4_len_eq && p4_vlen_ok && p4_size_ok;
     p5_live       <= p4_live;
-    p5_fits       <= p4_fits;
     p5_vlen       <= p4_vlen;
     p5_cur_idx    <= cur_idx_q[p4_msg.ctx];
     p5_line_v1    <= p4_msg.line_valid && (p4_msg.kind == RD_OBJECT || p4_msg.kind == RD_LINE0);
@@ -284,19 +273,39 @@ module ukv_val
   assign p5_res_old = p5_bypass_hit ? bypass_res : res_rdata;
 
   always_comb begin
-    p5_res = p5_res_old;
+    p5_res_line = p5_res_old;
     if (p5_line_v1) begin
-      p5_res.v1        = p5_msg.data[31:0];
-      p5_res.stamp     = p5_stamp;
-      p5_res.value_len = p5_vlen;
-      p5_res.key_match = p5_key_match;
-      p5_res.sane      = p5_sane;
-      p5_res.live      = p5_live;
-      p5_res.fits      = p5_fits;
+      p5_res_line.v1        = p5_msg.data[31:0];
+      p5_res_line.stamp     = p5_stamp;
+      p5_res_line.value_len = p5_vlen;
+      p5_res_line.key_match = p5_key_match;
+      p5_res_line.sane      = p5_sane;
+      p5_res_line.live      = p5_live;
     end
     if (p5_line_v2) begin
-      p5_res.v2 = p5_msg.data[31:0];
+      p5_res_line.v2 = p5_msg.data[31:0];
     end
+  end
+
+  // Check the new PUT object against the slot size
+  // Only a PUT reads the result, so a build without PUT leaves the bit unwritten.
+  if (PUT_EN) begin : g_put_size
+    logic p4_fits;
+    logic p5_fits;
+
+    always_ff @(posedge clk) begin
+      p4_fits <= (p3_msg.meta.new_lines <= p3_cur_lines);
+      p5_fits <= p4_fits;
+    end
+
+    always_comb begin
+      p5_res = p5_res_line;
+      if (p5_line_v1) begin
+        p5_res.fits = p5_fits;
+      end
+    end
+  end else begin : g_no_put_size
+    assign p5_res = p5_res_line;
   end
 
   assign p5_vb = p5_is_version ? p5_res.v2 : p5_res.v1;
