@@ -599,8 +599,16 @@ def run(args):
         print("mutants: the table has no rows")
         return 1
     units = set(args.units.split())
-    selected = [row for row in active if not args.only or row["id"] in args.only.split()]
+    only = args.only.replace(",", " ").split()
+    unknown = sorted(set(only) - {row["id"] for row in active})
+    if unknown:
+        print(f"mutants: no active row {', '.join(unknown)} in the table")
+        return 1
+    selected = [row for row in active if not only or row["id"] in only]
     to_run = [row for row in selected if row["unit"] in units]
+    if not to_run:
+        print("mutants: no row selected to run")
+        return 1
     for row in selected:
         if row["unit"] not in units:
             print(f"mutants: {row['id']} {row['unit']}: not run, unit not in the mutant run list")
@@ -715,7 +723,7 @@ def main():
     draw_parser.add_argument("--since", default="", help="draw a further share from lines added after this revision")
     run_parser = commands.add_parser("run", help="apply each mutant to a copy and run its test")
     run_parser.add_argument("--units", default=" ".join(UNITS))
-    run_parser.add_argument("--only", default="", help="row ids to run, separated by spaces")
+    run_parser.add_argument("--only", default="", help="row ids to run, separated by spaces or commas")
     run_parser.add_argument("--jobs", type=int, default=cores(), help="rows run at the same time")
     run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed and survived rows")
