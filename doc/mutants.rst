@@ -497,7 +497,7 @@ M44 and M54 are waived.
      - val
      - data
      - ``assign p3_fits = 1'b1;`` to ``assign p3_fits = 1'b0;`` (``ukv_val.sv``)
-     - survived: the proof ``eqy:ukv_val:PUT_EN=0`` ran out of its 1,200 s, listed in the README's known issues
+     - retired when the size check left the build without PUT, which removed its line
    * - M43
      - lock
      - control
@@ -626,24 +626,19 @@ settled and before the next clock edge. The row is killed by
 
 The nine survivors of the second draw (M35, M37, M38, M42, M44, M45, M48,
 M50 and M54) had neither a new test nor a proof when they were first run.
-M37, M38, M45, M48 and M50 are now killed by new unit tests, M35 is retired
-with its line, M44 and M54 are waived, and M42 is listed in the README's
-known issues, which ``make mutants`` reports without failing.
+M37, M38, M45, M48 and M50 are now killed by new unit tests, M35 and M42 are
+retired with their lines, and M44 and M54 are waived.
 
 Row M05 is killed by ``test_reset_mid_traffic`` of the context testbench and
 names that test. It carries no waiver.
 
-Row M42 was given a proof on ``ukv_val`` in the build without PUT
-(``eqy:ukv_val:PUT_EN=0``), the one build that elaborates its line, and
-carries no waiver. The proof has not succeeded, so the row stays in the
-README's known issues. In the run on commit ``6995590`` it ran out of its
-1,200 s, which made it the last job of the mutant step. The row therefore
-names its unit test again (``dv/unit/val/test_val.py``), which it survives,
-and the proof is run by hand with a scratch table (``--table``). The front end reduces both sides of this row to the
-same netlist, yet eqy reports a difference in the base case on data registers
-such as ``p3_msg`` and ``bypass_res``, which suggests that the zero initial
-values do not reach the partition that eqy proves. The same form of proof on row M53 (``eqy:ukv_txq_discard``), which
-the transmit queue's test kills, reports a difference.
+Row M42 set the PUT size flag to a constant in the build without PUT, where
+nothing reads the flag, so no test could kill it and its equivalence proof
+(``eqy:ukv_val:PUT_EN=0``) never ended with an answer. That build no longer
+forms the flag, carries it through the pipeline or writes it into the line
+results, which removed the line, and the row is retired under the rule above.
+``scripts/mutants.py draw`` added no row in its place, because the validator
+still holds its share of the table.
 
 Rows M44 and M54 change a reset value and keep their waivers. The proof
 described above reports a difference for both (``eqy:ukv_lock_slot`` and
