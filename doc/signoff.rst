@@ -1,0 +1,343 @@
+Sign-off
+========
+
+Release 1.0 of Updraft-KVS is signed off with the unit layouts of
+``make signoff-units``. Every unit is laid out alone from the one
+configuration (``syn/config.mk``) and the one set of constraints
+(``syn/ukv_top.sdc``), because the engine is past 40,000 cells. The layout of
+the whole engine (``make pnr-top``) is a separate run, and its result is
+listed below together with its known issues. This chapter gives each run
+with the make target that measured it and the commit of the RTL it ran on.
+Every run listed here ran on the RTL of commit ``7f10ae6``. The RTL of
+release 1.0 differs from it only in how the package forms the value of the
+ID register, and that value is unchanged.
+
+Sign-off targets
+----------------
+
+The sign-off steps stay outside ``make ci``. The steps that each flow tool
+runs are described in the Flow tools document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - What it does
+   * - ``make synth BUILD=...``
+     - Synthesis of one shipped build at the slow corner
+   * - ``make signoff-units``
+     - Synthesis, layout and both proofs of every unit in turn, then a table
+       of cells, slack at both corners, router violations and proofs
+   * - ``make pnr-top``
+     - Layout of the whole engine as one block at both corners, after
+       synthesis when the netlist is out of date, then its figures and the
+       final check that a unit layout passes
+   * - ``make equiv-syn UNIT=txq``, ``make equiv-pnr UNIT=txq``
+     - Proves the unit's synthesized or routed netlist equal to its RTL
+   * - ``make equiv-syn-top``, ``make equiv-pnr-top``
+     - Proves the synthesized or laid-out netlist of the whole engine equal to
+       its RTL
+   * - ``make gates-top``
+     - ``PutThenGet`` of the top-level testbench on the netlist of
+       ``make synth``, or with ``GATES_FROM=pnr`` on that of ``make pnr-top``
+   * - ``make gates-reset``
+     - Reset of the same netlist from unknown state, checking that every
+       control output is known afterwards
+   * - ``make sva-top``
+     - ``GetBasic`` and ``PutThenGet`` on the RTL in the flow's simulator,
+       with the concurrent assertions of the bound checkers
+
+Synthesis
+---------
+
+``make synth BUILD=...`` synthesizes one shipped build at the slow corner of
+ASAP7 with RVT cells and a clock period of 2.604 ns. The slack to close is the
+synthesizer's estimate of the layout, with wires, the clock tree and port
+buffers. The slack in the table is taken with ideal clocks and wires sized by
+fan-out alone, before any repair, so it is pessimistic on nets of high
+fan-out. The four builds were measured on the RTL of commit ``7f10ae6``.
+
+.. list-table:: Synthesis of the four builds (``make synth``, RTL ``7f10ae6``)
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - Worst slack
+   * - default (``BUILD=full``)
+     - 388,799
+     - 100,445
+     - 94,495
+     - +147.1 ps
+   * - without PUT (``BUILD=noput``)
+     - 341,263
+     - 87,387
+     - 87,358
+     - +186.1 ps
+   * - without IDO (``BUILD=noido``)
+     - 390,546
+     - 100,141
+     - 94,350
+     - +240.2 ps
+   * - one table (``BUILD=onetable``)
+     - 379,761
+     - 98,177
+     - 93,102
+     - +255.8 ps
+
+Every build keeps more than 100 ps of margin, which is about how far the
+worst path of a unit moves from one netlist of the engine to the next. The
+default build is limited by the read buffer's grant into the transmit
+unit's value fetch (``ring_used``), the build without PUT by the reset port
+into the transmit queue's ingress, the build without IDO by the lock slots'
+backoff timer, and the one-table build by the UDP checksum tree of
+``ukv_rx``. The layout estimate of synthesis meets the clock in every build
+with 2 to 26 ps to spare, on the paths from the reset port to the port
+outputs, which the reset contract requires to be combinational.
+
+Unit layouts
+------------
+
+``make signoff-units`` synthesizes each unit, lays it out at the WC and BC
+corners and proves the synthesized and routed netlists equal to its RTL. The
+constraints give every port separate minimum and maximum delays. The layout
+places each RAM macro so that its pin column lies between two M5 tracks,
+blocks the M5 track just inside each pin column after the power grid
+(``syn/macro_pin_tracks.tcl``), and times each corner in a timing mode of its
+own. A unit passes when the routed wiring has no open or dead end, the router
+leaves no violation, setup and hold slack are 0 ps or more at both corners,
+and both proofs pass.
+
+One run on the RTL of commit ``7f10ae6`` passed every unit. The proof of the
+routed ``ukv_ctx`` was repeated alone, because the disk filled during its
+first attempt.
+
+.. list-table:: Unit layouts, slack in ps (``make signoff-units``, RTL ``7f10ae6``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Setup WC / BC
+     - Hold WC / BC
+     - Router violations
+     - Proofs
+   * - ``ukv_rx``
+     - 54,048
+     - 0
+     - +291.9 / +376.1
+     - +28.8 / +9.9
+     - 0
+     - pass, pass
+   * - ``ukv_ctx``
+     - 84,369
+     - 21
+     - +209.0 / +346.5
+     - +24.3 / +11.3
+     - 0
+     - pass, pass
+   * - ``ukv_val``
+     - 30,025
+     - 10
+     - +261.8 / +366.4
+     - +4.1 / +7.0
+     - 0
+     - pass, pass
+   * - ``ukv_lock``
+     - 36,404
+     - 2
+     - +739.7 / +1172.4
+     - +31.6 / +9.4
+     - 0
+     - pass, pass
+   * - ``ukv_wr``
+     - 30,923
+     - 0
+     - +376.8 / +418.0
+     - +26.5 / +11.0
+     - 0
+     - pass, pass
+   * - ``ukv_rd``
+     - 101,111
+     - 16
+     - +231.2 / +333.3
+     - +40.9 / +15.3
+     - 0
+     - pass, pass
+   * - ``ukv_txq``
+     - 37,813
+     - 14
+     - +237.4 / +346.2
+     - +16.3 / +7.2
+     - 0
+     - pass, pass
+   * - ``ukv_rxq``
+     - 23,402
+     - 0
+     - +440.1 / +455.4
+     - +14.2 / +10.8
+     - 0
+     - pass, pass
+   * - ``ukv_tx``
+     - 52,781
+     - 9
+     - +309.3 / +386.0
+     - +18.1 / +8.7
+     - 0
+     - pass, pass
+   * - ``ukv_csr``
+     - 25,291
+     - 0
+     - +438.5 / +454.4
+     - +8.1 / +7.4
+     - 0
+     - pass, pass
+
+The smallest margins are the hold slacks of ``ukv_val`` (+4.1 ps at WC),
+``ukv_txq`` (+7.2 ps at BC) and ``ukv_csr`` (+7.4 ps at BC). Note that this
+run came before the timing mode hook of the whole-engine layout was merged,
+and no unit has been laid out again with it (see the known issues in the
+README).
+
+Whole-engine layout
+-------------------
+
+``make pnr-top`` lays out the whole engine as one block from the netlist of
+``make synth``, with the constraints, timing modes and macro placement of the
+unit layouts and the settings of ``syn/top.mk``. Besides the hook of the unit
+layouts, it blocks the two M5 tracks just inside each pin column before
+detailed routing (``syn/macro_access.tcl``), because the first layout of the
+whole engine left shorts at two pins of ``u_val.u_cand_ram`` (see Macro pin
+shorts in the Flow tools document). The final check is that of a unit layout,
+so the run passes only with no router violation, no open and setup and hold
+met at both corners.
+
+One complete run on the RTL of commit ``7f10ae6`` with 4 threads gave the
+figures below. Timing is met at both corners, but the detailed router left 3
+end-of-line violations on M5 at one ``fakeregfile_128x64``, so the final
+check of ``make pnr-top`` fails. This layout is not part of the sign-off of
+release 1.0.
+
+.. list-table:: Layout of the whole engine (``make pnr-top``, RTL ``7f10ae6``)
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Value
+   * - Standard cells, without fill and tap cells
+     - 437,516
+   * - RAM macros
+     - 70
+   * - Die and core
+     - 276,277 um\ :sup:`2`, core 271,911 um\ :sup:`2`
+   * - Cells and macros over the core area
+     - 36.9%
+   * - Setup slack at WC / BC
+     - +132.9 / +1382.3 ps
+   * - Hold slack at WC / BC
+     - +0.5 / +10.0 ps
+   * - Total power at WC
+     - 250.2 mW
+   * - Router violations and wiring faults
+     - 3 (2 end-of-line keep-out and 1 end-of-line spacing, on M5 within
+       1 um of a ``fakeregfile_128x64``) and 0
+   * - Flow time and peak memory
+     - 36 minutes with 4 threads on a shared machine, at most 8.3 GB
+
+The routed netlist has not been simulated or proven equal to the RTL, because
+the layout did not pass its check.
+
+Gate-level and assertion runs
+-----------------------------
+
+``make gates-reset`` holds the synthesized netlist of the default build in
+reset from unknown state and passes when every control output is known
+afterwards. ``make gates-top`` runs ``PutThenGet`` of the top-level testbench
+on the same netlist and passes when the test passes. ``make sva-top`` runs
+``GetBasic`` and ``PutThenGet`` on the RTL in the flow's simulator with the
+concurrent assertions of the bound checkers, and passes when both tests pass
+with no assertion failing.
+
+.. list-table:: Gate-level and assertion runs (RTL of commit ``7f10ae6``)
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Run
+     - Make target
+     - Result
+   * - Reset of the synthesized netlist from unknown state
+     - ``make gates-reset``
+     - Passed, every control output known within 256 cycles of reset
+   * - ``PutThenGet`` on the synthesized netlist
+     - ``make gates-top``
+     - Passed
+   * - ``GetBasic`` and ``PutThenGet`` with the checkers' assertions
+     - ``make sva-top``
+     - Passed
+
+Seed regression
+---------------
+
+``make regress`` runs the ``MixedTraffic`` scenario of the test plan on as
+many seeds as you ask for, each with 4,000 requests on eight tables and every
+checker and the cycle watchdog on. A seed passes when no checker reports a
+problem, the end checks of the run hold and the watchdog does not fire (see
+Seed regression in the Verification document).
+
+The regression ran on the RTL of commit ``7f10ae6`` for 65 minutes with two
+jobs (``make regress SEEDS=60 SEED_START=1``, then ``SEEDS=12
+SEED_START=61``). All 72 seeds passed. Over the 72 runs the testbench injected
+the faults below.
+
+.. list-table:: Faults injected, seeds 1 to 72 (``make regress``, RTL ``7f10ae6``)
+   :header-rows: 1
+
+   * - Fault
+     - Count
+   * - Completion with an error status, malformed, lost or late (reads)
+     - 2,447, 1,897, 1,222 and 1,272
+   * - CAS completion with an error status, malformed or lost
+     - 495, 454 and 473
+   * - Error bursts on one object
+     - 973 reads
+   * - Bad frames
+     - 11,472
+   * - Host register reads and writes
+     - 13,169 and 14,208
+   * - Table disabled and enabled again
+     - 144
+
+CI time
+-------
+
+``.ci/run`` installs make, git and the compiler cache from Debian and the
+Python packages of ``dv/requirements.txt``, and then runs ``make ci``. It
+passes when every step of ``make ci`` passes. It was timed in clean clones
+with an empty ``HOME`` on the 8-core machine. The 2-core and 6-core runs
+shared it with layouts and simulations on the other cores, and the 8-core run
+with the last proof of the 6-core run for its first 14 minutes. The commit
+column gives the commit of the repository that each run checked out.
+
+.. list-table:: Wall time of ``.ci/run`` (``make ci``)
+   :header-rows: 1
+
+   * - Cores
+     - Commit
+     - Time
+     - Result
+   * - 2 (``taskset -c 0,1``)
+     - ``6995590``
+     - 63.2 minutes
+     - lint, elab, tables, coverage and formal passed, mutants failed on
+       M11 and M23
+   * - 6 (``taskset -c 2-7``)
+     - ``5ac4790``
+     - 37.3 minutes
+     - the same
+   * - 8
+     - ``289198f``
+     - 22.8 minutes
+     - every step passed, mutants 54 killed, M42 a known issue and M44
+       and M54 waived
