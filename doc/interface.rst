@@ -928,7 +928,8 @@ after every earlier write.
      - ID
      - RO
      - 0x554B0100
-     - Engine identifier
+     - Engine identifier. Bits 31:16 hold the magic 0x554B, bits 15:8 the
+       major and bits 7:0 the minor release number (1 and 0 for release 1.0)
    * - 0x004
      - CTRL
      - RW

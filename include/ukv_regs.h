@@ -42,6 +42,9 @@
 
 /* Identity value and field bit positions */
 #define UKV_BAR_OFFSET_W        16
+#define UKV_ID_MAGIC            0x554Bu
+#define UKV_RELEASE_MAJOR       1
+#define UKV_RELEASE_MINOR       0
 #define UKV_ID_VALUE            0x554B0100u
 #define UKV_CTRL_ENABLE         0
 #define UKV_BUILD_PUT           0

@@ -480,8 +480,13 @@ package ukv_pkg;
   localparam logic [15:0] REG_STAT_BASE = 16'h0400;
   localparam logic [15:0] REG_STAT_STRIDE = 16'h0008;
 
+  // Identity register fields
+  localparam logic [15:0] ID_MAGIC = 16'h554B;
+  localparam logic [7:0] RELEASE_MAJOR = 8'd1;
+  localparam logic [7:0] RELEASE_MINOR = 8'd0;
+  localparam logic [31:0] ID_VALUE = {ID_MAGIC, RELEASE_MAJOR, RELEASE_MINOR};
+
   // Register fields and reset values
-  localparam logic [31:0] ID_VALUE = 32'h554B_0100;
   localparam int unsigned CTRL_ENABLE = 0;
   localparam int unsigned BUILD_PUT = 0;
   localparam int unsigned BUILD_IDO = 1;
