@@ -8,9 +8,11 @@ configuration (``syn/config.mk``) and the one set of constraints
 the whole engine (``make pnr-top``) is a separate run, and its result is
 listed below together with its known issues. This chapter gives each run
 with the make target that measured it and the commit of the RTL it ran on.
-Every run listed here ran on the RTL of commit ``7f10ae6``. The RTL of
-release 1.0 differs from it only in how the package forms the value of the
-ID register, and that value is unchanged.
+Every run listed here ran on the RTL of commit ``7f10ae6``. The RTL has
+changed since in two places: the package forms the value of the ID register
+from named fields, and that value is unchanged, and the validator no longer
+forms the PUT size check in the build without PUT. The runs of this chapter
+have not been repeated on that RTL.
 
 Sign-off targets
 ----------------
