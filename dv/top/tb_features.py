@@ -12,9 +12,10 @@ from dv.common.hostmem import Entry, decode_object, lines_for, object_bytes, put
 from dv.common.tlp import CA, CAS, MRD, MWR
 from dv.model.errors import ADMIT_SLACK
 from dv.top.env import TestbenchError
-from dv.top.tb_top import (TargetContentionPerGet, UkvBase, check, distinct_buckets, expect_current,
-                           expect_model, get, hold_lock, locked_config, make_key, populate, put, random_bytes,
-                           recovery_config, release_lock, report_model)
+from dv.top.tb_base import (UkvBase, check, distinct_buckets, expect_current, expect_model, get, hold_lock,
+                            locked_config, make_key, populate, put, random_bytes, recovery_config, release_lock,
+                            report_model)
+from dv.top.tb_targets import TargetContentionPerGet
 
 
 def limit_of(record, lifetime):

@@ -16,8 +16,8 @@ from dv.common.tlp import CA, CAS, MRD, UR
 from dv.common.writers import seqlock_update
 from dv.top.env import TestbenchError
 from dv.top.regress import SETTINGS
-from dv.top.tb_top import (UkvBase, build_options, check, get, inflight_bound, make_key, object_range, populate, put,
-                           random_bytes, recovery_config, table_register)
+from dv.top.tb_base import (UkvBase, build_options, check, get, inflight_bound, make_key, object_range, populate,
+                            put, random_bytes, recovery_config, table_register)
 
 VALUE_LENGTHS = [0, 8, 24, 64, 120, 200, 216, 300, 472]
 BAD_FRAMES = [{"truncate": 70}, "tuser", {"ethertype": 0x86DD}, {"ip_version_ihl": 0x46}, {"ip_flags": 1},

@@ -110,7 +110,18 @@ def in_build(build):
     return mark
 
 
-def run_cocotb(test_name, seed=1, build="sim", module="dv.top.tb_top"):
+# Modules of the cocotb tests
+MMIO = "dv.top.tb_mmio"
+PATHS = "dv.top.tb_paths"
+ERRORS = "dv.top.tb_errors"
+RESETS = "dv.top.tb_resets"
+ORDERING = "dv.top.tb_ordering"
+TARGETS = "dv.top.tb_targets"
+BUILD_TESTS = "dv.top.tb_builds"
+FEATURES = "dv.top.tb_features"
+
+
+def run_cocotb(test_name, seed=1, build="sim", *, module):
     runner, build_dir, parameters = _build(build, BUILDS[build])
     build_env = ",".join(f"{key}={value}" for key, value in parameters.items())
     results = build_dir / f"results_{test_name}.xml"
@@ -136,280 +147,277 @@ def run_cocotb(test_name, seed=1, build="sim", module="dv.top.tb_top"):
 
 
 def test_mmio_registers():
-    run_cocotb("MmioRegisters", seed=11)
+    run_cocotb("MmioRegisters", seed=11, module=MMIO)
 
 
 def test_host_read_after_write_burst():
-    run_cocotb("HostReadAfterWriteBurst", seed=12)
+    run_cocotb("HostReadAfterWriteBurst", seed=12, module=MMIO)
 
 
 def test_get_basic():
-    run_cocotb("GetBasic", seed=13)
+    run_cocotb("GetBasic", seed=13, module=PATHS)
 
 
 def test_frame_checks():
-    run_cocotb("FrameChecks", seed=14)
+    run_cocotb("FrameChecks", seed=14, module=PATHS)
 
 
 def test_put_then_get():
-    run_cocotb("PutThenGet", seed=15)
+    run_cocotb("PutThenGet", seed=15, module=PATHS)
 
 
 def test_dr1_staged_image_and_version_reread():
-    run_cocotb("Dr1StagedImageAndVersionReread", seed=16)
+    run_cocotb("Dr1StagedImageAndVersionReread", seed=16, module=PATHS)
 
 
 def test_busy_after_lease():
-    run_cocotb("BusyAfterLease", seed=17)
+    run_cocotb("BusyAfterLease", seed=17, module=PATHS)
 
 
 def test_dr3_lease_expiry_with_cas_in_flight():
-    run_cocotb("Dr3LeaseExpiryWithCasInFlight", seed=18)
+    run_cocotb("Dr3LeaseExpiryWithCasInFlight", seed=18, module=PATHS)
 
 
 def test_dr2_exits_with_waiters():
-    run_cocotb("Dr2ExitsWithWaiters", seed=19)
+    run_cocotb("Dr2ExitsWithWaiters", seed=19, module=PATHS)
 
 
 def test_version_wrap():
-    run_cocotb("VersionWrap", seed=20)
+    run_cocotb("VersionWrap", seed=20, module=PATHS)
 
 
 def test_all_tags_pending_timeout():
-    run_cocotb("AllTagsPendingTimeout", seed=21)
+    run_cocotb("AllTagsPendingTimeout", seed=21, module=ERRORS)
 
 
 def test_error_mid_object():
-    run_cocotb("ErrorMidObject", seed=22)
+    run_cocotb("ErrorMidObject", seed=22, module=ERRORS)
 
 
 def test_transient_error_bucket():
-    run_cocotb("TransientErrorBucket", seed=41)
+    run_cocotb("TransientErrorBucket", seed=41, module=ERRORS)
 
 
 def test_transient_error_first_chunk():
-    run_cocotb("TransientErrorFirstChunk", seed=42)
+    run_cocotb("TransientErrorFirstChunk", seed=42, module=ERRORS)
 
 
 def test_transient_error_second_chunk():
-    run_cocotb("TransientErrorSecondChunk", seed=43)
+    run_cocotb("TransientErrorSecondChunk", seed=43, module=ERRORS)
 
 
 def test_transient_error_version():
-    run_cocotb("TransientErrorVersion", seed=44)
+    run_cocotb("TransientErrorVersion", seed=44, module=ERRORS)
 
 
 def test_transient_error_locked():
-    run_cocotb("TransientErrorLocked", seed=45)
+    run_cocotb("TransientErrorLocked", seed=45, module=ERRORS)
 
 
 def test_transient_error_put_line0():
-    run_cocotb("TransientErrorPutLine0", seed=56)
+    run_cocotb("TransientErrorPutLine0", seed=56, module=ERRORS)
 
 
 def test_persistent_error_budget():
-    run_cocotb("PersistentErrorBudget", seed=46)
+    run_cocotb("PersistentErrorBudget", seed=46, module=ERRORS)
 
 
 def test_timeout_late_completion():
-    run_cocotb("TimeoutLateCompletion", seed=47)
+    run_cocotb("TimeoutLateCompletion", seed=47, module=ERRORS)
 
 
 def test_malformed_lower_address():
-    run_cocotb("MalformedLowerAddress", seed=51)
+    run_cocotb("MalformedLowerAddress", seed=51, module=ERRORS)
 
 
 def test_malformed_byte_count():
-    run_cocotb("MalformedByteCount", seed=52)
+    run_cocotb("MalformedByteCount", seed=52, module=ERRORS)
 
 
 def test_malformed_no_data():
-    run_cocotb("MalformedNoData", seed=53)
+    run_cocotb("MalformedNoData", seed=53, module=ERRORS)
 
 
 def test_malformed_beyond_byte_count():
-    run_cocotb("MalformedBeyondByteCount", seed=54)
+    run_cocotb("MalformedBeyondByteCount", seed=54, module=ERRORS)
 
 
 def test_malformed_short():
-    run_cocotb("MalformedShort", seed=55)
+    run_cocotb("MalformedShort", seed=55, module=ERRORS)
 
 
 def test_non_posted_credits_withheld():
-    run_cocotb("NonPostedCreditsWithheld", seed=49)
+    run_cocotb("NonPostedCreditsWithheld", seed=49, module=ERRORS)
 
 
 def test_cas_credits_withheld():
-    run_cocotb("CasCreditsWithheld", seed=57)
+    run_cocotb("CasCreditsWithheld", seed=57, module=ERRORS)
 
 
 def test_malformed_cas_completion():
-    run_cocotb("MalformedCasCompletion", seed=58)
+    run_cocotb("MalformedCasCompletion", seed=58, module=ERRORS)
 
 
 def test_host_read_among_writes():
-    run_cocotb("HostReadAmongWrites", seed=50)
+    run_cocotb("HostReadAmongWrites", seed=50, module=MMIO)
 
 
 def test_host_reads_back_to_back():
-    run_cocotb("HostReadsBackToBack", seed=59)
+    run_cocotb("HostReadsBackToBack", seed=59, module=MMIO)
 
 
 def test_cas_timeout():
-    run_cocotb("CasTimeout", seed=31)
+    run_cocotb("CasTimeout", seed=31, module=ERRORS)
 
 
 def test_delete_during_locked_path():
-    run_cocotb("DeleteDuringLockedPath", seed=32)
+    run_cocotb("DeleteDuringLockedPath", seed=32, module=PATHS)
 
 
 def test_lease_expiry_during_put_writes():
-    run_cocotb("LeaseExpiryDuringPutWrites", seed=33)
+    run_cocotb("LeaseExpiryDuringPutWrites", seed=33, module=PATHS)
 
 
 def test_cas_backoff_spacing():
-    run_cocotb("CasBackoffSpacing", seed=34)
+    run_cocotb("CasBackoffSpacing", seed=34, module=PATHS)
 
 
 def test_dr4_reset_mid_traffic():
-    run_cocotb("Dr4ResetMidTraffic", seed=23)
+    run_cocotb("Dr4ResetMidTraffic", seed=23, module=RESETS)
 
 
 def test_mac_reset_mid_frame():
-    run_cocotb("MacResetMidFrame", seed=24)
+    run_cocotb("MacResetMidFrame", seed=24, module=RESETS)
 
 
 def test_posted_starvation_and_ido():
-    run_cocotb("PostedStarvationAndIdo", seed=25)
+    run_cocotb("PostedStarvationAndIdo", seed=25, module=ORDERING)
 
 
 def test_completion_behind_posted_writes():
-    run_cocotb("CompletionBehindPostedWrites", seed=35)
+    run_cocotb("CompletionBehindPostedWrites", seed=35, module=ORDERING)
 
 
 def test_release_passes_stuck_reads():
-    run_cocotb("ReleasePassesStuckReads", seed=36)
+    run_cocotb("ReleasePassesStuckReads", seed=36, module=ORDERING)
 
 
 def test_case_release_ro():
-    run_cocotb("CaseReleaseRo", seed=37)
+    run_cocotb("CaseReleaseRo", seed=37, module=ORDERING)
 
 
 def test_case_lease_release():
-    run_cocotb("CaseLeaseRelease", seed=38)
+    run_cocotb("CaseLeaseRelease", seed=38, module=ORDERING)
 
 
 def test_case_move_locked():
-    run_cocotb("CaseMoveLocked", seed=39)
+    run_cocotb("CaseMoveLocked", seed=39, module=ORDERING)
 
 
 def test_case_reuse_early():
-    run_cocotb("CaseReuseEarly", seed=40)
+    run_cocotb("CaseReuseEarly", seed=40, module=ORDERING)
 
 
 def test_case_record_reuse():
-    run_cocotb("CaseRecordReuse", seed=41)
+    run_cocotb("CaseRecordReuse", seed=41, module=ORDERING)
 
 
 def test_dr6_signature_collision():
-    run_cocotb("Dr6SignatureCollision", seed=26)
+    run_cocotb("Dr6SignatureCollision", seed=26, module=ORDERING)
 
 
 def test_dr10_tag_values():
-    run_cocotb("Dr10TagValues", seed=27)
+    run_cocotb("Dr10TagValues", seed=27, module=ORDERING)
 
 
 def test_target_throughput():
-    run_cocotb("TargetThroughput", seed=28)
+    run_cocotb("TargetThroughput", seed=28, module=TARGETS)
 
 
 def test_target_latency_dr9():
-    run_cocotb("TargetLatencyDr9", seed=29)
+    run_cocotb("TargetLatencyDr9", seed=29, module=TARGETS)
 
 
 def test_target_contention_dr8():
-    run_cocotb("TargetContentionDr8", seed=30)
+    run_cocotb("TargetContentionDr8", seed=30, module=TARGETS)
 
 
 def test_eight_tables():
-    run_cocotb("EightTables", seed=81)
+    run_cocotb("EightTables", seed=81, module=BUILD_TESTS)
 
 
 def test_reset_with_get_reads():
-    run_cocotb("ResetWithGetReads", seed=82)
+    run_cocotb("ResetWithGetReads", seed=82, module=RESETS)
 
 
 def test_reset_with_put_writes():
-    run_cocotb("ResetWithPutWrites", seed=83)
+    run_cocotb("ResetWithPutWrites", seed=83, module=RESETS)
 
 
 def test_reset_with_host_read_waiting():
-    run_cocotb("ResetWithHostReadWaiting", seed=84)
+    run_cocotb("ResetWithHostReadWaiting", seed=84, module=RESETS)
 
 
 @pytest.mark.long
 def test_target_contention_per_get_seed1():
-    run_cocotb("TargetContentionPerGetSeed1", seed=61)
+    run_cocotb("TargetContentionPerGetSeed1", seed=61, module=TARGETS)
 
 
 @pytest.mark.long
 def test_target_contention_per_get_seed2():
-    run_cocotb("TargetContentionPerGetSeed2", seed=62)
+    run_cocotb("TargetContentionPerGetSeed2", seed=62, module=TARGETS)
 
 
 def test_target_contention_per_get_short():
-    run_cocotb("TargetContentionPerGetShort", seed=63)
+    run_cocotb("TargetContentionPerGetShort", seed=63, module=TARGETS)
 
 
 def test_random_seed1():
-    run_cocotb("RandomSeed1", seed=101)
+    run_cocotb("RandomSeed1", seed=101, module=RESETS)
 
 
 def test_random_seed2_reset():
-    run_cocotb("RandomSeed2Reset", seed=202)
+    run_cocotb("RandomSeed2Reset", seed=202, module=RESETS)
 
 
 @in_build("sim_minimal")
 def test_minimal_build():
-    run_cocotb("MinimalBuild", seed=31, build="sim_minimal")
+    run_cocotb("MinimalBuild", seed=31, build="sim_minimal", module=BUILD_TESTS)
 
 
 @in_build("sim_noput")
 def test_noput_mmio_registers():
-    run_cocotb("MmioRegisters", seed=71, build="sim_noput")
+    run_cocotb("MmioRegisters", seed=71, build="sim_noput", module=MMIO)
 
 
 @in_build("sim_noput")
 def test_noput_locked_get():
-    run_cocotb("NoPutLockedGet", seed=72, build="sim_noput")
+    run_cocotb("NoPutLockedGet", seed=72, build="sim_noput", module=BUILD_TESTS)
 
 
 @in_build("sim_noido")
 def test_noido_mmio_registers():
-    run_cocotb("MmioRegisters", seed=73, build="sim_noido")
+    run_cocotb("MmioRegisters", seed=73, build="sim_noido", module=MMIO)
 
 
 @in_build("sim_noido")
 def test_noido_attributes():
-    run_cocotb("NoIdoAttributes", seed=74, build="sim_noido")
+    run_cocotb("NoIdoAttributes", seed=74, build="sim_noido", module=BUILD_TESTS)
 
 
 @in_build("sim_noido")
 def test_noido_posted_starvation():
-    run_cocotb("PostedStarvationAndIdo", seed=75, build="sim_noido")
+    run_cocotb("PostedStarvationAndIdo", seed=75, build="sim_noido", module=ORDERING)
 
 
 @in_build("sim_onetable")
 def test_onetable_mmio_registers():
-    run_cocotb("MmioRegisters", seed=76, build="sim_onetable")
+    run_cocotb("MmioRegisters", seed=76, build="sim_onetable", module=MMIO)
 
 
 @in_build("sim_onetable")
 def test_onetable_absent_tables():
-    run_cocotb("OneTableAbsent", seed=77, build="sim_onetable")
-
-
-FEATURES = "dv.top.tb_features"
+    run_cocotb("OneTableAbsent", seed=77, build="sim_onetable", module=BUILD_TESTS)
 
 
 def test_lifetime_credits_withheld():

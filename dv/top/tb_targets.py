@@ -1,0 +1,293 @@
+# Top-level target measurements
+
+import random
+import statistics
+
+import pyuvm
+
+from dv.common import pkg
+from dv.common.tlp import CAS, MRD, MWR
+from dv.common.writers import Zipf, poisson_writers
+from dv.model.attempts import AttemptTracer, failure_bound, odd_intervals
+from dv.top.tb_base import UkvBase, check, expect_current, get, populate, random_bytes
+
+
+def half_load_latencies(tb, records):
+    """Engine latency of each GET beyond its three host round trips."""
+    sent = {}
+    for tlp in tb.fabric.sent:
+        if tlp.ttype == MRD:
+            sent.setdefault(tlp.addr, []).append(tlp)
+    results = []
+    for record in records:
+        response = record.response
+        if response is None or response.status != tb.k.ST_OK:
+            continue
+        entry = tb.tables[0].entries[record.request.key]
+        window = (record.accepted, record.first_response_beat)
+        trips = 0
+        count = 0
+        for addr in (entry.bucket_addr, entry.addr):
+            for tlp in sent.get(addr, []):
+                if window[0] <= tlp.time <= window[1] and getattr(tlp, "delivered", None):
+                    trips += tlp.delivered - tlp.time
+                    count += 1
+        if count == 3:
+            results.append(window[1] - window[0] - trips)
+    return results
+
+
+class TargetBase(UkvBase):
+    def config(self):
+        cfg = super().config()
+        cfg.mac_rx_gap = 0.0
+        cfg.mac_tx_ready = 1.0
+        cfg.pcie_tx_ready = 1.0
+        cfg.pcie_rx_gap = 0.0
+        cfg.fabric.read_jitter = 0
+        cfg.fabric.credit_withhold_probability = 0.0
+        cfg.fabric.credits = {"ph": 32, "pd": 512, "nph": 64, "npd": 64, "cplh": 16, "cpld": 64}
+        return cfg
+
+
+@pyuvm.test()
+class TargetThroughput(TargetBase):
+    """Target 1: one GET per 13 cycles, 16-byte keys, 64-byte values, uniform keys, 400-cycle host latency."""
+
+    count = 900
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, 12, 4096)
+        entries = populate(tb, image, 2048)
+        await tb.configure()
+        start = tb.now + 20
+        records = []
+        for index in range(self.count):
+            entry = tb.rng.choice(entries)
+            records.append(get(tb, entry.key, expect=expect_current(tb, entry.key), not_before=start + 13 * index))
+        await tb.drain(40000)
+        accepted = sorted(r.accepted for r in records)
+        answered = sorted(r.answered for r in records)
+        skip = 150
+        inject = (accepted[-1] - accepted[skip]) / (len(accepted) - 1 - skip)
+        respond = (answered[-1] - answered[skip]) / (len(answered) - 1 - skip)
+        achieved = max(inject, respond)
+        self.logger.info("TARGET throughput (TargetThroughput): %.2f cycles per GET accepted, %.2f answered, "
+                         "target 13.0, %d GETs", inject, respond, len(records))
+        check(achieved <= 13.0 * 1.01, f"throughput {achieved:.2f} cycles per GET misses the target of 13")
+
+
+@pyuvm.test()
+class TargetLatencyDr9(TargetBase):
+    """Target 2 and DR-9: latency beyond three round trips at half load, objects placed across the table."""
+
+    count = 400
+
+    async def scenario(self, tb):
+        image = tb.add_table(0, 12, 4096)
+        entries = populate(tb, image, 1024, value_len=64)
+        deliveries = {}
+        original = tb.fabric.delivered
+
+        def delivered(tlp, read, now):
+            if read is not None:
+                read.tlp.delivered = now
+            original(tlp, read, now)
+        tb.fabric.delivered = delivered
+        await tb.configure()
+        start = tb.now + 20
+        keys = tb.rng.sample(entries, self.count)
+        records = [get(tb, entry.key, expect=expect_current(tb, entry.key), not_before=start + 26 * index)
+                   for index, entry in enumerate(keys)]
+        await tb.drain(40000)
+        latencies = sorted(half_load_latencies(tb, records))
+        del deliveries
+        check(len(latencies) > self.count * 0.9, f"only {len(latencies)} GETs matched to their three reads")
+        median = statistics.median(latencies)
+        p99 = latencies[int(0.99 * (len(latencies) - 1))]
+        offsets = {entry.addr % 256 for entry in keys}
+        self.logger.info("TARGET latency (TargetLatencyDr9): median %.1f, 99th percentile %d cycles beyond three "
+                         "round trips, target 120, %d GETs, object offsets %s", median, p99, len(latencies),
+                         sorted(offsets))
+        check(offsets == {0, 64, 128}, f"objects not spread over every offset of their block: {offsets}")
+        check(p99 <= 120 and median <= 120, f"latency median {median} p99 {p99} misses the target of 120")
+
+
+@pyuvm.test()
+class TargetContentionDr8(TargetBase):
+    """Target 3 and DR-8: Zipf 0.99 over 64 hot keys, host writes at one ninth of the GET rate."""
+
+    count = 1200
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, 10, 256)
+        entries = populate(tb, image, 64)
+        await tb.configure()
+        zipf = Zipf(64, 0.99, random.Random(11))
+        order = list(range(64))
+        random.Random(12).shuffle(order)
+        pick = lambda: entries[order[zipf.sample()]]
+        stats = tb.new_writer_stats()
+        start = tb.now + 20
+        until = start + 13 * self.count
+        tb.writers.spawn(poisson_writers(tb.writers, tb.host.mem, pick, tb.rng, (20, 200), 13 * 9,
+                                         lambda e: random_bytes(tb.rng, 64), stats, until, lambda: tb.now), tb.now)
+        records = [get(tb, pick().key, not_before=start + 13 * index) for index in range(self.count)]
+        await tb.drain(60000)
+        counted = await tb.read_stats(["STAT_GET_REQUESTS", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH",
+                                       "STAT_RESP_BUSY"])
+        gets = counted["STAT_GET_REQUESTS"]
+        share = counted["STAT_LOCKED_PATH"] / max(gets, 1)
+        statuses = {r.response.status for r in records}
+        lifetimes = sorted(r.answered - r.accepted for r in records)
+        self.logger.info("GET lifetimes at contention: median %d, 99th percentile %d, longest %d cycles",
+                         lifetimes[len(lifetimes) // 2], lifetimes[int(0.99 * (len(lifetimes) - 1))], lifetimes[-1])
+        self.logger.info("TARGET contention (TargetContentionDr8): %.2f%% of %d GETs took the locked path "
+                         "(target at most 3%%), %d failed attempts, %d host writes, BUSY %d",
+                         100 * share, gets, counted["STAT_ATTEMPT_FAIL"], stats.updates, counted["STAT_RESP_BUSY"])
+        check(statuses == {k.ST_OK}, f"response statuses {statuses}, expected OK only")
+        check(counted["STAT_ATTEMPT_FAIL"] <= 4 * gets, "more than four failed attempts per GET")
+        check(share <= 0.03, f"{100 * share:.2f}% of GETs took the locked path, target at most 3%")
+
+
+class TargetContentionPerGet(TargetBase):
+    """Target 3 per GET: each GET's failed attempts and locked-path entries, read from its own TLPs."""
+
+    count = 5000
+
+    def config(self):
+        cfg = super().config()
+        # A GET of a hot key can wait behind a chain of locked GETs, so use the specification's maximum
+        # request lifetime instead of the testbench default
+        k = pkg.load()
+        largest_backoff = 2 * (k.BACKOFF_BASE_RESET << k.BACKOFF_MAX_RESET)
+        cfg.lifetime_limit = k.LEASE_RESET + k.RETRY_BUDGET_RESET * (3 * k.CPL_TIMEOUT_RESET + largest_backoff)
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        image = tb.add_table(0, 10, 256)
+        entries = populate(tb, image, 64)
+        await tb.configure()
+        budget, base, most = k.RETRY_BUDGET_RESET, k.BACKOFF_BASE_RESET, k.BACKOFF_MAX_RESET
+        tracer = AttemptTracer(budget, base, most)
+
+        # Feed the tracer from the transmit stream, the completions taken and the responses
+        original_tlp = tb.checker.on_engine_tlp
+
+        def on_tlp(tlp, now):
+            tracer.engine_tlp(tlp, now)
+            original_tlp(tlp, now)
+        tb.checker.on_engine_tlp = on_tlp
+        original_delivered = tb.fabric.delivered
+
+        def delivered(tlp, read, now):
+            if read is not None:
+                tracer.completion(read.tlp, tlp, now)
+            original_delivered(tlp, read, now)
+        tb.fabric.delivered = delivered
+        tb.response_listeners.append(lambda record, response: tracer.answer(record, record.first_response_beat))
+
+        zipf = Zipf(64, 0.99, random.Random(self.seed))
+        order = list(range(64))
+        random.Random(self.seed + 1).shuffle(order)
+        pick = lambda: entries[order[zipf.sample()]]
+        stats = tb.new_writer_stats()
+        start = tb.now + 20
+        until = start + 13 * self.count
+        tb.writers.spawn(poisson_writers(tb.writers, tb.host.mem, pick, tb.rng, (20, 200), 13 * 9,
+                                         lambda e: random_bytes(tb.rng, 64), stats, until, lambda: tb.now), tb.now)
+        records = []
+        for index in range(self.count):
+            entry = pick()
+            records.append((get(tb, entry.key, not_before=start + 13 * index), entry))
+        await tb.wait_for(lambda: tb.env.mac_rx.idle(), 60 * self.count, "every GET received")
+        await tb.drain(60000)
+        for record, entry in records:
+            tracer.add_get(record, entry.key, entry.bucket_addr, entry.addr)
+        traces = tracer.run()
+
+        counted = await tb.read_stats(["STAT_GET_REQUESTS", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH",
+                                       "STAT_CAS_ISSUED", "STAT_RESP_OK"])
+        gets = len(traces)
+        locked = sum(1 for t in traces if t.locked)
+        share = locked / gets
+
+        # Check the totals without attribution: every optimistic attempt begins with a bucket read, and the
+        # last attempt of a GET fails exactly when the GET goes on to the locked path
+        buckets = sum(1 for tlp in tb.fabric.sent if tlp.ttype == MRD and tlp.len_dw == 16
+                      and image.base <= tlp.addr < image.base + (64 << image.geom))
+        cas_sent = sum(1 for tlp in tb.fabric.sent if tlp.ttype == CAS)
+        releases = sum(1 for tlp in tb.fabric.sent if tlp.ttype == MWR and tlp.len_dw == 1 and not tlp.ro)
+        expected_failed = buckets - gets + counted["STAT_LOCKED_PATH"]
+        traced = {"failed": sum(t.failed for t in traces), "locked": locked, "cas": sum(len(t.cas) for t in traces),
+                  "skipped rereads": sum(t.skipped_rereads for t in traces)}
+
+        # Bound each GET's failed attempts by the odd intervals of its object while it was open. Its first
+        # object read samples after two read latencies, and each attempt samples at least the smallest
+        # backoff and two read latencies after the previous one.
+        gap = base + 2 * tb.cfg.fabric.read_latency
+        intervals = {entry.addr: odd_intervals(tb.host.mem.history[entry.addr]) for entry in entries}
+        bounded, over, refuted, troubled = 0, [], 0, 0
+        for trace in traces:
+            record = trace.record
+            bound = failure_bound(intervals[trace.obj], record.accepted, record.answered, gap,
+                                  first=2 * tb.cfg.fabric.read_latency)
+            beyond = trace.failed > budget or trace.locked > 1
+            if bound is not None and bound <= budget and trace.locked <= 1:
+                bounded += 1
+                refuted += beyond
+                continue
+            troubled += trace.troubled
+            if beyond:
+                over.append((record.request.request_id, trace.failed, trace.locked, bound))
+        worst = max(traces, key=lambda t: (t.failed + t.locked, len(t.cas)))
+        self.logger.info("bucket reads %d, CAS %d, traced %s, %d trace exchanges, %d TLPs or answers that fit no "
+                         "GET, %d early retries; counters %s", buckets, cas_sent, traced, tracer.swaps,
+                         len(tracer.problems), tracer.early_retries, counted)
+        self.logger.info("shortest step latencies used for attribution: %s", tracer.floors)
+        self.logger.info("%d GETs within the retry budget by the odd intervals of their object; %d decided by "
+                         "attribution, %d of them near a TLP or answer that fits no GET; %d attributed beyond the "
+                         "budget but refuted by the bound", bounded, gets - bounded, troubled, refuted)
+        waits = sorted(t.start - t.record.sent for t in traces if t.start is not None)
+        lifetimes = sorted(t.record.answered - t.record.accepted for t in traces)
+        received = sorted(t.record.accepted for t in traces)
+        self.logger.info("GETs received over %d cycles for %d offered; admission to first bucket read median %d, "
+                         "longest %d cycles; lifetime median %d, longest %d cycles", received[-1] - received[0],
+                         13 * (gets - 1), waits[len(waits) // 2], waits[-1], lifetimes[len(lifetimes) // 2],
+                         lifetimes[-1])
+        self.logger.info("TARGET contention per GET (%s): worst GET %d failed attempts and %d locked-path entries "
+                         "with %d CAS (limit %d and 1); %.2f%% of %d GETs took the locked path (target at most 3%%); "
+                         "%d host writes", type(self).__name__, worst.failed, worst.locked, len(worst.cas), budget,
+                         100 * share, gets, stats.updates)
+        for text in tracer.problems[:10]:
+            self.logger.info("not attributed: %s", text)
+        check(counted["STAT_GET_REQUESTS"] == gets and counted["STAT_RESP_OK"] == gets, f"statistics {counted}")
+        check(counted["STAT_ATTEMPT_FAIL"] == expected_failed,
+              f"ATTEMPT_FAIL {counted['STAT_ATTEMPT_FAIL']}, expected {expected_failed} from {buckets} bucket reads, "
+              f"{gets} GETs and {counted['STAT_LOCKED_PATH']} locked GETs")
+        check(counted["STAT_CAS_ISSUED"] == cas_sent, f"CAS_ISSUED {counted['STAT_CAS_ISSUED']}, {cas_sent} sent")
+        check(releases == counted["STAT_LOCKED_PATH"],
+              f"{releases} releases for LOCKED_PATH {counted['STAT_LOCKED_PATH']}, so a locked GET released twice "
+              f"or not at all")
+        check(not tracer.violations, f"CAS retries against the locked path rule: {tracer.violations[:4]}")
+        check(not over, f"{len(over)} GETs beyond the retry bound (request, failed, locked, bound): {over[:6]}")
+        check(share <= 0.03, f"{100 * share:.2f}% of GETs took the locked path, target at most 3%")
+
+
+@pyuvm.test()
+class TargetContentionPerGetSeed1(TargetContentionPerGet):
+    seed = 61
+
+
+@pyuvm.test()
+class TargetContentionPerGetSeed2(TargetContentionPerGet):
+    seed = 62
+
+
+@pyuvm.test()
+class TargetContentionPerGetShort(TargetContentionPerGet):
+    seed = 63
+    count = 1500
