@@ -231,6 +231,8 @@ GATES_NETLIST = $(GATES_NETLIST_$(GATES_FROM))
 GATES_MAKER_syn := make synth
 GATES_MAKER_pnr := make pnr-top
 SIM_DIR := build/sim
+# Modules of the top-level tests, so that any of them can be named
+TOP_TEST_MODULES := dv.top.tb_mmio,dv.top.tb_paths,dv.top.tb_errors,dv.top.tb_resets,dv.top.tb_ordering,dv.top.tb_targets,dv.top.tb_builds
 GATES_TEST ?= PutThenGet
 GATES_TIMEOUT ?= 7200
 GATES_THREADS ?= 2
@@ -248,7 +250,7 @@ gates-top:
 	@echo "gates-top: $(GATES_NETLIST)"
 	@printf '%s\n' rtl/ukv_pkg.sv $(CELL_MODELS) $(MACRO_MODELS) $(GATES_NETLIST) dv/top/ukv_top_tb.sv \
 	  > $(SIM_DIR)/gates_top_$(GATES_FROM)/files.f
-	python3 tools/poppy_cocotb.py --files $(SIM_DIR)/gates_top_$(GATES_FROM)/files.f --top ukv_top_tb --module dv.top.tb_top \
+	python3 tools/poppy_cocotb.py --files $(SIM_DIR)/gates_top_$(GATES_FROM)/files.f --top ukv_top_tb --module $(TOP_TEST_MODULES) \
 	  --test $(GATES_TEST) --seed $(or $(SEED_$(GATES_TEST)),1) --out $(SIM_DIR)/gates_top_$(GATES_FROM) --timeout $(GATES_TIMEOUT) \
 	  -- -nospecify -DUKV_GATES --threads $(GATES_THREADS)
 
@@ -275,6 +277,6 @@ sva-top:
 	@echo dv/top/ukv_top_tb.sv >> $(SIM_DIR)/sva_top/files.f
 	@failed=""; \
 	$(foreach test,$(SVA_TESTS),python3 tools/poppy_cocotb.py --files $(SIM_DIR)/sva_top/files.f --top ukv_top_tb \
-	  --module dv.top.tb_top --test $(test) --seed $(or $(SEED_$(test)),1) --out $(SIM_DIR)/sva_top \
+	  --module $(TOP_TEST_MODULES) --test $(test) --seed $(or $(SEED_$(test)),1) --out $(SIM_DIR)/sva_top \
 	  --timeout $(SVA_TIMEOUT) || failed="$$failed $(test)";) \
 	test -z "$$failed" || { echo "sva-top: failed:$$failed"; exit 1; }

@@ -41,7 +41,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--files", required=True, help="file list of the simulation")
     parser.add_argument("--top", required=True)
-    parser.add_argument("--module", required=True, help="Python module of the tests")
+    parser.add_argument("--module", required=True, help="Python modules of the tests, comma-separated")
     parser.add_argument("--test", required=True, help="name of the one test to run")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True, help="folder of the log and results")
