@@ -372,6 +372,14 @@ The test cases are in ``dv/tests/cases/``. Each gives the initial memory, the
 stimulus in order and the expected outcome, and adds the outcome without the
 rule for reference.
 
+The reference model of the top-level testbench holds the read-only lock
+record as the specification states it, in ``dv/model/lockrec.py``, with the
+version width as a parameter. It decides an attempt from its two versions
+and the time its line 0 arrived, which is the time the RTL can observe,
+where the message model uses the sampling time. It replays
+``model_record_wrap`` at 3-bit versions, as the Verification guide describes
+under Protocol model counterexamples.
+
 The message model receives only completions, and the host never writes to the
 engine in it, so the order of host writes against host reads and completions
 in ``ukv_rxq`` is not exercised here.
