@@ -571,7 +571,8 @@ simulation tests named there are part of ``make test``, except the runs of
    * - SR-2
      - ``test_lease_expiry_during_put_writes``, ``test_case_lease_release``
    * - SR-3
-     - ``test_version_wrap``, ``test_target_contention_dr8`` and the
+     - ``test_version_wrap``, ``test_target_contention_dr8``,
+       ``test_case_record_reuse``, ``test_case_record_wrap`` and the
        protocol model runs
    * - SR-4
      - ``test_mac_reset_mid_frame``
@@ -607,6 +608,21 @@ PUT owner that ends with an empty chain frees its entry at once and sends no
 WAKE, so ``model_pipe_wake_lost`` replays as an admit racing the final
 release.
 
+``model_record_wrap`` is replayed twice. The lock record model of
+``dv/model/lockrec.py`` plays its steps at the case's 3-bit versions
+(``dv/top/tests_py/test_record_wrap.py``), and the same file shows that the
+record used by any attempt returns the case's mixed value, and that at 32-bit
+versions the three host writes do not bring the record back. On the RTL,
+``test_case_record_wrap`` runs the case at 32-bit versions. The host stores
+the version word of its second write as 0, the value after 2\ :sup:`31` - 3
+writes from 6, which the engine cannot tell from those writes, so its third
+write leaves version 2 again. The test logs the record's grant and release,
+the versions and lines that the second GET sampled and when its line 0
+arrived, and it fails when that GET did not sample line 0 of V5 at version 3
+with line 1 of V4 after the release. The second GET must answer V4 or V5
+whole. Its attempt must also end at the odd first version without a version
+re-read, as the record model predicts, and take the locked path.
+
 The planted faults of the models were applied by hand to copies of the tree,
 never to the RTL, and the replays were run there. Each fault is one line:
 
@@ -622,10 +638,14 @@ never to the RTL, and the replays were run there. Each fault is one line:
      - ``s0_hold`` of ``ukv_ctx`` low while the event in S0 is a WAKE
    * - Release with RO
      - ``ukv_wr`` sets RO on the release write
+   * - Record for any attempt
+     - The record match of ``ukv_val`` drops the condition that line 0
+       arrived before the release
 
 The runs were made twice for ``ukv_ctx``, with its checker in the build and
 with the checker left out, so that only the testbench judges. For the release
-fault the checker of ``ukv_wr`` was left out.
+fault the checker of ``ukv_wr`` was left out. The record fault was run once,
+with every checker in the build.
 
 .. list-table:: Replays
    :header-rows: 1
@@ -662,12 +682,14 @@ fault the checker of ``ukv_wr`` was left out.
      - Not run with the fault, which is a host rule
    * - ``model_record_reuse``
      - ``test_case_record_reuse``
-     - Not run with the fault
+     - Record for any attempt: fails (the second GET returns neither V2 nor
+       V3 whole)
    * - ``model_record_wrap``
-     - Not replayed. The case names the reference model, which has no
-       model of the lock record, and at 32-bit versions the RTL meets the
-       same fault through ``model_record_reuse``
-     -
+     - ``test_case_record_wrap``, and the lock record model in
+       ``test_record_wrap.py``
+     - Record for any attempt: fails (the second GET re-reads version 3 and
+       returns line 0 of V5 with line 1 of V4). The model's variant without
+       the condition returns the same mix
 
 With the ``ukv_ctx`` checker in the build, its interlock assertion stops every
 failing run above first. ``tb_ctx.test_same_key_race`` also fails with either

@@ -311,6 +311,10 @@ def test_case_record_reuse():
     run_cocotb("CaseRecordReuse", seed=41)
 
 
+def test_case_record_wrap():
+    run_cocotb("CaseRecordWrap", seed=48, module="dv.top.tb_record_wrap")
+
+
 def test_dr6_signature_collision():
     run_cocotb("Dr6SignatureCollision", seed=26)
 
