@@ -157,7 +157,10 @@ engine, and medium for one that misses a stated target.
      - The record excuses only attempts whose line 0 arrived before the
        lock's release was sent, by a wrapping time stamp compare.
      - Protocol model runs ``planted_record_reuse`` and
-       ``planted_record_wrap``. Top-level ``test_version_wrap`` and
+       ``planted_record_wrap``. Top-level ``test_case_record_reuse`` and
+       ``test_case_record_wrap`` replay both cases, and
+       ``dv/top/tests_py/test_record_wrap.py`` replays the wrap on the
+       reference model at 3-bit versions. ``test_version_wrap`` and
        ``test_target_contention_dr8`` exercise the record
    * - SR-4
      - Reset in the middle of a frame. The MAC appends the first response
