@@ -21,6 +21,8 @@ module ukv_ctx_chk
     input logic               admit_drop,
     input logic [  CTX_W-1:0] admit_ctx,
     input logic [TABLE_W-1:0] admit_table,
+    input logic               admit_is_put,
+    input logic [       31:0] admit_request,
     input logic [NUM_CTX-1:0] free_map,
 
     // In-flight count pulses
@@ -139,6 +141,14 @@ module ukv_ctx_chk
   logic [NUM_CTX-1:0] lock_entered;
   logic [NUM_CTX-1:0] acquire_due;
   logic [ERR_BUDGET_W:0] restart_count[NUM_CTX];
+  logic [1:0] lock_count[NUM_CTX];
+
+  // Retire records, one line per request when +ukv_ctx_records names a file
+  logic [31:0] request_id[NUM_CTX];
+  logic [NUM_CTX-1:0] request_put;
+  status_e answer_status[NUM_CTX];
+  logic [31:0] cycle;
+  int records_file;
 
   logic [ATTEMPT_W-1:0] budget_now;
   logic [ATTEMPT_W-1:0] budget_max;
@@ -209,6 +219,7 @@ module ukv_ctx_chk
         fail_count[admit_ctx]    <= '0;
         budget_seen[admit_ctx]   <= budget_now;
         lock_entered[admit_ctx]  <= 1'b0;
+        lock_count[admit_ctx]    <= '0;
         acquire_due[admit_ctx]   <= 1'b0;
         restart_count[admit_ctx] <= '0;
       end
@@ -217,6 +228,7 @@ module ukv_ctx_chk
       end
       if (s2_new_entry) begin
         lock_entered[s2_ctx] <= 1'b1;
+        lock_count[s2_ctx]   <= (lock_count[s2_ctx] == '1) ? lock_count[s2_ctx] : lock_count[s2_ctx] + 1'b1;
       end
       if (s2_fallback) begin
         acquire_due[s2_ctx] <= !(s2_update.lock_valid && s2_update.lock.op == LK_ACQUIRE);
@@ -226,6 +238,42 @@ module ukv_ctx_chk
       if (s2_err_restart) begin
         restart_count[s2_ctx] <= (restart_count[s2_ctx] == '1) ? restart_count[s2_ctx] :
             restart_next;
+      end
+    end
+  end
+
+  // Open the record file named on the command line
+  initial begin
+    string path;
+    records_file = 0;
+    if ($value$plusargs("ukv_ctx_records=%s", path)) begin
+      records_file = $fopen(path, "w");
+      if (records_file == 0) begin
+        $fatal(1, "cannot open the context record file %s", path);
+      end
+    end
+  end
+
+  // Write each request's attempts as its context is freed: cycle since
+  // reset, context, request ID, PUT, status, failed attempts, locked-path
+  // entries and error restarts. A dropped admission has no record.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= '0;
+    end else begin
+      cycle <= cycle + 1'b1;
+      if (admit_valid && !admit_drop) begin
+        request_id[admit_ctx]  <= admit_request;
+        request_put[admit_ctx] <= admit_is_put;
+      end
+      if (s3_valid && s3_update.resp_valid) begin
+        answer_status[s3_ctx] <= s3_update.resp.status;
+      end
+      if (s3_valid && s3_update.free && records_file != 0) begin
+        $fwrite(records_file, "%0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, s3_ctx, request_id[s3_ctx],
+                request_put[s3_ctx], answer_status[s3_ctx], fail_count[s3_ctx], lock_count[s3_ctx],
+                restart_count[s3_ctx]);
+        $fflush(records_file);
       end
     end
   end
@@ -716,6 +764,8 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .admit_drop    (admit.admit.drop),
     .admit_ctx     (admit.admit.ctx),
     .admit_table   (admit.admit.table_id),
+    .admit_is_put  (admit.admit.is_put),
+    .admit_request (admit.reply.request_id),
     .free_map      (free_map),
     .inflight_inc      (evt.inflight_inc),
     .inflight_inc_table(evt.inflight_inc_table),
