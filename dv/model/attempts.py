@@ -2,6 +2,7 @@
 
 import struct
 from dataclasses import dataclass, field
+from pathlib import Path
 
 from dv.common.tlp import CAS, MRD, MWR
 
@@ -39,10 +40,15 @@ class GetTrace:
     troubled: bool = False
     object_done: int = None
     version_sent: int = None
+    certain: bool = True
+    restarting: bool = False
 
 
 # Phases after which the response may be sent
 ANSWERABLE = ("passed", "maybe", "released")
+
+# Phases of a restart on the locked path, from its bucket read to its next CAS
+RESTART = ("restart_bucket", "restart_line", "restart_read")
 
 # Phases of an optimistic attempt, from its bucket read to its outcome
 OPTIMISTIC = ("bucket", "need_object", "object", "need_version", "odd", "version", "passed", "maybe", "failed")
@@ -61,6 +67,11 @@ class AttemptTracer:
     re-read after it. A response names its GET, so when the GET answered cannot end yet, its attempt,
     re-read or locked path is exchanged with that of another GET on the key that could have sent it.
     Events that still fit no GET are listed in problems and mark the GETs they may concern.
+
+    A trace stays certain only while every TLP given to it had no other GET to go to and no other GET
+    open on its bucket or object had become uncertain, and it was never exchanged or troubled. The
+    counts of an uncertain trace may hold another GET's attempts, CAS or release, so they are a guess
+    and decide nothing.
     """
 
     def __init__(self, budget, backoff_base, backoff_max):
@@ -196,12 +207,25 @@ class AttemptTracer:
         self.problems.append(text)
         for trace in traces:
             trace.troubled = True
+            trace.certain = False
 
     def _open(self, traces):
         return [t for t in traces if t.phase != "answered"]
 
     def _pick(self, candidates):
         return min(candidates, key=lambda t: (t.ready, t.record.sent)) if candidates else None
+
+    def _attribute(self, trace, pool, traces):
+        """Mark the GETs a TLP could have gone to as uncertain when there was more than one, and the
+        chosen one when an uncertain GET open on the key might have sent it instead."""
+        if trace is None:
+            return
+        pool = {id(t): t for t in pool}
+        if len(pool) > 1:
+            for each in pool.values():
+                each.certain = False
+        if any(not t.certain for t in traces if t is not trace):
+            trace.certain = False
 
     def _failed(self, trace):
         """Failed attempts, counting an open outcome as failed, as a retry or CAS after it shows."""
@@ -224,7 +248,9 @@ class AttemptTracer:
             if tlp.ttype == CAS:
                 self._cas(tlp, traces, now)
             elif tlp.ttype == MWR:
-                trace = self._pick([t for t in traces if t.phase == "locked_read_done" and t.ready < now])
+                pool = [t for t in traces if t.phase == "locked_read_done" and t.ready < now]
+                trace = self._pick(pool)
+                self._attribute(trace, pool, traces)
                 if trace is None:
                     self._trouble([t for t in traces if t.locked], f"{now}: release {tlp!r} matches no GET "
                                                                    f"holding the lock")
@@ -235,8 +261,10 @@ class AttemptTracer:
                 self.grants[tlp.addr][-1][1] = now
             elif tlp.len_dw == 1:
                 floor = self.floors["object"]
-                trace = self._pick([t for t in traces if t.phase == "need_version" and now >= t.ready + floor]) or \
-                    self._pick([t for t in traces if t.phase == "odd" and now >= t.ready + floor])
+                waiting = [t for t in traces if t.phase == "need_version" and now >= t.ready + floor]
+                odd = [t for t in traces if t.phase == "odd" and now >= t.ready + floor]
+                trace = self._pick(waiting) or self._pick(odd)
+                self._attribute(trace, waiting + odd, traces)
                 if trace is None:
                     self._trouble([t for t in traces if t.phase in ("object", "need_version", "odd", "version")],
                                   f"{now}: version read {tlp!r} matches no GET")
@@ -246,13 +274,15 @@ class AttemptTracer:
                 self.owner[id(tlp)] = trace
             else:
                 candidates = [t for t in traces if (t.phase == "need_object" and now >= t.ready + self.floors["bucket"])
-                              or (t.phase == "granted" and t.ready < now)]
+                              or (t.phase == "granted" and t.ready < now)
+                              or (t.phase == "restart_line" and now >= t.ready + self.floors["bucket"])]
                 trace = self._pick(candidates)
+                self._attribute(trace, candidates, traces)
                 if trace is None:
-                    self._trouble([t for t in traces if t.phase in ("bucket", "need_object", "object", "granted")],
-                                  f"{now}: object read {tlp!r} matches no GET")
+                    self._trouble([t for t in traces if t.phase in ("bucket", "need_object", "object", "granted")
+                                   + RESTART], f"{now}: object read {tlp!r} matches no GET")
                     return
-                trace.phase = "locked_read" if trace.phase == "granted" else "object"
+                trace.phase = {"granted": "locked_read", "restart_line": "restart_read"}.get(trace.phase, "object")
                 trace.object_sent = now
                 self.owner[id(tlp)] = trace
 
@@ -278,17 +308,22 @@ class AttemptTracer:
         if trace is None:
             # A failed check under the lock restarts at the bucket read, which is rare
             trace = self._pick(restarts)
+        self._attribute(trace, candidates + early + restarts, self._open(self.by_bucket[tlp.addr]))
         if trace is None:
             self._trouble([t for t in self._open(self.by_bucket[tlp.addr])
                            if t.phase in ("idle", "released", "failed") + OPEN_OUTCOME],
                           f"{now}: bucket read {tlp!r} matches no GET")
             return
         before_phase, before_ready = trace.phase, trace.ready
-        self._close_attempt(trace)
         if trace.phase == "released":
+            # A restart stays on the locked path: it reads the bucket and line 0, then sends its next CAS
+            # without a version re-read, and neither fails an attempt nor enters the locked path again
             trace.restarts += 1
-        else:
-            trace.attempts += 1
+            trace.phase = "restart_bucket"
+            self.owner[id(tlp)] = trace
+            return
+        self._close_attempt(trace)
+        trace.attempts += 1
         if trace.start is None:
             trace.start = now
         trace.before = (before_phase, before_ready, trace.failed)
@@ -301,10 +336,11 @@ class AttemptTracer:
         retry = [t for t in traces if t.phase == "cas_failed" and t.ready < now]
         entry = [t for t in traces if t.phase in ("failed",) + OPEN_OUTCOME and t.ready < now]
         due = [t for t in entry if self._failed(t) >= self.budget]
-        restart = [t for t in traces if t.phase == "need_object" and t.locked and t.ready < now]
+        restart = [t for t in traces if t.phase == "restart_read_done" and t.ready < now]
         trace = self._pick(retry) or self._pick(restart) or self._pick(due) or self._pick(entry)
+        self._attribute(trace, retry + restart + entry, traces)
         if trace is None:
-            self._trouble([t for t in traces if t.phase in ("failed", "cas", "cas_failed") + OPEN_OUTCOME],
+            self._trouble([t for t in traces if t.phase in ("failed", "cas", "cas_failed") + OPEN_OUTCOME + RESTART],
                           f"{now}: CAS {tlp!r} matches no GET")
             return
         if trace.phase in ("failed",) + OPEN_OUTCOME:
@@ -327,6 +363,10 @@ class AttemptTracer:
         trace.ready = now
         if trace.phase == "bucket":
             trace.phase = "need_object"
+        elif trace.phase == "restart_bucket":
+            trace.phase = "restart_line"
+        elif trace.phase == "restart_read":
+            trace.phase = "restart_read_done"
         elif trace.phase == "object":
             trace.first_version = self.versions.get(id(request))
             trace.object_done = now
@@ -375,6 +415,7 @@ class AttemptTracer:
         other.phase = "version" if pending else self._judge(other)
         for each in (trace, other):
             each.failed = each.before[2] + (each.phase == "failed")
+            each.certain = False
         if pending:
             for tag, owner in list(self.owner.items()):
                 if owner is trace:
@@ -419,6 +460,7 @@ class AttemptTracer:
             trace.version_sent = other.version_sent
             trace.attempts += 1
             trace.start = trace.attempt_start
+            trace.certain = other.certain = False
             other.attempts -= 1
             other.phase = "failed" if phase in OPEN_OUTCOME else phase
             other.ready, other.failed = ready, failed
@@ -440,6 +482,7 @@ class AttemptTracer:
             setattr(other, name, a)
         for each in (trace, other):
             each.failed = each.before[2] + (each.phase == "failed")
+            each.certain = False
         for tag, owner in list(self.owner.items()):
             if owner is trace:
                 self.owner[tag] = other
@@ -464,6 +507,7 @@ class AttemptTracer:
             setattr(trace, name, b)
             setattr(other, name, a)
         trace.failed = self.budget
+        trace.certain = other.certain = False
         other.phase, other.ready = mine
         other.failed = other.before[2] + (other.phase == "failed")
         if other.phase in OPEN_OUTCOME:
@@ -524,6 +568,7 @@ class AttemptTracer:
                 self.owner[tag] = first
         first.swapped += 1
         second.swapped += 1
+        first.certain = second.certain = False
 
 
 def odd_intervals(history):
@@ -564,3 +609,122 @@ def failure_bound(intervals, start, end, gap, first=0):
             earliest = hit + gap
             hit = earliest
     return count
+
+
+@dataclass
+class ContextRecord:
+    """One request as the context checker saw it when its context was freed."""
+
+    cycle: int
+    ctx: int
+    request: int
+    put: int
+    status: int
+    failed: int
+    locked: int
+    restarts: int
+
+
+def read_context_records(path):
+    """Records of the context checker by request ID, and the IDs that have more than one record."""
+    records = {}
+    repeated = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        fields = line.split()
+        if len(fields) != 8 or not all(field.isdigit() for field in fields):
+            raise ValueError(f"{path}:{number}: cannot parse context record '{line}'")
+        record = ContextRecord(*(int(field) for field in fields))
+        if record.request in records:
+            repeated.append(record.request)
+        records[record.request] = record
+    return records, repeated
+
+
+def locked_sessions(sent, objects):
+    """Locked sessions of the engine on each object, from the first CAS after the previous release to
+    the next release, and the objects whose last CAS has no release."""
+    sessions = {obj: [] for obj in objects}
+    first = {}
+    for tlp in sent:
+        if tlp.addr not in sessions:
+            continue
+        if tlp.ttype == CAS:
+            first.setdefault(tlp.addr, tlp.time)
+        elif tlp.ttype == MWR and tlp.len_dw == 1 and not tlp.ro:
+            sessions[tlp.addr].append((first.pop(tlp.addr, None), tlp.time))
+    return sessions, sorted(first)
+
+
+def match_sessions(sessions, owners):
+    """Give each locked session of one object its own owner, open from before the first CAS until after
+    the release. owners are (request, accepted, answered). Sessions are taken in time order and each
+    goes to the eligible owner that answers first, which finds a full matching when one exists,
+    because the sessions of one owner form a run. Returns the sessions and owners left over."""
+    free = sorted(owners, key=lambda owner: owner[2])
+    left = []
+    for start, end in sorted(sessions, key=lambda session: session[1]):
+        owner = next((o for o in free if start is not None and o[1] <= start and end <= o[2]), None)
+        if owner is None:
+            left.append((start, end))
+        else:
+            free.remove(owner)
+    return left, free
+
+
+@dataclass
+class Judgement:
+    """Each GET checked by the port-level evidence and by the context checker's records."""
+
+    bounded: int = 0
+    attributed: int = 0
+    checker_only: int = 0
+    over: list = field(default_factory=list)
+    disagree: list = field(default_factory=list)
+    missing: list = field(default_factory=list)
+    guessed_over: int = 0
+
+
+def judge_gets(traces, records, bounds, budget):
+    """Check every GET on both sources of evidence.
+
+    bounds holds, per request, the most failed attempts the odd intervals of its object allow, or
+    None. A bound below the budget decides both counts at the ports, because such a GET can never
+    reach the locked path. Otherwise a certain trace decides them, and the GETs left are decided by
+    the checker's record alone. A GET fails when either source shows more than budget failed attempts
+    or more than one locked-path entry, or when the sources disagree: a record beyond its bound, a
+    certain trace that differs from the record, or a record whose locked path does not follow exactly
+    budget failed attempts.
+    """
+    verdict = Judgement()
+    for trace in traces:
+        request = trace.record.request.request_id
+        record = records.get(request)
+        if record is None:
+            verdict.missing.append(request)
+            continue
+        bound = bounds.get(request)
+        if record.failed > budget or record.locked > 1:
+            verdict.over.append((request, "checker", record.failed, record.locked))
+        if (record.locked == 1) != (record.failed == budget):
+            verdict.disagree.append((request, "locked path after other than the budget", record.failed,
+                                     record.locked))
+        if bound is not None and record.failed > bound:
+            verdict.disagree.append((request, f"checker beyond the bound {bound}", record.failed, record.locked))
+        if trace.certain:
+            if trace.failed > budget or trace.locked > 1:
+                verdict.over.append((request, "attribution", trace.failed, trace.locked))
+            if (trace.failed, trace.locked) != (record.failed, record.locked):
+                verdict.disagree.append((request, f"attribution {trace.failed} and {trace.locked}",
+                                         record.failed, record.locked))
+        elif trace.failed > budget or trace.locked > 1:
+            verdict.guessed_over += 1
+        if bound is not None and bound < budget:
+            verdict.bounded += 1
+            if record.locked:
+                verdict.disagree.append((request, f"locked path within the bound {bound}", record.failed,
+                                         record.locked))
+        elif trace.certain:
+            verdict.attributed += 1
+        else:
+            verdict.checker_only += 1
+    return verdict

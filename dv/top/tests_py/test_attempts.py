@@ -3,8 +3,11 @@
 import struct
 from types import SimpleNamespace
 
+import pytest
+
 from dv.common.tlp import CAS, CPLD, MRD, MWR, StreamTlp
-from dv.model.attempts import AttemptTracer, failure_bound, odd_intervals
+from dv.model.attempts import (AttemptTracer, ContextRecord, failure_bound, judge_gets, locked_sessions,
+                               match_sessions, odd_intervals, read_context_records)
 
 BUCKET = 0x1000
 OBJECT = 0x8000
@@ -144,3 +147,88 @@ def test_failure_bound_counts_odd_intervals_in_the_window():
     assert failure_bound(intervals, 0, 3000, gap=832, first=800) == 2
     assert failure_bound(intervals, 200, 800, gap=832) == 0
     assert failure_bound([(100, None)], 0, 500, gap=832) is None
+
+
+def record_of(request, failed, locked):
+    return ContextRecord(cycle=0, ctx=0, request=request, put=0, status=0, failed=failed, locked=locked, restarts=0)
+
+
+def test_restart_on_the_locked_path_is_one_entry():
+    script = Script(budget=1)
+    record = script.admit(0)
+    end = script.attempt(10, 8, 10)
+    end = script.cas(end + 2, 10, 10)
+    script.read(end + 2, OBJECT, 32, struct.pack("<I", 11))
+    script.release(end + 420, 12)
+    script.read(end + 430, BUCKET, 16)
+    script.read(end + 840, OBJECT, 16, struct.pack("<I", 12))
+    end = script.cas(end + 1250, 12, 12)
+    script.read(end + 2, OBJECT, 32, struct.pack("<I", 13))
+    script.release(end + 420, 14)
+    script.answer(record, end + 430)
+    (trace,) = script.tracer.run()
+    assert (trace.failed, trace.locked, trace.restarts, len(trace.cas)) == (1, 1, 1, 2)
+    assert trace.certain
+    assert not script.tracer.problems
+
+
+def test_gets_that_could_have_sent_one_read_are_uncertain():
+    script = Script(budget=1)
+    first = script.admit(0)
+    second = script.admit(1)
+    end = script.attempt(10, 8, 10)
+    end = script.cas(end + 2, 10, 10)
+    script.read(end + 2, OBJECT, 32, struct.pack("<I", 11))
+    script.release(end + 420, 12)
+    script.answer(first, end + 430)
+    end = script.attempt(end + 440, 12, 12)
+    script.answer(second, end + 5)
+    traces = script.tracer.run()
+    assert not any(t.certain for t in traces)
+
+    # The guess gives the failed attempt and the CAS to the first GET; the records give them to the
+    # second, and neither is held against a GET
+    records = {1: record_of(1, 0, 0), 2: record_of(2, 1, 1)}
+    verdict = judge_gets(traces, records, {1: None, 2: None}, budget=1)
+    assert (verdict.over, verdict.disagree, verdict.checker_only) == ([], [], 2)
+
+
+def test_judge_fails_on_either_source():
+    script = Script(budget=2)
+    record = script.admit(0)
+    end = script.attempt(10, 8, 10)
+    end = script.attempt(end + 40, 10, 10)
+    script.answer(record, end + 5)
+    traces = script.tracer.run()
+    assert traces[0].certain and traces[0].failed == 1
+
+    agree = judge_gets(traces, {1: record_of(1, 1, 0)}, {1: None}, budget=2)
+    assert (agree.over, agree.disagree, agree.attributed) == ([], [], 1)
+    over = judge_gets(traces, {1: record_of(1, 3, 2)}, {1: None}, budget=2)
+    assert over.over == [(1, "checker", 3, 2)]
+    assert any("attribution" in text for _, text, _, _ in over.disagree)
+    bounded = judge_gets(traces, {1: record_of(1, 1, 0)}, {1: 0}, budget=2)
+    assert any("bound" in text for _, text, _, _ in bounded.disagree)
+    locked = judge_gets(traces, {1: record_of(1, 1, 1)}, {1: None}, budget=2)
+    assert any("locked path after" in text for _, text, _, _ in locked.disagree)
+    assert judge_gets(traces, {}, {1: None}, budget=2).missing == [1]
+
+
+def test_locked_sessions_match_their_owners():
+    sent = [StreamTlp(ttype=CAS, addr=OBJECT, time=100), StreamTlp(ttype=CAS, addr=OBJECT, time=500),
+            StreamTlp(ttype=MWR, addr=OBJECT, len_dw=1, time=900), StreamTlp(ttype=CAS, addr=OBJECT, time=1000),
+            StreamTlp(ttype=MWR, addr=OBJECT, len_dw=1, time=1400), StreamTlp(ttype=CAS, addr=OBJECT, time=2000)]
+    sessions, unreleased = locked_sessions(sent, [OBJECT])
+    assert sessions[OBJECT] == [(100, 900), (1000, 1400)] and unreleased == [OBJECT]
+    assert match_sessions(sessions[OBJECT], [(7, 0, 1500), (8, 50, 950)]) == ([], [])
+    assert match_sessions(sessions[OBJECT], [(7, 0, 1500), (8, 1100, 2000)]) == ([(1000, 1400)], [(8, 1100, 2000)])
+
+
+def test_context_records_are_read_and_checked(tmp_path):
+    path = tmp_path / "records"
+    path.write_text("12 3 7 0 0 4 1 0\n20 3 8 0 0 0 0 0\n30 4 7 0 0 0 0 0\n")
+    records, repeated = read_context_records(path)
+    assert (records[8].failed, records[8].ctx, repeated) == (0, 3, [7])
+    path.write_text("12 3 7 0 0 4\n")
+    with pytest.raises(ValueError):
+        read_context_records(path)
