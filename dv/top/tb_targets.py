@@ -3,12 +3,14 @@
 import random
 import statistics
 
+import cocotb
 import pyuvm
 
 from dv.common import pkg
 from dv.common.tlp import CAS, MRD, MWR
 from dv.common.writers import Zipf, poisson_writers
-from dv.model.attempts import AttemptTracer, failure_bound, odd_intervals
+from dv.model.attempts import (AttemptTracer, failure_bound, judge_gets, locked_sessions, match_sessions,
+                               odd_intervals, read_context_records)
 from dv.top.tb_base import UkvBase, check, expect_current, get, populate, random_bytes
 
 
@@ -153,7 +155,8 @@ class TargetContentionDr8(TargetBase):
 
 
 class TargetContentionPerGet(TargetBase):
-    """Target 3 per GET: each GET's failed attempts and locked-path entries, read from its own TLPs."""
+    """Target 3 per GET: each GET's failed attempts and locked-path entries, from the TLPs of its key and from
+    the context checker's record of the request."""
 
     count = 5000
 
@@ -213,7 +216,15 @@ class TargetContentionPerGet(TargetBase):
                                        "STAT_CAS_ISSUED", "STAT_RESP_OK"])
         gets = len(traces)
         locked = sum(1 for t in traces if t.locked)
-        share = locked / gets
+
+        # Read the context checker's record of every request
+        path = cocotb.plusargs.get("ukv_ctx_records")
+        check(path is not None, "no context record file named by +ukv_ctx_records")
+        context_records, repeated = read_context_records(path)
+        get_records = [r for r in context_records.values() if not r.put]
+        check(not repeated and len(get_records) == gets,
+              f"{len(get_records)} checker records for {gets} GETs, more than one for {repeated[:6]}")
+        share = sum(1 for r in get_records if r.locked) / gets
 
         # Check the totals without attribution: every optimistic attempt begins with a bucket read, and the
         # last attempt of a GET fails exactly when the GET goes on to the locked path
@@ -230,27 +241,33 @@ class TargetContentionPerGet(TargetBase):
         # backoff and two read latencies after the previous one.
         gap = base + 2 * tb.cfg.fabric.read_latency
         intervals = {entry.addr: odd_intervals(tb.host.mem.history[entry.addr]) for entry in entries}
-        bounded, over, refuted, troubled = 0, [], 0, 0
-        for trace in traces:
-            record = trace.record
-            bound = failure_bound(intervals[trace.obj], record.accepted, record.answered, gap,
-                                  first=2 * tb.cfg.fabric.read_latency)
-            beyond = trace.failed > budget or trace.locked > 1
-            if bound is not None and bound <= budget and trace.locked <= 1:
-                bounded += 1
-                refuted += beyond
-                continue
-            troubled += trace.troubled
-            if beyond:
-                over.append((record.request.request_id, trace.failed, trace.locked, bound))
-        worst = max(traces, key=lambda t: (t.failed + t.locked, len(t.cas)))
+        bounds = {t.record.request.request_id: failure_bound(intervals[t.obj], t.record.accepted, t.record.answered,
+                                                             gap, first=2 * tb.cfg.fabric.read_latency)
+                  for t in traces}
+        verdict = judge_gets(traces, context_records, bounds, budget)
+
+        # Match the locked sessions at the ports to the GETs the checker saw on the locked path
+        sessions, unreleased = locked_sessions(tb.fabric.sent, [entry.addr for entry in entries])
+        unmatched = []
+        for obj, runs in sessions.items():
+            owners = [(t.record.request.request_id, t.record.accepted, t.record.answered) for t in traces
+                      if t.obj == obj and t.record.request.request_id in context_records
+                      and context_records[t.record.request.request_id].locked]
+            left, idle = match_sessions(runs, owners)
+            unmatched += [(hex(obj), "session", run) for run in left] + [(hex(obj), "owner", o[0]) for o in idle]
+        worst = max(get_records, key=lambda r: (r.failed + r.locked, r.failed))
+        certain = [t for t in traces if t.certain]
         self.logger.info("bucket reads %d, CAS %d, traced %s, %d trace exchanges, %d TLPs or answers that fit no "
                          "GET, %d early retries; counters %s", buckets, cas_sent, traced, tracer.swaps,
                          len(tracer.problems), tracer.early_retries, counted)
         self.logger.info("shortest step latencies used for attribution: %s", tracer.floors)
-        self.logger.info("%d GETs within the retry budget by the odd intervals of their object; %d decided by "
-                         "attribution, %d of them near a TLP or answer that fits no GET; %d attributed beyond the "
-                         "budget but refuted by the bound", bounded, gets - bounded, troubled, refuted)
+        self.logger.info("GETs decided at the ports: %d by the odd intervals of their object, %d by attribution; "
+                         "%d by the checker records alone; %d certain traces in all, %d uncertain traces guessed "
+                         "beyond the budget", verdict.bounded, verdict.attributed, verdict.checker_only,
+                         len(certain), verdict.guessed_over)
+        self.logger.info("checker records: %d GETs, failed attempts %d, locked-path entries %d; %d locked sessions "
+                         "at the ports", len(get_records), sum(r.failed for r in get_records),
+                         sum(r.locked for r in get_records), sum(len(runs) for runs in sessions.values()))
         waits = sorted(t.start - t.record.sent for t in traces if t.start is not None)
         lifetimes = sorted(t.record.answered - t.record.accepted for t in traces)
         received = sorted(t.record.accepted for t in traces)
@@ -259,8 +276,8 @@ class TargetContentionPerGet(TargetBase):
                          13 * (gets - 1), waits[len(waits) // 2], waits[-1], lifetimes[len(lifetimes) // 2],
                          lifetimes[-1])
         self.logger.info("TARGET contention per GET (%s): worst GET %d failed attempts and %d locked-path entries "
-                         "with %d CAS (limit %d and 1); %.2f%% of %d GETs took the locked path (target at most 3%%); "
-                         "%d host writes", type(self).__name__, worst.failed, worst.locked, len(worst.cas), budget,
+                         "by the checker records (limit %d and 1); %.2f%% of %d GETs took the locked path (target at "
+                         "most 3%%); %d host writes", type(self).__name__, worst.failed, worst.locked, budget,
                          100 * share, gets, stats.updates)
         for text in tracer.problems[:10]:
             self.logger.info("not attributed: %s", text)
@@ -273,7 +290,17 @@ class TargetContentionPerGet(TargetBase):
               f"{releases} releases for LOCKED_PATH {counted['STAT_LOCKED_PATH']}, so a locked GET released twice "
               f"or not at all")
         check(not tracer.violations, f"CAS retries against the locked path rule: {tracer.violations[:4]}")
-        check(not over, f"{len(over)} GETs beyond the retry bound (request, failed, locked, bound): {over[:6]}")
+        check(not verdict.missing, f"no checker record for requests {verdict.missing[:6]}")
+        check(sum(r.failed for r in get_records) == counted["STAT_ATTEMPT_FAIL"]
+              and sum(r.locked for r in get_records) == counted["STAT_LOCKED_PATH"],
+              f"checker records sum to {sum(r.failed for r in get_records)} failed attempts and "
+              f"{sum(r.locked for r in get_records)} locked-path entries, counters {counted}")
+        check(not unreleased and not unmatched, f"locked sessions at the ports and checker records disagree: "
+                                                f"{unmatched[:6]}, no release on {unreleased[:4]}")
+        check(not verdict.over, f"{len(verdict.over)} GETs beyond the retry bound (request, evidence, failed, "
+                                f"locked): {verdict.over[:6]}")
+        check(not verdict.disagree, f"{len(verdict.disagree)} GETs whose evidence disagrees (request, evidence, "
+                                    f"checker failed, checker locked): {verdict.disagree[:6]}")
         check(share <= 0.03, f"{100 * share:.2f}% of GETs took the locked path, target at most 3%")
 
 
@@ -285,6 +312,11 @@ class TargetContentionPerGetSeed1(TargetContentionPerGet):
 @pyuvm.test()
 class TargetContentionPerGetSeed2(TargetContentionPerGet):
     seed = 62
+
+
+@pyuvm.test()
+class TargetContentionPerGetSeed3(TargetContentionPerGet):
+    seed = 63
 
 
 @pyuvm.test()

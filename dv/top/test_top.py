@@ -126,13 +126,15 @@ def run_cocotb(test_name, seed=1, build="sim", *, module):
     build_env = ",".join(f"{key}={value}" for key, value in parameters.items())
     results = build_dir / f"results_{test_name}.xml"
     log = build_dir / f"{test_name}.log"
+    records = build_dir / f"{test_name}.ctx_records"
     if results.exists():
         results.unlink()
+    records.unlink(missing_ok=True)
     started = time.time()
     try:
         runner.test(hdl_toplevel="ukv_top_tb", test_module=module, testcase=test_name,
                     build_dir=str(build_dir), test_dir=str(ROOT), seed=seed, results_xml=str(results),
-                    plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
+                    plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+ukv_ctx_records={records}"],
                     extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT)] + sys.path), "UKV_BUILD": build_env},
                     log_file=str(log))
     except RuntimeError as error:
@@ -370,6 +372,11 @@ def test_target_contention_per_get_seed1():
 @pytest.mark.long
 def test_target_contention_per_get_seed2():
     run_cocotb("TargetContentionPerGetSeed2", seed=62, module=TARGETS)
+
+
+@pytest.mark.long
+def test_target_contention_per_get_seed3():
+    run_cocotb("TargetContentionPerGetSeed3", seed=63, module=TARGETS)
 
 
 def test_target_contention_per_get_short():
