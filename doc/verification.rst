@@ -29,9 +29,11 @@ pytest from the repository root, for example::
 
     PYTHONPATH=dv python3 -m pytest -p no:cacheprovider -q dv/unit/txq
 
-``make targets`` runs the contention load of ``test_target_contention_dr8``
-on five seeds of 2,000 GETs each, with the per-GET retry bound, and the
-intake measurement ``ContentionIntake``. Its runner is
+``make targets`` runs the per-GET contention tests of 5,000 GETs on seeds
+61, 62 and 63 (``test_target_contention_per_get_seed1`` to ``_seed3``), the
+contention load of ``test_target_contention_dr8`` on five seeds of 2,000 GETs
+each, with the per-GET retry bound, and the intake measurement
+``ContentionIntake``. The runner of the five seeds and the intake is
 ``dv/top/test_targets.py``, which builds its own copy of the default
 configuration in ``build/top/sim_targets``, so you can run it beside the
 suite. It stays outside ``make ci``.
@@ -501,9 +503,14 @@ Corner cases and targets
      - ``test_target_latency_dr9``
    * - Locked-path share and retry bound under host writes
      - ``test_target_contention_dr8``, which checks the retry bound on
-       average only (see the known issues in the README), and
-       ``make targets``, which checks the share and the bound of every GET
-       on five seeds of 2,000 GETs
+       average only (see the known issues in the README),
+       ``test_target_contention_per_get_short`` (1,500 GETs
+       on seed 63), and ``make targets``, which checks the share and the
+       bound of every GET on seeds 61 to 63 of 5,000 GETs
+       (``test_target_contention_per_get_seed1`` to ``_seed3``) and on five
+       seeds of 2,000 GETs. Each of these GETs is checked on the context
+       checker's record and at the PCIe ports, as the Top-level testbench
+       document describes
 
 Invariants
 ~~~~~~~~~~
