@@ -24,8 +24,11 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
-export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
-export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))macro_pin_tracks.tcl
+
+# Place the RAM macros for pin access after the macro placer, then check them
+# against the power grid and block the tracks inside their pin columns
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
+export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 
 # Pins on two layers each way for the lock and receive queue units, which have
 # more ports than one layer of their die edge can hold. The other units keep

@@ -8,8 +8,3 @@ include $(dir $(DESIGN_CONFIG))config.mk
 # the lower left.
 export CORE_UTILIZATION = 35
 export MACRO_PLACE_HALO = 5 5
-
-# Reach the RAM macro pins from outside the macro. In the first layout of the
-# whole engine the router dropped vias on the M5 track just inside a pin
-# column and left shorts against the macro's rails.
-export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_access.tcl
