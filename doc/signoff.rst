@@ -58,9 +58,9 @@ ASAP7 with RVT cells and a clock period of 2.604 ns. The slack to close is the
 synthesizer's estimate of the layout, with wires, the clock tree and port
 buffers. The slack in the table is taken with ideal clocks and wires sized by
 fan-out alone, before any repair, so it is pessimistic on nets of high
-fan-out. The four builds were measured on the RTL of commit ``7f10ae6``.
+fan-out. The four builds were measured on the RTL of commit ``d12dd90``.
 
-.. list-table:: Synthesis of the four builds (``make synth``, RTL ``7f10ae6``)
+.. list-table:: Synthesis of the four builds (``make synth``, RTL ``d12dd90``)
    :header-rows: 1
 
    * - Build
@@ -68,36 +68,46 @@ fan-out. The four builds were measured on the RTL of commit ``7f10ae6``.
      - Registers
      - Area (um\ :sup:`2`)
      - Worst slack
+     - Layout estimate
    * - default (``BUILD=full``)
-     - 388,799
+     - 386,257
      - 100,445
-     - 94,495
-     - +147.1 ps
+     - 94,436
+     - +239.3 ps
+     - met, 1 ps to spare
    * - without PUT (``BUILD=noput``)
-     - 341,263
+     - 342,002
      - 87,387
-     - 87,358
-     - +186.1 ps
+     - 87,391
+     - +184.1 ps
+     - met, 9 ps to spare
    * - without IDO (``BUILD=noido``)
-     - 390,546
+     - 388,148
      - 100,141
-     - 94,350
-     - +240.2 ps
+     - 94,306
+     - +171.0 ps
+     - met, 0 ps to spare
    * - one table (``BUILD=onetable``)
-     - 379,761
+     - 382,586
      - 98,177
-     - 93,102
-     - +255.8 ps
+     - 93,174
+     - +260.0 ps
+     - met, 43 ps to spare
 
-Every build keeps more than 100 ps of margin, which is about how far the
-worst path of a unit moves from one netlist of the engine to the next. The
-default build is limited by the read buffer's grant into the transmit
-unit's value fetch (``ring_used``), the build without PUT by the reset port
-into the transmit queue's ingress, the build without IDO by the lock slots'
-backoff timer, and the one-table build by the UDP checksum tree of
-``ukv_rx``. The layout estimate of synthesis meets the clock in every build
-with 2 to 26 ps to spare, on the paths from the reset port to the port
-outputs, which the reset contract requires to be combinational.
+Every build keeps more than 100 ps of margin with ideal clocks, which is about
+how far the worst path of a unit moves from one netlist of the engine to the
+next. On the RTL of commit ``7f10ae6`` the default build gave +147.1 ps on
+another path, although the one change to its synthesized RTL since then moved
+a register of the validator into a generate block without changing its logic,
+and ``ukv_val`` alone synthesizes to the same cells within one. The default
+build and the build without IDO are limited by the backoff timer of the lock
+slots (``timer``), the build without PUT by the reset port into the transmit
+queue's ingress, and the one-table build by the reset port into the lock
+slots' lease counter. The layout estimate of synthesis meets the clock in
+every build, on the paths from the reset port to the port outputs
+(``mac_rx_tready``, or ``pcie_tx_valid`` in the one-table build), which the
+reset contract requires to be combinational. The build without IDO meets it
+with no picosecond to spare.
 
 Unit layouts
 ------------
