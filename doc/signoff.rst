@@ -272,7 +272,7 @@ on the same netlist and passes when the test passes. ``make sva-top`` runs
 concurrent assertions of the bound checkers, and passes when both tests pass
 with no assertion failing.
 
-.. list-table:: Gate-level and assertion runs (RTL of commit ``7f10ae6``)
+.. list-table:: Gate-level and assertion runs (RTL of commit ``d12dd90``)
    :header-rows: 1
    :widths: 25 25 50
 
@@ -284,7 +284,7 @@ with no assertion failing.
      - Passed, every control output known within 256 cycles of reset
    * - ``PutThenGet`` on the synthesized netlist
      - ``make gates-top``
-     - Passed
+     - Passed, in 46 minutes on a shared machine
    * - ``GetBasic`` and ``PutThenGet`` with the checkers' assertions
      - ``make sva-top``
      - Passed
