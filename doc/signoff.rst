@@ -217,49 +217,45 @@ Whole-engine layout
 -------------------
 
 ``make pnr-top`` lays out the whole engine as one block from the netlist of
-``make synth``, with the constraints, timing modes and macro placement of the
-unit layouts and the settings of ``syn/top.mk``. Besides the hook of the unit
-layouts, it blocks the two M5 tracks just inside each pin column before
-detailed routing (``syn/macro_access.tcl``), because the first layout of the
-whole engine left shorts at two pins of ``u_val.u_cand_ram`` (see Macro pin
-shorts in the Flow tools document). The final check is that of a unit layout,
-so the run passes only with no router violation, no open and setup and hold
-met at both corners.
+``make synth``, with the constraints, timing modes and macro pin hook of the
+unit layouts and the settings of ``syn/top.mk`` (a lower utilization and a
+5 um halo around each macro). The final check is that of a unit layout, so
+the run passes only with no router violation, no open and setup and hold met
+at both corners.
 
-One complete run on the RTL of commit ``7f10ae6`` with 4 threads gave the
-figures below. Timing is met at both corners, but the detailed router left 3
-end-of-line violations on M5 at one ``fakeregfile_128x64``, so the final
-check of ``make pnr-top`` fails. This layout is not part of the sign-off of
-release 1.0.
+The run below, on the RTL of commit ``d12dd90`` with 3 threads, passed its
+check. It is the third attempt at the whole-engine layout, and the first with
+the one macro pin hook (``syn/macro_pins.tcl``) in place of the two earlier
+hooks that blocked M5 tracks. The earlier attempts ended with router
+violations at the pin columns of RAM macros.
 
-.. list-table:: Layout of the whole engine (``make pnr-top``, RTL ``7f10ae6``)
+.. list-table:: Layout of the whole engine (``make pnr-top``, RTL ``d12dd90``)
    :header-rows: 1
    :widths: 45 55
 
    * - Figure
      - Value
    * - Standard cells, without fill and tap cells
-     - 437,516
+     - 434,049
    * - RAM macros
      - 70
    * - Die and core
-     - 276,277 um\ :sup:`2`, core 271,911 um\ :sup:`2`
+     - 276,109 um\ :sup:`2`, core 271,686 um\ :sup:`2`
    * - Cells and macros over the core area
      - 36.9%
    * - Setup slack at WC / BC
-     - +132.9 / +1382.3 ps
+     - +127.4 / +1396.1 ps
    * - Hold slack at WC / BC
-     - +0.5 / +10.0 ps
+     - +4.0 / +10.3 ps
    * - Total power at WC
-     - 250.2 mW
+     - 251.7 mW
    * - Router violations and wiring faults
-     - 3 (2 end-of-line keep-out and 1 end-of-line spacing, on M5 within
-       1 um of a ``fakeregfile_128x64``) and 0
+     - 0 and 0
    * - Flow time and peak memory
-     - 36 minutes with 4 threads on a shared machine, at most 8.3 GB
+     - 42 minutes with 3 threads on a shared machine, at most 7.7 GB in one
+       stage
 
-The routed netlist has not been simulated or proven equal to the RTL, because
-the layout did not pass its check.
+ROUTED_NETLIST_RESULTS
 
 Gate-level and assertion runs
 -----------------------------
