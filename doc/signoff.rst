@@ -255,7 +255,31 @@ violations at the pin columns of RAM macros.
      - 42 minutes with 3 threads on a shared machine, at most 7.7 GB in one
        stage
 
-ROUTED_NETLIST_RESULTS
+The routed netlist of this layout was proven equal to the RTL and run at gate
+level, as below. The netlist of the whole engine is flat, with no unit
+hierarchy left, so it cannot be proven unit by unit. The flat proof is guided
+instead by the inner stages of synthesis, which the proof reads once the RAM
+macros are defined by their Liberty files. Each unit's own netlists are proven
+in the unit layouts above.
+
+.. list-table:: Proofs and gate-level run of the whole engine (RTL ``d12dd90``)
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Run
+     - Make target
+     - Result
+   * - Synthesized netlist against the RTL
+     - ``make equiv-syn-top``
+     - Equivalent, 12,304 compare points with the 70 macros compared at their
+       pins, in 6.4 minutes with 2 threads and 10.2 GB
+   * - Routed netlist against the RTL
+     - ``make equiv-pnr-top``
+     - Equivalent, the same compare points, in 7.2 minutes with 2 threads
+       and 10.1 GB
+   * - ``PutThenGet`` on the routed netlist
+     - ``make gates-top GATES_FROM=pnr``
+     - Passed, in 36 minutes on a shared machine
 
 Gate-level and assertion runs
 -----------------------------
@@ -294,12 +318,12 @@ checker and the cycle watchdog on. A seed passes when no checker reports a
 problem, the end checks of the run hold and the watchdog does not fire (see
 Seed regression in the Verification document).
 
-The regression ran on the RTL of commit ``7f10ae6`` for 65 minutes with two
-jobs (``make regress SEEDS=60 SEED_START=1``, then ``SEEDS=12
-SEED_START=61``). All 72 seeds passed. Over the 72 runs the testbench injected
-the faults below.
+The regression ran on the RTL of commit ``d12dd90`` for 65 minutes with two
+jobs (``make regress SEEDS=72 SEED_START=1 REGRESS_JOBS=2``) on a machine
+shared with layouts and proofs. All 72 seeds passed. Over the 72 runs the
+testbench injected the faults below.
 
-.. list-table:: Faults injected, seeds 1 to 72 (``make regress``, RTL ``7f10ae6``)
+.. list-table:: Faults injected, seeds 1 to 72 (``make regress``, RTL ``d12dd90``)
    :header-rows: 1
 
    * - Fault
