@@ -23,7 +23,7 @@ fail() {
 # Check that every input is present
 reference=$synth_dir/${top}_ref.v
 findings=$synth_dir/${top}_ref.findings
-for file in "$netlist" "$reference" "$reference.boxes" "$findings" "$synth_dir/stages/hints.lec" "${libraries[@]}"; do
+for file in "$netlist" "$reference" "$findings" "$synth_dir/stages/hints.lec" "${libraries[@]}"; do
   test -f "$file" || fail "$file is missing"
 done
 command -v eqcheck > /dev/null || fail "eqcheck is not installed"
@@ -34,7 +34,6 @@ mkdir -p "$work_dir/in"
 work_dir=$(realpath "$work_dir")
 cp "$netlist" "$work_dir/in/net.v"
 cp "$reference" "$work_dir/in/ref.v"
-cp "$reference.boxes" "$work_dir/in/ref.v.boxes"
 cp -r "$synth_dir/stages" "$work_dir/in/stages"
 
 # An x of the RTL is a free choice only where the findings name one
@@ -46,11 +45,13 @@ if [ -n "$kinds" ]; then
   awk '$1 ~ /^(x|undriven|full_case|parallel_case)$/' "$findings" | head -20
 fi
 
-# Write the job
+# Write the job, with the RAM macros defined by their Liberty files. The boxes
+# file of the reference would define them for the two designs alone, and
+# eqcheck would then leave out every stage, because the stages name them too.
 {
   echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "  - ['in/ref.v']"
+  echo "  - ['in/net.v']"
   echo "verilog_design1_top: '$top'"
   echo "verilog_design2_top: '$top'"
   printf "liberty_files: ["
@@ -76,6 +77,11 @@ cd "$work_dir"
 status=0
 timeout $((wall + 300)) eqcheck --config job.yaml > run.log 2>&1 || status=$?
 grep -h "Verdict:" run.log | tail -1 || true
+
+# Name a run that went without its stages
+if grep -q "ladder left out" run.log; then
+  echo "eqcheck: the stages of $top were left out of the search; see $work_dir/run.log"
+fi
 if [ $status -ne 0 ]; then
   case $status in
     1) fail "not equivalent; see $work_dir/run.log" ;;

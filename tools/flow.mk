@@ -170,7 +170,8 @@ pnr-top-netlist:
 # Prove a unit netlist equal to its RTL, the synthesized one or the routed one
 EQ_DIR := build/eq
 EQ_WALL ?= 3600
-EQ_LIBS := $(SYN_LIBS)
+# The Liberty files of the RAM macros define them for the designs and the stages
+EQ_LIBS := $(SYN_LIBS) $(MACRO_LIBS)
 PNR_NETLIST = $(PNR_DIR)/$(UNIT)/results/asap7/ukv_$(UNIT)/base/6_final.v
 
 .PHONY: equiv-syn equiv-pnr equiv-syn-top equiv-pnr-top signoff-units signoff-table gates-top gates-reset sva-top
