@@ -67,6 +67,7 @@ fi
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
   echo "budget_wall_s: $wall"
+  echo "threads: ${EQ_THREADS:-$(nproc)}"
   echo "report_json: report.json"
   echo "log_file: eqcheck.log"
 } > "$work_dir/job.yaml"

@@ -170,6 +170,7 @@ pnr-top-netlist:
 # Prove a unit netlist equal to its RTL, the synthesized one or the routed one
 EQ_DIR := build/eq
 EQ_WALL ?= 3600
+EQ_THREADS ?= $(shell nproc)
 # The Liberty files of the RAM macros define them for the designs and the stages
 EQ_LIBS := $(SYN_LIBS) $(MACRO_LIBS)
 PNR_NETLIST = $(PNR_DIR)/$(UNIT)/results/asap7/ukv_$(UNIT)/base/6_final.v
@@ -179,21 +180,21 @@ PNR_NETLIST = $(PNR_DIR)/$(UNIT)/results/asap7/ukv_$(UNIT)/base/6_final.v
 equiv-syn:
 	@test -n "$(UNIT)" || { echo "eqcheck: give UNIT, one of $(UNITS)"; exit 1; }
 	@test -f $(SYN_DIR)/$(UNIT)/ukv_$(UNIT).v || { echo "eqcheck: no netlist, run make synth-unit UNIT=$(UNIT)"; exit 1; }
-	tools/equiv.sh ukv_$(UNIT) $(SYN_DIR)/$(UNIT)/ukv_$(UNIT).v $(SYN_DIR)/$(UNIT) $(EQ_DIR)/$(UNIT)/syn $(EQ_WALL) $(EQ_LIBS)
+	EQ_THREADS=$(EQ_THREADS) tools/equiv.sh ukv_$(UNIT) $(SYN_DIR)/$(UNIT)/ukv_$(UNIT).v $(SYN_DIR)/$(UNIT) $(EQ_DIR)/$(UNIT)/syn $(EQ_WALL) $(EQ_LIBS)
 
 equiv-pnr:
 	@test -n "$(UNIT)" || { echo "eqcheck: give UNIT, one of $(UNITS)"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "eqcheck: no routed netlist, run make pnr UNIT=$(UNIT)"; exit 1; }
-	tools/equiv.sh ukv_$(UNIT) $(PNR_NETLIST) $(SYN_DIR)/$(UNIT) $(EQ_DIR)/$(UNIT)/pnr $(EQ_WALL) $(EQ_LIBS)
+	EQ_THREADS=$(EQ_THREADS) tools/equiv.sh ukv_$(UNIT) $(PNR_NETLIST) $(SYN_DIR)/$(UNIT) $(EQ_DIR)/$(UNIT)/pnr $(EQ_WALL) $(EQ_LIBS)
 
 # Prove the netlist of the whole engine, synthesized or routed, equal to its RTL
 equiv-syn-top:
 	@test -f $(TOP_NETLIST) || { echo "eqcheck: no netlist, run make synth"; exit 1; }
-	tools/equiv.sh ukv_top $(TOP_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/syn $(EQ_WALL) $(EQ_LIBS)
+	EQ_THREADS=$(EQ_THREADS) tools/equiv.sh ukv_top $(TOP_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/syn $(EQ_WALL) $(EQ_LIBS)
 
 equiv-pnr-top:
 	@test -f $(TOP_LAYOUT_NETLIST) || { echo "eqcheck: no netlist $(TOP_LAYOUT_NETLIST), run make pnr-top"; exit 1; }
-	tools/equiv.sh ukv_top $(TOP_LAYOUT_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/pnr$(PNR_TOP_STAGE) $(EQ_WALL) $(EQ_LIBS)
+	EQ_THREADS=$(EQ_THREADS) tools/equiv.sh ukv_top $(TOP_LAYOUT_NETLIST) $(SYN_DIR)/ukv_top $(EQ_DIR)/top/pnr$(PNR_TOP_STAGE) $(EQ_WALL) $(EQ_LIBS)
 
 # Synthesize, lay out and prove every unit in turn, one layout at a time, then
 # print the figures of all; a unit's later steps are skipped once one fails
