@@ -8,11 +8,8 @@ configuration (``syn/config.mk``) and the one set of constraints
 the whole engine (``make pnr-top``) is a separate run, and its result is
 listed below together with its known issues. This chapter gives each run
 with the make target that measured it and the commit of the RTL it ran on.
-Every run listed here ran on the RTL of commit ``7f10ae6``. The RTL has
-changed since in two places: the package forms the value of the ID register
-from named fields, and that value is unchanged, and the validator no longer
-forms the PUT size check in the build without PUT. The runs of this chapter
-have not been repeated on that RTL.
+Every run listed here ran on the RTL of commit ``d12dd90``, the RTL of
+release 1.0.
 
 Sign-off targets
 ----------------
@@ -114,19 +111,26 @@ Unit layouts
 
 ``make signoff-units`` synthesizes each unit, lays it out at the WC and BC
 corners and proves the synthesized and routed netlists equal to its RTL. The
-constraints give every port separate minimum and maximum delays. The layout
-places each RAM macro so that its pin column lies between two M5 tracks,
-blocks the M5 track just inside each pin column after the power grid
-(``syn/macro_pin_tracks.tcl``), and times each corner in a timing mode of its
-own. A unit passes when the routed wiring has no open or dead end, the router
-leaves no violation, setup and hold slack are 0 ps or more at both corners,
-and both proofs pass.
+constraints give every port separate minimum and maximum delays, and each
+corner is timed in a timing mode of its own. One hook
+(``syn/macro_pins.tcl``) gives the RAM macros pin access in the unit layouts
+and in the layout of the whole engine alike. After the macro placer it moves
+each macro so that its pin column lies midway between two M5 tracks and no
+M5 supply strap comes near the column, and after the power grid it checks
+that no strap covers a pin column and blocks the free M5 tracks just inside
+each column (see Macro pin access in the Flow tools document). A unit passes
+when the routed wiring has no open or dead end, the router leaves no
+violation, setup and hold slack are 0 ps or more at both corners, and both
+proofs pass.
 
-One run on the RTL of commit ``7f10ae6`` passed every unit. The proof of the
-routed ``ukv_ctx`` was repeated alone, because the disk filled during its
-first attempt.
+One run of ``make signoff-units NUM_CORES=2`` on the RTL of commit
+``d12dd90`` passed every unit, in 68 minutes on a shared machine. Its proofs
+defined the RAM macros by the proof's box file. The proofs of the whole
+engine below define them by their Liberty files, which lets the proof read the
+stages of synthesis, and with that job ``make equiv-syn`` also passed for
+every unit on netlists of the same RTL.
 
-.. list-table:: Unit layouts, slack in ps (``make signoff-units``, RTL ``7f10ae6``)
+.. list-table:: Unit layouts, slack in ps (``make signoff-units``, RTL ``d12dd90``)
    :header-rows: 1
 
    * - Unit
@@ -137,81 +141,78 @@ first attempt.
      - Router violations
      - Proofs
    * - ``ukv_rx``
-     - 54,048
+     - 53,103
      - 0
-     - +291.9 / +376.1
-     - +28.8 / +9.9
+     - +291.6 / +1667.1
+     - +16.3 / +12.0
      - 0
      - pass, pass
    * - ``ukv_ctx``
-     - 84,369
+     - 83,891
      - 21
-     - +209.0 / +346.5
-     - +24.3 / +11.3
+     - +254.6 / +1521.6
+     - +41.3 / +11.5
      - 0
      - pass, pass
    * - ``ukv_val``
-     - 30,025
+     - 29,483
      - 10
-     - +261.8 / +366.4
-     - +4.1 / +7.0
+     - +244.2 / +1654.7
+     - +3.7 / +11.5
      - 0
      - pass, pass
    * - ``ukv_lock``
-     - 36,404
+     - 35,859
      - 2
-     - +739.7 / +1172.4
-     - +31.6 / +9.4
+     - +758.1 / +1678.1
+     - +20.6 / +15.4
      - 0
      - pass, pass
    * - ``ukv_wr``
-     - 30,923
+     - 30,560
      - 0
-     - +376.8 / +418.0
-     - +26.5 / +11.0
+     - +377.7 / +1797.1
+     - +21.9 / +19.8
      - 0
      - pass, pass
    * - ``ukv_rd``
-     - 101,111
+     - 97,537
      - 16
-     - +231.2 / +333.3
-     - +40.9 / +15.3
+     - +282.4 / +1686.6
+     - +34.3 / +18.6
      - 0
      - pass, pass
    * - ``ukv_txq``
-     - 37,813
+     - 36,999
      - 14
-     - +237.4 / +346.2
-     - +16.3 / +7.2
+     - +233.5 / +1641.1
+     - +24.5 / +15.9
      - 0
      - pass, pass
    * - ``ukv_rxq``
-     - 23,402
+     - 22,717
      - 0
-     - +440.1 / +455.4
-     - +14.2 / +10.8
+     - +440.2 / +1873.1
+     - +16.3 / +14.8
      - 0
      - pass, pass
    * - ``ukv_tx``
-     - 52,781
+     - 52,706
      - 9
-     - +309.3 / +386.0
-     - +18.1 / +8.7
+     - +305.9 / +1658.7
+     - +16.6 / +16.3
      - 0
      - pass, pass
    * - ``ukv_csr``
-     - 25,291
+     - 24,542
      - 0
-     - +438.5 / +454.4
-     - +8.1 / +7.4
+     - +438.2 / +1785.5
+     - +16.3 / +15.6
      - 0
      - pass, pass
 
-The smallest margins are the hold slacks of ``ukv_val`` (+4.1 ps at WC),
-``ukv_txq`` (+7.2 ps at BC) and ``ukv_csr`` (+7.4 ps at BC). Note that this
-run came before the timing mode hook of the whole-engine layout was merged,
-and no unit has been laid out again with it (see the known issues in the
-README).
+The smallest margins are the hold slacks of ``ukv_val`` (+3.7 ps at WC) and
+``ukv_ctx`` (+11.5 ps at BC).
 
 Whole-engine layout
 -------------------
