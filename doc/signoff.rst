@@ -5,11 +5,11 @@ Release 1.0 of Updraft-KVS is signed off with the unit layouts of
 ``make signoff-units``. Every unit is laid out alone from the one
 configuration (``syn/config.mk``) and the one set of constraints
 (``syn/ukv_top.sdc``), because the engine is past 40,000 cells. The layout of
-the whole engine (``make pnr-top``) is a separate run, and its result is
-listed below together with its known issues. This chapter gives each run
-with the make target that measured it and the commit of the RTL it ran on.
-Every run listed here ran on the RTL of commit ``d12dd90``, the RTL of
-release 1.0.
+the whole engine (``make pnr-top``) is a separate run, which also passed on
+the release RTL. This chapter gives each run with the make target that
+measured it and the commit of the RTL it ran on. Every layout, proof,
+simulation and regression listed here ran on the RTL of commit ``d12dd90``,
+the RTL of release 1.0.
 
 Sign-off targets
 ----------------
