@@ -284,15 +284,10 @@ recovery, malformed completions, send-time timeouts, the error budget, the
 order of host requests, the leave-out builds, the lifetime limit and the
 quarantine bound), three per unit, after their RTL was complete and before
 any of them was run. ``ukv_tx`` had one added line with an operator, so it
-has one row. Each row names the test that drives its logic. Row M35 was
-later retired, because removing the unused length fields of the admission
-record removed its line. Of the 57 rows left, the run of ``.ci/run`` on
-commit ``6995590`` (the current RTL) killed 52. M11 and M23 survived there,
-because the register unit now resets from a registered copy of ``rst_n`` and
-no longer counts a statistic pulse in the first cycle after reset. They now
-name the lock and receive queue unit tests that check those outputs in that
-cycle, and ``make mutants MUTANT_ONLY=...`` killed both. M42 survived, and
-M44 and M54 are waived.
+has one row. Each row names the test that drives its logic. Rows M35 and
+M42 were later retired, because their lines were removed. Of the 56 rows
+left, the run of ``.ci/run`` on commit ``a377d6a`` (the release RTL) killed
+54, and M44 and M54 survived with their waivers.
 
 .. list-table:: Mutant results
    :header-rows: 1
