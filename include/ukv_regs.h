@@ -44,8 +44,8 @@
 #define UKV_BAR_OFFSET_W        16
 #define UKV_ID_MAGIC            0x554Bu
 #define UKV_RELEASE_MAJOR       1
-#define UKV_RELEASE_MINOR       0
-#define UKV_ID_VALUE            0x554B0100u
+#define UKV_RELEASE_MINOR       1
+#define UKV_ID_VALUE            0x554B0101u
 #define UKV_CTRL_ENABLE         0
 #define UKV_BUILD_PUT           0
 #define UKV_BUILD_IDO           1
@@ -53,6 +53,7 @@
 #define UKV_TBL_CTRL_ENABLE     0
 #define UKV_TBL_CTRL_PUT        1
 #define UKV_TBL_CTRL_IDO        2
+#define UKV_TBL_CTRL_DELETE     3
 #define UKV_MSI_CTRL_ENABLE     0
 #define UKV_ERR_STATUS_VALID    0
 #define UKV_ERR_STATUS_OVERFLOW 1
@@ -75,7 +76,7 @@
 
 /* Engine limits */
 #define UKV_NUM_TABLES 8
-#define UKV_NUM_STATS  41
+#define UKV_NUM_STATS  43
 #define UKV_STAT_W     48
 #define UKV_GEOM_MAX   24
 
@@ -87,6 +88,7 @@
 #define UKV_ST_TOO_LARGE   4
 #define UKV_ST_UNSUPPORTED 5
 #define UKV_ST_BAD_TABLE   6
+#define UKV_ST_MISMATCH    7
 
 /* Statistics counter indices */
 #define UKV_STAT_RX_FRAMES        0
@@ -130,6 +132,8 @@
 #define UKV_STAT_ERR_FAILED       38
 #define UKV_STAT_LIFETIME_EXPIRED 39
 #define UKV_STAT_READ_REFUSED     40
+#define UKV_STAT_DELETE_REQUESTS  41
+#define UKV_STAT_RESP_MISMATCH    42
 
 /* Statistics counter offsets, LO word */
 #define UKV_REG_STAT_RX_FRAMES_LO        0x0400u
@@ -173,6 +177,8 @@
 #define UKV_REG_STAT_ERR_FAILED_LO       0x0530u
 #define UKV_REG_STAT_LIFETIME_EXPIRED_LO 0x0538u
 #define UKV_REG_STAT_READ_REFUSED_LO     0x0540u
+#define UKV_REG_STAT_DELETE_REQUESTS_LO  0x0548u
+#define UKV_REG_STAT_RESP_MISMATCH_LO    0x0550u
 
 /* Error codes */
 #define UKV_ERR_NONE          0

@@ -51,10 +51,12 @@ package ukv_pkg;
   localparam int unsigned OBJ_KEY_OFFSET = 8;
   localparam int unsigned OBJ_VALUE_OFFSET = 40;
   localparam int unsigned OBJ_FLAG_LIVE = 0;
+  localparam int unsigned OBJ_FLAG_DELETED = 1;
   localparam int unsigned VERSION_W = 32;
   localparam int unsigned HASH_W = 32;
   localparam int unsigned SIG_W = 16;
   localparam int unsigned SLOTS_PER_BUCKET = 8;
+  localparam int unsigned SLOT_IDX_W = 3;
   localparam int unsigned CONFLICT_W = 8;
   localparam int unsigned NUM_CONFLICT = 256;
   localparam int unsigned ATTEMPT_W = 3;
@@ -83,8 +85,10 @@ package ukv_pkg;
   localparam logic [15:0] KV_MAGIC = 16'h554B;
   localparam logic [7:0] OP_GET = 8'h01;
   localparam logic [7:0] OP_PUT = 8'h02;
+  localparam logic [7:0] OP_DELETE = 8'h03;
   localparam logic [7:0] OP_RESPONSE = 8'h80;
   localparam logic [7:0] RESP_IP_TTL = 8'd64;
+  localparam int unsigned REQ_FLAG_IF_VERSION = 0;
 
   // Response status
   typedef enum logic [2:0] {
@@ -94,7 +98,8 @@ package ukv_pkg;
     ST_ERROR       = 3'd3,
     ST_TOO_LARGE   = 3'd4,
     ST_UNSUPPORTED = 3'd5,
-    ST_BAD_TABLE   = 3'd6
+    ST_BAD_TABLE   = 3'd6,
+    ST_MISMATCH    = 3'd7
   } status_e;
 
   // Reply fields kept per context
@@ -213,10 +218,13 @@ package ukv_pkg;
     RD_LINE0   = 2'd3
   } rd_kind_e;
 
+  // charge: the bucket read follows a conditional CAS that found another even
+  // version, and the validator adds that failed attempt to its count
   typedef struct packed {
     logic                   fresh;
     logic                   locked;
     logic                   is_put;
+    logic                   charge;
     logic [OBJ_LINES_W-1:0] new_lines;
     logic [SIG_W-1:0]       sig;
   } val_meta_t;
@@ -261,9 +269,12 @@ package ukv_pkg;
     VD_CHECK_FAIL = 4'd7,
     VD_TOO_LARGE  = 4'd8,
     VD_ERROR      = 4'd9,
-    VD_BUSY       = 4'd10
+    VD_BUSY       = 4'd10,
+    VD_MISMATCH   = 4'd11
   } verdict_e;
 
+  // slot: bucket slot that links the object, on VD_CHECK_OK of a DELETE's
+  // bucket read under the lock
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
     verdict_e               verdict;
@@ -272,6 +283,7 @@ package ukv_pkg;
     logic [VERSION_W-1:0]   version;
     logic [VALUE_LEN_W-1:0] value_len;
     logic [ATTEMPT_W-1:0]   attempt;
+    logic [SLOT_IDX_W-1:0]  slot;
   } verdict_t;
 
   // Lock unit commands and events
@@ -284,24 +296,35 @@ package ukv_pkg;
     LK_RETRY   = 3'd4
   } lock_op_e;
 
+  // is_put is set for a PUT and a DELETE, which change data and leave no
+  // read-only record. conditional fixes the CAS compare value at version.
+  // delete_writes asks LK_RELEASE for the slot clear and flags write of a
+  // DELETE, at bucket_line and slot, ahead of the release.
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
     lock_op_e               op;
     logic                   is_put;
+    logic                   conditional;
+    logic                   delete_writes;
     logic [TABLE_W-1:0]     table_id;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [OBJ_LINES_W-1:0] lines;
     logic [VERSION_W-1:0]   version;
     logic [STAMP_W-1:0]     deadline;
+    logic [LINE_ADDR_W-1:0] bucket_line;
+    logic [SLOT_IDX_W-1:0]  slot;
   } lock_cmd_t;
 
-  // LE_EXPIRED: lifetime limit reached, any held lock already released
+  // LE_EXPIRED: lifetime limit reached, any held lock already released.
+  // LE_CHANGED: a conditional CAS found another even version, the slot stays
+  // owned without the lock
   typedef enum logic [2:0] {
     LE_GRANTED  = 3'd0,
     LE_RELEASED = 3'd1,
     LE_BUSY     = 3'd2,
     LE_ERROR    = 3'd3,
-    LE_EXPIRED  = 3'd4
+    LE_EXPIRED  = 3'd4,
+    LE_CHANGED  = 3'd5
   } lock_evt_e;
 
   typedef struct packed {
@@ -319,16 +342,37 @@ package ukv_pkg;
     logic [STAMP_W-1:0]     release_stamp;
   } lock_rec_t;
 
+  // Object of a lock held by a context, as the slot took it at acquire
+  typedef struct packed {
+    logic                   valid;
+    logic [CTX_W-1:0]       ctx;
+    logic [LINE_ADDR_W-1:0] line_addr;
+  } lock_hold_t;
+
   // Write engine commands
+  // with_delete: the slot clear at bucket_line and slot and the flags write
+  // of a DELETE go ahead of the release, as an image would
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
     logic                   with_image;
+    logic                   with_delete;
     logic [TABLE_W-1:0]     table_id;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [OBJ_LINES_W-1:0] lines;
     logic [VERSION_W-1:0]   release_version;
     logic [STAMP_W-1:0]     deadline;
+    logic [LINE_ADDR_W-1:0] bucket_line;
+    logic [SLOT_IDX_W-1:0]  slot;
   } wr_cmd_t;
+
+  // Kind and condition of a PUT or DELETE, kept beside the key record
+  typedef struct packed {
+    logic                 is_delete;
+    logic                 conditional;
+    logic [VERSION_W-1:0] expected;
+  } cond_t;
+
+  localparam int unsigned COND_W = $bits(cond_t);
 
   // Admission
   typedef struct packed {
@@ -357,6 +401,7 @@ package ukv_pkg;
     logic              enable;
     logic              put_enable;
     logic              ido_enable;
+    logic              delete_enable;
   } table_cfg_t;
 
   typedef struct packed {
@@ -418,10 +463,12 @@ package ukv_pkg;
     STAT_ERR_RECOVERED    = 37,
     STAT_ERR_FAILED       = 38,
     STAT_LIFETIME_EXPIRED = 39,
-    STAT_READ_REFUSED     = 40
+    STAT_READ_REFUSED     = 40,
+    STAT_DELETE_REQUESTS  = 41,
+    STAT_RESP_MISMATCH    = 42
   } stat_e;
 
-  localparam int unsigned NUM_STATS = 41;
+  localparam int unsigned NUM_STATS = 43;
   localparam int unsigned STAT_W = 48;
 
   // Error log
@@ -483,7 +530,7 @@ package ukv_pkg;
   // Identity register fields
   localparam logic [15:0] ID_MAGIC = 16'h554B;
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd0;
+  localparam logic [7:0] RELEASE_MINOR = 8'd1;
   localparam logic [31:0] ID_VALUE = {ID_MAGIC, RELEASE_MAJOR, RELEASE_MINOR};
 
   // Register fields and reset values
@@ -494,6 +541,7 @@ package ukv_pkg;
   localparam int unsigned TBL_CTRL_ENABLE = 0;
   localparam int unsigned TBL_CTRL_PUT = 1;
   localparam int unsigned TBL_CTRL_IDO = 2;
+  localparam int unsigned TBL_CTRL_DELETE = 3;
   localparam int unsigned MSI_CTRL_ENABLE = 0;
   localparam int unsigned ERR_STATUS_VALID = 0;
   localparam int unsigned ERR_STATUS_OVERFLOW = 1;

@@ -86,6 +86,9 @@ module ukv_top
     input logic [15:0] pcie_completer_id
 );
 
+  // Key record with the condition of a PUT or DELETE, read by the validator
+  localparam int unsigned KEY_RD_W = PUT_EN ? KEY_REC_W + COND_W : KEY_REC_W;
+
   // Unit-to-unit paths
   ukv_cfg_if cfg_bus (
       .clk  (clk),
@@ -108,7 +111,7 @@ module ukv_top
       .rst_n(rst_n)
   );
   ukv_ctxrd_if #(
-      .WIDTH(KEY_REC_W)
+      .WIDTH(KEY_RD_W)
   ) key_rd_bus (
       .clk  (clk),
       .rst_n(rst_n)

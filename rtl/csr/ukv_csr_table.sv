@@ -116,6 +116,7 @@ module ukv_csr_table
           req_id: req_id_q,
           enable: enable_q,
           put_enable: put_q,
+          delete_enable: 1'b0,
           ido_enable: ido_q
       };
 

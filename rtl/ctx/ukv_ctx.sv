@@ -234,12 +234,12 @@ module ukv_ctx
   // Keep key and reply records
   ukv_ram_1r1w #(
       .DEPTH(NUM_CTX),
-      .WIDTH(KEY_REC_W)
+      .WIDTH(key_rd.WIDTH)
   ) u_key_ram (
       .clk  (clk),
       .we   (admit_take),
       .waddr(admit.admit.ctx),
-      .wdata(admit.key_rec),
+      .wdata(key_rd.WIDTH'({admit.cond, admit.key_rec})),
       .re   (key_rd.req_valid),
       .raddr(key_rd.req_ctx),
       .rdata(key_rd.rsp_data)

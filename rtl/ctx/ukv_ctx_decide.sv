@@ -505,6 +505,7 @@ module ukv_ctx_decide
             fresh: rd_fresh,
             locked: rd_locked,
             is_put: is_put,
+            charge: 1'b0,
             new_lines: new_lines,
             sig: info.hash[HASH_W-1-:SIG_W]
         }
@@ -516,11 +517,15 @@ module ukv_ctx_decide
         ctx: ctx,
         op: lock_op,
         is_put: is_put,
+        conditional: 1'b0,
+        delete_writes: 1'b0,
         table_id: info.table_id,
         line_addr: data_next.line_addr,
         lines: lock_lines,
         version: data_next.version,
-        deadline: deadline
+        deadline: deadline,
+        bucket_line: '0,
+        slot: '0
     };
 
     // Build the response

@@ -19,6 +19,7 @@ interface ukv_admit_if
   logic                   admit_valid;
   admit_t                 admit;
   logic   [KEY_REC_W-1:0] key_rec;
+  cond_t                  cond;
   reply_t                 reply;
 
   modport rx(
@@ -28,6 +29,7 @@ interface ukv_admit_if
       output admit_valid,
       output admit,
       output key_rec,
+      output cond,
       output reply
   );
 
@@ -38,6 +40,7 @@ interface ukv_admit_if
       input admit_valid,
       input admit,
       input key_rec,
+      input cond,
       input reply
   );
 
@@ -48,6 +51,7 @@ interface ukv_admit_if
       input admit_valid,
       input admit,
       input key_rec,
+      input cond,
       input reply
   );
 

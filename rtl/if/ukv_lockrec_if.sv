@@ -10,11 +10,12 @@ interface ukv_lockrec_if
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  lock_rec_t [NUM_LOCK_SLOTS-1:0] rec;
-  logic      [       STAMP_W-1:0] stamp;
+  lock_rec_t  [NUM_LOCK_SLOTS-1:0] rec;
+  lock_hold_t [NUM_LOCK_SLOTS-1:0] hold;
+  logic       [       STAMP_W-1:0] stamp;
 
-  modport lock(output rec, output stamp);
-  modport val(input rec, input stamp);
-  modport mon(input rec, input stamp);
+  modport lock(output rec, output hold, output stamp);
+  modport val(input rec, input hold, input stamp);
+  modport mon(input rec, input hold, input stamp);
 
 endinterface

@@ -131,7 +131,7 @@ module ukv_val
     p3_stamp <= lockrec.stamp;
   end
 
-  assign p3_key = key_rd.rsp_data;
+  assign p3_key = key_rd.rsp_data[KEY_REC_W-1:0];
 
   // Split the object header
   logic [            7:0] p3_obj_key_len;
