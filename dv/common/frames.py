@@ -13,6 +13,8 @@ REQ_HDR = struct.Struct(">HBBIBBH4s")
 RESP_HDR = struct.Struct(">HBBIHBBI")
 OP_GET = 0x01
 OP_PUT = 0x02
+OP_DELETE = 0x03
+FLAG_IF_VERSION = 0x01
 MAGIC = 0x554B
 
 
@@ -46,11 +48,12 @@ class Request:
     key_field_bytes: bytes = None
     flags: int = 0
     value_len_field: int = None
+    expected: int = 0
 
     def udp_payload(self):
         value_len = len(self.value) if self.value_len_field is None else self.value_len_field
         header = REQ_HDR.pack(MAGIC, self.opcode, self.table, self.request_id, len(self.key) if self.key else 0,
-                              self.flags, value_len, bytes(4))
+                              self.flags, value_len, struct.pack(">I", self.expected & 0xFFFFFFFF))
         keyf = self.key_field_bytes if self.key_field_bytes is not None else key_field(self.key)
         return header + keyf + bytes(self.value)
 

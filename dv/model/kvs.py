@@ -21,6 +21,7 @@ class TableConfig:
     enable: bool = False
     put: bool = False
     ido: bool = False
+    delete: bool = False
 
 
 @dataclass

@@ -649,12 +649,12 @@ class Testbench:
 
     # host memory and tables
     def add_table(self, table_id, geom, object_blocks, req_id=0x0200, put=True, ido=False, enable=True, base=None,
-                  object_base=None, clear=True):
+                  object_base=None, clear=True, delete=False):
         base = base if base is not None else HOST_BASE + 0x10000 + table_id * 0x100000
         object_base = object_base if object_base is not None else base + (64 << geom)
         image = TableImage(self.host.mem, table_id, base, geom, object_base, object_blocks, self.rng, clear)
         self.tables[table_id] = image
-        self.cfg.engine.tables[table_id] = TableConfig(base, geom, req_id, enable, put, ido)
+        self.cfg.engine.tables[table_id] = TableConfig(base, geom, req_id, enable, put, ido, delete)
         return image
 
     # frames
@@ -746,7 +746,8 @@ class Testbench:
             await self.write_reg(base + k.REG_TBL_BASE_HI, table.base >> 32)
             await self.write_reg(base + k.REG_TBL_GEOMETRY, table.geom)
             await self.write_reg(base + k.REG_TBL_REQ_ID, table.req_id)
-            ctrl = (table.enable << k.TBL_CTRL_ENABLE) | (table.put << k.TBL_CTRL_PUT) | (table.ido << k.TBL_CTRL_IDO)
+            ctrl = ((table.enable << k.TBL_CTRL_ENABLE) | (table.put << k.TBL_CTRL_PUT)
+                    | (table.ido << k.TBL_CTRL_IDO) | (table.delete << k.TBL_CTRL_DELETE))
             await self.write_reg(base + k.REG_TBL_CTRL, ctrl)
         if enable:
             await self.write_reg(k.REG_CTRL, 1 << k.CTRL_ENABLE)
