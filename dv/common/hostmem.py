@@ -12,6 +12,8 @@ LINE = 64
 BLOCK = 256
 OBJ_HEADER = 40
 VALUE_MAX = 472
+FLAG_LIVE = 0x01
+FLAG_DELETED = 0x02
 
 
 def run_now(coroutine):
@@ -128,7 +130,12 @@ class HostMemory(MemoryRegion):
         return old
 
     def watch(self, addr, size):
-        self.history[addr] = ObjectHistory(addr, size, self.load(addr, size), self.clock())
+        # Keep the history of a range watched again with the same size, so a reused object keeps its past
+        history = self.history.get(addr)
+        if history is not None and history.size == size:
+            history.record(self.clock(), self.load(addr, size))
+        else:
+            self.history[addr] = ObjectHistory(addr, size, self.load(addr, size), self.clock())
         for line in range(addr // LINE, (addr + size - 1) // LINE + 1):
             self.line_owner[line] = addr
 
@@ -164,9 +171,10 @@ class SparseWindow:
             data = data[count:]
 
 
-def object_bytes(key, value, version, lines, live=True):
+def object_bytes(key, value, version, lines, live=True, flags=None):
     size = lines * LINE
-    body = struct.pack("<IBBH", version & 0xFFFFFFFF, len(key), 1 if live else 0, len(value)) + key_field(key) + bytes(value)
+    flags = (FLAG_LIVE if live else 0) if flags is None else flags
+    body = struct.pack("<IBBH", version & 0xFFFFFFFF, len(key), flags, len(value)) + key_field(key) + bytes(value)
     if len(body) > size:
         raise ValueError("object does not fit its lines")
     return body + bytes(size - len(body))
@@ -213,6 +221,11 @@ class TableImage:
         self.rng = rng
         self.free_blocks = set(range(object_blocks))
         self.entries = {}
+        self.placed = {}
+        self.known = {}
+        self.key_log = {}
+        self.quarantine = []
+        self.busy = set()
         # A fresh sparse window already reads zero, and a large table is too big to clear
         if clear:
             mem.store(base, bytes(LINE << geom), source="init")
@@ -221,6 +234,7 @@ class TableImage:
         return self.base + (key_hash(key) & ((1 << self.geom) - 1)) * LINE
 
     def _allocate(self, lines):
+        self._reclaim()
         if lines <= BLOCK // LINE:
             block = self.rng.choice(sorted(self.free_blocks))
             self.free_blocks.discard(block)
@@ -231,25 +245,81 @@ class TableImage:
         self.free_blocks -= {block, block + 1}
         return self.object_base + block * BLOCK
 
-    def insert(self, key, value, version=0, lines=None, live=True, sig=None, slot_lines=None, addr=None):
+    def insert(self, key, value, version=0, lines=None, live=True, sig=None, slot_lines=None, addr=None,
+               source="init"):
+        bucket = self.bucket_addr(key)
+        if self.free_slot(bucket) is None:
+            raise ValueError(f"bucket {bucket:#x} full")
+        entry = self.place(key, value, version, lines, live, addr, source)
+        return self.link(entry, sig=sig, slot_lines=slot_lines, source=source)
+
+    def place(self, key, value, version=0, lines=None, live=True, addr=None, source="init"):
+        """Write an object that no slot links yet, watched from now on."""
         lines = lines or lines_for(len(value))
         if addr is None:
             addr = self._allocate(lines)
         else:
             self.free_blocks -= {(addr - self.object_base) // BLOCK, (addr + lines * LINE - 1 - self.object_base) // BLOCK}
-        self.mem.store(addr, object_bytes(key, value, version, lines, live), source="init")
+        self.mem.store(addr, object_bytes(key, value, version, lines, live), source=source)
         self.mem.watch(addr, lines * LINE)
-        bucket = self.bucket_addr(key)
-        words = struct.unpack("<8Q", self.mem.load(bucket, LINE))
-        if 0 not in words:
-            raise ValueError(f"bucket {bucket:#x} full")
-        slot = words.index(0)
-        size = lines if slot_lines is None else slot_lines
-        word = slot_word(key_hash(key) >> 16 if sig is None else sig, size, addr)
-        self.mem.store(bucket + 8 * slot, struct.pack("<Q", word), source="init")
-        entry = Entry(bytes(key), addr, lines, self.table_id, bucket, slot, size)
-        self.entries[bytes(key)] = entry
+        entry = Entry(bytes(key), addr, lines, self.table_id, self.bucket_addr(key), None, lines)
+        self.known[addr] = entry
         return entry
+
+    def free_slot(self, bucket):
+        words = struct.unpack("<8Q", self.mem.load(bucket, LINE))
+        return words.index(0) if 0 in words else None
+
+    def slot_of(self, entry):
+        """Slot of its bucket that links the object now, or None."""
+        words = struct.unpack("<8Q", self.mem.load(entry.bucket_addr, LINE))
+        for index, word in enumerate(words):
+            if word and word >> 20 == entry.addr >> 6:
+                return index
+        return None
+
+    def link(self, entry, slot=None, sig=None, slot_lines=None, source="init"):
+        """Fill an empty slot of the bucket with the object by one aligned 8-byte store."""
+        bucket = entry.bucket_addr
+        if bucket not in self.mem.history:
+            self.mem.watch(bucket, LINE)
+        slot = self.free_slot(bucket) if slot is None else slot
+        size = entry.lines if slot_lines is None else slot_lines
+        word = slot_word(key_hash(entry.key) >> 16 if sig is None else sig, size, entry.addr)
+        self.mem.store(bucket + 8 * slot, struct.pack("<Q", word), source=source)
+        entry.slot = slot
+        entry.size = size
+        self.entries[entry.key] = entry
+        self.known[entry.addr] = entry
+        placed = self.placed.setdefault(entry.key, [])
+        if entry not in placed:
+            placed.append(entry)
+        self.note(entry.key, "link", entry.addr)
+        return entry
+
+    def note(self, key, what, addr):
+        self.key_log.setdefault(bytes(key), []).append((self.mem.clock(), what, addr))
+
+    def retire(self, entry, lifetime, what="unlink"):
+        """Forget an unlinked object. Its blocks are reused only lifetime cycles from now."""
+        if self.entries.get(entry.key) is entry:
+            del self.entries[entry.key]
+        self.note(entry.key, what, entry.addr)
+        first = (entry.addr - self.object_base) // BLOCK
+        last = (entry.addr + entry.lines * LINE - 1 - self.object_base) // BLOCK
+        self.quarantine.append((self.mem.clock() + lifetime, set(range(first, last + 1))))
+
+    def _reclaim(self):
+        now = self.mem.clock()
+        for item in [q for q in self.quarantine if q[0] <= now]:
+            self.quarantine.remove(item)
+            self.free_blocks |= item[1]
+
+    def has_room(self, lines):
+        self._reclaim()
+        if lines <= BLOCK // LINE:
+            return bool(self.free_blocks)
+        return any(b + 1 in self.free_blocks and b % 2 == 0 for b in self.free_blocks)
 
     def read_object(self, key):
         entry = self.entries[bytes(key)]
@@ -260,5 +330,5 @@ def decode_object(data):
     version, key_len, flags, value_len = struct.unpack("<IBBH", data[:8])
     key = bytes(data[8:8 + min(key_len, 32)])
     value = bytes(data[OBJ_HEADER:OBJ_HEADER + value_len])
-    return {"version": version, "key_len": key_len, "live": bool(flags & 1), "value_len": value_len,
-            "key": key, "value": value}
+    return {"version": version, "key_len": key_len, "live": bool(flags & FLAG_LIVE), "value_len": value_len,
+            "key": key, "value": value, "flags": flags, "deleted": bool(flags & FLAG_DELETED)}

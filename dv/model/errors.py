@@ -4,7 +4,7 @@ import bisect
 from dataclasses import dataclass
 
 from dv.common import pkg
-from dv.common.frames import OP_GET
+from dv.common.frames import OP_DELETE, OP_GET
 from dv.common.tlp import CAS, MRD, MWR
 
 LINE = 64
@@ -124,13 +124,21 @@ class ErrorModel:
         entry = image.entries.get(bytes(request.key))
         return image.bucket_addr(request.key), entry
 
+    def _objects(self, record):
+        """Every object that has held the request's key, so that a moved or deleted key keeps its failures."""
+        request = record.request
+        objects = self.tb.model.objects_of(request.table, request.key) if hasattr(self.tb.model, "objects_of") \
+            else []
+        _, entry = self._footprint(record)
+        return objects or ([entry] if entry is not None else [])
+
     def _touches(self, record, failure):
         bucket, entry = self._footprint(record)
         if bucket is None:
             return False
         if failure.kind == "bucket":
             return failure.addr == bucket
-        return entry is not None and entry.addr <= failure.addr < entry.addr + entry.lines * LINE
+        return any(each.addr <= failure.addr < each.addr + each.lines * LINE for each in self._objects(record))
 
     def _open(self, record, time):
         return (record.fate == "serve" and record.accepted is not None and record.accepted <= time
@@ -138,7 +146,8 @@ class ErrorModel:
 
     def _by_address(self):
         """Records by bucket address and by object line, rebuilt when the records or the table entries change."""
-        size = (len(self.tb.model.records), sum(len(image.entries) for image in self.tb.tables.values()))
+        size = (len(self.tb.model.records), sum(len(image.entries) + len(getattr(image, "known", ()))
+                                                for image in self.tb.tables.values()))
         if size != self.index_size:
             index = {}
             for record in self.tb.model.records.values():
@@ -146,9 +155,9 @@ class ErrorModel:
                 if bucket is None:
                     continue
                 index.setdefault(bucket, []).append(record)
-                if entry is not None:
-                    for line in range(entry.lines):
-                        index.setdefault(entry.addr + LINE * line, []).append(record)
+                for each in self._objects(record):
+                    for line in range(each.lines):
+                        index.setdefault(each.addr + LINE * line, []).append(record)
             self.index, self.index_size = index, size
         return self.index
 
@@ -459,6 +468,9 @@ class ErrorModel:
     def _check_restarts(self, record, own):
         k = self.k
         request = record.request
+        # The locked read of a DELETE is a bucket read, which the restart rules below do not describe
+        if record.frame[44:45] == bytes([OP_DELETE]):
+            return []
         bucket, entry = self._footprint(record)
         where = f"request {request.request_id} ({'GET' if request.opcode == OP_GET else 'PUT'} key {request.key!r})"
 

@@ -6,11 +6,13 @@ from dataclasses import dataclass, field
 
 from dv.common import pkg
 from dv.common.crc32c import key_hash
-from dv.common.frames import OP_GET, OP_PUT, ip_to_int, mac_to_bytes
-from dv.common.hostmem import LINE, OBJ_HEADER, decode_object, lines_for, put_image
+from dv.common.frames import FLAG_IF_VERSION, OP_DELETE, OP_GET, OP_PUT, ip_to_int, mac_to_bytes
+from dv.common.hostmem import FLAG_DELETED, LINE, OBJ_HEADER, decode_object, lines_for, put_image
 
 MIN_REQUEST = 90
 VALUE_MAX = 472
+MASK = 0xFFFFFFFF
+OP_NAMES = {OP_GET: "GET", OP_PUT: "PUT", OP_DELETE: "DELETE"}
 
 
 @dataclass
@@ -76,7 +78,7 @@ def classify(frame, tuser, cfg):
     value_len = struct.unpack(">H", frame[52:54])[0]
     if length > total_length + 14 or udp_length != total_length - 20:
         return "drop", k.STAT_DROP_LENGTH
-    if opcode == OP_GET and udp_length != 56:
+    if opcode in (OP_GET, OP_DELETE) and udp_length != 56:
         return "drop", k.STAT_DROP_LENGTH
     if opcode == OP_PUT and udp_length != 56 + value_len:
         return "drop", k.STAT_DROP_LENGTH
@@ -90,15 +92,28 @@ def classify(frame, tuser, cfg):
 
     table = frame[45]
     table_cfg = cfg.table(table) if table < cfg.tables_built else TableConfig()
-    if opcode not in (OP_GET, OP_PUT):
+    if opcode not in (OP_GET, OP_PUT, OP_DELETE):
         return "answer", k.ST_UNSUPPORTED
     if opcode == OP_PUT and (not cfg.put_built or not table_cfg.put):
         return "answer", k.ST_UNSUPPORTED
+    if opcode == OP_DELETE and (not cfg.put_built or not table_cfg.delete):
+        return "answer", k.ST_UNSUPPORTED
     if opcode == OP_PUT and value_len > VALUE_MAX:
         return "answer", k.ST_TOO_LARGE
+    conditional, expected = frame_condition(frame)
+    if conditional and expected % 2:
+        return "answer", k.ST_MISMATCH
     if table >= cfg.tables_built or not table_cfg.enable:
         return "answer", k.ST_BAD_TABLE
     return "serve", None
+
+
+def frame_condition(frame):
+    """(conditional, expected version) of a request frame. IF_VERSION counts on a PUT or a DELETE only."""
+    if len(frame) < 58:
+        return False, 0
+    conditional = frame[44] in (OP_PUT, OP_DELETE) and bool(frame[51] & FLAG_IF_VERSION)
+    return conditional, struct.unpack(">I", frame[54:58])[0]
 
 
 def _ones_sum(data):
@@ -129,6 +144,71 @@ class Record:
     verdict: str = None
     lifetime: object = False
 
+    @property
+    def opcode(self):
+        return self.frame[44] if len(self.frame) > 44 else self.request.opcode
+
+    @property
+    def condition(self):
+        """(conditional, expected version) as the frame carries them."""
+        return frame_condition(self.frame)
+
+
+@dataclass
+class EngineLock:
+    """One lock the engine took by CAS on an object, as the testbench saw it at the ports."""
+
+    addr: int
+    version: int
+    granted: int
+    release_sent: int = None
+    landed: int = None
+    wrote: bool = False
+
+
+class LockLog:
+    """Engine locks by object, fed from the CAS completions and the engine's writes."""
+
+    def __init__(self):
+        self.locks = {}
+
+    def grant(self, addr, version, now):
+        lock = EngineLock(addr, version & MASK, now)
+        self.locks.setdefault(addr, []).append(lock)
+        return lock
+
+    def _open(self, addr):
+        for lock in reversed(self.locks.get(addr, [])):
+            if lock.release_sent is None:
+                return lock
+        return None
+
+    def wrote(self, addr):
+        lock = self._open(addr)
+        if lock is not None:
+            lock.wrote = True
+
+    def released(self, addr, now):
+        lock = self._open(addr)
+        if lock is not None:
+            lock.release_sent = now
+
+    def landed(self, addr, now):
+        for lock in self.locks.get(addr, []):
+            if lock.release_sent is not None and lock.landed is None:
+                lock.landed = now
+                return
+
+    def read_only(self, addr, version, granted):
+        """True when the engine's lock on version, granted at that cycle, changed no data; None while the lock
+        is still held, so its writes are not all known; False when there was no such lock or it wrote."""
+        for lock in self.locks.get(addr, []):
+            if lock.granted == granted and lock.version == version & MASK:
+                if lock.release_sent is None:
+                    return None
+                return not lock.wrote
+        return False
+
 
 class KvsModel:
     """Checks every response against the specification and the memory history."""
@@ -141,11 +221,14 @@ class KvsModel:
         self.records = {}
         self.problems = []
         self.deferred = []
+        self.deferred_deletes = []
+        self.deferred_gets = []
         self.responses = 0
         self.lost = {}
         self.open = {}
         self.verdict = None
         self.busy_after_restart = None
+        self.locks = LockLog()
 
     @staticmethod
     def ident(client_ip, client_port, request_id):
@@ -165,6 +248,20 @@ class KvsModel:
     def entry(self, table, key):
         image = self.tables.get(table)
         return image.entries.get(bytes(key)) if image else None
+
+    def objects_of(self, table, key):
+        """Every object that has held the key in the table, the current one last."""
+        image = self.tables.get(table)
+        if image is None:
+            return []
+        found = {}
+        for entry in getattr(image, "placed", {}).get(bytes(key), []):
+            found[entry.addr] = entry
+        current = image.entries.get(bytes(key))
+        if current is not None:
+            found.pop(current.addr, None)
+            found[current.addr] = current
+        return list(found.values())
 
     def check_response(self, response, now):
         """Check one decoded response frame; returns its record."""
@@ -188,14 +285,14 @@ class KvsModel:
         self.open.pop(ident, None)
         record.answered = now
         request = record.request
-        where = f"request {request.request_id} ({'GET' if request.opcode == OP_GET else 'PUT'} key {request.key!r})"
+        opcode = record.opcode
+        where = self.where(record)
         problems = [f"{where}: {p}" for p in response.problems]
         if record.fate == "lost":
             problems.append(f"{where}: answered although it was in flight at a reset")
         for name, value in (record.expect or {}).items():
             if getattr(response, name) != value:
                 problems.append(f"{where}: {name} {getattr(response, name)!r:.80}, expected {value!r:.80}")
-        opcode = record.frame[44] if len(record.frame) > 44 else request.opcode
         if response.opcode != (opcode | 0x80):
             problems.append(f"{where}: opcode {response.opcode:#x}")
         if response.table != request.table:
@@ -205,8 +302,11 @@ class KvsModel:
         status = response.status
         if response.value_len and not (status == k.ST_OK and opcode == OP_GET):
             problems.append(f"{where}: status {status} with value length {response.value_len}, expected 0")
-        if status != k.ST_OK and response.version:
+        if status not in (k.ST_OK, k.ST_MISMATCH) and response.version:
             problems.append(f"{where}: status {status} with version {response.version}, expected 0")
+        if record.fate == "answer" and status == k.ST_MISMATCH and response.version:
+            problems.append(f"{where}: VERSION_MISMATCH answered at once with version {response.version}, "
+                            f"expected 0")
 
         if record.fate == "serve" and self.verdict is not None:
             record.verdict = self.verdict(record, now)
@@ -222,14 +322,23 @@ class KvsModel:
                             f"expected ERROR because its lifetime limit had passed")
         elif record.verdict == "lifetime":
             pass
-        elif request.opcode == OP_GET:
+        elif opcode == OP_GET:
             problems += self._check_get(record, where)
+        elif opcode == OP_DELETE:
+            problems += self._check_delete(record, where)
         else:
             problems += self._check_put(record, where)
         if record.verdict == "recover" and status == k.ST_ERROR:
             problems.append(f"{where}: ERROR although every failed read had an error restart left")
         self.problems += [f"{now}: {p}" for p in problems]
         return record
+
+    def where(self, record):
+        request = record.request
+        conditional, expected = record.condition
+        name = OP_NAMES.get(record.opcode, f"opcode {record.opcode:#x}")
+        return (f"request {request.request_id} ({'conditional ' if conditional else ''}{name} key {request.key!r}"
+                f"{f' expected {expected}' if conditional else ''})")
 
     def _allowed(self, record, status):
         if record.expect and record.expect.get("status") == status:
@@ -241,93 +350,81 @@ class KvsModel:
             return True
         return record.allowed is not None and status in record.allowed
 
-    def _check_get(self, record, where):
-        k = self.k
-        response = record.response
-        request = record.request
-        entry = self.entry(request.table, request.key)
-        status = response.status
-        if status == k.ST_OK:
-            if entry is None:
-                return [f"{where}: OK for a key that is not in the table"]
-            history = self.mem.history[entry.addr]
-            states = history.between(record.accepted, record.answered)
-            # The reported version is even. Under the engine's own read-only lock the object shows
-            # the next, odd version over unchanged bytes, so such a state matches when the state
-            # before it held the reported version with the same bytes.
-            if response.version % 2:
-                return [f"{where}: GET answered with odd version {response.version}"]
-            first = max(bisect.bisect_right(history.times, record.accepted) - 1, 0)
-            last = max(bisect.bisect_right(history.times, record.answered), first + 1)
-            slot_bytes = LINE * (entry.size or entry.lines)
-            for index in range(first, last):
-                state = history.states[index]
-                obj = decode_object(state)
-                if obj["value_len"] > VALUE_MAX or OBJ_HEADER + obj["value_len"] > slot_bytes:
-                    continue
-                held = (obj["version"] - response.version) & 0xFFFFFFFF
-                if held == 1:
-                    before = history.states[index - 1] if index else None
-                    if before is None or before[4:] != state[4:] or \
-                            decode_object(before)["version"] != response.version:
-                        continue
-                if (held in (0, 1) and obj["live"]
-                        and obj["key_len"] == len(request.key) and obj["key"][:len(request.key)] == request.key
-                        and obj["value_len"] == response.value_len and obj["value"] == response.value):
-                    return []
-            seen = [(decode_object(s)["version"], decode_object(s)["value"][:8].hex()) for s in states][-6:]
-            return [f"{where}: value/version {response.version} ({response.value[:8].hex()}...) was never held "
-                    f"in [{record.accepted}, {record.answered}]; last states (version, value) {seen}"]
-        if status == k.ST_NOT_FOUND:
-            if entry is None:
-                return []
-            history = self.mem.history[entry.addr]
-            if any(not decode_object(s)["live"] for s in history.between(record.accepted, record.answered)):
-                return []
-            return [f"{where}: NOT_FOUND for a key present throughout"]
-        if self._allowed(record, status):
-            return []
-        return [f"{where}: status {status} not expected"]
+    # object and bucket states
+    def _window(self, history, start, end):
+        """Indices of the states a history held at some instant in [start, end]."""
+        first = max(bisect.bisect_right(history.times, start) - 1, 0)
+        last = max(bisect.bisect_right(history.times, end), first + 1)
+        return range(first, last)
 
-    def _check_put(self, record, where):
-        k = self.k
+    @staticmethod
+    def _holds_key(obj, key):
+        return obj["live"] and obj["key_len"] == len(key) and obj["key"][:len(key)] == key
+
+    @staticmethod
+    def _sane(obj, entry):
+        slot_bytes = LINE * (entry.size or entry.lines)
+        return obj["value_len"] <= VALUE_MAX and OBJ_HEADER + obj["value_len"] <= slot_bytes
+
+    def _get_match(self, record, final=False):
+        """'yes', 'no' or 'open' for a GET answered OK.
+
+        The value must be one the key held at some instant of the request with the version answered, or with
+        the version two below it when the engine's own read-only lock on that version was held within the
+        request's lifetime. That lock changes no data and ends in the release of the version plus 2.
+        """
         response = record.response
         request = record.request
-        entry = self.entry(request.table, request.key)
-        status = response.status
-        if status == k.ST_OK:
-            if entry is None:
-                return [f"{where}: OK for a key that is not in the table"]
-            if response.version % 2:
-                return [f"{where}: PUT answered with odd version {response.version}"]
-            if lines_for(len(request.value)) > entry.lines:
-                return [f"{where}: OK although the value needs more lines than the slot has"]
-            self.deferred.append((record, entry))
-            return []
-        if status == k.ST_TOO_LARGE:
-            if entry is not None and lines_for(len(request.value)) > entry.lines:
-                return []
-            return [f"{where}: TOO_LARGE although the value fits"]
-        if status == k.ST_NOT_FOUND:
-            if entry is None:
-                return []
-            bucket = self.tables[request.table].bucket_addr(request.key)
-            if any(not self._candidates(state, time, request.key)
-                   for time, state in self.bucket_states(bucket, record.accepted, record.answered)):
-                return []
-            return [f"{where}: NOT_FOUND although every state of bucket {bucket:#x} in "
-                    f"[{record.accepted}, {record.answered}] links a candidate whose key matches"]
-        if status == k.ST_BUSY and entry is not None:
-            # A matching object that is not live is a failed attempt, and BUSY follows the retry budget
-            history = self.mem.history[entry.addr]
-            if any(not decode_object(s)["live"] for s in history.between(record.accepted, record.answered)):
-                return []
-        if self._allowed(record, status):
-            return []
-        return [f"{where}: status {status} not expected"]
+        wanted = response.version
+        pending = False
+        for entry in self.objects_of(request.table, request.key):
+            history = self.mem.history.get(entry.addr)
+            if history is None:
+                continue
+
+            def fits(state):
+                obj = decode_object(state)
+                return (self._holds_key(obj, request.key) and self._sane(obj, entry)
+                        and obj["value_len"] == response.value_len and obj["value"] == response.value)
+            for index in self._window(history, record.accepted, record.answered):
+                state = history.states[index]
+                version = struct.unpack("<I", state[:4])[0]
+                if version == wanted and fits(state):
+                    return "yes"
+                if version != (wanted - 1) & MASK or index == 0:
+                    continue
+                before = history.states[index - 1]
+                if before[4:] != state[4:] or struct.unpack("<I", before[:4])[0] != (wanted - 2) & MASK \
+                        or not fits(before):
+                    continue
+                read_only = self.locks.read_only(entry.addr, (wanted - 2) & MASK, history.times[index])
+                if read_only:
+                    return "yes"
+                if read_only is None and not final:
+                    pending = True
+        return "open" if pending else "no"
+
+    def _get_ok_problem(self, record, where):
+        response = record.response
+        states = []
+        for entry in self.objects_of(record.request.table, record.request.key):
+            history = self.mem.history.get(entry.addr)
+            if history is not None:
+                states += [(decode_object(s)["version"], decode_object(s)["value"][:8].hex())
+                           for s in history.between(record.accepted, record.answered)]
+        return (f"{where}: value/version {response.version} ({response.value[:8].hex()}...) was never held "
+                f"in [{record.accepted}, {record.answered}], nor under a read-only lock of the engine on version "
+                f"{(response.version - 2) & MASK}; last states (version, value) {states[-6:]}")
+
+    def bucket_history(self, bucket):
+        history = self.mem.history.get(bucket)
+        return history if history is not None and history.size == LINE and history.addr == bucket else None
 
     def bucket_states(self, bucket, start, end):
-        """(cycle, bytes) of every state the bucket held at some instant in [start, end], from the store log."""
+        """(cycle, bytes) of every state the bucket held at some instant in [start, end]."""
+        history = self.bucket_history(bucket)
+        if history is not None:
+            return [(history.times[i], history.states[i]) for i in self._window(history, start, end)]
         state = bytearray(LINE)
         states = [(0, bytes(state))]
         for time, addr, data, _ in self.mem.write_log:
@@ -342,7 +439,7 @@ class KvsModel:
         held = [item for item in states if item[0] <= start][-1:]
         return held + [item for item in states if start < item[0] <= end]
 
-    def _candidates(self, bucket_state, time, key):
+    def _candidates(self, bucket_state, time, key, live=False):
         """Slots of a bucket state whose signature and size make a candidate and whose object holds the key."""
         signature = key_hash(key) >> 16
         found = []
@@ -359,22 +456,253 @@ class KvsModel:
             else:
                 continue
             obj = decode_object(header)
-            if obj["key_len"] == len(key) and obj["key"] == key:
+            if obj["key_len"] == len(key) and obj["key"] == key and (obj["live"] or not live):
                 found.append(addr)
         return found
 
+    def absent_within(self, table, key, start, end):
+        """Whether at some instant in [start, end] no slot of the key's bucket linked a live object with the key."""
+        image = self.tables.get(table)
+        if image is None:
+            return True
+        bucket = image.bucket_addr(key)
+        times = {start}
+        times.update(time for time, _ in self.bucket_states(bucket, start, end) if time > start)
+        for entry in self.objects_of(table, key):
+            history = self.mem.history.get(entry.addr)
+            if history is not None:
+                times.update(history.times[i] for i in self._window(history, start, end) if history.times[i] > start)
+        for time in sorted(times):
+            states = [state for moment, state in self.bucket_states(bucket, time, time) if moment <= time]
+            if not self._candidates(states[-1], time, key, live=True):
+                return True
+        return False
+
+    def _states_with(self, record, version, live_key=True):
+        """Objects of the key whose state held the version, with the key live, within the request's lifetime."""
+        request = record.request
+        found = []
+        for entry in self.objects_of(request.table, request.key):
+            history = self.mem.history.get(entry.addr)
+            if history is None:
+                continue
+            for index in self._window(history, record.accepted, record.answered):
+                obj = decode_object(history.states[index])
+                if obj["version"] == version and (not live_key or self._holds_key(obj, request.key)):
+                    found.append((entry, index))
+        return found
+
+    def _not_live_within(self, record):
+        request = record.request
+        for entry in self.objects_of(request.table, request.key):
+            history = self.mem.history.get(entry.addr)
+            if history is not None and any(not decode_object(s)["live"]
+                                           for s in history.between(record.accepted, record.answered)):
+                return True
+        return False
+
+    def _no_candidate_within(self, record):
+        request = record.request
+        bucket = self.tables[request.table].bucket_addr(request.key)
+        return any(not self._candidates(state, time, request.key)
+                   for time, state in self.bucket_states(bucket, record.accepted, record.answered))
+
+    def _other_version_within(self, record, expected):
+        """Whether an object of the key held an even version other than expected within the request's lifetime."""
+        request = record.request
+        for entry in self.objects_of(request.table, request.key):
+            history = self.mem.history.get(entry.addr)
+            if history is None:
+                continue
+            for state in history.between(record.accepted, record.answered):
+                version = struct.unpack("<I", state[:4])[0]
+                if version % 2 == 0 and version != expected:
+                    return True
+        return False
+
+    # GET
+    def _check_get(self, record, where):
+        k = self.k
+        response = record.response
+        request = record.request
+        status = response.status
+        if status == k.ST_OK:
+            if not self.objects_of(request.table, request.key):
+                return [f"{where}: OK for a key that is not in the table"]
+            if response.version % 2:
+                return [f"{where}: GET answered with odd version {response.version}"]
+            match = self._get_match(record)
+            if match == "yes":
+                return []
+            if match == "open":
+                self.deferred_gets.append((record, where))
+                return []
+            return [self._get_ok_problem(record, where)]
+        if status == k.ST_NOT_FOUND:
+            if not self.objects_of(request.table, request.key):
+                return []
+            if self._not_live_within(record) or self.absent_within(request.table, request.key, record.accepted,
+                                                                     record.answered):
+                return []
+            return [f"{where}: NOT_FOUND for a key present throughout"]
+        if status == k.ST_MISMATCH:
+            return [f"{where}: VERSION_MISMATCH to a GET"]
+        if self._allowed(record, status):
+            return []
+        return [f"{where}: status {status} not expected"]
+
+    # PUT and DELETE
+    def _check_mismatch(self, record, where):
+        response = record.response
+        conditional, expected = record.condition
+        if not conditional:
+            return [f"{where}: VERSION_MISMATCH to a request without IF_VERSION"]
+        found = response.version
+        if found % 2 or found == expected:
+            return [f"{where}: VERSION_MISMATCH with version {found}, which is odd or the expected one"]
+        if self._states_with(record, found):
+            return []
+        return [f"{where}: VERSION_MISMATCH with version {found}, which no live object of the key held in "
+                f"[{record.accepted}, {record.answered}]"]
+
+    def _check_writer_common(self, record, where):
+        """Statuses shared by PUT and DELETE, or None when the caller decides."""
+        k = self.k
+        response = record.response
+        request = record.request
+        status = response.status
+        conditional, expected = record.condition
+        if status == k.ST_OK:
+            if not self.objects_of(request.table, request.key):
+                return [f"{where}: OK for a key that is not in the table"]
+            if response.version % 2:
+                return [f"{where}: answered OK with odd version {response.version}"]
+            if conditional and response.version != (expected + 2) & MASK:
+                return [f"{where}: OK with version {response.version}, expected the release of the expected "
+                        f"version, {(expected + 2) & MASK}"]
+            return None
+        if status == k.ST_MISMATCH:
+            return self._check_mismatch(record, where)
+        if status == k.ST_NOT_FOUND:
+            if not self.objects_of(request.table, request.key) or self._no_candidate_within(record):
+                return []
+            bucket = self.tables[request.table].bucket_addr(request.key)
+            return [f"{where}: NOT_FOUND although every state of bucket {bucket:#x} in "
+                    f"[{record.accepted}, {record.answered}] links a candidate whose key matches"]
+        if status == k.ST_BUSY and self.objects_of(request.table, request.key):
+            # A matching object that is not live, or a conditional CAS that found another even version, is a
+            # failed attempt, and BUSY follows the retry budget
+            if self._not_live_within(record) or (conditional and self._other_version_within(record, expected)):
+                return []
+        return None
+
+    def _check_put(self, record, where):
+        k = self.k
+        response = record.response
+        request = record.request
+        status = response.status
+        common = self._check_writer_common(record, where)
+        if common is not None:
+            return common
+        entries = self.objects_of(request.table, request.key)
+        if status == k.ST_OK:
+            if entries and all(lines_for(len(request.value)) > entry.lines for entry in entries):
+                return [f"{where}: OK although the value needs more lines than the slot has"]
+            self.deferred.append((record, entries[-1] if entries else None))
+            return []
+        if status == k.ST_TOO_LARGE:
+            if any(lines_for(len(request.value)) > entry.lines for entry in entries):
+                return []
+            return [f"{where}: TOO_LARGE although the value fits"]
+        if self._allowed(record, status):
+            return []
+        return [f"{where}: status {status} not expected"]
+
+    def _check_delete(self, record, where):
+        k = self.k
+        status = record.response.status
+        common = self._check_writer_common(record, where)
+        if common is not None:
+            return common
+        if status == k.ST_OK:
+            self.deferred_deletes.append(record)
+            return []
+        if status == k.ST_TOO_LARGE:
+            return [f"{where}: TOO_LARGE to a DELETE"]
+        if self._allowed(record, status):
+            return []
+        return [f"{where}: status {status} not expected"]
+
+    def _delete_done(self, record, now):
+        """Problem text, or None when an object of the key went from version v to v + 2 under the DELETE's lock
+        with only its flags byte changed to 0x02, and no slot of its bucket linked it once the release landed."""
+        request = record.request
+        released = record.response.version
+        taken = (released - 2) & MASK
+        image = self.tables[request.table]
+        seen = []
+        for entry in self.objects_of(request.table, request.key):
+            history = self.mem.history.get(entry.addr)
+            if history is None:
+                continue
+            for index in self._window(history, record.accepted, now):
+                state = history.states[index]
+                obj = decode_object(state)
+                if obj["version"] != released or index == 0:
+                    continue
+                seen.append((entry.addr, obj["flags"]))
+                lock = index - 1
+                while lock > 0 and struct.unpack("<I", history.states[lock][:4])[0] == (taken + 1) & MASK:
+                    lock -= 1
+                before = history.states[lock]
+                if struct.unpack("<I", before[:4])[0] != taken:
+                    continue
+                if not record.accepted <= history.times[lock + 1] <= record.answered:
+                    continue
+                if not self._holds_key(decode_object(before), request.key):
+                    continue
+                expected = bytearray(before)
+                expected[0:4] = struct.pack("<I", released)
+                expected[5] = FLAG_DELETED
+                if bytes(expected) != state:
+                    seen[-1] = (entry.addr, "changed beyond the flags byte")
+                    continue
+                bucket = [s for t, s in self.bucket_states(image.bucket_addr(request.key), history.times[index],
+                                                           history.times[index]) if t <= history.times[index]][-1]
+                if any(word and word >> 20 == entry.addr >> 6 for word in struct.unpack("<8Q", bucket)):
+                    seen[-1] = (entry.addr, "still linked at the release")
+                    continue
+                return None
+        return (f"DELETE request {request.request_id} of key {request.key!r}: no object went from version "
+                f"{taken} to {released} with flags 0x02, unlinked, under a lock taken in "
+                f"[{record.accepted}, {record.answered}]; versions {released} seen at {seen}")
+
     def final_checks(self, now):
-        """Deferred PUT checks and one response for every request."""
+        """Deferred PUT, DELETE and GET checks and one response for every request."""
         problems = []
         for record, entry in self.deferred:
             request = record.request
             image = put_image(request.key, request.value, lines_for(len(request.value)))
-            history = self.mem.history[entry.addr]
-            states = history.between(record.accepted, now)
-            if not any(struct.unpack("<I", s[:4])[0] == record.response.version and s[4:4 + len(image)] == image
+            found = False
+            for each in self.objects_of(request.table, request.key) or ([entry] if entry else []):
+                history = self.mem.history.get(each.addr)
+                if history is None:
+                    continue
+                states = history.between(record.accepted, now)
+                if any(struct.unpack("<I", s[:4])[0] == record.response.version and s[4:4 + len(image)] == image
                        for s in states):
+                    found = True
+                    break
+            if not found:
                 problems.append(f"PUT request {request.request_id}: object never held the new image at version "
                                 f"{record.response.version}")
+        for record in self.deferred_deletes:
+            problem = self._delete_done(record, now)
+            if problem is not None:
+                problems.append(problem)
+        for record, where in self.deferred_gets:
+            if self._get_match(record, final=True) != "yes":
+                problems.append(self._get_ok_problem(record, where))
         for record in self.records.values():
             if record.response is None and record.fate != "lost":
                 problems.append(f"request {record.request.request_id} ({record.fate}) got no response by cycle {now}")

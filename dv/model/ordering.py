@@ -5,7 +5,7 @@ from collections import Counter
 
 from dv.common import pkg
 from dv.common.frames import OP_PUT
-from dv.common.hostmem import LINE, lines_for, put_image
+from dv.common.hostmem import FLAG_DELETED, LINE, lines_for, put_image
 from dv.common.tlp import CAS, CPL, CPLD, MRD, MWR, SC
 
 
@@ -40,11 +40,24 @@ class StreamChecker:
         self.problems.append(f"{now}: {text}")
 
     def _objects_by_addr(self):
-        size = sum(len(t.entries) for t in self.tb.tables.values())
+        size = sum(len(t.entries) + len(getattr(t, "known", ())) for t in self.tb.tables.values())
         if size != self._index_size:
-            self._objects = {e.addr: e for t in self.tb.tables.values() for e in t.entries.values()}
+            self._objects = {}
+            for table in self.tb.tables.values():
+                self._objects.update(getattr(table, "known", {}))
+                self._objects.update({e.addr: e for e in table.entries.values()})
             self._index_size = size
         return self._objects
+
+    def _bucket_at(self, addr):
+        for image in self.tb.tables.values():
+            if image.base <= addr < image.base + (LINE << image.geom):
+                return image, addr & ~(LINE - 1)
+        return None, None
+
+    def _locks(self):
+        model = getattr(self.tb, "model", None)
+        return getattr(model, "locks", None)
 
     def _table_of(self, addr):
         for table_id, image in self.tb.tables.items():
@@ -140,9 +153,16 @@ class StreamChecker:
             obj = self._object_at(addr)
             snapshot = self.tb.host.mem.load(addr, obj.lines * LINE) if obj else b""
             self.grants[addr] = {"version": compare, "snapshot": snapshot, "released": False, "images": 0,
-                                 "granted": now}
+                                 "granted": now, "clears": 0, "flags": 0}
+            locks = self._locks()
+            if locks is not None:
+                locks.grant(addr, compare, now)
 
     def _check_write(self, tlp, now):
+        image, bucket = self._bucket_at(tlp.addr)
+        if image is not None:
+            self._check_slot_clear(tlp, image, bucket, now)
+            return
         obj = self._object_at(tlp.addr)
         if obj is None:
             self.problem(now, f"{tlp!r}: write outside every object")
@@ -161,7 +181,24 @@ class StreamChecker:
             grant["released"] = True
             grant["release_sent"] = now
             self.releases.append((now, tlp))
+            locks = self._locks()
+            if locks is not None:
+                locks.released(obj.addr, now)
             return
+        locks = self._locks()
+        if locks is not None:
+            locks.wrote(obj.addr)
+        if tlp.addr == obj.addr + 4 and tlp.len_dw == 1 and tlp.first_be != 0xF:
+            # The flags write of a DELETE: byte 5 alone, live bit clear and deleted bit set
+            if tlp.first_be != 0x2 or tlp.last_be != 0 or not tlp.ro or tlp.payload[1] != FLAG_DELETED:
+                self.problem(now, f"{tlp!r}: flags write must be 1 DW with first_be 0x2, last_be 0, RO set and "
+                                  f"byte 5 equal to 0x02")
+            if not grant["clears"]:
+                self.problem(now, f"{tlp!r}: flags write before the slot clear of the object's DELETE")
+            grant["flags"] += 1
+            return
+        if grant["clears"] or grant["flags"]:
+            self.problem(now, f"{tlp!r}: image write under the lock of a DELETE")
         if not tlp.ro:
             self.problem(now, f"{tlp!r}: image write without RO")
         if tlp.addr % 256 + length > 256:
@@ -171,15 +208,59 @@ class StreamChecker:
         grant["images"] += 1
         self.images[obj.addr] += 1
 
+    def _check_slot_clear(self, tlp, image, bucket, now):
+        """The slot clear of a DELETE: 8 bytes of zero at a slot of a bucket that links an object the engine
+        holds, ahead of that object's release."""
+        if tlp.len_dw != 2 or tlp.addr % 8 or tlp.first_be != 0xF or tlp.last_be != 0xF or not tlp.ro \
+                or any(tlp.payload[:8]):
+            self.problem(now, f"{tlp!r}: slot clear must be 8 bytes of zero at a slot, byte enables F/F, RO set")
+        held = [addr for addr, grant in self.grants.items() if not grant["released"]
+                and self._object_at(addr) is not None and self._object_at(addr).bucket_addr == bucket]
+        if not held:
+            self.problem(now, f"{tlp!r}: bucket write while the engine holds no object of bucket {bucket:#x}")
+            return
+        for addr in held:
+            self.grants[addr]["clears"] += 1
+        locks = self._locks()
+        if locks is not None:
+            for addr in held:
+                locks.wrote(addr)
+
+    def _landing_slot_clear(self, tlp, now):
+        word = struct.unpack("<Q", self.tb.host.mem.load(tlp.addr & ~7, 8))[0]
+        addr = (word >> 20) << 6
+        grant = self.grants.get(addr)
+        if word == 0 or grant is None or not grant["clears"]:
+            self.problem(now, f"{tlp!r}: the slot clear landed on slot word {word:#018x}, which does not link an "
+                              f"object whose lock the engine holds for a DELETE")
+
     def on_landing(self, tlp, now):
+        image, _ = self._bucket_at(tlp.addr)
+        if image is not None:
+            self._landing_slot_clear(tlp, now)
+            return
         obj = self._object_at(tlp.addr)
         if obj is None or tlp.addr != obj.addr or tlp.len_dw != 1:
             return
+        locks = self._locks()
+        if locks is not None:
+            locks.landed(obj.addr, now)
         grant = self.grants.pop(obj.addr, None)
         if grant is None:
             return
         current = self.tb.host.mem.load(obj.addr, obj.lines * LINE)
         if current[4:] == grant["snapshot"][4:]:
+            if grant["clears"] or grant["flags"]:
+                self.problem(now, f"release of {obj.addr:#x} landed after a slot clear without the flags write")
+            return
+        if grant["clears"] or grant["flags"]:
+            deleted = bytearray(grant["snapshot"])
+            deleted[5] = FLAG_DELETED
+            if grant["clears"] == 1 and grant["flags"] == 1 and current[4:] == bytes(deleted[4:]):
+                return
+            self.problem(now, f"release of {obj.addr:#x} after a DELETE's writes ({grant['clears']} slot clears, "
+                              f"{grant['flags']} flags writes) landed over bytes other than the locked object "
+                              f"with flags 0x02")
             return
         for record in self.tb.model.records.values():
             request = record.request

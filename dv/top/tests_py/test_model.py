@@ -115,13 +115,16 @@ def test_get_under_engine_read_only_lock():
     model, image, mem, clock = make_model()
     entry = image.insert(b"alpha", b"one", version=4)
     clock.now = 10
-    mem.store32(entry.addr, 5)
+    mem.cas32(entry.addr, 4, 5)
+    model.locks.grant(entry.addr, 4, 10)
     record = _submit(model, 1, b"alpha", at=12)
-    clock.now = 20
-    mem.store32(entry.addr, 6)
-    _respond(model, record, clock, k.ST_OK, b"one", 4, at=30)
+    model.locks.released(entry.addr, 18)
+    _respond(model, record, clock, k.ST_OK, b"one", 6, at=19)
     assert model.problems == []
-    _respond(model, _submit(model, 1, b"alpha", at=12), clock, k.ST_OK, b"one", 5, at=31)
+    _respond(model, _submit(model, 1, b"alpha", at=12), clock, k.ST_OK, b"one", 4, at=19)
+    assert model.problems and "never held" in model.problems[-1]
+    model.problems.clear()
+    _respond(model, _submit(model, 1, b"alpha", at=12), clock, k.ST_OK, b"one", 5, at=19)
     assert model.problems and "odd version" in model.problems[-1]
 
 
