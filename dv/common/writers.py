@@ -3,6 +3,9 @@
 import heapq
 import itertools
 import math
+import struct
+
+from dv.common.hostmem import FLAG_LIVE, LINE, decode_object, object_bytes
 
 
 class WriterPool:
@@ -38,6 +41,11 @@ class SeqlockStats:
         self.cas_failures = 0
         self.max_hold = 0
         self.holding = set()
+        self.inserts = 0
+        self.deletes = 0
+        self.moves = 0
+        self.reclaims = 0
+        self.skipped = 0
 
 
 def seqlock_update(mem, entry, rng, hold, new_value, stats, retry_wait=(4, 24), before_release=None):
@@ -97,3 +105,161 @@ class Zipf:
     def sample(self):
         import bisect
         return min(bisect.bisect_left(self.cumulative, self.rng.random()), len(self.cumulative) - 1)
+
+
+# Host table operations under host rules 1 to 7
+def _lock_live(mem, entry, rng, stats, retry_wait=(4, 24), tries=400):
+    """Take an object's lock by CAS of its even version. Returns the version, or None when the object is no
+    longer live, so that an unlinked or deleted object is never written again."""
+    for _ in range(tries):
+        header = decode_object(mem.load(entry.addr, LINE))
+        if not header["live"]:
+            return None
+        version = header["version"]
+        if version % 2 == 0 and mem.cas32(entry.addr, version, version + 1, source="writer") == version:
+            return version
+        stats.cas_failures += 1
+        yield rng.randint(*retry_wait)
+    return None
+
+
+def _hold(rng, hold, stats):
+    held = rng.randint(*hold) if isinstance(hold, tuple) else hold
+    stats.max_hold = max(stats.max_hold, held)
+    return held
+
+
+def _mark_dead(mem, entry):
+    flags = mem.load(entry.addr + 5, 1)[0] & ~FLAG_LIVE & 0xFF
+    mem.store(entry.addr + 5, bytes([flags]), source="writer")
+
+
+def host_update(mem, image, entry, rng, hold, new_value, stats):
+    """Seqlock update of a live object: lock, write a new value of the same length, release."""
+    if entry.key in image.busy:
+        stats.skipped += 1
+        return
+    image.busy.add(entry.key)
+    try:
+        version = yield from _lock_live(mem, entry, rng, stats)
+        if version is None:
+            stats.skipped += 1
+            return
+        stats.holding.add(entry.addr)
+        yield _hold(rng, hold, stats)
+        value = new_value(entry)
+        if value is not None:
+            mem.store(entry.addr + 40, value, source="writer")
+        mem.store32(entry.addr, version + 2, source="writer")
+        stats.holding.discard(entry.addr)
+        stats.updates += 1
+        image.note(entry.key, "update", entry.addr)
+    finally:
+        image.busy.discard(entry.key)
+
+
+def host_insert(mem, image, key, value, rng, stats, version=None, gap=(10, 60)):
+    """Write a new live object of the key, then link it into an empty slot, which may be filled at any time."""
+    lines = -(-(40 + len(value)) // LINE)
+    if key in image.busy or key in image.entries or not image.has_room(lines):
+        stats.skipped += 1
+        return
+    image.busy.add(key)
+    try:
+        if image.free_slot(image.bucket_addr(key)) is None:
+            stats.skipped += 1
+            return
+        version = rng.randrange(0, 1 << 31) * 2 if version is None else version
+        entry = image.place(key, value, version, lines, source="writer")
+        image.note(key, "place", entry.addr)
+        yield rng.randint(*gap)
+        if image.free_slot(entry.bucket_addr) is None:
+            # Another key took the last slot: the object was never linked, so it is simply given up
+            _mark_dead(mem, entry)
+            image.retire(entry, 0, "abandon")
+            stats.skipped += 1
+            return
+        image.link(entry, source="writer")
+        stats.inserts += 1
+    finally:
+        image.busy.discard(key)
+
+
+def host_delete(mem, image, entry, rng, hold, stats, lifetime, gap=(10, 60)):
+    """Lock, clear the slot that links the object, mark it not live, release, and keep its memory out of use
+    for the lifetime."""
+    if entry.key in image.busy:
+        stats.skipped += 1
+        return
+    image.busy.add(entry.key)
+    try:
+        version = yield from _lock_live(mem, entry, rng, stats)
+        if version is None:
+            stats.skipped += 1
+            return
+        yield _hold(rng, hold, stats)
+        slot = image.slot_of(entry)
+        if slot is not None:
+            mem.store(entry.bucket_addr + 8 * slot, bytes(8), source="writer")
+        yield rng.randint(*gap)
+        _mark_dead(mem, entry)
+        yield rng.randint(*gap)
+        mem.store32(entry.addr, version + 2, source="writer")
+        image.retire(entry, lifetime(), "delete")
+        stats.deletes += 1
+    finally:
+        image.busy.discard(entry.key)
+
+
+def host_move(mem, image, entry, rng, hold, stats, lifetime, gap=(10, 60), keep_version=True):
+    """Move an object under its lock: copy it, link the copy into an empty slot, clear the old slot, mark the
+    old object not live and release it. The copy takes the version the release writes, or a new even one."""
+    if entry.key in image.busy or not image.has_room(entry.lines):
+        stats.skipped += 1
+        return
+    image.busy.add(entry.key)
+    try:
+        version = yield from _lock_live(mem, entry, rng, stats)
+        if version is None:
+            stats.skipped += 1
+            return
+        yield _hold(rng, hold, stats)
+        old = decode_object(mem.load(entry.addr, entry.lines * LINE))
+        copy_version = (version + 2) if keep_version else rng.randrange(0, 1 << 31) * 2
+        if image.free_slot(entry.bucket_addr) is None or not image.has_room(entry.lines):
+            mem.store32(entry.addr, version + 2, source="writer")
+            stats.skipped += 1
+            return
+        slot = image.slot_of(entry)
+        moved = image.place(entry.key, old["value"], copy_version, entry.lines, source="writer")
+        image.link(moved, source="writer")
+        yield rng.randint(*gap)
+        if slot is not None:
+            mem.store(entry.bucket_addr + 8 * slot, bytes(8), source="writer")
+        yield rng.randint(*gap)
+        _mark_dead(mem, entry)
+        yield rng.randint(*gap)
+        mem.store32(entry.addr, version + 2, source="writer")
+        image.retire(entry, lifetime(), "move")
+        stats.moves += 1
+    finally:
+        image.busy.discard(entry.key)
+
+
+def reclaim_deleted(mem, image, stats, lifetime):
+    """Retire the objects that a DELETE of the engine left unlinked with the deleted bit set and even version.
+    Returns the keys that are absent now."""
+    gone = []
+    for key, entry in list(image.entries.items()):
+        if key in image.busy:
+            continue
+        header = decode_object(mem.load(entry.addr, LINE))
+        if header["deleted"] and not header["live"] and header["version"] % 2 == 0 and image.slot_of(entry) is None:
+            image.retire(entry, lifetime(), "engine delete")
+            stats.reclaims += 1
+            gone.append(key)
+    return gone
+
+
+def slot_words(mem, bucket):
+    return struct.unpack("<8Q", mem.load(bucket, LINE))

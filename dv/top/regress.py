@@ -13,8 +13,6 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 BUILD_DIR = ROOT / "build" / "regress" / "sim"
 CASES_DIR = ROOT / "dv" / "tests" / "cases"
-TEST = "MixedTraffic"
-CASE_PREFIX = "regress_seed_"
 
 # Scenario settings, recorded in full in every case file
 SETTINGS = {
@@ -54,6 +52,35 @@ SETTINGS = {
 }
 
 
+# The conditional traffic keeps the settings above that it shares, and adds its own
+CONDITIONAL_SETTINGS = dict(
+    SETTINGS,
+    requests=3000,
+    mix={"get": 0.4, "put": 0.12, "delete": 0.1, "if_put": 0.2, "if_delete": 0.18},
+    key_pool=24,
+    hot_keys=4,
+    hot_share=0.5,
+    oversize_share=0.05,
+    object_blocks=400,
+    writers=3,
+    writer_gap=[100, 600],
+    host_mix={"update": 3, "insert": 3, "delete": 1, "move": 2},
+    host_lifetime=1 << 24,
+    read_fault_rate=0.0,
+    cas_fault_rate=0.0,
+    error_bursts=0,
+    table_toggles=0,
+    credit_withhold=0.1,
+)
+CONDITIONAL_SETTINGS.pop("put_share")
+CONDITIONAL_SETTINGS.pop("miss_share")
+CONDITIONAL_SETTINGS.pop("bad_frame_share")
+
+# Scenarios of the regression, with their settings and the prefix of their failing cases
+SCENARIOS = {"MixedTraffic": (SETTINGS, "regress_seed_"),
+             "MixedConditional": (CONDITIONAL_SETTINGS, "regress_conditional_seed_")}
+
+
 def log(text):
     print(text, flush=True)
 
@@ -75,8 +102,8 @@ def build():
     log(f"regress: built in {time.time() - started:.0f} s")
 
 
-def run_one(name, seed, settings):
-    """Run the scenario on one seed in this process (called in a child of the runner)."""
+def run_one(test, name, seed, settings):
+    """Run a scenario on one seed in this process (called in a child of the runner)."""
     sys.path.insert(0, str(ROOT))
     from cocotb_tools.runner import get_runner
     from dv.top.test_top import FULL
@@ -93,7 +120,7 @@ def run_one(name, seed, settings):
            "UKV_REGRESS": json.dumps(settings), "UKV_REGRESS_SUMMARY": str(summary)}
     try:
         get_runner("verilator").test(
-            hdl_toplevel="ukv_top_tb", hdl_toplevel_lang="verilog", test_module="dv.top.tb_regress", testcase=TEST,
+            hdl_toplevel="ukv_top_tb", hdl_toplevel_lang="verilog", test_module="dv.top.tb_regress", testcase=test,
             build_dir=str(BUILD_DIR), test_dir=str(ROOT), seed=seed, results_xml=str(results), extra_env=env,
             plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"], log_file=str(out.with_suffix(".log")))
     except (RuntimeError, SystemExit):
@@ -116,10 +143,10 @@ def last_output_line(path):
     return lines[-1][:200] if lines else "no output"
 
 
-def judge(name, seed, settings, timeout):
+def judge(test, name, seed, settings, timeout):
     """Run one seed in its own process group and read back what it left."""
     out = BUILD_DIR / name
-    command = [sys.executable, str(Path(__file__).resolve()), "--worker", name, "--seed", str(seed),
+    command = [sys.executable, str(Path(__file__).resolve()), "--worker", name, "--test", test, "--seed", str(seed),
                "--settings", json.dumps(settings)]
     started = time.time()
     BUILD_DIR.mkdir(parents=True, exist_ok=True)
@@ -134,7 +161,7 @@ def judge(name, seed, settings, timeout):
         process.wait()
         timed_out = True
     log_path = out.with_suffix(".log")
-    result = {"name": name, "seed": seed, "seconds": time.time() - started, "cycles": None, "requests": None,
+    result = {"test": test, "name": name, "seed": seed, "seconds": time.time() - started, "cycles": None, "requests": None,
               "passed": False, "failure": None, "log": str(log_path.relative_to(ROOT))}
     summary = out.with_suffix(".json")
     if summary.exists():
@@ -167,11 +194,12 @@ def judge(name, seed, settings, timeout):
 
 def write_case(result, settings):
     """Keep a failing seed as a named case, unless it is one already."""
-    path = CASES_DIR / f"{CASE_PREFIX}{result['seed']}.yaml"
+    test = result["test"]
+    path = CASES_DIR / f"{SCENARIOS[test][1]}{result['seed']}.yaml"
     if path.exists():
         return None
     import yaml
-    case = {"name": path.stem, "level": "top", "origin": f"seed regression, seed {result['seed']}", "test": TEST,
+    case = {"name": path.stem, "level": "top", "origin": f"seed regression, seed {result['seed']}", "test": test,
             "seed": result["seed"], "settings": settings, "first_failure": result["failure"],
             "replay": f"make regress CASES={path.stem}"}
     text = yaml.safe_dump(case, sort_keys=False, width=100, default_flow_style=None)
@@ -185,14 +213,15 @@ def load_case(name):
     if not path.exists():
         raise SystemExit(f"regress: no case {path.relative_to(ROOT)}")
     case = yaml.safe_load(path.read_text())
-    return case["seed"], dict(SETTINGS, **case.get("settings", {}))
+    test = case.get("test", "MixedTraffic")
+    return test, case["seed"], dict(SCENARIOS[test][0], **case.get("settings", {}))
 
 
 def report(result):
     verdict = "PASS" if result["passed"] else "FAIL"
     cycles = result["cycles"] if result["cycles"] is not None else "-"
     requests = result["requests"] if result["requests"] is not None else "-"
-    line = f"seed {result['seed']:>5}  {verdict}  cycles {cycles:>7}  requests {requests:>5}  " \
+    line = f"{result['test']:<16}  seed {result['seed']:>5}  {verdict}  cycles {cycles:>7}  requests {requests:>5}  " \
            f"{result['seconds']:.0f} s"
     if not result["passed"]:
         line += f"  {result['failure']}  (log {result['log']})"
@@ -200,61 +229,76 @@ def report(result):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Run the mixed-traffic scenario on many seeds")
+    parser = argparse.ArgumentParser(description="Run the mixed-traffic scenarios on many seeds")
     parser.add_argument("--seeds", type=int, default=10)
     parser.add_argument("--seed-start", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 1) // 3))
     parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds for one seed")
     parser.add_argument("--cases", default="", help="case names to replay, comma-separated, or all")
+    parser.add_argument("--tests", default=",".join(SCENARIOS), help="scenarios to run, comma-separated")
     parser.add_argument("--set", action="append", default=[], metavar="NAME=VALUE",
                         help="change one scenario setting, the value in JSON (repeatable)")
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--worker", default=None, help=argparse.SUPPRESS)
+    parser.add_argument("--test", default=None, help=argparse.SUPPRESS)
     parser.add_argument("--seed", type=int, default=None, help=argparse.SUPPRESS)
     parser.add_argument("--settings", default=None, help=argparse.SUPPRESS)
     args = parser.parse_args()
 
-    settings = dict(SETTINGS)
+    if args.worker:
+        run_one(args.test, args.worker, args.seed, json.loads(args.settings))
+        return 0
+    tests = [name.strip() for name in args.tests.split(",") if name.strip()]
+    unknown = [name for name in tests if name not in SCENARIOS]
+    if unknown:
+        raise SystemExit(f"regress: no scenario {', '.join(unknown)}; scenarios are {', '.join(SCENARIOS)}")
+    settings = {test: dict(SCENARIOS[test][0]) for test in tests}
     for item in args.set:
         name, _, value = item.partition("=")
-        if name not in SETTINGS:
-            raise SystemExit(f"regress: no setting {name}; settings are {', '.join(sorted(SETTINGS))}")
-        settings[name] = json.loads(value)
-    if args.worker:
-        run_one(args.worker, args.seed, json.loads(args.settings))
-        return 0
+        known = [test for test in tests if name in settings[test]]
+        if not known:
+            raise SystemExit(f"regress: no setting {name} in {', '.join(tests)}")
+        for test in known:
+            settings[test][name] = json.loads(value)
 
     # Seeds or cases to run
     if args.cases:
-        names = sorted(p.stem for p in CASES_DIR.glob(f"{CASE_PREFIX}*.yaml")) if args.cases == "all" \
+        names = sorted(p.stem for prefix in {prefix for _, prefix in SCENARIOS.values()}
+                       for p in CASES_DIR.glob(f"{prefix}*.yaml")) if args.cases == "all" \
             else [name.strip() for name in args.cases.split(",") if name.strip()]
-        runs = [(name, *load_case(name)) for name in names]
+        runs = []
+        for name in names:
+            test, seed, case_settings = load_case(name)
+            runs.append((test, name, seed, case_settings))
         if not runs:
             log("regress: no cases to replay")
             return 0
     else:
         if args.seed_start < 1:
             raise SystemExit("regress: seeds start at 1, because the simulator takes seed 0 as a random seed")
-        runs = [(f"seed_{seed}", seed, settings) for seed in range(args.seed_start, args.seed_start + args.seeds)]
+        runs = [(test, f"seed_{seed}" if test == "MixedTraffic" else f"{test}_seed_{seed}", seed, settings[test])
+                for test in tests for seed in range(args.seed_start, args.seed_start + args.seeds)]
 
     if not args.no_build:
         build()
-    log(f"regress: {len(runs)} runs of {TEST}, {args.jobs} at a time, logs in {BUILD_DIR.relative_to(ROOT)}")
+    log(f"regress: {len(runs)} runs of {', '.join(sorted({run[0] for run in runs}))}, {args.jobs} at a time, "
+        f"logs in {BUILD_DIR.relative_to(ROOT)}")
 
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(judge, name, seed, run_settings, args.timeout) for name, seed, run_settings in runs]
+        futures = [pool.submit(judge, test, name, seed, run_settings, args.timeout)
+                   for test, name, seed, run_settings in runs]
         for future in as_completed(futures):
             result = future.result()
             report(result)
             results.append(result)
-    results.sort(key=lambda r: r["seed"])
+    results.sort(key=lambda r: (r["test"], r["seed"]))
 
     # Failing seeds become cases
     failed = [r for r in results if not r["passed"]]
     if not args.cases:
         for result in failed:
-            path = write_case(result, settings)
+            path = write_case(result, settings[result["test"]])
             if path is not None:
                 log(f"regress: seed {result['seed']} kept as {path.relative_to(ROOT)}")
     injected = {}

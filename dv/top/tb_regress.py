@@ -10,12 +10,13 @@ import pyuvm
 from cocotb.triggers import NullTrigger, RisingEdge
 
 from dv.common.fabric import CAS_MALFORMED, MALFORMED, ReadFault
-from dv.common.frames import OP_GET, OP_PUT
+from dv.common.frames import FLAG_IF_VERSION, OP_DELETE, OP_GET, OP_PUT
 from dv.common.hostmem import decode_object
 from dv.common.tlp import CA, CAS, MRD, UR
-from dv.common.writers import seqlock_update
+from dv.common.writers import (host_delete, host_insert, host_move, host_update, reclaim_deleted,
+                               seqlock_update)
 from dv.top.env import TestbenchError
-from dv.top.regress import SETTINGS
+from dv.top.regress import CONDITIONAL_SETTINGS, SETTINGS
 from dv.top.tb_base import (UkvBase, build_options, check, get, inflight_bound, make_key, object_range, populate,
                             put, random_bytes, recovery_config, table_register)
 
@@ -40,9 +41,9 @@ def first_problem(text):
     return min(timed)[1] if timed else (lines[0] if lines else "")
 
 
-def load_settings():
+def load_settings(defaults=SETTINGS):
     text = os.environ.get("UKV_REGRESS")
-    return dict(SETTINGS, **json.loads(text)) if text else dict(SETTINGS, seed=1)
+    return dict(defaults, **json.loads(text)) if text else dict({"seed": 1}, **defaults)
 
 
 class OwnerCache:
@@ -74,8 +75,10 @@ class MixedTraffic(UkvBase):
     """GET, PUT and bad frames on all eight tables with host writers, every fabric freedom, completion faults,
     host register traffic and tables disabled and enabled again under load."""
 
+    defaults = SETTINGS
+
     def config(self):
-        self.settings = settings = load_settings()
+        self.settings = settings = load_settings(self.defaults)
         self.seed = settings["seed"]
         cfg = super().config()
         cfg.mac_rx_gap = settings["mac_rx_gap"]
@@ -408,7 +411,7 @@ class MixedTraffic(UkvBase):
         loose = {k.ST_NOT_FOUND, k.ST_ERROR, k.ST_BAD_TABLE}
         verdict = model.verdict
         model.verdict = lambda record, now: None if getattr(record, "reconfigured", False) else verdict(record, now)
-        for name in ("_check_get", "_check_put"):
+        for name in ("_check_get", "_check_put", "_check_delete"):
             def checked(record, where, original=getattr(model, name)):
                 if getattr(record, "reconfigured", False) and record.response.status in loose:
                     return []
@@ -432,7 +435,7 @@ class MixedTraffic(UkvBase):
     async def toggle(self, tb, rng, table):
         k = tb.k
         cfg = tb.cfg.engine.tables[table]
-        ctrl = (cfg.put << k.TBL_CTRL_PUT) | (cfg.ido << k.TBL_CTRL_IDO)
+        ctrl = (cfg.put << k.TBL_CTRL_PUT) | (cfg.ido << k.TBL_CTRL_IDO) | (cfg.delete << k.TBL_CTRL_DELETE)
 
         # Disable, then switch the model once a read shows the write applied
         self.disabling = table
@@ -502,7 +505,8 @@ class MixedTraffic(UkvBase):
 
         # Counters the testbench can count itself
         statuses = {"OK": k.ST_OK, "NOT_FOUND": k.ST_NOT_FOUND, "BUSY": k.ST_BUSY, "ERROR": k.ST_ERROR,
-                    "TOO_LARGE": k.ST_TOO_LARGE, "UNSUPP": k.ST_UNSUPPORTED, "BAD_TABLE": k.ST_BAD_TABLE}
+                    "TOO_LARGE": k.ST_TOO_LARGE, "UNSUPP": k.ST_UNSUPPORTED, "BAD_TABLE": k.ST_BAD_TABLE,
+                    "MISMATCH": k.ST_MISMATCH}
         expected = {f"STAT_RESP_{name}": sum(1 for r in records if r.response.status == status)
                     for name, status in statuses.items()}
         expected["STAT_TX_FRAMES"] = len(records)
@@ -520,7 +524,8 @@ class MixedTraffic(UkvBase):
         counted = await tb.read_stats(sorted(expected))
         wrong = {name: (counted[name], expected[name]) for name in sorted(expected) if counted[name] != expected[name]}
         check(not wrong, f"counters (read, expected) {wrong}")
-        for opcode, name in ((OP_GET, "STAT_GET_REQUESTS"), (OP_PUT, "STAT_PUT_REQUESTS")):
+        for opcode, name in ((OP_GET, "STAT_GET_REQUESTS"), (OP_PUT, "STAT_PUT_REQUESTS"),
+                             (OP_DELETE, "STAT_DELETE_REQUESTS")):
             served = sum(1 for r in records if r.request.opcode == opcode and r.fate == "serve"
                          and r.response.status != k.ST_BAD_TABLE)
             total = sum(1 for r in records if r.request.opcode == opcode)
@@ -550,3 +555,189 @@ class MixedTraffic(UkvBase):
         by_status = Counter(r.response.status for r in records)
         self.logger.info("responses by status %s, %d failed reads or CAS, %d stale completions",
                          dict(sorted(by_status.items())), len(tb.fabric.failures), tb.fabric.stale)
+
+
+@pyuvm.test()
+class MixedConditional(MixedTraffic):
+    """GET, PUT, DELETE and conditional PUT and DELETE on eight tables, with host updates, inserts, deletes and
+    moves under the host rules, every fabric freedom and credit starvation."""
+
+    defaults = CONDITIONAL_SETTINGS
+
+    async def scenario(self, tb):
+        k = tb.k
+        s = self.settings
+        _, _, self.table_count = build_options()
+        self.running = True
+        self.quiet = set()
+        self.disabling = None
+        self.issued = 0
+        self.limit = s["cycle_limit"] or 100 * s["requests"] + 100000
+        self.logger.info("conditional traffic: seed %d, settings %s", self.seed, json.dumps(s, sort_keys=True))
+
+        # Place every table, DELETE enabled on all but the last
+        layout = self.rng("layout")
+        self.entries = {}
+        self.pool = {}
+        for table in range(self.table_count):
+            image = tb.add_table(table, 3 + table, s["object_blocks"], req_id=0x0210 + 0x101 * table,
+                                 ido=bool(table % 2), put=table % 3 != 2, delete=table != 7)
+            self.entries[table] = populate(tb, image, s["entries_per_table"], start=1000 * table,
+                                           key_len=lambda i: 1 + i % 32,
+                                           value_len=lambda i: layout.choice(VALUE_LENGTHS))
+            spare = [make_key(index, 1 + index % 32) for index in
+                     range(1000 * table + s["entries_per_table"], 1000 * table + s["key_pool"])]
+            self.pool[table] = [entry.key for entry in self.entries[table]] + spare
+        registers = recovery_config(tb, timeout=s["cpl_timeout"], lease=s["lease"], backoff=s["backoff"],
+                                    RETRY_BUDGET=s["retry_budget"])
+        await tb.configure(**registers)
+        OwnerCache(tb)
+        self.follow_reconfiguration(tb)
+        if s["read_fault_rate"] or s["cas_fault_rate"]:
+            tb.fabric.add_read_hook(self.fault_hook(tb))
+        tb.cycle_hooks.append(self.watchdog)
+        if s["trace"]:
+            self.trace_stream(tb)
+
+        # Follow the versions that the clients see
+        self.seen = {}
+        tb.response_listeners.append(self.remember_version)
+
+        # Start the host threads beside the request stream
+        self.host_stats = stats = tb.new_writer_stats()
+        for index in range(s["writers"]):
+            tb.writers.spawn(self.host_thread(tb, self.rng(f"host{index}"), stats), tb.now)
+        actors = [cocotb.start_soon(self.actor(tb, work)) for work in (self.host_agent(tb), self.toggler(tb),
+                                                                        self.bursts(tb))]
+        try:
+            await self.requests(tb)
+        finally:
+            self.running = False
+        for actor in actors:
+            await actor
+        self.stop_on_problem(tb)
+        self.logger.info("traffic done at cycle %d: %d frames, host updates %d, inserts %d, deletes %d, moves %d, "
+                         "engine deletes reclaimed %d, host operations skipped %d", tb.now, len(self.submitted),
+                         stats.updates, stats.inserts, stats.deletes, stats.moves, stats.reclaims, stats.skipped)
+        await self.drain(tb)
+        tb.final_checks()
+        await self.check_accounts(tb)
+        by_kind = Counter((self.kind_of(r), r.response.status) for r in self.submitted if r.response is not None)
+        self.logger.info("answers by kind and status %s", dict(sorted(by_kind.items())))
+        check(stats.inserts + stats.deletes + stats.moves > 0 or s["writers"] == 0, "no host insert, delete or move ran")
+
+    @staticmethod
+    def kind_of(record):
+        conditional, _ = record.condition
+        name = {OP_GET: "GET", OP_PUT: "PUT", OP_DELETE: "DELETE"}.get(record.opcode, "other")
+        return ("IF " if conditional else "") + name
+
+    def remember_version(self, record, response):
+        k = self.tb.k
+        if response.status in (k.ST_OK, k.ST_MISMATCH) and response.version % 2 == 0 and record.fate == "serve":
+            request = record.request
+            self.seen.setdefault((request.table, request.key), []).append(response.version)
+
+    def expected_version(self, tb, rng, table, key):
+        """A version the client saw, an older one, an odd one, the one in memory now, or any even one."""
+        seen = self.seen.get((table, key), [])
+        roll = rng.random()
+        if seen and roll < 0.45:
+            return seen[-1]
+        if seen and roll < 0.6:
+            return rng.choice(seen) - 2 * rng.randint(0, 2) & 0xFFFFFFFF
+        if roll < 0.7:
+            return rng.getrandbits(32) | 1
+        entry = tb.tables[table].entries.get(key)
+        if entry is not None and roll < 0.9:
+            return tb.host.mem.load32(entry.addr) & ~1
+        return rng.getrandbits(31) << 1
+
+    # requests
+    async def requests(self, tb):
+        s = self.settings
+        rng = self.rng("traffic")
+        mac = tb.env.mac_rx
+        shares = s["mix"]
+        kinds = sorted(shares)
+        weights = [shares[kind] for kind in kinds]
+        loose = {tb.k.ST_ERROR} if s["read_fault_rate"] or s["cas_fault_rate"] or s["error_bursts"] else set()
+        for index in range(s["requests"]):
+            self.issued = index
+            while len(mac.queue) > 6:
+                await tb.cycles(4)
+            table = rng.choice([t for t in range(self.table_count) if t not in self.quiet])
+            pool = self.pool[table]
+            key = rng.choice(pool[:s["hot_keys"]]) if rng.random() < s["hot_share"] else rng.choice(pool)
+            entry = tb.tables[table].entries.get(key)
+            allowed = loose | ({tb.k.ST_BAD_TABLE} if table == self.disabling else set())
+            kind = rng.choices(kinds, weights)[0]
+            if kind == "get":
+                self.submit(get(tb, key, table=table, allowed=allowed))
+            elif kind in ("put", "if_put"):
+                room = 64 * entry.lines - 40 if entry is not None else 200
+                size = rng.randint(0, room)
+                if rng.random() < s["oversize_share"]:
+                    size = rng.randint(room + 1, 480)
+                self.send_request(tb, OP_PUT, key, table, random_bytes(rng, size), kind == "if_put", rng, allowed)
+            elif kind in ("delete", "if_delete"):
+                self.send_request(tb, OP_DELETE, key, table, b"", kind == "if_delete", rng, allowed)
+            if index % 100 == 99:
+                self.logger.info("%d frames sent by cycle %d, %d answered, %d open", index + 1, tb.now,
+                                 tb.model.responses, len(tb.model.outstanding()))
+                self.stop_on_problem(tb)
+            await tb.cycles(rng.randint(*s["request_gap"]))
+
+    def send_request(self, tb, opcode, key, table, value, conditional, rng, allowed):
+        options = {}
+        if conditional:
+            options = {"flags": FLAG_IF_VERSION, "expected": self.expected_version(tb, rng, table, key)}
+        elif rng.random() < 0.1:
+            # The expected version is ignored without IF_VERSION
+            options = {"expected": rng.getrandbits(32)}
+        self.submit(tb.send(tb.request(opcode, key, table, value, **options), allowed=allowed))
+
+    # host threads
+    def host_thread(self, tb, rng, stats):
+        s = self.settings
+        mix = s["host_mix"]
+        kinds = sorted(mix)
+        weights = [mix[kind] for kind in kinds]
+        hold = tuple(s["writer_hold"])
+
+        def lifetime():
+            return s["host_lifetime"]
+
+        def new_value(entry):
+            return random_bytes(rng, decode_object(tb.host.mem.load(entry.addr, 8))["value_len"])
+        while self.running:
+            yield rng.randint(*s["writer_gap"])
+            table = rng.randrange(self.table_count)
+            image = tb.tables[table]
+            for key in reclaim_deleted(tb.host.mem, image, stats, lifetime):
+                image.note(key, "absent", None)
+            kind = rng.choices(kinds, weights)[0]
+            present = [key for key in self.pool[table] if key in image.entries]
+            absent = [key for key in self.pool[table] if key not in image.entries]
+            if kind == "insert" and absent:
+                key = rng.choice(absent)
+                yield from host_insert(tb.host.mem, image, key, random_bytes(rng, rng.choice(VALUE_LENGTHS[:7])),
+                                       rng, stats)
+            elif present and kind in ("update", "delete", "move"):
+                hot = [key for key in present if key in self.pool[table][:s["hot_keys"]]]
+                key = rng.choice(hot if hot and rng.random() < 0.5 else present)
+                entry = image.entries[key]
+                if kind == "update":
+                    yield from host_update(tb.host.mem, image, entry, rng, hold, new_value, stats)
+                elif kind == "delete":
+                    yield from host_delete(tb.host.mem, image, entry, rng, hold, stats, lifetime)
+                else:
+                    yield from host_move(tb.host.mem, image, entry, rng, hold, stats, lifetime,
+                                         keep_version=rng.random() < 0.7)
+
+
+@pyuvm.test()
+class MixedConditionalShort(MixedConditional):
+    """A short fixed-seed run of the conditional traffic for the regular test suite."""
+
+    defaults = dict(CONDITIONAL_SETTINGS, requests=500, seed=7)

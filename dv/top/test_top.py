@@ -577,3 +577,7 @@ def test_minimum_reset_values():
 
 def test_dr4_reset_host_read_first_cycle():
     run_cocotb("Dr4ResetHostReadFirstCycle", seed=477, module=LINK)
+
+
+def test_mixed_conditional_short():
+    run_cocotb("MixedConditionalShort", seed=7, module="dv.top.tb_regress")
