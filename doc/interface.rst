@@ -1,12 +1,13 @@
 Updraft-KVS interface specification
 ===================================
 
-Updraft-KVS answers key-value GET and PUT requests that arrive as UDP frames
-from a 100 GbE MAC. The table lives in host memory and belongs to host
+Updraft-KVS answers key-value GET, PUT and DELETE requests that arrive as UDP
+frames from a 100 GbE MAC. The table lives in host memory and belongs to host
 software. The engine reads it over PCIe through its own transaction layer,
 validates every GET against the object's seqlock version, and takes the
-object's lock with a PCIe AtomicOp compare-and-swap (CAS) for PUTs and for
-GETs that keep losing the race against host writers.
+object's lock with a PCIe AtomicOp compare-and-swap (CAS) for PUTs, for
+DELETEs and for GETs that keep losing the race against host writers. A PUT or
+DELETE can be made conditional on the version that the client last saw.
 
 This document states what is seen at the ports and registers of ``ukv_top``.
 It is written so that a testbench can be built from it alone. Internal unit
@@ -213,7 +214,7 @@ Request frame
 ~~~~~~~~~~~~~
 
 The UDP payload of a request is a 16-byte request header, a 32-byte key field
-and, for a PUT, the value. A GET frame is 90 bytes (two beats).
+and, for a PUT, the value. A GET or DELETE frame is 90 bytes (two beats).
 
 .. list-table:: Request header
    :header-rows: 1
@@ -227,7 +228,7 @@ and, for a PUT, the value. A GET frame is 90 bytes (two beats).
      - 0x554B
    * - 2
      - opcode
-     - 0x01 GET, 0x02 PUT
+     - 0x01 GET, 0x02 PUT, 0x03 DELETE
    * - 3
      - table
      - Table number, 0 to 7
@@ -239,17 +240,21 @@ and, for a PUT, the value. A GET frame is 90 bytes (two beats).
      - 1 to 32
    * - 9
      - flags
-     - Ignored
+     - Bit 0 IF_VERSION. The other bits are ignored
    * - 10-11
      - value length
-     - PUT: 0 to 472. GET: ignored
+     - PUT: 0 to 472. GET and DELETE: ignored
    * - 12-15
-     - reserved
-     - Ignored
+     - expected version
+     - Version e that a conditional request expects. Ignored unless
+       IF_VERSION is set on a PUT or DELETE
 
 The key field holds the key in its first ``key length`` bytes. The engine
 forces the remaining bytes of the field to zero before hashing and comparing
 it, whatever the frame carries.
+
+A PUT or DELETE with IF_VERSION set is conditional (see `Conditional
+requests`_). On a GET, IF_VERSION and the expected version are ignored.
 
 A frame is dropped without a response, and counted under its drop reason,
 when any check below fails. Only the first failing reason in this order is
@@ -288,15 +293,16 @@ counted.
        bytes that the frame holds up to the UDP length
    * - ``DROP_LENGTH``
      - the frame is longer than 14 bytes plus the IPv4 total length, the UDP
-       length is not the IPv4 total length less 20, or is not 56 for a GET, or
-       is not 56 plus the value length for a PUT
+       length is not the IPv4 total length less 20, or is not 56 for a GET or
+       a DELETE, or is not 56 plus the value length for a PUT
    * - ``DROP_MAGIC``
      - the magic is not 0x554B
    * - ``DROP_KEY_LEN``
      - the key length is 0 or more than 32
 
-A frame that passes every check is a request and gets exactly one response.
-Some requests are answered at once without touching host memory.
+The frame checks are the same in every build. A frame that passes every
+check is a request and gets exactly one response. Some requests are answered
+at once without touching host memory.
 
 The conditions below are checked in this order, and the first that holds
 gives the status.
@@ -307,15 +313,24 @@ gives the status.
 
    * - Condition
      - Status
-   * - Opcode is neither GET nor PUT
+   * - Opcode is not GET, PUT or DELETE
      - UNSUPPORTED
    * - PUT in a build without the PUT path, or to a table whose PUT enable is
        clear. A table number that is not built has its PUT enable clear
      - UNSUPPORTED
+   * - DELETE in a build without the PUT path, or to a table whose DELETE
+       enable is clear. A table number that is not built has its DELETE
+       enable clear
+     - UNSUPPORTED
    * - PUT with a value length over 472
      - TOO_LARGE
+   * - Conditional PUT or DELETE with an odd expected version
+     - VERSION_MISMATCH, with version 0
    * - Table number not built, or table disabled
      - BAD_TABLE
+
+A conditional PUT needs only the PUT enable. An odd expected version is
+answered at once because no committed version is odd.
 
 While ``CTRL.ENABLE`` is clear the engine accepts no frame, so
 ``mac_rx_tready`` stays low.
@@ -345,7 +360,7 @@ gives a 122-byte frame (two beats).
      - 0x554B
    * - 2
      - opcode
-     - Request opcode with bit 7 set (0x81 GET, 0x82 PUT)
+     - Request opcode with bit 7 set (0x81 GET, 0x82 PUT, 0x83 DELETE)
    * - 3
      - status
      - See the status table
@@ -363,10 +378,10 @@ gives a 122-byte frame (two beats).
      - 0
    * - 12-15
      - version
-     - GET answered OK: the even version whose value was returned. When the
-       engine's own read-only lock was held during the read, this is the
-       version before that lock. PUT answered
-       OK: the version written by the release. Otherwise 0
+     - GET answered OK: the even version whose value was returned, as
+       `GET`_ says. PUT or DELETE answered OK: the version v+2 written by the
+       release. VERSION_MISMATCH: the even version that the engine found, or
+       0 when answered at once. Otherwise 0
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -377,27 +392,34 @@ gives a 122-byte frame (two beats).
      - Meaning
    * - 0
      - OK
-     - GET found the key, or PUT stored the value
+     - GET found the key, PUT stored the value, or DELETE removed the key
    * - 1
      - NOT_FOUND
      - No live object holds the key
    * - 2
      - BUSY
-     - The lock could not be taken within the lease
+     - The lock could not be taken within the lease, or a PUT or DELETE
+       reached ``RETRY_BUDGET`` failed attempts
    * - 3
      - ERROR
      - A read failed with no error restart left, or the lease expired
        before a failed read could be sent again under the lock, or the CAS
-       completed with an error status, was malformed or timed out
+       completed with an error status, was malformed or timed out, or the
+       request reached its lifetime limit
    * - 4
      - TOO_LARGE
      - The PUT value does not fit the object's slot size
    * - 5
      - UNSUPPORTED
-     - Unknown opcode, or a PUT that the build or table does not allow
+     - Unknown opcode, or a PUT or DELETE that the build or table does not
+       allow
    * - 6
      - BAD_TABLE
      - The table is absent or disabled
+   * - 7
+     - VERSION_MISMATCH
+     - A conditional request found the key at another even version, or its
+       expected version is odd
 
 Host table layout
 -----------------
@@ -454,7 +476,8 @@ with one read request.
      - 1 to 32
    * - 5
      - flags
-     - Bit 0 is the live bit
+     - Bit 0 is the live bit. Bit 1 is the deleted bit, which the engine
+       sets when a DELETE unlinks the object
    * - 6
      - value length
      - 16-bit, 0 to 472
@@ -498,11 +521,17 @@ The engine returns correct values only if host software keeps these rules.
    largest backoff, R the retry budget and E the error budget, a request that
    never waits for credits or behind a conflict owner ends within
    LEASE + 2T + (R + E)(4T + B) cycles, so ``LIFETIME`` should not be set
-   below that sum.
+   below that sum. An object that a DELETE unlinked has its deleted bit set,
+   and you may reclaim it under this rule, counting from the release of the
+   DELETE.
 6. When an object is replaced or moved to another address, its lock is held
    from before its value is copied until it has been unlinked and marked not
    live. Without this rule a PUT that takes the old object's lock between the
    copy and the unlink is lost.
+7. The slot that links an object is changed only while the object's lock is
+   held, except that an empty slot may be filled at any time. No object is
+   linked by two slots. A DELETE relies on this rule to find the slot to
+   clear.
 
 The platform must also keep these assumptions: every aligned 64-byte line of a
 read is sampled atomically, the lines of one read request are sampled in
@@ -533,7 +562,9 @@ GET
    When the first version was odd and no read-only lock record excuses it,
    the attempt has already failed, so no re-read is sent.
 5. The GET is answered OK when both versions are equal and even, the header is
-   sane and the key matches. The value returned is the one read in step 2.
+   sane and the key matches. The value returned is the one read in step 2,
+   and the version reported is the first version, except as said below for
+   an attempt that a lock record excused.
 6. Any other outcome is a failed attempt. The request waits for a backoff and
    starts again at step 1. After ``RETRY_BUDGET`` failed attempts it takes the
    locked path.
@@ -552,6 +583,13 @@ cannot pass as unchanged. A record is dropped between 2\ :sup:`30` and
 2\ :sup:`31` cycles after its release, and an attempt still in flight by then
 fails safe and retries.
 
+A GET attempt that a record excused in this way answers OK with version v+2,
+whichever of v, v+1 and v+2 it sampled. The locked GET itself also answers
+with v+2, the version of its release. A read-only lock changes no data and
+always ends in the release of v+2, so you can use that version as the
+expected version of a conditional request. This changes the version field of
+release 1.0, which reported v.
+
 Locked path
 ~~~~~~~~~~~
 
@@ -562,21 +600,25 @@ The locked path works on the candidate whose key matched.
    odd. A failed CAS returns the current value r.
    An even r is retried at once with v = r, and an odd r is retried after a
    backoff with v = r + 1. The backoff after the k-th odd result since
-   the first CAS on the candidate is that of failed attempt n = k. A locked
-   GET woken from a conflict chain by the final release of its owner on the
-   same object sends its first CAS with the version that release wrote (v+2
-   of the owner), because the object holds it unless a host writer took the
-   lock in between.
+   the first CAS on the candidate is that of failed attempt n = k. A
+   conditional request keeps its compare value fixed instead (see
+   `Conditional requests`_). A locked GET woken from a conflict chain by the
+   final release of its owner, other than a DELETE, on the same object sends
+   its first CAS with the version that release wrote (v+2 of the owner),
+   because the object holds it unless a host writer took the lock in
+   between.
 2. The lease (``LEASE`` cycles) starts with the first CAS. When it expires, no
    further CAS is sent. A CAS still in flight is waited for. If it took the
    lock, the release is written and the request answers BUSY, otherwise it
    answers BUSY at once.
 3. Once the lock is held, the engine reads the object (the whole object for a
    GET, the first line for a PUT) and checks the key and the live bit, and for
-   a GET also that the header is sane. A failed check releases the lock and restarts at the bucket read, still on the
-   locked path and within the lease.
+   a GET also that the header is sane. A DELETE reads the bucket instead, as
+   `DELETE`_ says. A failed check releases the lock and restarts at the
+   bucket read, still on the locked path and within the lease.
 4. A GET answers OK with the value read under the lock. A PUT writes its new
-   image and answers OK.
+   image and answers OK. A DELETE clears the slot, marks the object deleted
+   and answers OK.
 5. The release is a posted 4-byte write of v+2 with RO clear, sent only after
    every completion and write of the locked phase.
 
@@ -592,8 +634,8 @@ version the CAS tried to set, so that host software can repair the object.
 PUT
 ~~~
 
-A PUT updates an existing key in place. Inserts and deletes are host
-operations.
+A PUT updates an existing key in place. Inserts are host operations, and
+a key is removed by host software or by a DELETE.
 
 1. The engine reads the bucket and the first line of each candidate in turn
    until the key matches. No match answers NOT_FOUND, which linearizes at that
@@ -613,6 +655,80 @@ operations.
    never land before its data. The response is sent after the release has
    entered the engine's transmit queue.
 
+DELETE
+~~~~~~
+
+A DELETE removes a key. Under the object's lock, it clears the slot that links
+the object and marks the object not live and deleted.
+
+1. Before the lock, a DELETE runs as step 1 of a PUT, with its NOT_FOUND,
+   failed attempts and BUSY. It is never answered TOO_LARGE.
+2. The engine takes the lock as on the locked path.
+3. Under the lock, the engine reads the request's bucket again and looks for
+   the slot whose line address (bits 63:20) equals the line address of the
+   locked object, as the lock took it at its CAS. The line address alone
+   decides, without the signature or the size, and the lowest matching slot
+   is taken. The object's first line is not read again, because under host
+   rules 4 and 7 an object that is still linked while its lock is held is
+   live and keeps its key.
+4. When no slot matches, the object has been unlinked. This is a failed check
+   under the lock, so the engine releases the lock and restarts at the bucket
+   read on the locked path. After such a restart a DELETE answers NOT_FOUND
+   when the key is gone.
+5. With the slot found, the engine clears it with one 8-byte write of zero,
+   then writes the object's flags byte with the live bit clear and the
+   deleted bit set (0x02), and then releases with a 4-byte write of v+2. The
+   first two writes have RO set and the release has RO clear, so the release
+   never lands before them. `Requests sent by the engine`_ gives their
+   fields.
+6. The response, OK with version v+2, is sent after the release has entered
+   the engine's transmit queue.
+
+After a DELETE answered OK, the slot that linked the object is zero, the
+object's version is v+2 and its flags byte is 0x02, and nothing else of the
+object or the bucket has changed. A DELETE answered OK linearizes at its lock,
+and one answered NOT_FOUND at the bucket read that found no linked live
+object with the key. A failed bucket read under the lock is recovered as a
+read under the held lock, and a CAS that fails with an error answers ERROR
+without a release, as on the locked path.
+
+Conditional requests
+~~~~~~~~~~~~~~~~~~~~
+
+A conditional PUT or DELETE applies only if the object's version equals the
+expected version e when the engine takes its lock, and it never applies on
+another version. In every other respect it runs as its unconditional kind.
+
+1. Before the lock, the request runs step 1 of a PUT, and a PUT also its size
+   check (step 2). The matching live object's first line gives a version s.
+   When s is even and equal to e, the CAS is sent with compare value e. When
+   s is even and differs from e, the request answers VERSION_MISMATCH with
+   version s and takes no lock. When s is odd, a host writer holds the lock,
+   and the CAS is sent with compare value e. The comparison is plain
+   equality, and no lock record takes part in it.
+2. Every CAS of the request compares with e. A CAS that fails with an odd
+   value is retried with e after the backoff of the locked path. A CAS that
+   fails with an even value gives no answer, because the object may have
+   been deleted or moved in the meantime. It is counted in ``CAS_FAILED``
+   and ``ATTEMPT_FAIL`` as failed attempt n, one more than the failed
+   attempts before that CAS. At n = ``RETRY_BUDGET`` the request answers
+   BUSY. Otherwise it waits for the backoff of failed attempt n and starts
+   again at the bucket read with e, so that the next first-line sample
+   decides, and further failed attempts count on from n.
+3. The lease runs from the first CAS through such restarts, and its expiry
+   answers BUSY as on the locked path. A CAS that fails with an error
+   answers ERROR without a release.
+4. Once the lock is held, the request answers as its unconditional kind, OK
+   with the release version e+2. A failed check under the lock means that
+   the object has been unlinked. The request then releases and restarts at
+   the bucket read on the locked path, still conditional on e.
+
+A VERSION_MISMATCH linearizes at the first-line sample that found s, so s is
+a version that the live key held within the request's lifetime. A CAS result
+never gives VERSION_MISMATCH. Because the engine's own requests on one key are
+serialized by the conflict entries, a conditional request reads the object
+only after any engine lock on it has been released.
+
 Completion-error recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -631,7 +747,7 @@ restart. ``ERROR_BUDGET`` sets the error restarts of one request
 
    * - Failed read
      - Next step
-   * - Bucket read
+   * - Bucket read, other than a DELETE's under the lock
      - After the backoff, the attempt starts again at the bucket read
    * - Object read (either request of a two-request object) or version
        re-read of a GET, or first-line read on the locked path before the
@@ -639,13 +755,13 @@ restart. ``ERROR_BUDGET`` sets the error restarts of one request
      - After the backoff, the attempt starts again at the object read (the
        first-line read on the locked path) of the same candidate, so that
        both versions are sampled again. One chunk is never read again alone
-   * - First-line read of a PUT before the lock
-     - After the backoff, the PUT starts again at the bucket read, because
-       the object may have been moved in the meantime
+   * - First-line read of a PUT or DELETE before the lock
+     - After the backoff, the request starts again at the bucket read,
+       because the object may have been moved in the meantime
    * - Read under the held lock
-     - The whole locked read (the object for a GET, the first line for a PUT)
-       is sent again under the lock, without a backoff, when the lease has not
-       expired at the time it would be sent. When it has, the lock is
+     - The whole locked read (the object for a GET, the first line for a PUT,
+       the bucket for a DELETE) is sent again under the lock, without a
+       backoff, when the lease has not expired at the time it would be sent. When it has, the lock is
        released and the request answers ERROR
    * - CAS
      - No recovery: the request answers ERROR without a release, as on the
@@ -667,10 +783,11 @@ completions.
 Request lifetime
 ~~~~~~~~~~~~~~~~
 
-A request may start a step that can write host memory, a CAS or the image
-writes of a PUT, only within ``LIFETIME`` cycles of its admission. Past that
-limit it answers ERROR instead of taking its next step, so that no CAS or
-image write of it reaches memory that host software may have reused under
+A request may start a step that can write host memory, a CAS, the image
+writes of a PUT or the slot clear and flags write of a DELETE, only within
+``LIFETIME`` cycles of its admission. Past that limit it answers ERROR
+instead of taking its next step, so that no CAS or image write of it reaches
+memory that host software may have reused under
 host rule 5. The limit applies at these points:
 
 * A CAS is not handed to the transmit queue past the limit. A CAS that waits
@@ -681,12 +798,15 @@ host rule 5. The limit applies at these points:
   lock at that point releases it with the plain write of v+2 and writes no
   image. Image writes that have started are all sent and followed by the
   release, because the held lock keeps host software from unlinking the
-  object.
+  object. The slot clear and flags write of a DELETE are treated as the
+  image of a PUT, so past the limit only the release is sent and the DELETE
+  answers ERROR.
 * At every other step (a verdict, a lock event, the end of a backoff, a
   wake-up in a conflict chain) a request past its limit answers ERROR, after
   releasing the lock when it holds one. The one exception is the end of a
   final release that was requested before the limit. The request then
-  answers the result it had reached (OK for a PUT whose image was written),
+  answers the result it had reached (OK for a PUT whose image was written or
+  a DELETE whose slot clear and flags write were sent),
   because its writes are already in the transmit queue.
 
 Reads already sent are waited for, because every tag returns exactly once,
@@ -699,16 +819,22 @@ Requests on one key
 ~~~~~~~~~~~~~~~~~~~
 
 The engine keeps 256 conflict entries indexed by hash bits 7:0. An operation
-that holds or is taking a lock (a PUT or a locked GET) owns its entry. A PUT
-owns it from its admission and a GET from the end of its retry budget, or
-from the time the chain serves it when the entry was owned then. A later
-GET with the same full hash, and any later PUT or locked GET that indexes an
-owned entry, waits in arrival order. Ownership ends when the owner leaves the
+that holds or is taking a lock (a PUT, a DELETE or a locked GET) owns its
+entry. A PUT or DELETE, conditional or not, owns it from its admission, and a
+GET from the end of its retry budget, or from the time the chain serves it
+when the entry was owned then. A later GET with the same full hash, and any
+later PUT, DELETE or locked GET that indexes an owned entry, waits in arrival
+order. Ownership ends when the owner leaves the
 locked path for good, either when its final release enters the transmit queue
 or when it answers without holding a lock. A release followed by a restart
 does not end it. The waiters are then served in arrival order. The GETs
 queued ahead of the next writer start, and that writer becomes the owner. The engine
 therefore never contends with itself for a lock.
+
+The waiters that a DELETE's final release wakes start at the bucket read, a
+locked GET among them on the locked path, and find the key gone unless host
+software has linked it again. No waiter sends a CAS to the deleted object
+unless a new bucket read finds it linked again.
 
 PCIe transaction layer
 ----------------------
@@ -760,6 +886,16 @@ Requests sent by the engine
    * - PUT image write
      - MWr
      - Up to 64 DW, never crossing 256 bytes
+     - RO set, requester ID of the table
+   * - DELETE slot clear
+     - MWr
+     - 2 DW of zero at the bucket address plus 8 times the slot index,
+       ``first_be`` 0xF, ``last_be`` 0xF
+     - RO set, requester ID of the table
+   * - DELETE flags write
+     - MWr
+     - 1 DW at object offset 4, ``first_be`` 0x2, ``last_be`` 0, byte 5 is
+       0x02
      - RO set, requester ID of the table
    * - Release
      - MWr
@@ -933,9 +1069,9 @@ after every earlier write.
    * - 0x000
      - ID
      - RO
-     - 0x554B0100
+     - 0x554B0101
      - Engine identifier. Bits 31:16 hold the magic 0x554B, bits 15:8 the
-       major and bits 7:0 the minor release number (1 and 0 for release 1.0)
+       major and bits 7:0 the minor release number (1 and 1 for release 1.1)
    * - 0x004
      - CTRL
      - RW
@@ -945,7 +1081,8 @@ after every earlier write.
      - BUILD
      - RO
      - build
-     - Bit 0 PUT built, bit 1 IDO built, bits 7:4 number of tables
+     - Bit 0 PUT path built (PUT, DELETE and conditional requests), bit 1
+       IDO built, bits 7:4 number of tables
    * - 0x010
      - MAC_LO
      - RW
@@ -1100,8 +1237,9 @@ writes.
      - TBL_CTRL
      - RW
      - 0
-     - Bit 0 ENABLE, bit 1 PUT enable, bit 2 IDO enable. Bit 1 reads as
-       zero in builds without the PUT path and bit 2 in builds without IDO
+     - Bit 0 ENABLE, bit 1 PUT enable, bit 2 IDO enable, bit 3 DELETE
+       enable. Bits 1 and 3 read as zero in builds without the PUT path and
+       bit 2 in builds without IDO
    * - +0x14
      - INFLIGHT
      - RO
@@ -1143,7 +1281,8 @@ the counter increments. Counters wrap and are cleared only by reset.
        UNSUPPORTED, BAD_TABLE)
    * - 24
      - ATTEMPT_FAIL
-     - Failed optimistic attempts
+     - Failed attempts, also those of a conditional CAS that found another
+       even version
    * - 25
      - KEY_MISMATCH
      - Candidates whose key did not match, before any lock is taken
@@ -1193,6 +1332,13 @@ the counter increments. Counters wrap and are cleared only by reset.
      - READ_REFUSED
      - Reads refused because their table's quarantined slots were at
        ``QUARANTINE_MAX``
+   * - 41
+     - DELETE_REQUESTS
+     - DELETE requests that passed the frame checks, also those answered at
+       once
+   * - 42
+     - RESP_MISMATCH
+     - VERSION_MISMATCH responses
 
 Error log
 ~~~~~~~~~
@@ -1253,7 +1399,8 @@ Errors
    * - Malformed, truncated or errored frame, wrong address or port, bad
        checksum
      - Dropped and counted by reason, no response
-   * - Request for a disabled or absent table, or an opcode not built
+   * - Request for a disabled or absent table, an opcode not built, or a PUT
+       or DELETE that its table does not enable
      - Error response with its status
    * - Read completion with an error status, malformed read completion, or
        read completion timeout
@@ -1261,12 +1408,13 @@ Errors
        completion-error recovery section says. With no error restart left it
        answers ERROR (after releasing the lock when it holds one)
    * - CAS completion with an error status, malformed CAS completion, or CAS
-       timeout
+       timeout, for any request kind
      - The request answers ERROR without a release. The error log records the
        object for host repair
    * - Request past its lifetime limit
-     - ERROR, after releasing a held lock, as the request lifetime section
-       says. The error log records it
+     - ERROR, after releasing a held lock without the image of a PUT or the
+       slot clear and flags write of a DELETE, as the request lifetime
+       section says. The error log records it
    * - Read of a table at its quarantine bound
      - Refused and counted, and the request recovers as after a failed read
    * - Stale completion
@@ -1296,8 +1444,16 @@ Where requests meet
        PUT (same full hash) and the GET then returns the PUT's value when the
        PUT answered OK, otherwise the value it finds. A GET
        admitted before the PUT may return the old or the new value
-   * - Two PUTs on one key
-     - Applied in arrival order. The second sees the first's value
+   * - GET and DELETE on one key, engine requests
+     - Ordered by arrival at the conflict entry when the GET waits behind the
+       DELETE. The GET then answers NOT_FOUND when the DELETE answered OK,
+       unless host software linked the key again. A GET admitted before the
+       DELETE may return the value or NOT_FOUND
+   * - Two writers (PUT or DELETE) on one key, engine requests
+     - Applied in arrival order. The second sees the first's result. After a
+       DELETE answered OK, a later PUT or DELETE answers NOT_FOUND unless host
+       software linked the key again, and a conditional request after a PUT
+       compares with the version that the PUT's release wrote
    * - Engine and host writer on one object
      - Serialized by the object's lock. A GET returns a value the object held
        at one instant within the request's lifetime, never a mix
@@ -1305,10 +1461,27 @@ Where requests meet
      - The PUT writes the object it finds live under the lock, or answers
        BUSY after ``RETRY_BUDGET`` failed attempts. It answers NOT_FOUND only
        when a bucket read has no candidate whose key matches
+   * - Conditional request and host writer on one object
+     - Serialized by the object's lock. The request applies only if the
+       version is e when its CAS takes the lock. VERSION_MISMATCH reports an
+       even version that the live key held at the request's first-line
+       sample
+   * - Host delete or move during a conditional CAS
+     - The CAS fails. The request never answers from the value the CAS
+       returned. It retries after an odd value, and after an even one starts
+       again at the bucket read with e, so that it answers NOT_FOUND when the
+       key is gone, or decides on the object that now holds the key
+   * - Host delete or move during a DELETE
+     - The DELETE clears only the slot that links the object whose lock it
+       holds, found by line address in a bucket read under that lock. When
+       no slot links it, the DELETE releases and starts again at the bucket
+       read, and answers NOT_FOUND when the key is gone or deletes the object
+       that now holds the key. It never clears a slot that links another
+       object
    * - Request that waits for transmit credits or behind a conflict owner
        past its lifetime limit
-     - ERROR. No CAS and no image write of it is sent after the limit, and
-       its waiters are served
+     - ERROR. No CAS, image write, slot clear or flags write of it is sent
+       after the limit, and its waiters are served
    * - MMIO write to a table's descriptor while its requests are in flight
      - Requests admitted before the write may use either the old or the new
        value of each field. Software must disable the table and wait for
@@ -1359,9 +1532,13 @@ transmit frame in progress, and the MAC drops a frame that ends without
 to deliver, so that both streams restart at a frame boundary. The engine takes
 the first receive beat after reset as the start of a frame.
 
-A reset while the engine holds a lock leaves that object's version odd.
-Host software finds such an object by its odd version and a lock that no host
-thread holds, and repairs it by writing the next even version.
+A PUT or DELETE answered before a reset whose writes had not left the engine
+is lost. A reset while the engine holds a lock leaves that object's version
+odd. You find such an object by its odd version and a lock that no host
+thread holds. When it is unlinked or has its deleted bit set, a DELETE was
+cut short. You then clear its slot if it is still linked, and write its flags
+byte with the live bit clear and the deleted bit set. In every case you
+repair the object by writing the next even version.
 
 Build options
 -------------
@@ -1375,7 +1552,8 @@ Build options
      - When changed
    * - ``PUT_EN``
      - 1
-     - 0: PUT requests answer UNSUPPORTED. Release and MSI writes remain
+     - 0: PUT and DELETE requests answer UNSUPPORTED, a conditional PUT as
+       any PUT. Release and MSI writes remain
    * - ``IDO_EN``
      - 1
      - 0: IDO is never set and the ordering table ignores ordering IDs
@@ -1383,4 +1561,5 @@ Build options
      - 8
      - 1: tables 1 to 7 are absent and their requests answer BAD_TABLE
 
-The default build has every feature.
+The default build has every feature. The builds with one table or without
+IDO keep DELETE and conditional requests.
