@@ -164,8 +164,10 @@ the old text stands at the recorded line, replaces exactly that line with the
 new text and runs the row's test in the copy with pytest. If the old text has
 moved, it is used where it now stands, provided it occurs exactly once in the
 file, and the report says so. Before any mutant, every test named by the rows
-to be run is run once without a fault in one copy, ``build/mutants/base/``,
-where the tests that share a simulator model wait for its one build. A row
+to be run is run once without a fault, each in a copy of its own under
+``build/mutants/base/``, because two runs in one copy share its build
+folders, where one run deletes the results file that the other is about to
+read. ``--baselines-only`` runs and reports these baselines alone. A row
 whose test fails without the fault is not run and counts as a failure.
 
 Rows run ``MUTANT_JOBS`` at a time, and the C++ compile jobs of their builds

@@ -426,10 +426,15 @@ def cores():
     return len(os.sched_getaffinity(0))
 
 
+def run_name(test):
+    """File name of a test's copy and log, with a hash because the readable part alone can collide."""
+    readable = re.sub(r"[^\w.-]", "_", test)
+    return f"{readable}-{hashlib.sha256(test.encode()).hexdigest()[:8]}"
+
+
 def run_test(tree, test, log, timeout, build_jobs):
     """Run one pytest node in a tree; return (outcome, seconds)."""
-    name = re.sub(r"[^\w.-]", "_", test)
-    marker = tree / f"build-failed-{name}"
+    marker = tree / f"build-failed-{run_name(test)}"
     marker.unlink(missing_ok=True)
     env = dict(os.environ)
     env["PYTHONPATH"] = os.pathsep.join([str(tree / "dv"), str(tree)])
@@ -619,20 +624,38 @@ def run(args):
     build_jobs = max(1, 2 * cores() // args.jobs)
     print(f"mutants: {len(to_run)} rows, {args.jobs} at a time, {build_jobs} C++ jobs per build", flush=True)
 
-    # Run the baselines in one copy, where the tests of a model wait for its one build
-    base_tree = BUILD / "base"
+    # Run each baseline in a copy of its own
+    #
+    # Two runs in one copy share its build folders, where the unit runners delete and read their
+    # results files by test case, so a whole test file and one of its tests in parallel lose each
+    # other's results.
     if tests:
-        print(f"mutants: baselines of {len(tests)} tests in {base_tree.relative_to(ROOT)}", flush=True)
-        copy_tree(base_tree)
+        print(f"mutants: baselines of {len(tests)} tests, each in its own copy under "
+              f"{(BUILD / 'base').relative_to(ROOT)}", flush=True)
+        shutil.rmtree(BUILD / "base", ignore_errors=True)
 
     def base(test):
-        name = re.sub(r"[^\w.-]", "_", test)
-        outcome, seconds = run_test(base_tree, test, BUILD / "logs" / f"base-{name}.log", args.timeout, build_jobs)
+        name = run_name(test)
+        tree = BUILD / "base" / name
+        copy_tree(tree)
+        print(f"mutants: baseline {test} running in {tree.relative_to(ROOT)}", flush=True)
+        outcome, seconds = run_test(tree, test, BUILD / "logs" / f"base-{name}.log", args.timeout, build_jobs)
+        if outcome == "passed" and not args.keep:
+            shutil.rmtree(tree, ignore_errors=True)
         print(f"mutants: baseline {test}: {outcome} in {seconds:.0f} s", flush=True)
         return test, outcome
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baseline = dict(pool.map(base, tests))
+
+    # Report the baselines alone when asked, failing on any that did not pass
+    if args.baselines_only:
+        failed = sorted(test for test, outcome in baseline.items() if outcome != "passed")
+        print(f"mutants: {len(baseline) - len(failed)} of {len(baseline)} baselines passed", flush=True)
+        for test in failed:
+            print(f"mutants: baseline {test} {baseline[test]}, see "
+                  f"{(BUILD / 'logs' / ('base-' + run_name(test) + '.log')).relative_to(ROOT)}", flush=True)
+        return 1 if failed or not baseline else 0
 
     def one(row):
         tree = BUILD / row["id"]
@@ -726,7 +749,10 @@ def main():
     run_parser.add_argument("--only", default="", help="row ids to run, separated by spaces or commas")
     run_parser.add_argument("--jobs", type=int, default=cores(), help="rows run at the same time")
     run_parser.add_argument("--timeout", type=int, default=1200)
-    run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed and survived rows")
+    run_parser.add_argument("--keep", action="store_true",
+                            help="keep the copies of killed and survived rows and of passed baselines")
+    run_parser.add_argument("--baselines-only", action="store_true",
+                            help="run only the tests of the selected rows without a mutant, and report them")
     run_parser.add_argument("--table", default=str(TABLE), help="mutant table to run")
     commands.add_parser("check", help="confirm each row's old text is still in place")
     pytest_parser = commands.add_parser("pytest", help="run one test inside a copy (used by run)")
