@@ -705,7 +705,8 @@ another version. In every other respect it runs as its unconditional kind.
    s is even and differs from e, the request answers VERSION_MISMATCH with
    version s and takes no lock. When s is odd, a host writer holds the lock,
    and the CAS is sent with compare value e. The comparison is plain
-   equality, and no lock record takes part in it.
+   equality, and no lock record takes part in it. A PUT whose value does not
+   fit answers TOO_LARGE before s is compared.
 2. Every CAS of the request compares with e. A CAS that fails with an odd
    value is retried with e after the backoff of the locked path. A CAS that
    fails with an even value gives no answer, because the object may have
@@ -715,9 +716,11 @@ another version. In every other respect it runs as its unconditional kind.
    BUSY. Otherwise it waits for the backoff of failed attempt n and starts
    again at the bucket read with e, so that the next first-line sample
    decides, and further failed attempts count on from n.
-3. The lease runs from the first CAS through such restarts, and its expiry
-   answers BUSY as on the locked path. A CAS that fails with an error
-   answers ERROR without a release.
+3. The lease runs from the first CAS through such restarts. A restart that
+   reaches its CAS after the lease has expired answers BUSY there, as on the
+   locked path, while one whose first-line sample answers NOT_FOUND or
+   VERSION_MISMATCH keeps that answer. A CAS that fails with an error answers
+   ERROR without a release.
 4. Once the lock is held, the request answers as its unconditional kind, OK
    with the release version e+2. A failed check under the lock means that
    the object has been unlinked. The request then releases and restarts at
@@ -832,9 +835,9 @@ queued ahead of the next writer start, and that writer becomes the owner. The en
 therefore never contends with itself for a lock.
 
 The waiters that a DELETE's final release wakes start at the bucket read, a
-locked GET among them on the locked path, and find the key gone unless host
-software has linked it again. No waiter sends a CAS to the deleted object
-unless a new bucket read finds it linked again.
+locked GET among them on the locked path. After a DELETE answered OK they find
+the key gone unless host software has linked it again. No waiter sends a CAS
+to the deleted object unless a new bucket read finds it linked again.
 
 PCIe transaction layer
 ----------------------
@@ -1562,4 +1565,6 @@ Build options
      - 1: tables 1 to 7 are absent and their requests answer BAD_TABLE
 
 The default build has every feature. The builds with one table or without
-IDO keep DELETE and conditional requests.
+IDO keep DELETE and conditional requests. A GET reports its version as `GET`_
+says in every build, so after the engine's own read-only lock on v it reports
+v+2 in the build without the PUT path as well.
