@@ -255,7 +255,7 @@ class ErrorModel:
         for index, group in enumerate(groups):
             if index >= budget:
                 return "error"
-            if any(f.kind == "locked" for f in group):
+            if any(self.under_lock(record, f) for f in group):
                 expired = self._lease_expired(record, group)
                 if expired is None:
                     return None
@@ -335,11 +335,29 @@ class ErrorModel:
         own, _ = self.failures_of(record, record.answered)
         lease = self.regs.at(self.k.REG_LEASE, record.accepted)
         for failure in own:
-            if failure.kind in ("cas", "locked"):
+            if failure.kind == "cas" or self.under_lock(record, failure):
                 continue
             start = self._lease_start(record, failure)
             if start is not None and record.answered >= start + lease - LEASE_GUARD:
                 return True
+        return False
+
+    def under_lock(self, record, failure):
+        """Whether a failed read was sent under the request's own lock: an object read of kind locked, or a
+        DELETE's bucket read while the engine held the lock on an object of its key."""
+        if failure.kind == "locked":
+            return True
+        if failure.kind != "bucket" or record.frame[44:45] != bytes([OP_DELETE]):
+            return False
+        locks = getattr(self.tb.model, "locks", None)
+        if locks is None:
+            return False
+
+        # Requests on one key are serialized, so an engine lock on the key's object is the DELETE's own
+        for each in self._objects(record):
+            for lock in locks.locks.get(each.addr, []):
+                if lock.granted <= failure.sent and (lock.release_sent is None or failure.sent < lock.release_sent):
+                    return True
         return False
 
     def _lease_start(self, record, failure):

@@ -677,6 +677,34 @@ class KvsModel:
                 f"{taken} to {released} with flags 0x02, unlinked, under a lock taken in "
                 f"[{record.accepted}, {record.answered}]; versions {released} seen at {seen}")
 
+    def lose_unreleased(self):
+        """Drop the deferred checks of PUTs and DELETEs answered OK whose writes a reset cut off.
+
+        Such a request's release never left the engine, so its object still holds the odd version of its lock,
+        one below the version answered. Returns the records whose writes are lost.
+        """
+        def cut_off(record, entries):
+            locked = (record.response.version - 1) & MASK
+            return any(self.mem.load32(entry.addr) == locked for entry in entries)
+
+        lost = []
+        kept = []
+        for record, entry in self.deferred:
+            entries = self.objects_of(record.request.table, record.request.key) or ([entry] if entry else [])
+            if cut_off(record, entries):
+                lost.append(record)
+            else:
+                kept.append((record, entry))
+        self.deferred = kept
+        deletes = []
+        for record in self.deferred_deletes:
+            if cut_off(record, self.objects_of(record.request.table, record.request.key)):
+                lost.append(record)
+            else:
+                deletes.append(record)
+        self.deferred_deletes = deletes
+        return lost
+
     def final_checks(self, now):
         """Deferred PUT, DELETE and GET checks and one response for every request."""
         problems = []

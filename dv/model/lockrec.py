@@ -19,7 +19,8 @@ class RecordValidator:
 
     A locked GET whose CAS took version v of an object leaves a record of the
     object and v. An attempt on that object whose line 0 arrived before the
-    record's release was sent takes versions v, v+1 and v+2 as unchanged.
+    record's release was sent takes versions v, v+1 and v+2 as unchanged and
+    reports v+2.
     Versions are ``bits`` wide and wrap through zero.
     """
 
@@ -61,9 +62,10 @@ class RecordValidator:
 
     def decide(self, addr, first, second, line0):
         """(hit, version answered) of an attempt whose re-read returned second."""
+        record = self.excuse(addr, first, second, line0)
+        if record is not None:
+            # The read-only lock ends in the release of v + 2, which is what the attempt reports
+            return True, (record.version + 2) & self.mask
         if first == second and first % 2 == 0:
             return True, first
-        if self.excuse(addr, first, second, line0) is not None:
-            # Under the engine's own read-only lock the answer carries the version before it
-            return True, first & ~1 & self.mask
         return False, None

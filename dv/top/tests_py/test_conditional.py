@@ -332,6 +332,31 @@ def test_get_of_v_plus_2_after_a_put_lock_fails():
     assert model.problems and "never held" in model.problems[-1]
 
 
+# writes answered before a reset
+def test_reset_loses_answered_writes_whose_release_never_left():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    kept = image.insert(b"alpha", b"one", version=10)
+    cut = image.insert(b"beta", b"two", version=20)
+    put_cut = image.insert(b"gamma", b"three", version=30)
+    done = submit(model, OP_DELETE, b"alpha", at=0)
+    engine_delete(mem, image, kept, clock, model)
+    respond(model, done, clock, k.ST_OK, version=12, at=clock.now + 5)
+
+    # The reset falls after the slot clear of a DELETE and before the release of a PUT
+    deleted = submit(model, OP_DELETE, b"beta", at=clock.now)
+    mem.cas32(cut.addr, 20, 21, source="engine-cas")
+    mem.store(cut.bucket_addr + 8 * image.slot_of(cut), bytes(8), source="pcie")
+    respond(model, deleted, clock, k.ST_OK, version=22, at=clock.now + 5)
+    written = submit(model, OP_PUT, b"gamma", b"new", at=clock.now)
+    mem.cas32(put_cut.addr, 30, 31, source="engine-cas")
+    respond(model, written, clock, k.ST_OK, version=32, at=clock.now + 5)
+    assert model.problems == []
+    assert model.lose_unreleased() == [written, deleted]
+    assert model.deferred == [] and model.deferred_deletes == [done]
+    assert model.final_checks(clock.now + 10) == []
+
+
 # stream checker of the DELETE writes
 def delete_tlps(entry, version, slot):
     cas = StreamTlp(CAS, addr=entry.addr, len_dw=2, tag=0x312, req_id=0x200,

@@ -356,6 +356,34 @@ def test_locked_read_failing_after_the_lease_answers_error():
     assert errors.verdict(record, 4000) is None
 
 
+def test_delete_bucket_read_under_its_lock_follows_the_lease():
+    from types import SimpleNamespace
+    from dv.common.frames import OP_DELETE
+    k = pkg.load()
+    tb, image, errors, clock = _error_tb()
+    tb.model.cfg.tables[0].delete = True
+    tb.fabric.cfg = SimpleNamespace(read_latency=400, read_jitter=40, line_gap=(1, 6))
+    entry = image.insert(b"alpha", b"one", version=4)
+    errors.register_written(0, k.REG_LEASE, 3000)
+    record = _submit(tb.model, OP_DELETE, b"alpha", at=0)
+    _sent(tb, CAS, entry.addr, 2, 100)
+    tb.model.locks.grant(entry.addr, 4, 150)
+
+    # The bucket read that follows the grant is the locked read of the DELETE
+    tb.fabric.failures.append(_failure(k.ERR_CPL_STATUS, entry.bucket_addr, "bucket", 2900, 3200))
+    assert errors.under_lock(record, tb.fabric.failures[-1])
+    assert errors.verdict(record, 4000) == "error"
+    tb.fabric.failures[-1] = _failure(k.ERR_CPL_STATUS, entry.bucket_addr, "bucket", 500, 900)
+    assert errors.verdict(record, 4000) == "recover"
+
+    # Before the grant, or after the release, a bucket read is an ordinary one
+    tb.model.locks.released(entry.addr, 1000)
+    tb.fabric.failures[-1] = _failure(k.ERR_CPL_STATUS, entry.bucket_addr, "bucket", 2900, 3200)
+    assert not errors.under_lock(record, tb.fabric.failures[-1])
+    assert errors.verdict(record, 4000) == "recover"
+    assert not errors.under_lock(record, _failure(k.ERR_CPL_STATUS, entry.bucket_addr, "bucket", 120, 400))
+
+
 def test_cas_error_counts_in_neither_recovery_counter():
     from dv.common.fabric import FailedRead
     k = pkg.load()

@@ -81,7 +81,7 @@ class Replay:
                 obj.release()
                 self.validator.release(OBJECT_A, self.now)
                 self.step(f"release with {obj.version}")
-                return value, v
+                return value, obj.version
             found = obj.version
             self.step(f"CAS {v} fails on {found}")
             if found % 2:
@@ -152,7 +152,7 @@ def replay(case, validator_class, bits=None):
 
 def test_record_wrap_case(case):
     g1, g2 = replay(case, RecordValidator)
-    assert g1 == (("V1", "V1"), 2, 1), "g1 must fail once and answer V1 with the version before its lock"
+    assert g1 == (("V1", "V1"), 4, 1), "g1 must fail once and answer V1 with the version of its release"
     value, version, failed = g2
     assert value in (("V4", "V4"), ("V5", "V5")), f"g2 answers {value}, not V4 or V5 whole"
     assert failed == 1, "g2 must fail the attempt that sampled the torn lines"
@@ -167,3 +167,18 @@ def test_record_wrap_without_condition(case):
 def test_record_wrap_needs_the_wrap(case):
     _, g2 = replay(case, AnyAttempt, bits=32)
     assert g2[0] in (("V4", "V4"), ("V5", "V5")), "at 32-bit versions three writes cannot bring back the record"
+
+
+def test_excused_attempt_reports_the_release_version():
+    validator = RecordValidator(32)
+    validator.grant(OBJECT_A, 6, 10)
+    for first, second in ((6, 6), (6, 7), (7, 7), (7, 8), (6, 8)):
+        assert validator.decide(OBJECT_A, first, second, 12) == (True, 8), (first, second)
+    assert validator.decide(OBJECT_A, 7, 9, 12) == (False, None)
+
+    # Once line 0 arrives after the release, the record takes no part
+    validator.release(OBJECT_A, 20)
+    assert validator.decide(OBJECT_A, 8, 8, 25) == (True, 8)
+    assert validator.decide(OBJECT_A, 6, 6, 25) == (True, 6)
+    assert validator.decide(OBJECT_A, 7, 8, 25) == (False, None)
+    assert validator.decide(OBJECT_A, 0xFFFFFFFE, 0xFFFFFFFE, 25) == (True, 0xFFFFFFFE)
