@@ -223,7 +223,8 @@ class TransientErrorLocked(UkvBase):
         fault = tb.fabric.add_fault(ReadFault("locked", status=UR, where=object_range(entry)))
         held = hold_lock(tb, entry)
         current = expect_current(tb, entry.key)
-        record = get(tb, entry.key, expect=dict(current, version=(held + 2) & 0xFFFFFFFF))
+        # The CAS takes the host's release held + 2, and the locked GET answers with its own release
+        record = get(tb, entry.key, expect=dict(current, version=(held + 4) & 0xFFFFFFFF))
         await tb.wait_for(lambda: any(t.ttype == CAS and t.addr == entry.addr for t in tb.fabric.sent), 8000,
                           "CAS of the locked GET")
         await tb.cycles(300)

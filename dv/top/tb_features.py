@@ -830,7 +830,8 @@ class LockedRestartReadError(UkvBase):
         tb.fabric.add_read_hook(on_cas)
         tb.fabric.add_read_hook(fail_read)
         held = state["held"] = hold_lock(tb, entry)
-        record = get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": 0x200})
+        # The GET locks the moved object at 0x200 and answers with its release
+        record = get(tb, entry.key, expect={"status": k.ST_OK, "value": value, "version": 0x202})
         await tb.wait_for(lambda: record.response is not None, 30000, "answer to the GET")
         await tb.drain()
         report_model(tb)

@@ -312,7 +312,8 @@ class Dr2ExitsWithWaiters(UkvBase):
         entry = entries[0]
         old = expect_current(tb, entry.key)
         put(tb, entry.key, bytes(64 * entry.lines), expect={"status": k.ST_TOO_LARGE})
-        # This GET starts beside the PUT that follows it, so it may return the old value or the new one
+        # This GET starts beside the PUT that follows it, so it may return the old value or the new one. When
+        # the PUT's lock fails both its attempts, it locks the new value behind the PUT and answers old + 4.
         between = get(tb, entry.key)
         value = random_bytes(tb.rng, 30)
         put(tb, entry.key, value, expect={"status": k.ST_OK, "version": old["version"] + 2})
@@ -320,7 +321,8 @@ class Dr2ExitsWithWaiters(UkvBase):
             not_before=tb.now + 30)
         await tb.drain()
         answer = (between.response.status, between.response.version, between.response.value)
-        check(answer in {(k.ST_OK, old["version"], old["value"]), (k.ST_OK, old["version"] + 2, value)},
+        check(answer in {(k.ST_OK, old["version"], old["value"]), (k.ST_OK, old["version"] + 2, value),
+                         (k.ST_OK, old["version"] + 4, value)},
               f"GET behind the TOO_LARGE owner answered {answer[:2]}, expected the old or the new value")
         tlps = await check_chain("TOO_LARGE owner", 3)
         check_waiters_start("TOO_LARGE owner", tlps, entry.bucket_addr, entry.addr)

@@ -98,8 +98,8 @@ class CaseRecordWrap(UkvBase):
             return None
         tb.fabric.add_read_hook(on_read)
 
-        # First GET: fails once on the host lock, then locks A from 2
-        g1 = get(tb, key, expect={"status": k.ST_OK, "value": values["V1"], "version": 2})
+        # First GET: fails once on the host lock, then locks A from 2 and answers with its release of 4
+        g1 = get(tb, key, expect={"status": k.ST_OK, "value": values["V1"], "version": 4})
         await tb.wait_for(lambda: g1.response is not None, 30000, "answer of the first GET")
         await tb.wait_for(lambda: mem.load32(target.addr) == 4, 5000, "release of the first GET in memory")
         check([version for _, version in state["grants"]] == [2],

@@ -549,7 +549,7 @@ class MixedTraffic(UkvBase):
                                                                                           False):
                 continue
             failures = tb.errors.candidates(record)
-            check(len(failures) > budget or any(f.kind in ("locked", "cas") for f in failures),
+            check(len(failures) > budget or any(f.kind == "cas" or tb.errors.under_lock(record, f) for f in failures),
                   f"request {record.request.request_id} answered ERROR with {len(failures)} failed reads that could "
                   f"be its own ({[(f.kind, f.sent) for f in failures]}), error budget {budget}")
         by_status = Counter(r.response.status for r in records)

@@ -5,7 +5,7 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from dv.common.frames import OP_GET, build_frame
-from dv.common.hostmem import decode_object
+from dv.common.hostmem import FLAG_DELETED, LINE, decode_object
 from dv.common.tlp import CA, MRD, MWR
 from dv.common.writers import seqlock_writer
 from dv.top.env import HOST_BASE, TestbenchError
@@ -15,14 +15,23 @@ from dv.top.tb_base import (UkvBase, build_options, check, expect_current, get, 
 
 async def repair_odd_versions(tb):
     """Host repair after a reset: an object the engine left locked gets the next even version."""
+    mem = tb.host.mem
     held = set()
     for stats in tb.writer_stats:
         held |= stats.holding
     for image in tb.tables.values():
         for entry in image.entries.values():
-            version = tb.host.mem.load32(entry.addr)
-            if version % 2 and entry.addr not in held:
-                tb.host.mem.store32(entry.addr, version + 1, source="repair")
+            version = mem.load32(entry.addr)
+            if version % 2 == 0 or entry.addr in held:
+                continue
+
+            # Finish a DELETE that the reset cut short
+            slot = image.slot_of(entry)
+            if slot is None or decode_object(mem.load(entry.addr, LINE))["deleted"]:
+                if slot is not None:
+                    mem.store(entry.bucket_addr + 8 * slot, bytes(8), source="repair")
+                mem.store(entry.addr + 5, bytes([FLAG_DELETED]), source="repair")
+            mem.store32(entry.addr, version + 1, source="repair")
 
 
 @pyuvm.test()
@@ -189,13 +198,9 @@ class ResetFirstCycleBase(UkvBase):
 
         # A PUT is answered once its release is queued, so a reset can drop the writes of a PUT already
         # answered OK. Its object is then left odd for host repair and its image is not required.
-        odd = {entry.addr for image in tb.tables.values() for entry in image.entries.values()
-               if tb.host.mem.load32(entry.addr) % 2}
-        dropped = [(record, entry) for record, entry in tb.model.deferred if entry.addr in odd]
-        for item in dropped:
-            tb.model.deferred.remove(item)
-            self.logger.info("PUT request %d was answered OK before the reset, which dropped its writes; object "
-                             "%#x left odd", item[0].request.request_id, item[1].addr)
+        for record in tb.model.lose_unreleased():
+            self.logger.info("request %d was answered OK before the reset, which dropped its writes; its object "
+                             "is left at version %#x", record.request.request_id, record.response.version - 1)
         await repair_odd_versions(tb)
         for record, entry in records:
             if record.request.opcode == OP_GET:

@@ -350,7 +350,7 @@ class Dr6LockedMatchedKey(UkvBase):
         await tb.configure(**locked_config(tb, lease=12000, budget=budget))
 
         held = hold_lock(tb, entry_a)
-        record = get(tb, key_a, expect=dict(expect_current(tb, key_a), version=held + 2))
+        record = get(tb, key_a, expect=dict(expect_current(tb, key_a), version=held + 4))
         await tb.wait_for(lambda: len([t for t in tb.fabric.sent if t.ttype == CAS]) >= 2, 12000,
                           "two CAS while the host holds A")
         release_lock(tb, entry_a, held)
@@ -374,7 +374,7 @@ class Dr6LockedMatchedKey(UkvBase):
 class VersionWrapStraddle(UkvBase):
     """A GET reads version 0xFFFFFFFE, a PUT locks with CAS to 0xFFFFFFFF and releases 0 before the GET's
     re-read, so that attempt fails and the retry returns the PUT's value at version 0. Then a locked GET
-    behind a host lock at 0xFFFFFFFF compares 0 in every CAS and releases 2."""
+    behind a host lock at 0xFFFFFFFF compares 0 in every CAS, releases 2 and answers 2."""
 
     seed = 436
 
@@ -423,7 +423,7 @@ class VersionWrapStraddle(UkvBase):
         # Locked GET across the wrap
         held = hold_lock(tb, locked)
         start = tb.now
-        get(tb, second, expect=dict(expect_current(tb, second), version=0))
+        get(tb, second, expect=dict(expect_current(tb, second), version=2))
         await tb.wait_for(lambda: len(tlps_since(tb, start, (CAS,))) >= 2, 12000,
                           "two CAS while the host holds the lock")
         release_lock(tb, locked, held)
