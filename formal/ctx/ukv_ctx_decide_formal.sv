@@ -18,6 +18,7 @@ module ukv_ctx_decide_formal
     input logic      [SPAN_W-1:0] jitter_mask,
     input logic      [ERR_BUDGET_W-1:0] error_budget,
     input logic      [LFSR_W-1:0] lfsr,
+    input logic                   retry_spent,
     input logic                   past_deadline,
     input logic      [STAMP_W-1:0] deadline,
     input release_rec_t           release_rec,
@@ -43,6 +44,7 @@ module ukv_ctx_decide_formal
       .jitter_mask (jitter_mask),
       .error_budget (error_budget),
       .lfsr         (lfsr),
+      .retry_spent  (retry_spent),
       .past_deadline(past_deadline),
       .deadline     (deadline),
       .release_rec  (release_rec),
@@ -55,8 +57,9 @@ module ukv_ctx_decide_formal
 
   // Environment: the invariants that the context table keeps between events, checked there in
   // simulation. An owner is the recorded owner of its entry, owned and handoff exclude each
-  // other, and only the head of a chain on an unowned entry is woken. The decision treats an
-  // undefined source code as a wake-up, so the source is held to the defined codes.
+  // other, only the head of a chain on an unowned entry is woken, and a check verdict comes
+  // under a held lock. The decision treats an undefined source code as a wake-up, so the
+  // source is held to the defined codes.
   always_comb begin
     assume (source <= SRC_WAKE);
     if (ctrl.owner) begin
@@ -65,6 +68,9 @@ module ukv_ctx_decide_formal
     assume (!(entry.flags.owned && entry.flags.handoff));
     if (source == SRC_WAKE) begin
       assume (entry.flags.chain && !entry.flags.owned && entry.fields.head == ctx);
+    end
+    if (source == SRC_VERDICT && verdict.verdict inside {VD_CHECK_OK, VD_CHECK_FAIL}) begin
+      assume (ctrl.held);
     end
   end
 
@@ -89,6 +95,17 @@ module ukv_ctx_decide_formal
     if (update.lifetime && update.resp_valid && ctrl.owner) begin
       assert (!entry_after.flags.owned && update.wake == entry.flags.chain);
     end
+
+    // Only a DELETE that holds its lock and passed its check asks for the delete writes
+    if (update.lock_valid && update.lock.delete_writes) begin
+      assert (update.lock.op == LK_RELEASE && ctrl.held && info.is_delete &&
+              source == SRC_VERDICT && verdict.verdict == VD_CHECK_OK);
+    end
+
+    // A context woken by the release of a DELETE reads its bucket before any CAS
+    if (source == SRC_WAKE && release_rec.deleted) begin
+      assert (!(update.lock_valid && update.lock.op == LK_ACQUIRE));
+    end
   end
 
   // Reachability
@@ -96,6 +113,8 @@ module ukv_ctx_decide_formal
     cover (source == SRC_WAKE && update.ctrl.owner);
     cover (source == SRC_LOCK && ctrl.owner && !update.ctrl.owner && update.wake);
     cover (source == SRC_WAKE && update.lifetime && update.wake);
+    cover (update.lock_valid && update.lock.delete_writes);
+    cover (source == SRC_WAKE && release_rec.deleted && update.ctrl.owner && update.rd_valid);
   end
 
 endmodule

@@ -87,6 +87,8 @@ module ukv_ctx
   ctx_data_t                            s1_data;
   entry_t                               s1_entry_data;
   logic                                 s1_release_newer;
+  logic                                 s1_from_lock;
+  logic                                 s1_retry_spent;
 
   logic                                 s2_valid;
   logic         [            CTX_W-1:0] s2_ctx;
@@ -99,6 +101,7 @@ module ukv_ctx
   logic         [          STAMP_W-1:0] s2_deadline;
   logic                                 s2_past_deadline;
   logic                                 s2_release_newer;
+  logic                                 s2_retry_spent;
   logic         [            CTX_W-1:0] s2_next;
   entry_t                               s2_entry_data;
   verdict_t                             s2_verdict;
@@ -131,6 +134,7 @@ module ukv_ctx
   logic         [                 15:0] backoff_base_q;
   logic         [                  3:0] backoff_max_q;
   logic         [     ERR_BUDGET_W-1:0] error_budget_q;
+  logic         [        ATTEMPT_W-1:0] retry_last_q;
   logic         [          STAMP_W-1:0] stamp_q;
   logic         [          STAMP_W-1:0] lifetime_ahead_q;
   logic         [          STAMP_W-1:0] admit_deadline_q;
@@ -155,6 +159,12 @@ module ukv_ctx
     error_budget_q <= cfg.cfg.error_budget;
   end
 
+  // Keep the last attempt below RETRY_BUDGET, taking a budget of zero as one as
+  // the validator does
+  always_ff @(posedge clk) begin
+    retry_last_q <= (cfg.cfg.retry_budget == '0) ? '0 : cfg.cfg.retry_budget - 1'b1;
+  end
+
   // Form the deadline of an admission in this cycle, stamp + LIFETIME, from
   // registers alone. The setting is taken two ahead because the stamp it is
   // added to is two cycles old.
@@ -164,7 +174,8 @@ module ukv_ctx
     admit_deadline_q <= stamp_q + lifetime_ahead_q;
   end
 
-  // Keep the admission fields, without the PUT fields in a build without PUT
+  // Keep the admission fields, without the PUT and DELETE fields in a build
+  // without PUT
   localparam int unsigned INFO_W = PUT_EN ? $bits(ctx_info_t) : TABLE_W + HASH_W + $bits(status_e);
 
   logic [INFO_W-1:0] info_wdata;
@@ -173,7 +184,9 @@ module ukv_ctx
   if (PUT_EN) begin : g_info_put
     ctx_info_t admit_info;
     assign admit_info = '{
-            is_put: admit.admit.is_put,
+            is_put: admit.admit.is_put || admit.cond.is_delete,
+            is_delete: admit.cond.is_delete,
+            conditional: admit.cond.conditional,
             table_id: admit.admit.table_id,
             hash: admit.admit.hash,
             new_lines: admit.admit.new_lines,
@@ -182,14 +195,16 @@ module ukv_ctx
     assign info_wdata = admit_info;
     assign s1_info = ctx_info_t'(info_rdata);
   end else begin : g_info_get
-    // A PUT is answered at admission, from its early status
+    // A PUT or DELETE is answered at admission, from its early status
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_put;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_put = ^{admit.admit.is_put, admit.admit.new_lines};
+    assign unused_put = ^{admit.admit.is_put, admit.admit.new_lines, admit.cond};
     assign info_wdata = {admit.admit.table_id, admit.admit.hash, admit.admit.status};
     assign s1_info = '{
             is_put: 1'b0,
+            is_delete: 1'b0,
+            conditional: 1'b0,
             table_id: info_rdata[INFO_W-1-:TABLE_W],
             hash: info_rdata[HASH_W+$bits(status_e)-1-:HASH_W],
             new_lines: '0,
@@ -384,9 +399,10 @@ module ukv_ctx
   end
 
   always_ff @(posedge clk) begin
-    s1_ctx    <= s0_ctx;
-    s1_source <= s0_source;
-    s1_entry  <= s0_entry;
+    s1_ctx       <= s0_ctx;
+    s1_source    <= s0_source;
+    s1_entry     <= s0_entry;
+    s1_from_lock <= s0_source == SRC_LOCK;
   end
 
   // Select the table descriptor
@@ -413,22 +429,29 @@ module ukv_ctx
   assign s1_base_high = s1_table_base[ADDR_W-LINE_SHIFT-1:GEOM_MAX];
   assign s1_base_high_inc = s1_base_high + 1'b1;
 
-  // Scale the backoff span by the verdict's attempt count. The span and the
-  // jitter mask are registered, so S2 only adds the jitter.
-  logic [ATTEMPT_W-1:0] s1_attempt;
+  // Scale the backoff span by the attempt count. The span and the jitter mask
+  // are registered, so S2 only adds the jitter. An LE_CHANGED fails the attempt
+  // after the one counted by the verdict that led to its acquire, which is
+  // still the context's payload in the verdict RAM, so its shift is that count
+  // itself.
   logic [ATTEMPT_W-1:0] s1_shift;
   logic [   SPAN_W-1:0] s1_span;
   logic [   SPAN_W-1:0] s1_jitter_mask;
 
   always_comb begin
-    s1_attempt = (verdict_data.attempt == '0) ? ATTEMPT_W'(1) : verdict_data.attempt;
-    s1_shift   = s1_attempt - 1'b1;
+    s1_shift = verdict_data.attempt;
+    if (!s1_from_lock && s1_shift != '0) begin
+      s1_shift = s1_shift - 1'b1;
+    end
     if ({1'b0, s1_shift} > backoff_max_q) begin
       s1_shift = backoff_max_q[ATTEMPT_W-1:0];
     end
     s1_span        = SPAN_W'(backoff_base_q) << s1_shift;
     s1_jitter_mask = (s1_span == '0) ? '0 : s1_span - 1'b1;
   end
+
+  // Check whether the failed attempt of an LE_CHANGED reaches RETRY_BUDGET
+  assign s1_retry_spent = verdict_data.attempt >= retry_last_q;
 
   // Compare the deadline with the stamp of this cycle, which is stamp_q + 1.
   // The request is late when stamp_q - deadline is not negative, and the
@@ -464,6 +487,7 @@ module ukv_ctx
     s2_past_deadline <= s1_past_deadline;
     s2_release_rec   <= s1_release_rec;
     s2_release_newer <= s1_release_newer;
+    s2_retry_spent   <= s1_retry_spent;
     s2_next          <= next_ctx[s1_ctx];
     s2_entry_data    <= s1_entry_data;
     s2_verdict       <= verdict_data;
@@ -509,6 +533,7 @@ module ukv_ctx
       .jitter_mask  (s2_jitter_mask),
       .error_budget (error_budget_q),
       .lfsr         (lfsr),
+      .retry_spent  (s2_retry_spent),
       .past_deadline(s2_past_deadline),
       .deadline     (s2_deadline),
       .release_rec  (s2_release_rec),
@@ -597,7 +622,8 @@ module ukv_ctx
         ST_ERROR:       evt.stat_inc[STAT_RESP_ERROR] = 1'b1;
         ST_TOO_LARGE:   evt.stat_inc[STAT_RESP_TOO_LARGE] = 1'b1;
         ST_UNSUPPORTED: evt.stat_inc[STAT_RESP_UNSUPP] = 1'b1;
-        default:        evt.stat_inc[STAT_RESP_BAD_TABLE] = 1'b1;
+        ST_BAD_TABLE:   evt.stat_inc[STAT_RESP_BAD_TABLE] = 1'b1;
+        default:        evt.stat_inc[STAT_RESP_MISMATCH] = 1'b1;
       endcase
     end
     evt.stat_inc[STAT_LOCKED_PATH] = s3_valid && s3_update.locked_path;

@@ -14,16 +14,19 @@ module ukv_ctx_chk
     input logic rst_n,
 
     // Admission
-    input logic               free_valid,
-    input logic [  CTX_W-1:0] free_ctx,
-    input logic               claim,
-    input logic               admit_valid,
-    input logic               admit_drop,
-    input logic [  CTX_W-1:0] admit_ctx,
-    input logic [TABLE_W-1:0] admit_table,
-    input logic               admit_is_put,
-    input logic [       31:0] admit_request,
-    input logic [NUM_CTX-1:0] free_map,
+    input logic                   free_valid,
+    input logic [      CTX_W-1:0] free_ctx,
+    input logic                   claim,
+    input logic                   admit_valid,
+    input logic                   admit_drop,
+    input logic [      CTX_W-1:0] admit_ctx,
+    input logic [    TABLE_W-1:0] admit_table,
+    input logic                   admit_is_put,
+    input logic                   admit_is_delete,
+    input logic                   admit_conditional,
+    input logic [OBJ_LINES_W-1:0] admit_new_lines,
+    input logic [           31:0] admit_request,
+    input logic [    NUM_CTX-1:0] free_map,
 
     // In-flight count pulses
     input logic               inflight_inc,
@@ -34,6 +37,8 @@ module ukv_ctx_chk
     // Command paths
     input logic                   rd_valid,
     input logic     [  CTX_W-1:0] rd_ctx,
+    input rd_kind_e               rd_kind,
+    input logic                   rd_charge,
     input logic                   verdict_valid,
     input logic     [  CTX_W-1:0] verdict_ctx,
     input logic                   lock_cmd_valid,
@@ -143,6 +148,14 @@ module ukv_ctx_chk
   logic [ERR_BUDGET_W:0] restart_count[NUM_CTX];
   logic [1:0] lock_count[NUM_CTX];
 
+  // Kind of each request, LE_CHANGED decided since its last bucket read, and a
+  // wake-up by the release of a DELETE with no bucket read since
+  logic [NUM_CTX-1:0] request_delete;
+  logic [NUM_CTX-1:0] request_conditional;
+  logic [NUM_CTX-1:0] changed_open;
+  logic [NUM_CTX-1:0] deleted_open;
+  logic s2_changed;
+
   // Retire records, one line per request when +ukv_ctx_records names a file
   logic [31:0] request_id[NUM_CTX];
   logic [NUM_CTX-1:0] request_put;
@@ -191,8 +204,9 @@ module ukv_ctx_chk
   assign budget_now = (retry_budget == '0) ? ATTEMPT_W'(1) : retry_budget;
   assign budget_max = (budget_seen[s2_ctx] > budget_now) ? budget_seen[s2_ctx] : budget_now;
   assign s2_decides = s2_valid && s2_source == SRC_VERDICT;
-  assign s2_failed_attempt = s2_decides &&
-      (s2_verdict.verdict == VD_RETRY || s2_verdict.verdict == VD_FALLBACK);
+  assign s2_changed = s2_valid && s2_source == SRC_LOCK && s2_lock.evt == LE_CHANGED;
+  assign s2_failed_attempt = (s2_decides &&
+      (s2_verdict.verdict == VD_RETRY || s2_verdict.verdict == VD_FALLBACK)) || s2_changed;
   assign s2_fallback = s2_valid && s2_update.locked_path;
   assign s2_first_acquire = s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_ACQUIRE &&
       !s2_ctrl.lock_path && !s2_fallback;
@@ -238,6 +252,34 @@ module ukv_ctx_chk
       if (s2_err_restart) begin
         restart_count[s2_ctx] <= (restart_count[s2_ctx] == '1) ? restart_count[s2_ctx] :
             restart_next;
+      end
+    end
+  end
+
+  // Follow the kind of each request, its LE_CHANGED restarts and its wake-ups
+  // behind a DELETE up to the next bucket read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_delete      <= '0;
+      request_conditional <= '0;
+      changed_open        <= '0;
+      deleted_open        <= '0;
+    end else begin
+      if (admit_valid && !admit_drop) begin
+        request_delete[admit_ctx]      <= admit_is_delete;
+        request_conditional[admit_ctx] <= admit_conditional;
+        changed_open[admit_ctx]        <= 1'b0;
+        deleted_open[admit_ctx]        <= 1'b0;
+      end
+      if (s2_changed && s2_update.backoff) begin
+        changed_open[s2_ctx] <= 1'b1;
+      end
+      if (s3_valid && s3_update.wake && s3_update.release_rec.deleted) begin
+        deleted_open[s3_update.wake_ctx] <= 1'b1;
+      end
+      if (rd_valid && rd_kind == RD_BUCKET) begin
+        changed_open[rd_ctx] <= 1'b0;
+        deleted_open[rd_ctx] <= 1'b0;
       end
     end
   end
@@ -740,11 +782,71 @@ module ukv_ctx_chk
         s2_update.lifetime
     );
 
-  // A failed attempt and the PUT's BUSY come from an unlocked read
+  // A failed attempt, the PUT's BUSY and a mismatch come from an unlocked read,
+  // and a check from a read under the lock
   a_retry_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_decides && s2_verdict.verdict inside {VD_RETRY, VD_BUSY} |-> !s2_ctrl.held)
+      s2_decides && s2_verdict.verdict inside {VD_RETRY, VD_BUSY, VD_MISMATCH} |-> !s2_ctrl.held)
   else $error("verdict %0d for context %0d under a held lock", s2_verdict.verdict, s2_ctx);
+
+  a_check_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_decides && s2_verdict.verdict inside {VD_CHECK_OK, VD_CHECK_FAIL} |-> s2_ctrl.held)
+  else $error("check verdict %0d for context %0d without a held lock", s2_verdict.verdict, s2_ctx);
+
+  // DELETE and conditional requests
+  a_delete_no_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_valid && !admit_drop && admit_is_delete |-> admit_new_lines == '0 && !admit_is_put)
+  else $error("DELETE admitted to context %0d with %0d new lines", admit_ctx, admit_new_lines);
+
+  a_delete_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.lock_valid && s2_update.lock.delete_writes |->
+          s2_update.lock.op == LK_RELEASE && s2_ctrl.held && request_delete[s2_ctx] &&
+          s2_decides && s2_verdict.verdict == VD_CHECK_OK)
+  else $error("delete writes asked by context %0d without a checked DELETE lock", s2_ctx);
+
+  a_delete_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_decides && s2_verdict.verdict == VD_CHECK_OK && request_delete[s2_ctx] &&
+          !s2_update.lifetime |-> s2_update.lock_valid && s2_update.lock.delete_writes)
+  else $error("DELETE of context %0d released without its writes", s2_ctx);
+
+  a_deleted_no_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_cmd_valid && lock_cmd_op == LK_ACQUIRE |-> !deleted_open[lock_cmd_ctx])
+  else $error("context %0d woken by a DELETE sends LK_ACQUIRE before a bucket read", lock_cmd_ctx);
+
+  a_mismatch_even :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_update.resp_valid && s3_update.resp.status == ST_MISMATCH |->
+          !s3_update.resp.version[0])
+  else $error("context %0d answers a mismatch with odd version %h", s3_ctx, s3_update.resp.version);
+
+  a_version_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_update.resp_valid && !(s3_update.resp.status inside {ST_OK, ST_MISMATCH}) |->
+          s3_update.resp.version == '0)
+  else $error("context %0d answers status %0d with a version", s3_ctx, s3_update.resp.status);
+
+  // The verdict payload still holds the VD_OBJECT_OK of the acquire, whose
+  // attempt count an LE_CHANGED takes
+  a_changed_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_changed |-> s2_ctrl.phase == PH_ACQUIRE && request_conditional[s2_ctx] &&
+          s2_verdict.verdict == VD_OBJECT_OK)
+  else $error("LE_CHANGED for context %0d that is not a conditional acquire", s2_ctx);
+
+  a_charge_after_changed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_charge |-> rd_kind == RD_BUCKET && changed_open[rd_ctx])
+  else $error("charged read of context %0d without an LE_CHANGED", rd_ctx);
+
+  a_changed_charges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_kind == RD_BUCKET && changed_open[rd_ctx] |-> rd_charge)
+  else $error("bucket read of context %0d after LE_CHANGED without the charge", rd_ctx);
 
   // Backoff wheel
   a_wheel_single :
@@ -787,6 +889,23 @@ module ukv_ctx_chk
   c_release_in_time :
   cover property (@(posedge clk) disable iff (!rst_n)
       s2_final_release && s2_late && !release_late[s2_ctx]);
+  c_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_decides && s2_verdict.verdict == VD_MISMATCH && s2_update.resp_valid);
+  c_changed_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_changed && s2_update.backoff);
+  c_changed_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_changed && s2_update.resp_valid && s2_update.resp.status == ST_BUSY);
+  c_delete_found :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_decides && s2_verdict.verdict == VD_CHECK_OK && request_delete[s2_ctx]);
+  c_delete_not_found :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_decides && s2_verdict.verdict == VD_CHECK_FAIL && request_delete[s2_ctx]);
+  c_deleted_wake :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_kind == RD_BUCKET && deleted_open[rd_ctx] && !request_delete[rd_ctx]);
 
 endmodule
 
@@ -801,6 +920,9 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .admit_ctx         (admit.admit.ctx),
     .admit_table       (admit.admit.table_id),
     .admit_is_put      (admit.admit.is_put),
+    .admit_is_delete   (admit.cond.is_delete),
+    .admit_conditional (admit.cond.conditional),
+    .admit_new_lines   (admit.admit.new_lines),
     .admit_request     (admit.reply.request_id),
     .free_map          (free_map),
     .inflight_inc      (evt.inflight_inc),
@@ -809,6 +931,8 @@ bind ukv_ctx ukv_ctx_chk u_ctx_chk (
     .inflight_dec_table(evt.inflight_dec_table),
     .rd_valid          (rdcmd.valid),
     .rd_ctx            (rdcmd.cmd.ctx),
+    .rd_kind           (rdcmd.cmd.kind),
+    .rd_charge         (rdcmd.cmd.meta.charge),
     .verdict_valid     (verdict.valid),
     .verdict_ctx       (verdict.verdict.ctx),
     .lock_cmd_valid    (lock.cmd_valid),

@@ -21,6 +21,9 @@ module ukv_ctx_decide
     input logic      [ERR_BUDGET_W-1:0] error_budget,
     input logic      [      LFSR_W-1:0] lfsr,
 
+    // The failed attempt of an LE_CHANGED reaches RETRY_BUDGET
+    input logic retry_spent,
+
     // Lifetime limit and the release record of a woken context, whose version
     // is newer than the candidate's on the same object
     input logic                       past_deadline,
@@ -34,7 +37,11 @@ module ukv_ctx_decide
   logic                   busy;
   logic                   same_key;
   logic                   is_put;
+  logic                   is_delete;
+  logic                   conditional;
   logic [OBJ_LINES_W-1:0] new_lines;
+  logic [LINE_ADDR_W-1:0] bucket_line;
+  logic [ SLOT_IDX_W-1:0] delete_slot;
   logic                   restart_left;
   logic [    DELAY_W-1:0] delay;
   logic                   lifetime_end;
@@ -51,19 +58,28 @@ module ukv_ctx_decide
   // Add the jitter to the backoff span
   assign delay = DELAY_W'(span) + DELAY_W'(lfsr[SPAN_W-1:0] & jitter_mask);
 
-  // A build without PUT has no PUT request past admission, so every PUT branch
-  // below folds away
+  // A build without PUT has no PUT or DELETE request past admission, so every
+  // PUT and DELETE branch below folds away
   if (PUT_EN) begin : g_put
-    assign is_put    = info.is_put;
-    assign new_lines = info.new_lines;
+    assign is_put      = info.is_put;
+    assign is_delete   = info.is_delete;
+    assign conditional = info.conditional;
+    assign new_lines   = info.new_lines;
+    assign bucket_line = bucket_addr[LINE_SHIFT+:LINE_ADDR_W];
+    assign delete_slot = verdict.slot;
   end else begin : g_no_put
-    // Admission answers a PUT UNSUPPORTED before any of its fields is used
+    // Admission answers a PUT or DELETE UNSUPPORTED before any of its fields is used
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_put;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_put = ^{info.is_put, info.new_lines};
-    assign is_put     = 1'b0;
-    assign new_lines  = '0;
+    assign unused_put = ^{info.is_put, info.is_delete, info.conditional, info.new_lines,
+                          verdict.slot, retry_spent};
+    assign is_put = 1'b0;
+    assign is_delete = 1'b0;
+    assign conditional = 1'b0;
+    assign new_lines = '0;
+    assign bucket_line = '0;
+    assign delete_slot = '0;
   end
 
   // A failed read restarts while the request has error restarts left
@@ -91,14 +107,15 @@ module ukv_ctx_decide
     end
   end
 
-  // Find the lock state after the event. A restart release leaves the slot
-  // owned, and every other lock event frees it.
+  // Find the lock state after the event. A restart release and an LE_CHANGED
+  // leave the slot owned, and every other lock event frees it.
   always_comb begin
     held_after  = ctrl.held;
     owned_after = ctrl.lock_path && !ctrl.held;
     if (source == SRC_LOCK) begin
-      held_after  = lock_evt.evt == LE_GRANTED;
-      owned_after = (lock_evt.evt == LE_RELEASED) && (ctrl.phase == PH_RESTART);
+      held_after = lock_evt.evt == LE_GRANTED;
+      owned_after = ((lock_evt.evt == LE_RELEASED) && (ctrl.phase == PH_RESTART)) ||
+          (lock_evt.evt == LE_CHANGED);
     end
   end
 
@@ -110,6 +127,8 @@ module ukv_ctx_decide
     rd_kind_e rd_kind;
     logic rd_locked;
     logic rd_fresh;
+    logic rd_charge;
+    logic delete_writes;
     logic issue_lock;
     lock_op_e lock_op;
     logic [OBJ_LINES_W-1:0] lock_lines;
@@ -136,6 +155,7 @@ module ukv_ctx_decide
     issue_lock = 1'b0;
     lock_op = LK_ACQUIRE;
     lock_lines = '0;
+    delete_writes = 1'b0;
     respond = 1'b0;
     resp_status = ST_OK;
     resp_value_len = '0;
@@ -171,7 +191,8 @@ module ukv_ctx_decide
               err_count: '0,
               err_seen: 1'b0,
               candidate: 1'b0,
-              expired: 1'b0
+              expired: 1'b0,
+              charge: 1'b0
           };
           if (info.status != ST_OK) begin
             respond = 1'b1;
@@ -192,7 +213,7 @@ module ukv_ctx_decide
               data_next.line_addr = verdict.line_addr;
               data_next.lines = verdict.lines;
               issue_rd = 1'b1;
-              rd_kind = (is_put || ctrl.lock_path) ? RD_LINE0 : RD_OBJECT;
+              rd_kind = ctrl.writer ? RD_LINE0 : RD_OBJECT;
             end
             VD_NOT_FOUND: begin
               exit_now = 1'b1;
@@ -207,6 +228,11 @@ module ukv_ctx_decide
                 issue_rd = 1'b1;
                 rd_kind  = RD_VERSION;
               end
+            end
+            VD_MISMATCH: begin
+              exit_now = 1'b1;
+              exit_status = ST_MISMATCH;
+              resp_version = verdict.version;
             end
             VD_HIT: begin
               respond = 1'b1;
@@ -239,6 +265,7 @@ module ukv_ctx_decide
               issue_lock = 1'b1;
               lock_op = LK_RELEASE;
               lock_lines = is_put ? new_lines : '0;
+              delete_writes = is_delete;
               ctrl_next.final_status = ST_OK;
               ctrl_next.phase = PH_RELEASE;
             end
@@ -291,13 +318,28 @@ module ukv_ctx_decide
             ctrl_next.err_seen = 1'b0;
             data_next.version = lock_evt.version;
             issue_rd = 1'b1;
-            rd_kind = is_put ? RD_LINE0 : RD_OBJECT;
             rd_locked = 1'b1;
+            if (is_delete) begin
+              rd_kind = RD_BUCKET;
+            end else begin
+              rd_kind = is_put ? RD_LINE0 : RD_OBJECT;
+            end
           end else begin
             ctrl_next.held = 1'b0;
             if (lock_evt.evt == LE_RELEASED && ctrl.phase == PH_RESTART) begin
               issue_rd = 1'b1;
               rd_kind  = RD_BUCKET;
+            end else if (lock_evt.evt == LE_CHANGED) begin
+              // A failed attempt that keeps the slot: BUSY at the budget,
+              // otherwise back off and read the bucket again
+              if (retry_spent) begin
+                exit_now = 1'b1;
+                exit_status = ST_BUSY;
+              end else begin
+                update.backoff   = 1'b1;
+                ctrl_next.charge = 1'b1;
+                ctrl_next.phase  = PH_BACKOFF;
+              end
             end else begin
               // Answer the final release with its status, BUSY or ERROR
               respond = 1'b1;
@@ -306,7 +348,7 @@ module ukv_ctx_decide
                   resp_status = ctrl.final_status;
                   if (ctrl.final_status == ST_OK) begin
                     resp_value_len = is_put ? '0 : data.value_len;
-                    resp_version   = is_put ? data.version + 32'd2 : data.version;
+                    resp_version   = lock_evt.version;
                   end
                 end
                 LE_BUSY: resp_status = ST_BUSY;
@@ -327,7 +369,7 @@ module ukv_ctx_decide
           // at the bucket
           issue_rd = 1'b1;
           if (ctrl.phase == PH_ERR_WAIT) begin
-            rd_kind = (is_put || ctrl.lock_path) ? RD_LINE0 : RD_OBJECT;
+            rd_kind = ctrl.writer ? RD_LINE0 : RD_OBJECT;
           end else begin
             rd_kind = RD_BUCKET;
           end
@@ -339,7 +381,9 @@ module ukv_ctx_decide
           if (ctrl.writer) begin
             entry_next.flags.handoff = 1'b0;
             take_owner = 1'b1;
-            if (is_put) begin
+            if (is_put || release_rec.deleted) begin
+              // A locked GET behind a DELETE finds its object again, because
+              // the candidate it recorded may be the deleted one
               issue_rd = 1'b1;
               rd_kind  = RD_BUCKET;
             end else begin
@@ -465,6 +509,7 @@ module ukv_ctx_decide
         update.wake_ctx = entry.fields.head;
         update.release_rec = '{
             valid: source == SRC_LOCK && lock_evt.evt == LE_RELEASED,
+            deleted: is_delete && source == SRC_LOCK && lock_evt.evt == LE_RELEASED,
             line_addr: data.line_addr,
             version: lock_evt.version
         };
@@ -475,15 +520,17 @@ module ukv_ctx_decide
     // Build the read command
     if (issue_rd) begin
       case (rd_kind)
-        RD_BUCKET: ctrl_next.phase = PH_BUCKET;
+        RD_BUCKET: ctrl_next.phase = rd_locked ? PH_CHECK : PH_BUCKET;
         RD_OBJECT: ctrl_next.phase = rd_locked ? PH_CHECK : PH_OBJECT;
         RD_VERSION: ctrl_next.phase = PH_VERSION;
         default: ctrl_next.phase = rd_locked ? PH_CHECK : PH_LINE0;
       endcase
     end
-    rd_fresh = (rd_kind == RD_BUCKET) && ctrl_next.fresh;
+    rd_fresh  = (rd_kind == RD_BUCKET) && ctrl_next.fresh;
+    rd_charge = (rd_kind == RD_BUCKET) && ctrl_next.charge;
     if (issue_rd && rd_kind == RD_BUCKET) begin
-      ctrl_next.fresh = 1'b0;
+      ctrl_next.fresh  = 1'b0;
+      ctrl_next.charge = 1'b0;
     end
     update.rd_valid = issue_rd;
     update.rd = '{
@@ -505,7 +552,7 @@ module ukv_ctx_decide
             fresh: rd_fresh,
             locked: rd_locked,
             is_put: is_put,
-            charge: 1'b0,
+            charge: rd_charge,
             new_lines: new_lines,
             sig: info.hash[HASH_W-1-:SIG_W]
         }
@@ -517,15 +564,15 @@ module ukv_ctx_decide
         ctx: ctx,
         op: lock_op,
         is_put: is_put,
-        conditional: 1'b0,
-        delete_writes: 1'b0,
+        conditional: conditional,
+        delete_writes: delete_writes,
         table_id: info.table_id,
         line_addr: data_next.line_addr,
         lines: lock_lines,
         version: data_next.version,
         deadline: deadline,
-        bucket_line: '0,
-        slot: '0
+        bucket_line: bucket_line,
+        slot: delete_slot
     };
 
     // Build the response

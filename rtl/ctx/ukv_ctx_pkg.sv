@@ -44,9 +44,12 @@ package ukv_ctx_pkg;
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 32'h8020_0003;
   localparam logic [LFSR_W-1:0] LFSR_SEED = 32'h1D87_2B41;
 
-  // Fields written once at admission, kept in a RAM read in S0
+  // Fields written once at admission, kept in a RAM read in S0. is_put is set
+  // for a PUT and a DELETE, which both write the object under its lock.
   typedef struct packed {
     logic                   is_put;
+    logic                   is_delete;
+    logic                   conditional;
     logic [TABLE_W-1:0]     table_id;
     logic [HASH_W-1:0]      hash;
     logic [OBJ_LINES_W-1:0] new_lines;
@@ -55,8 +58,9 @@ package ukv_ctx_pkg;
 
   // Control state, reset. err_count counts the error restarts of the request,
   // err_seen marks an ERROR answer that a failed read decided, candidate
-  // marks a recorded candidate and expired marks a final release that the
-  // lifetime limit decided
+  // marks a recorded candidate, expired marks a final release that the
+  // lifetime limit decided and charge marks a bucket read that follows an
+  // LE_CHANGED
   typedef struct packed {
     phase_e                  phase;
     logic                    writer;
@@ -69,6 +73,7 @@ package ukv_ctx_pkg;
     logic                    err_seen;
     logic                    candidate;
     logic                    expired;
+    logic                    charge;
   } ctx_ctrl_t;
 
   localparam ctx_ctrl_t CTRL_IDLE = '{
@@ -82,7 +87,8 @@ package ukv_ctx_pkg;
       err_count: '0,
       err_seen: 1'b0,
       candidate: 1'b0,
-      expired: 1'b0
+      expired: 1'b0,
+      charge: 1'b0
   };
 
   // Candidate and result fields, kept in a RAM read in S0
@@ -116,9 +122,11 @@ package ukv_ctx_pkg;
   } entry_t;
 
   // Object and version that the final release of an entry's last owner wrote,
-  // passed from waiter to waiter along the chain, kept in a RAM per context
+  // passed from waiter to waiter along the chain, kept in a RAM per context.
+  // deleted marks the release of a DELETE.
   typedef struct packed {
     logic                   valid;
+    logic                   deleted;
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [VERSION_W-1:0]   version;
   } release_rec_t;

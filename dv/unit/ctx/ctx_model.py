@@ -12,15 +12,15 @@ RD_NAMES = ["BUCKET", "OBJECT", "VERSION", "LINE0"]
 
 # Verdicts
 (VD_CANDIDATE, VD_NOT_FOUND, VD_OBJECT_OK, VD_HIT, VD_RETRY, VD_FALLBACK,
- VD_CHECK_OK, VD_CHECK_FAIL, VD_TOO_LARGE, VD_ERROR, VD_BUSY) = range(11)
+ VD_CHECK_OK, VD_CHECK_FAIL, VD_TOO_LARGE, VD_ERROR, VD_BUSY, VD_MISMATCH) = range(12)
 
 # Lock commands and events
 LK_ACQUIRE, LK_RELEASE, LK_RESTART, LK_FINISH = range(4)
-LE_GRANTED, LE_RELEASED, LE_BUSY, LE_ERROR, LE_EXPIRED = range(5)
+LE_GRANTED, LE_RELEASED, LE_BUSY, LE_ERROR, LE_EXPIRED, LE_CHANGED = range(6)
 
 # Response status
 (ST_OK, ST_NOT_FOUND, ST_BUSY, ST_ERROR, ST_TOO_LARGE, ST_UNSUPPORTED,
- ST_BAD_TABLE) = range(7)
+ ST_BAD_TABLE, ST_MISMATCH) = range(8)
 
 # Event sources of the pipeline
 SRC_ADMIT, SRC_VERDICT, SRC_LOCK, SRC_DONE, SRC_EXPIRY, SRC_WAKE = range(6)
@@ -28,10 +28,13 @@ SRC_NAMES = ["ADMIT", "VERDICT", "LOCK", "DONE", "EXPIRY", "WAKE"]
 
 # Statistics bits
 STAT_RESP = {ST_OK: 17, ST_NOT_FOUND: 18, ST_BUSY: 19, ST_ERROR: 20,
-             ST_TOO_LARGE: 21, ST_UNSUPPORTED: 22, ST_BAD_TABLE: 23}
+             ST_TOO_LARGE: 21, ST_UNSUPPORTED: 22, ST_BAD_TABLE: 23, ST_MISMATCH: 42}
 STAT_LOCKED_PATH = 26
 STAT_CONFLICT_WAIT = 35
 STAT_LIFETIME_EXPIRED = 39
+
+# Retry budget the bench configures, its reset value
+RETRY_BUDGET = 4
 
 # Error log code of an answer at the lifetime limit
 ERR_LIFETIME = 7
@@ -71,6 +74,14 @@ class Request:
     hash: int
     new_lines: int
     status: int
+    is_delete: bool = False
+    conditional: bool = False
+    expected: int = 0
+
+    @property
+    def writes(self):
+        """PUT or DELETE: owns its entry and writes the object under its lock."""
+        return self.is_put or self.is_delete
 
 
 @dataclass
@@ -91,6 +102,8 @@ class Context:
     candidate: bool = False
     release: dict = None
     expired: bool = False
+    charge: bool = False
+    attempt: int = 0
 
 
 @dataclass
@@ -127,6 +140,7 @@ class SeqModel:
         self.geoms = geoms
         self.backoff_base = backoff_base
         self.backoff_max = backoff_max
+        self.retry_budget = RETRY_BUDGET
         # Stamp of the cycle in which the unit compares the deadline, set by the bench
         self.now = 0
         self.reset()
@@ -156,11 +170,14 @@ class SeqModel:
         state = self.ctx[ctx]
         req = state.req
         fresh = False
+        charge = False
         if kind == RD_BUCKET:
             fresh = state.fresh
+            charge = state.charge
             state.fresh = False
+            state.charge = False
             addr = self.bucket_addr(req)
-            state.phase = "BUCKET"
+            state.phase = "CHECK" if locked else "BUCKET"
         else:
             addr = state.line_addr << 6
             state.phase = {RD_OBJECT: "OBJECT", RD_VERSION: "VERSION",
@@ -169,14 +186,18 @@ class SeqModel:
                 state.phase = "CHECK"
         out.rd = dict(ctx=ctx, kind=kind, table=req.table, addr=addr,
                       lines=state.lines if kind == RD_OBJECT else 1,
-                      fresh=fresh, locked=locked, is_put=req.is_put,
-                      new_lines=req.new_lines)
+                      fresh=fresh, locked=locked, is_put=req.writes,
+                      new_lines=req.new_lines, charge=charge)
 
-    def _lock(self, out, ctx, op, lines=0):
+    def _lock(self, out, ctx, op, lines=0, slot=None):
+        """Lock command; slot names the bucket slot of a DELETE's writes."""
         state = self.ctx[ctx]
-        out.lock = dict(ctx=ctx, op=op, is_put=state.req.is_put,
+        out.lock = dict(ctx=ctx, op=op, is_put=state.req.writes,
                         table=state.req.table, line_addr=state.line_addr,
-                        lines=lines, version=state.version, deadline=state.deadline)
+                        lines=lines, version=state.version, deadline=state.deadline,
+                        conditional=state.req.conditional, delete_writes=slot is not None)
+        if slot is not None:
+            out.lock.update(bucket_line=self.bucket_addr(state.req) >> 6, slot=slot)
 
     def _respond(self, out, ctx, status, value_len=0, version=0):
         out.resp = dict(ctx=ctx, status=status, value_len=value_len,
@@ -216,10 +237,11 @@ class SeqModel:
             out.wake = entry.chain[0]
             release = None
             if released_version is not None:
-                release = dict(line_addr=state.line_addr, version=released_version & 0xFFFFFFFF)
+                release = dict(line_addr=state.line_addr, version=released_version & 0xFFFFFFFF,
+                               deleted=state.req.is_delete)
             self.ctx[out.wake].release = release
 
-    def _exit(self, out, ctx, status):
+    def _exit(self, out, ctx, status, version=0):
         """Final answer that needs no lock, or a release first if one is held."""
         state = self.ctx[ctx]
         if state.held:
@@ -229,7 +251,7 @@ class SeqModel:
             return
         if state.lock_path:
             self._lock(out, ctx, LK_FINISH)
-        self._respond(out, ctx, status)
+        self._respond(out, ctx, status, version=version)
         self._end_owner(out, ctx)
 
     def lifetime_end(self, source, ctx, payload):
@@ -258,7 +280,7 @@ class SeqModel:
         if source == SRC_LOCK:
             evt = payload["evt"]
             held = evt == LE_GRANTED
-            owned = evt == LE_RELEASED and state.phase == "RESTART"
+            owned = (evt == LE_RELEASED and state.phase == "RESTART") or evt == LE_CHANGED
         else:
             held = state.held
             owned = state.lock_path and not state.held
@@ -306,12 +328,12 @@ class SeqModel:
     def _on_admit(self, out, ctx):
         state = self.ctx[ctx]
         req = state.req
-        state.writer = req.is_put
+        state.writer = req.writes
         state.fresh = True
         entry = self.entry_of(ctx)
         if req.status != ST_OK:
             self._respond(out, ctx, req.status)
-        elif req.is_put:
+        elif req.writes:
             if entry.busy:
                 self._append(out, ctx)
             else:
@@ -329,13 +351,15 @@ class SeqModel:
             state.candidate = True
             state.line_addr = v["line_addr"]
             state.lines = v["lines"]
-            use_line0 = state.req.is_put or state.lock_path
-            self._read(out, ctx, RD_LINE0 if use_line0 else RD_OBJECT)
+            self._read(out, ctx, RD_LINE0 if state.writer else RD_OBJECT)
         elif kind == VD_NOT_FOUND:
             self._exit(out, ctx, ST_NOT_FOUND)
+        elif kind == VD_MISMATCH:
+            self._exit(out, ctx, ST_MISMATCH, v["version"])
         elif kind == VD_OBJECT_OK:
             state.version = v["version"]
             state.value_len = v["value_len"]
+            state.attempt = v["attempt"]
             if state.phase == "LINE0":
                 self._acquire(out, ctx)
             else:
@@ -364,7 +388,8 @@ class SeqModel:
             state.final_status = ST_OK
             state.phase = "RELEASE"
             self._lock(out, ctx, LK_RELEASE,
-                       lines=state.req.new_lines if state.req.is_put else 0)
+                       lines=state.req.new_lines if state.req.writes else 0,
+                       slot=v["slot"] if state.req.is_delete else None)
         elif kind == VD_CHECK_FAIL:
             state.phase = "RESTART"
             self._lock(out, ctx, LK_RESTART, lines=0)
@@ -381,17 +406,32 @@ class SeqModel:
         if kind == LE_GRANTED:
             state.held = True
             state.version = e["version"]
-            self._read(out, ctx, RD_LINE0 if state.req.is_put else RD_OBJECT, locked=True)
+            if state.req.is_delete:
+                self._read(out, ctx, RD_BUCKET, locked=True)
+            else:
+                self._read(out, ctx, RD_LINE0 if state.req.is_put else RD_OBJECT, locked=True)
+        elif kind == LE_CHANGED:
+            # A failed attempt that keeps the slot, one after the acquire's verdict
+            attempt = state.attempt + 1
+            if attempt >= max(self.retry_budget, 1):
+                self._exit(out, ctx, ST_BUSY)
+            else:
+                out.backoff = backoff_delay(attempt, self.backoff_base,
+                                            self.backoff_max, self.lfsr.value)
+                self.lfsr.step()
+                state.charge = True
+                state.phase = "BACKOFF"
         elif kind == LE_RELEASED:
             state.held = False
             if state.phase == "RESTART":
                 self._read(out, ctx, RD_BUCKET)
             else:
+                # OK carries the version the release wrote, v + 2
                 status = state.final_status
-                if status == ST_OK and state.req.is_put:
-                    self._respond(out, ctx, status, 0, state.version + 2)
+                if status == ST_OK and state.req.writes:
+                    self._respond(out, ctx, status, 0, e["version"])
                 elif status == ST_OK:
-                    self._respond(out, ctx, status, state.value_len, state.version)
+                    self._respond(out, ctx, status, state.value_len, e["version"])
                 else:
                     self._respond(out, ctx, status)
                 self._end_owner(out, ctx, e["version"])
@@ -408,7 +448,7 @@ class SeqModel:
         entry.chain.pop(0)
         if state.writer:
             self._own(ctx)
-            if state.req.is_put:
+            if state.req.writes or (state.release and state.release["deleted"]):
                 self._read(out, ctx, RD_BUCKET)
             else:
                 # Take the version of the owner's final release on the same object when newer

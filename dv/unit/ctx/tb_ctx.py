@@ -14,6 +14,7 @@ from ctx_model import (
     STAT_CONFLICT_WAIT, STAT_LIFETIME_EXPIRED, STAT_LOCKED_PATH, STAT_RESP, VD_BUSY,
     VD_CANDIDATE, VD_CHECK_FAIL, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND,
     VD_OBJECT_OK, VD_RETRY, VD_TOO_LARGE, Lfsr, Request, SeqModel, backoff_delay,
+    LE_CHANGED, ST_BUSY, ST_MISMATCH, ST_NOT_FOUND, VD_MISMATCH,
 )
 
 CHECKED_STATS = set(STAT_RESP.values()) | {STAT_LOCKED_PATH, STAT_CONFLICT_WAIT,
@@ -22,6 +23,9 @@ EXPIRY_LATENCY = 6
 EXPIRY_SLACK = 600
 RETRY_BUDGET = 4
 LIFETIME_RESET = 7340032
+KEY_REC_BITS = 264
+VERDICT_DEFAULTS = dict(verdict=VD_ERROR, line_addr=0, lines=1, version=0, value_len=0, attempt=0,
+                        slot=0)
 
 
 def sig(handle):
@@ -84,6 +88,7 @@ class Bench:
         self.rd_log = []
         self.lock_log = []
         self.resp_log = []
+        self.resp_fields = []
         self.trace_log = []
         self.free_log = []
         self.admitted_total = 0
@@ -129,9 +134,10 @@ class Bench:
         self.idle_inputs()
         for name in ("admit_ctx", "admit_drop", "admit_is_put", "admit_table", "admit_hash",
                      "admit_new_lines", "admit_status",
-                     "admit_key_rec", "admit_reply", "key_req_ctx", "reply_req_ctx",
+                     "admit_key_rec", "admit_reply", "admit_is_delete", "admit_conditional",
+                     "admit_expected", "key_req_ctx", "reply_req_ctx",
                      "verdict_ctx", "verdict_kind", "verdict_line_addr", "verdict_lines",
-                     "verdict_version", "verdict_value_len", "verdict_attempt",
+                     "verdict_version", "verdict_value_len", "verdict_attempt", "verdict_slot",
                      "lock_evt_ctx", "lock_evt_kind", "lock_evt_version", "done_ctx"):
             getattr(self.dut, name).value = 0
         self.dut.rst_n.value = 0
@@ -172,7 +178,7 @@ class Bench:
         return None
 
     def send_verdict(self, ctx, latency=1, **fields):
-        verdict = dict(verdict=VD_ERROR, line_addr=0, lines=1, version=0, value_len=0, attempt=0)
+        verdict = dict(VERDICT_DEFAULTS)
         verdict.update(fields)
         self.held_reads.pop(ctx)
         self.verdict_q.append((self.cycle + latency, ctx, verdict))
@@ -258,7 +264,8 @@ class Bench:
             got = dict(ctx=sig(dut.rd_ctx), kind=sig(dut.rd_kind), table=sig(dut.rd_table),
                        addr=sig(dut.rd_addr), lines=sig(dut.rd_lines),
                        fresh=bool(sig(dut.rd_fresh)), locked=bool(sig(dut.rd_locked)),
-                       is_put=bool(sig(dut.rd_is_put)), new_lines=sig(dut.rd_new_lines))
+                       is_put=bool(sig(dut.rd_is_put)), new_lines=sig(dut.rd_new_lines),
+                       charge=bool(sig(dut.rd_charge)))
             if got != want:
                 raise AssertionError(f"cycle {self.cycle}: read {got}, model {want}")
 
@@ -270,7 +277,11 @@ class Bench:
             got = dict(ctx=sig(dut.lock_ctx), op=sig(dut.lock_op), is_put=bool(sig(dut.lock_is_put)),
                        table=sig(dut.lock_table), line_addr=sig(dut.lock_line_addr),
                        lines=sig(dut.lock_lines), version=sig(dut.lock_version),
-                       deadline=sig(dut.lock_deadline))
+                       deadline=sig(dut.lock_deadline),
+                       conditional=bool(sig(dut.lock_conditional)),
+                       delete_writes=bool(sig(dut.lock_delete_writes)))
+            if got["delete_writes"]:
+                got.update(bucket_line=sig(dut.lock_bucket_line), slot=sig(dut.lock_slot))
             if want["op"] == LK_FINISH:
                 got = {k: got[k] for k in ("ctx", "op")}
                 want = {k: want[k] for k in ("ctx", "op")}
@@ -391,7 +402,8 @@ class Bench:
         if sig(dut.rd_valid):
             ctx = sig(dut.rd_ctx)
             rd = dict(kind=sig(dut.rd_kind), locked=bool(sig(dut.rd_locked)),
-                      fresh=bool(sig(dut.rd_fresh)), is_put=bool(sig(dut.rd_is_put)))
+                      fresh=bool(sig(dut.rd_fresh)), is_put=bool(sig(dut.rd_is_put)),
+                      charge=bool(sig(dut.rd_charge)))
             self.rd_log.append((self.cycle, ctx, rd))
             self.key_q.append(ctx)
             decision = self.read_policy(ctx, rd)
@@ -399,13 +411,14 @@ class Bench:
                 self.held_reads[ctx] = rd
             else:
                 latency, verdict = decision
-                base = dict(verdict=VD_ERROR, line_addr=0, lines=1, version=0, value_len=0, attempt=0)
+                base = dict(VERDICT_DEFAULTS)
                 base.update(verdict)
                 self.verdict_q.append((self.cycle + latency, ctx, base))
         if sig(dut.lock_valid):
             ctx = sig(dut.lock_ctx)
             cmd = dict(op=sig(dut.lock_op), version=sig(dut.lock_version), lines=sig(dut.lock_lines),
-                       is_put=bool(sig(dut.lock_is_put)))
+                       is_put=bool(sig(dut.lock_is_put)), conditional=bool(sig(dut.lock_conditional)),
+                       delete_writes=bool(sig(dut.lock_delete_writes)))
             self.lock_log.append((self.cycle, ctx, cmd))
             if cmd["op"] != LK_FINISH:
                 decision = self.lock_policy(ctx, cmd)
@@ -423,6 +436,8 @@ class Bench:
             self.responded_total += 1
             status = sig(dut.resp_status)
             self.resp_log.append((self.cycle, ctx, status))
+            self.resp_fields.append((self.cycle, ctx, dict(status=status, version=sig(dut.resp_version),
+                                                           value_len=sig(dut.resp_value_len))))
             self.reply_q.append(ctx)
             latency = self.done_policy(ctx)
             if latency is None:
@@ -466,13 +481,17 @@ class Bench:
             dut.admit_status.value = req.status
             dut.admit_key_rec.value = key_rec
             dut.admit_reply.value = reply
+            dut.admit_is_delete.value = int(req.is_delete)
+            dut.admit_conditional.value = int(req.conditional)
+            dut.admit_expected.value = req.expected
+            cond = (int(req.is_delete) << 33) | (int(req.conditional) << 32) | req.expected
             if not drop:
                 if req.status == ST_OK:
-                    self.note_join(ctx, req.hash, req.is_put)
+                    self.note_join(ctx, req.hash, req.writes)
                 self.model.admit(ctx, req, sig(dut.stamp) + self.lifetime)
                 self.pending[ctx] = SRC_ADMIT
                 self.active[ctx] = dict(req=req, responses=0, cycle=self.cycle)
-                self.key_store[ctx] = key_rec
+                self.key_store[ctx] = (cond << KEY_REC_BITS) | key_rec
                 self.reply_store[ctx] = reply
                 self.admitted_total += 1
                 self.expect_inflight_inc = req.table
@@ -489,6 +508,7 @@ class Bench:
             dut.verdict_version.value = verdict["version"]
             dut.verdict_value_len.value = verdict["value_len"]
             dut.verdict_attempt.value = verdict["attempt"]
+            dut.verdict_slot.value = verdict["slot"]
             self.pending[ctx] = SRC_VERDICT
             self.payload[ctx] = verdict
             if verdict["verdict"] == VD_FALLBACK:
@@ -682,8 +702,16 @@ def get_req(hash_value, table=0):
     return Request(is_put=False, table=table, hash=hash_value, new_lines=0, status=ST_OK)
 
 
-def put_req(hash_value, new_lines=2, table=0):
-    return Request(is_put=True, table=table, hash=hash_value, new_lines=new_lines, status=ST_OK)
+def put_req(hash_value, new_lines=2, table=0, expected=None):
+    """A PUT, conditional on the expected version when one is given."""
+    return Request(is_put=True, table=table, hash=hash_value, new_lines=new_lines, status=ST_OK,
+                   conditional=expected is not None, expected=expected or 0)
+
+
+def delete_req(hash_value, table=0, expected=None):
+    """A DELETE, conditional on the expected version when one is given."""
+    return Request(is_put=False, table=table, hash=hash_value, new_lines=0, status=ST_OK,
+                   is_delete=True, conditional=expected is not None, expected=expected or 0)
 
 
 async def claim_contexts(bench, count):
@@ -1087,10 +1115,10 @@ async def test_reset_mid_traffic(dut):
     await bench.check_free_list_full()
 
 
-async def random_run(dut, seed, cycles=6000, arrival_order=False):
+async def random_run(dut, seed, cycles=6000, arrival_order=False, traffic_class=None):
     bench = await new_bench(dut, seed=seed, backoff_base=4, backoff_max=2)
     bench.arrival_order = arrival_order
-    traffic = RandomTraffic(bench)
+    traffic = (traffic_class or RandomTraffic)(bench)
     traffic.install()
     for block in range(cycles // 1000):
         await bench.wait_cycles(1000)
@@ -1111,6 +1139,7 @@ async def random_run(dut, seed, cycles=6000, arrival_order=False):
                    ops.count(LK_ACQUIRE), ops.count(LK_RESTART), ops.count(LK_FINISH))
     if not (wakes and ops.count(LK_RESTART) and ops.count(LK_FINISH)):
         raise AssertionError("random run missed wake-ups, restarts or finishes")
+    return bench
 
 
 @cocotb.test()
@@ -1326,3 +1355,394 @@ async def test_case_pipe_wake_twice(dut):
         await bench.drain()
         bench.log.info("offset %d: each GET woken at most once, entry free afterwards", offset)
     await bench.check_free_list_full()
+
+
+# DELETE and conditional requests
+H_DEL = 0x4D4D_12A5
+H_DEL_OTHER = 0x1B1B_77A5
+LINE_A = 0x3_0000_0080
+LINE_B = 0x3_0000_00C0
+
+
+async def expect_read(bench, ctx, kind, locked=False, limit=2000):
+    """Wait for the next read of ctx and check its kind and lock mark."""
+    await bench.wait_until(lambda: ctx in bench.held_reads, limit, f"read of ctx {ctx}")
+    rd = bench.held_reads[ctx]
+    if rd["kind"] != kind or rd["locked"] != locked:
+        raise AssertionError(f"ctx {ctx}: read {rd}, expected {RD_NAMES[kind]} locked {locked}")
+    return rd
+
+
+async def expect_lock(bench, ctx, op, limit=200):
+    """Wait for the next lock command of ctx and check its operation."""
+    await bench.wait_until(lambda: ctx in bench.held_locks, limit, f"lock command of ctx {ctx}")
+    cmd = bench.held_locks[ctx]
+    if cmd["op"] != op:
+        raise AssertionError(f"ctx {ctx}: lock command {cmd}, expected op {op}")
+    return cmd
+
+
+def answer_of(bench, ctx, since):
+    got = [fields for cycle, x, fields in bench.resp_fields if x == ctx and cycle >= since]
+    if len(got) != 1:
+        raise AssertionError(f"ctx {ctx} answered {got}")
+    return got[0]
+
+
+def check_answer(bench, ctx, since, status, version, what):
+    got = answer_of(bench, ctx, since)
+    if (got["status"], got["version"]) != (status, version):
+        raise AssertionError(f"{what}: ctx {ctx} answered {got}, expected status {status} "
+                             f"version {version:#x}")
+    bench.log.info("%s: status %d, version %#x", what, status, version)
+
+
+async def writer_to_acquire(bench, ctx, line_addr, version, attempt=0):
+    """Take a PUT or DELETE from its bucket read to its acquire."""
+    rd = await expect_read(bench, ctx, RD_BUCKET)
+    if not rd["is_put"]:
+        raise AssertionError(f"ctx {ctx}: writer's bucket read without the PUT mark")
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=line_addr, lines=2)
+    await expect_read(bench, ctx, RD_LINE0)
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=version, attempt=attempt)
+    return await expect_lock(bench, ctx, LK_ACQUIRE)
+
+
+@cocotb.test()
+async def test_delete_flow(dut):
+    """DELETE: first line before the lock, bucket read under it, restart without its slot, writes at the slot found."""
+    bench = await new_bench(dut, seed=51)
+    bench.done_policy = lambda ctx: 1
+    owner, waiter = await claim_contexts(bench, 2)
+    since = bench.cycle
+    bench.admit(owner, delete_req(H_DEL))
+    await bench.wait_until(lambda: owner in bench.held_reads, 40, "bucket read of the DELETE")
+    bench.admit(waiter, get_req(H_DEL))
+    await no_start(bench, [waiter], 12, "GET behind a DELETE")
+
+    # First lock: the slot is gone under the lock, so release and restart
+    cmd = await writer_to_acquire(bench, owner, LINE_A, 0x60)
+    if not cmd["is_put"] or cmd["conditional"]:
+        raise AssertionError(f"DELETE acquire {cmd}")
+    bench.send_lock_evt(owner, LE_GRANTED, 0x60)
+    await expect_read(bench, owner, RD_BUCKET, locked=True)
+    bench.send_verdict(owner, verdict=VD_CHECK_FAIL)
+    await expect_lock(bench, owner, LK_RESTART)
+    bench.send_lock_evt(owner, LE_RELEASED, 0x62)
+    rd = await expect_read(bench, owner, RD_BUCKET)
+    if rd["fresh"]:
+        raise AssertionError("bucket read after a restart marked fresh")
+
+    # Second lock: the slot is found and the release carries the writes
+    await no_start(bench, [waiter], 10, "GET behind a restarting DELETE")
+    bench.send_verdict(owner, verdict=VD_CANDIDATE, line_addr=LINE_B, lines=1)
+    await expect_read(bench, owner, RD_LINE0)
+    bench.send_verdict(owner, verdict=VD_OBJECT_OK, version=0x80)
+    await expect_lock(bench, owner, LK_ACQUIRE)
+    bench.send_lock_evt(owner, LE_GRANTED, 0x80)
+    await expect_read(bench, owner, RD_BUCKET, locked=True)
+    bench.send_verdict(owner, verdict=VD_CHECK_OK, slot=5)
+    cmd = await expect_lock(bench, owner, LK_RELEASE)
+    if not cmd["delete_writes"] or cmd["lines"]:
+        raise AssertionError(f"DELETE release {cmd}")
+    await no_start(bench, [waiter], 10, "GET behind a releasing DELETE")
+    bench.send_lock_evt(owner, LE_RELEASED, 0x82)
+
+    # The waiter reads its bucket once the DELETE has answered
+    await expect_read(bench, waiter, RD_BUCKET)
+    bench.send_verdict(waiter, verdict=VD_NOT_FOUND)
+    await bench.drain()
+    ops = lock_ops(bench, owner, since)
+    if ops != [LK_ACQUIRE, LK_RESTART, LK_ACQUIRE, LK_RELEASE]:
+        raise AssertionError(f"DELETE lock commands {ops}")
+    check_answer(bench, owner, since, ST_OK, 0x82, "DELETE")
+    check_answer(bench, waiter, since, ST_NOT_FOUND, 0, "GET behind the DELETE")
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_mismatch(dut):
+    """VERSION_MISMATCH from the first line, after an LE_CHANGED restart and at admission."""
+    bench = await new_bench(dut, seed=52)
+    bench.done_policy = lambda ctx: 1
+
+    # Conditional PUT: mismatch at the first line, no lock taken, the waiter starts
+    owner, waiter = await claim_contexts(bench, 2)
+    since = bench.cycle
+    bench.admit(owner, put_req(H_DEL, expected=0x40))
+    await bench.wait_until(lambda: owner in bench.held_reads, 40, "bucket read")
+    bench.admit(waiter, put_req(H_DEL))
+    await expect_read(bench, owner, RD_BUCKET)
+    bench.send_verdict(owner, verdict=VD_CANDIDATE, line_addr=LINE_A, lines=2)
+    await expect_read(bench, owner, RD_LINE0)
+    await no_start(bench, [waiter], 8, "PUT behind a conditional PUT")
+    bench.send_verdict(owner, verdict=VD_MISMATCH, version=0x44)
+    await expect_read(bench, waiter, RD_BUCKET)
+    bench.send_verdict(waiter, verdict=VD_NOT_FOUND)
+    await bench.drain()
+    if lock_ops(bench, owner, since):
+        raise AssertionError(f"mismatch sent lock commands {lock_ops(bench, owner, since)}")
+    check_answer(bench, owner, since, ST_MISMATCH, 0x44, "conditional PUT mismatch")
+
+    # Conditional DELETE: the CAS finds another even version, the next first line mismatches
+    (ctx,) = await claim_contexts(bench, 1)
+    since = bench.cycle
+    bench.admit(ctx, delete_req(H_DEL, expected=0x10))
+    cmd = await writer_to_acquire(bench, ctx, LINE_A, 0x10)
+    if not cmd["conditional"] or cmd["version"] != 0x10:
+        raise AssertionError(f"conditional acquire {cmd}")
+    bench.send_lock_evt(ctx, LE_CHANGED, 0x14)
+    rd = await expect_read(bench, ctx, RD_BUCKET)
+    if not rd["charge"] or rd["fresh"]:
+        raise AssertionError(f"bucket read after LE_CHANGED {rd}")
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=LINE_A, lines=2)
+    await expect_read(bench, ctx, RD_LINE0)
+    bench.send_verdict(ctx, verdict=VD_MISMATCH, version=0x14, attempt=1)
+    await bench.drain()
+    if lock_ops(bench, ctx, since) != [LK_ACQUIRE, LK_FINISH]:
+        raise AssertionError(f"lock commands {lock_ops(bench, ctx, since)}")
+    check_answer(bench, ctx, since, ST_MISMATCH, 0x14, "conditional DELETE mismatch after LE_CHANGED")
+
+    # Odd expected version: answered at admission with version zero
+    (ctx,) = await claim_contexts(bench, 1)
+    since = bench.cycle
+    req = delete_req(H_DEL, expected=0x15)
+    req.status = ST_MISMATCH
+    bench.admit(ctx, req)
+    await bench.drain()
+    if [rd for c, x, rd in bench.rd_log if x == ctx and c >= since]:
+        raise AssertionError("early mismatch read its bucket")
+    check_answer(bench, ctx, since, ST_MISMATCH, 0, "early mismatch")
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_changed_restart(dut):
+    """LE_CHANGED: backoff of the next failed attempt, a charged bucket read, then the lock."""
+    bench = await new_bench(dut, seed=53, backoff_base=64, backoff_max=3)
+    bench.done_policy = lambda ctx: 1
+    (ctx,) = await claim_contexts(bench, 1)
+    since = bench.cycle
+    bench.admit(ctx, put_req(H_DEL, new_lines=3, expected=0x20))
+    await writer_to_acquire(bench, ctx, LINE_A, 0x20, attempt=1)
+    delay = backoff_delay(2, 64, 3, bench.model.lfsr.value)
+    bench.send_lock_evt(ctx, LE_CHANGED, 0x24)
+    rd = await expect_read(bench, ctx, RD_BUCKET)
+    changed = [c for c, x, source in bench.trace_log if x == ctx and source == SRC_LOCK][-1]
+    expiry = [c for c, x, source in bench.trace_log if x == ctx and source == SRC_EXPIRY][-1]
+    if expiry != changed + delay + EXPIRY_LATENCY:
+        raise AssertionError(f"LE_CHANGED backoff of {expiry - changed} cycles, expected {delay} + "
+                             f"{EXPIRY_LATENCY} for failed attempt 2")
+    if not rd["charge"] or rd["fresh"] or not rd["is_put"]:
+        raise AssertionError(f"bucket read after LE_CHANGED {rd}")
+
+    # The next attempt takes the lock and answers with the release version
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=LINE_A, lines=2)
+    await expect_read(bench, ctx, RD_LINE0)
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x20, attempt=2)
+    await expect_lock(bench, ctx, LK_ACQUIRE)
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x20)
+    await expect_read(bench, ctx, RD_LINE0, locked=True)
+    bench.send_verdict(ctx, verdict=VD_CHECK_OK)
+    cmd = await expect_lock(bench, ctx, LK_RELEASE)
+    if cmd["lines"] != 3 or cmd["delete_writes"]:
+        raise AssertionError(f"PUT release {cmd}")
+    bench.send_lock_evt(ctx, LE_RELEASED, 0x22)
+    await bench.drain()
+    charged = [rd for c, x, rd in bench.rd_log if x == ctx and c >= since and rd["charge"]]
+    if len(charged) != 1:
+        raise AssertionError(f"{len(charged)} charged reads")
+    if lock_ops(bench, ctx, since) != [LK_ACQUIRE, LK_ACQUIRE, LK_RELEASE]:
+        raise AssertionError(f"lock commands {lock_ops(bench, ctx, since)}")
+    check_answer(bench, ctx, since, ST_OK, 0x22, "conditional PUT after LE_CHANGED")
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_changed_budget(dut):
+    """LE_CHANGED on the last attempt of the budget answers BUSY and ends the slot."""
+    bench = await new_bench(dut, seed=54)
+    bench.done_policy = lambda ctx: 1
+    owner, waiter = await claim_contexts(bench, 2)
+    since = bench.cycle
+    bench.admit(owner, delete_req(H_DEL, expected=0x30))
+    await bench.wait_until(lambda: owner in bench.held_reads, 40, "bucket read")
+    bench.admit(waiter, delete_req(H_DEL))
+    await writer_to_acquire(bench, owner, LINE_A, 0x30, attempt=RETRY_BUDGET - 1)
+    await no_start(bench, [waiter], 8, "DELETE behind a conditional DELETE")
+    bench.send_lock_evt(owner, LE_CHANGED, 0x36)
+
+    # The waiting DELETE takes the entry and finds nothing
+    await expect_read(bench, waiter, RD_BUCKET)
+    bench.send_verdict(waiter, verdict=VD_NOT_FOUND)
+    await bench.drain()
+    if lock_ops(bench, owner, since) != [LK_ACQUIRE, LK_FINISH]:
+        raise AssertionError(f"lock commands {lock_ops(bench, owner, since)}")
+    if any(x == owner and c >= since and rd["charge"] for c, x, rd in bench.rd_log):
+        raise AssertionError("charged read after the budget was spent")
+    check_answer(bench, owner, since, ST_BUSY, 0, "LE_CHANGED at the budget")
+    check_answer(bench, waiter, since, ST_NOT_FOUND, 0, "DELETE behind it")
+
+    # One attempt short of the budget restarts instead
+    (ctx,) = await claim_contexts(bench, 1)
+    since = bench.cycle
+    bench.admit(ctx, put_req(H_DEL, expected=0x30))
+    await writer_to_acquire(bench, ctx, LINE_A, 0x30, attempt=RETRY_BUDGET - 2)
+    bench.send_lock_evt(ctx, LE_CHANGED, 0x36)
+    rd = await expect_read(bench, ctx, RD_BUCKET)
+    if not rd["charge"]:
+        raise AssertionError("bucket read after LE_CHANGED without the charge")
+    bench.send_verdict(ctx, verdict=VD_NOT_FOUND)
+    await bench.drain()
+    if lock_ops(bench, ctx, since) != [LK_ACQUIRE, LK_FINISH]:
+        raise AssertionError(f"lock commands {lock_ops(bench, ctx, since)}")
+    check_answer(bench, ctx, since, ST_NOT_FOUND, 0, "key gone after LE_CHANGED")
+    await bench.check_free_list_full()
+
+
+async def delete_to_release(bench, ctx, version):
+    """Take a DELETE owner through its lock to the held release with its writes."""
+    await writer_to_acquire(bench, ctx, LINE_A, version)
+    bench.send_lock_evt(ctx, LE_GRANTED, version)
+    await expect_read(bench, ctx, RD_BUCKET, locked=True)
+    bench.send_verdict(ctx, verdict=VD_CHECK_OK, slot=2)
+    cmd = await expect_lock(bench, ctx, LK_RELEASE)
+    if not cmd["delete_writes"]:
+        raise AssertionError(f"DELETE release {cmd}")
+
+
+@cocotb.test()
+async def test_locked_get_behind_delete(dut):
+    """Locked GETs woken by a DELETE read the bucket first, directly or through a plain GET."""
+    bench = await new_bench(dut, seed=55)
+    bench.done_policy = lambda ctx: 1
+    for found in (True, False):
+        owner, plain, locked = await claim_contexts(bench, 3)
+        since = bench.cycle
+        bench.admit(owner, delete_req(H_DEL))
+        await bench.wait_until(lambda: owner in bench.held_reads, 40, "bucket read of the DELETE")
+
+        # A plain GET of the key waits; a GET of another key on the entry falls back and waits
+        bench.admit(plain, get_req(H_DEL))
+        bench.admit(locked, get_req(H_DEL_OTHER), latency=3)
+        await expect_read(bench, locked, RD_BUCKET)
+        bench.send_verdict(locked, verdict=VD_CANDIDATE, line_addr=LINE_B, lines=2)
+        await expect_read(bench, locked, RD_OBJECT)
+        bench.send_verdict(locked, verdict=VD_FALLBACK, line_addr=LINE_B, lines=2, version=0x70,
+                           attempt=RETRY_BUDGET)
+        await no_start(bench, [plain, locked], 10, "GETs behind a DELETE")
+
+        # The DELETE releases; the plain GET passes the mark to the locked GET
+        await delete_to_release(bench, owner, 0x90)
+        bench.send_lock_evt(owner, LE_RELEASED, 0x92)
+        await expect_read(bench, plain, RD_BUCKET)
+        rd = await expect_read(bench, locked, RD_BUCKET)
+        woken = max(c for c, x, source in bench.trace_log if x == locked and source == SRC_WAKE)
+        if any(x == locked and c >= woken for c, x, _ in bench.lock_log):
+            raise AssertionError("locked GET sent a lock command before its bucket read")
+        if rd["fresh"]:
+            raise AssertionError("woken locked GET's bucket read marked fresh")
+        bench.send_verdict(plain, verdict=VD_NOT_FOUND)
+        if found:
+            # It finds its key again on the locked path and answers v + 2 of its release
+            bench.send_verdict(locked, verdict=VD_CANDIDATE, line_addr=LINE_B, lines=2)
+            await expect_read(bench, locked, RD_LINE0)
+            bench.send_verdict(locked, verdict=VD_OBJECT_OK, version=0x74)
+            cmd = await expect_lock(bench, locked, LK_ACQUIRE)
+            if cmd["version"] != 0x74 or cmd["is_put"]:
+                raise AssertionError(f"locked GET acquire {cmd}")
+            bench.send_lock_evt(locked, LE_GRANTED, 0x74)
+            await expect_read(bench, locked, RD_OBJECT, locked=True)
+            bench.send_verdict(locked, verdict=VD_CHECK_OK, value_len=9)
+            await expect_lock(bench, locked, LK_RELEASE)
+            bench.send_lock_evt(locked, LE_RELEASED, 0x76)
+        else:
+            bench.send_verdict(locked, verdict=VD_NOT_FOUND)
+        await bench.drain()
+        check_answer(bench, owner, since, ST_OK, 0x92, "DELETE")
+        check_answer(bench, plain, since, ST_NOT_FOUND, 0, "plain GET behind the DELETE")
+        if found:
+            check_answer(bench, locked, since, ST_OK, 0x76, "locked GET behind the DELETE")
+            if answer_of(bench, locked, since)["value_len"] != 9:
+                raise AssertionError("locked GET answered without its value length")
+            if lock_ops(bench, locked, since) != [LK_ACQUIRE, LK_RELEASE]:
+                raise AssertionError(f"locked GET lock commands {lock_ops(bench, locked, since)}")
+        else:
+            check_answer(bench, locked, since, ST_NOT_FOUND, 0, "locked GET behind the DELETE")
+            if lock_ops(bench, locked, since):
+                raise AssertionError(f"locked GET lock commands {lock_ops(bench, locked, since)}")
+    await bench.check_free_list_full()
+
+
+class Release11Traffic(RandomTraffic):
+    """Random traffic with DELETEs, conditional requests, mismatches and LE_CHANGED."""
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.requests = {}
+
+    def on_claim(self, ctx):
+        rng = self.rng
+        kind = self.pick([("get", 45), ("put", 25), ("delete", 30)])
+        writes = kind != "get"
+        conditional = writes and rng.random() < 0.6
+        status = ST_OK
+        if rng.random() < 0.04:
+            status = rng.choice([ST_UNSUPPORTED, ST_BAD_TABLE, ST_MISMATCH])
+        req = Request(is_put=kind == "put", table=rng.randrange(8), hash=rng.choice(self.keys),
+                      new_lines=rng.randint(1, 8) if kind == "put" else 0, status=status,
+                      is_delete=kind == "delete", conditional=conditional,
+                      expected=rng.getrandbits(31) * 2 if conditional else 0)
+        self.requests[ctx] = req
+        self.bench.admit(ctx, req, latency=rng.randint(1, 12), drop=rng.random() < 0.05)
+
+    def read(self, ctx, rd):
+        rng = self.rng
+        req = self.requests[ctx]
+        if rd["kind"] == RD_BUCKET and rd["charge"]:
+            self.attempts[ctx] = self.attempts.get(ctx, 0) + 1
+        if rd["locked"] and rd["kind"] == RD_BUCKET:
+            choice = self.pick([("ok", 65), ("fail", 30), ("err", 5)])
+            verdict = {"ok": dict(verdict=VD_CHECK_OK, slot=rng.randrange(8)),
+                       "fail": dict(verdict=VD_CHECK_FAIL), "err": dict(verdict=VD_ERROR)}[choice]
+            return rng.randint(1, 30), verdict
+        if rd["kind"] == RD_LINE0 and not rd["locked"] and req.conditional:
+            choice = self.pick([("cand", 10), ("none", 10), ("ok", 55), ("mismatch", 20), ("err", 5)])
+            if choice == "mismatch":
+                return rng.randint(1, 30), dict(verdict=VD_MISMATCH, version=rng.getrandbits(31) * 2)
+            if choice == "ok":
+                return rng.randint(1, 30), dict(verdict=VD_OBJECT_OK, version=req.expected,
+                                                attempt=self.attempts.get(ctx, 0))
+            if choice == "cand":
+                return rng.randint(1, 30), dict(verdict=VD_CANDIDATE, line_addr=rng.getrandbits(44),
+                                                lines=rng.randint(1, 8))
+            return rng.randint(1, 30), dict(verdict=VD_NOT_FOUND if choice == "none" else VD_ERROR)
+        latency, verdict = super().read(ctx, rd)
+        if req.is_delete and verdict["verdict"] == VD_TOO_LARGE:
+            verdict = dict(verdict=VD_NOT_FOUND)
+        if verdict["verdict"] == VD_OBJECT_OK:
+            verdict["attempt"] = self.attempts.get(ctx, 0)
+        return latency, verdict
+
+    def lock(self, ctx, cmd):
+        rng = self.rng
+        if cmd["op"] == LK_ACQUIRE and cmd["conditional"] and rng.random() < 0.3:
+            return rng.randint(1, 40), dict(evt=LE_CHANGED, version=rng.getrandbits(31) * 2)
+        latency, evt = super().lock(ctx, cmd)
+        if cmd["op"] == LK_RELEASE and evt["evt"] == LE_RELEASED:
+            evt["version"] = (cmd["version"] + 2) & STAMP_MASK
+        return latency, evt
+
+
+@cocotb.test()
+async def test_random_delete_conditional(dut):
+    """Random traffic with DELETEs and conditional requests against the model, seed 5."""
+    bench = await random_run(dut, 5, traffic_class=Release11Traffic)
+    evts = [source for _, _, source in bench.trace_log]
+    statuses = [status for _, _, status in bench.resp_log]
+    writes = sum(1 for _, _, cmd in bench.lock_log if cmd.get("delete_writes"))
+    changed = sum(1 for _, _, rd in bench.rd_log if rd["charge"])
+    bench.log.info("%d decisions, %d mismatches, %d DELETE releases, %d charged reads",
+                   len(evts), statuses.count(ST_MISMATCH), writes, changed)
+    if not (statuses.count(ST_MISMATCH) and writes and changed):
+        raise AssertionError("random run missed mismatches, DELETE writes or LE_CHANGED restarts")

@@ -7,8 +7,9 @@ from ctx_model import (
     LK_RELEASE, LK_RESTART, RD_BUCKET, RD_LINE0, RD_OBJECT, RD_VERSION, SRC_DONE, SRC_EXPIRY,
     SRC_LOCK, SRC_VERDICT, SRC_WAKE, STAMP_MASK, ST_BUSY, ST_ERROR, ST_NOT_FOUND, ST_OK,
     ST_TOO_LARGE, VD_BUSY, VD_CANDIDATE, VD_CHECK_FAIL, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT,
-    VD_NOT_FOUND, VD_OBJECT_OK, VD_RETRY, VD_TOO_LARGE,
+    VD_NOT_FOUND, VD_OBJECT_OK, VD_RETRY, VD_TOO_LARGE, LE_CHANGED,
 )
+import tb_ctx
 from tb_ctx import Bench, RandomTraffic, claim_contexts, get_req, put_req, sig
 
 RETRY_BUDGET = 4
@@ -662,4 +663,40 @@ async def test_random_lifetime(dut):
                          (SRC_EXPIRY, "backoff expiry"), (SRC_WAKE, "wake-up")):
         if not decided.get(source):
             raise AssertionError(f"no lifetime answer at a {name}")
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_lifetime_changed(dut):
+    """Past the deadline at LE_CHANGED or at its backoff expiry: LK_FINISH and ERROR."""
+    bench = await new_bench(dut, seed=39)
+
+    # LE_CHANGED arrives late
+    (ctx,) = await claim_contexts(bench, 1)
+    since = bench.cycle
+    bench.admit(ctx, put_req(0x6363_0101, expected=0x50))
+    await put_to_acquire(bench, ctx, LINE_X, 0x50)
+    await wait_late(bench, ctx)
+    bench.send_lock_evt(ctx, LE_CHANGED, 0x54)
+    await bench.drain()
+    if lock_ops(bench, ctx, since) != [LK_ACQUIRE, LK_FINISH]:
+        raise AssertionError(f"lock commands {lock_ops(bench, ctx, since)}")
+    check_lifetime_answer(bench, ctx, since, LINE_X << 6, "LE_CHANGED past the deadline")
+
+    # The backoff after LE_CHANGED ends past the deadline
+    bench.set_lifetime(300)
+    bench.backoff_base = bench.model.backoff_base = 400
+    bench.dut.backoff_base.value = 400
+    await bench.wait_cycles(3)
+    (ctx,) = await claim_contexts(bench, 1)
+    since = bench.cycle
+    bench.admit(ctx, tb_ctx.delete_req(0x6363_0202, expected=0x60))
+    await put_to_acquire(bench, ctx, LINE_Y, 0x60)
+    bench.send_lock_evt(ctx, LE_CHANGED, 0x64)
+    await bench.drain()
+    if lock_ops(bench, ctx, since) != [LK_ACQUIRE, LK_FINISH]:
+        raise AssertionError(f"lock commands {lock_ops(bench, ctx, since)}")
+    if [rd for c, x, rd in bench.rd_log if x == ctx and c >= since and rd["charge"]]:
+        raise AssertionError("charged read past the deadline")
+    check_lifetime_answer(bench, ctx, since, LINE_Y << 6, "LE_CHANGED backoff past the deadline")
     await bench.check_free_list_full()

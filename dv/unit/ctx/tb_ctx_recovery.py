@@ -57,7 +57,7 @@ class RecoveryModel(SeqModel):
                                                 self.backoff_max, self.lfsr.value)
                     self.lfsr.step()
                     # A PUT restarts at the bucket, its object may have moved
-                    restart_bucket = state.phase == "BUCKET" or state.req.is_put
+                    restart_bucket = state.phase == "BUCKET" or state.req.writes
                     state.phase = "BACKOFF" if restart_bucket else "ERR_WAIT"
                 return
             state.err_seen = True
@@ -71,8 +71,7 @@ class RecoveryModel(SeqModel):
             state.err_seen = False
         if source == SRC_EXPIRY and state.phase == "ERR_WAIT":
             out = Outcome()
-            use_line0 = state.req.is_put or state.lock_path
-            self._read(out, ctx, RD_LINE0 if use_line0 else RD_OBJECT)
+            self._read(out, ctx, RD_LINE0 if state.writer else RD_OBJECT)
             return out
         return super().process(source, ctx, payload)
 
@@ -465,3 +464,41 @@ async def test_recovery_random_budget2(dut):
 async def test_recovery_random_budget7(dut):
     """Random traffic with failed reads against the model, error budget 7."""
     await recovery_random(dut, 22, 7)
+
+
+@cocotb.test()
+async def test_delete_recovery(dut):
+    """A DELETE's failed bucket read under the lock is read again after LK_RETRY."""
+    bench = await new_bench(dut, seed=19, error_budget=2)
+    (ctx,) = await claim_contexts(bench, 1)
+    start = bench.cycle
+    bench.admit(ctx, tb_ctx.delete_req(0x5656_0202))
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x2_0000, lines=2)
+    await next_read(bench, ctx, RD_LINE0)
+    bench.send_verdict(ctx, verdict=VD_ERROR, attempt=0)
+
+    # The unlocked error goes back to the bucket, as for a PUT
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x2_0000, lines=2)
+    await next_read(bench, ctx, RD_LINE0)
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x40)
+    await next_lock(bench, ctx, LK_ACQUIRE)
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x40)
+    await next_read(bench, ctx, RD_BUCKET, locked=True)
+    bench.send_verdict(ctx, verdict=VD_ERROR)
+    await next_lock(bench, ctx, LK_RETRY)
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x40)
+    await next_read(bench, ctx, RD_BUCKET, locked=True)
+    bench.send_verdict(ctx, verdict=VD_CHECK_OK, slot=7)
+    cmd = await next_lock(bench, ctx, LK_RELEASE)
+    if not cmd["delete_writes"]:
+        raise AssertionError(f"DELETE release {cmd}")
+    bench.send_lock_evt(ctx, LE_RELEASED, 0x42)
+    await bench.drain()
+    if answers(bench, ctx, start) != [ST_OK]:
+        raise AssertionError(f"answered {answers(bench, ctx, start)}")
+    if lock_ops(bench, ctx, start) != [LK_ACQUIRE, LK_RETRY, LK_RELEASE]:
+        raise AssertionError(f"lock commands {lock_ops(bench, ctx, start)}")
+    bench.log.info("DELETE recovered from an unlocked and a locked read error")
+    await bench.check_free_list_full()

@@ -23,6 +23,12 @@ TESTS = [
     "test_case_pipe_wake_owner",
     "test_case_pipe_wake_twice",
     "test_random_arrival_order",
+    "test_delete_flow",
+    "test_mismatch",
+    "test_changed_restart",
+    "test_changed_budget",
+    "test_locked_get_behind_delete",
+    "test_random_delete_conditional",
 ]
 RECOVERY_TESTS = [
     "test_recover_get",
@@ -34,6 +40,7 @@ RECOVERY_TESTS = [
     "test_undefined_verdict",
     "test_recovery_random_budget2",
     "test_recovery_random_budget7",
+    "test_delete_recovery",
 ]
 LIFETIME_TESTS = [
     "test_lifetime_lock_held",
@@ -46,6 +53,7 @@ LIFETIME_TESTS = [
     "test_release_record_traffic",
     "test_lifetime_wrap",
     "test_random_lifetime",
+    "test_lifetime_changed",
 ]
 
 

@@ -3,7 +3,10 @@
 module ukv_ctx_tb
   import ukv_pkg::*;
   import ukv_ctx_pkg::*;
-(
+#(
+    // Key record with the condition of a PUT or DELETE, as the top level sets it
+    parameter int unsigned KEY_RD_W = KEY_REC_W + COND_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -32,17 +35,20 @@ module ukv_ctx_tb
     input  logic [OBJ_LINES_W-1:0] admit_new_lines,
     input  logic [            2:0] admit_status,
     input  logic [  KEY_REC_W-1:0] admit_key_rec,
+    input  logic                   admit_is_delete,
+    input  logic                   admit_conditional,
+    input  logic [  VERSION_W-1:0] admit_expected,
     input  logic [    REPLY_W-1:0] admit_reply,
 
     // Record reads
-    input  logic                 key_req_valid,
-    input  logic [    CTX_W-1:0] key_req_ctx,
-    output logic                 key_rsp_valid,
-    output logic [KEY_REC_W-1:0] key_rsp_data,
-    input  logic                 reply_req_valid,
-    input  logic [    CTX_W-1:0] reply_req_ctx,
-    output logic                 reply_rsp_valid,
-    output logic [  REPLY_W-1:0] reply_rsp_data,
+    input  logic                key_req_valid,
+    input  logic [   CTX_W-1:0] key_req_ctx,
+    output logic                key_rsp_valid,
+    output logic [KEY_RD_W-1:0] key_rsp_data,
+    input  logic                reply_req_valid,
+    input  logic [   CTX_W-1:0] reply_req_ctx,
+    output logic                reply_rsp_valid,
+    output logic [ REPLY_W-1:0] reply_rsp_data,
 
     // Read commands
     output logic                   rd_valid,
@@ -55,6 +61,7 @@ module ukv_ctx_tb
     output logic                   rd_locked,
     output logic                   rd_is_put,
     output logic [OBJ_LINES_W-1:0] rd_new_lines,
+    output logic                   rd_charge,
 
     // Verdicts
     input logic                   verdict_valid,
@@ -65,6 +72,7 @@ module ukv_ctx_tb
     input logic [  VERSION_W-1:0] verdict_version,
     input logic [VALUE_LEN_W-1:0] verdict_value_len,
     input logic [  ATTEMPT_W-1:0] verdict_attempt,
+    input logic [ SLOT_IDX_W-1:0] verdict_slot,
 
     // Lock commands and events
     output logic                   lock_valid,
@@ -76,6 +84,10 @@ module ukv_ctx_tb
     output logic [OBJ_LINES_W-1:0] lock_lines,
     output logic [  VERSION_W-1:0] lock_version,
     output logic [    STAMP_W-1:0] lock_deadline,
+    output logic                   lock_conditional,
+    output logic                   lock_delete_writes,
+    output logic [LINE_ADDR_W-1:0] lock_bucket_line,
+    output logic [ SLOT_IDX_W-1:0] lock_slot,
     input  logic                   lock_evt_valid,
     input  logic [      CTX_W-1:0] lock_evt_ctx,
     input  logic [            2:0] lock_evt_kind,
@@ -129,7 +141,7 @@ module ukv_ctx_tb
       .rst_n(rst_n)
   );
   ukv_ctxrd_if #(
-      .WIDTH(KEY_REC_W)
+      .WIDTH(KEY_RD_W)
   ) key_rd_bus (
       .clk  (core_clk),
       .rst_n(rst_n)
@@ -200,6 +212,11 @@ module ukv_ctx_tb
           status: status_e'(admit_status)
       };
   assign admit_bus.key_rec = admit_key_rec;
+  assign admit_bus.cond = '{
+          is_delete: admit_is_delete,
+          conditional: admit_conditional,
+          expected: admit_expected
+      };
   assign admit_bus.reply = reply_t'(admit_reply);
 
   assign key_rd_bus.req_valid = key_req_valid;
@@ -221,6 +238,7 @@ module ukv_ctx_tb
   assign rd_locked = rdcmd_bus.cmd.meta.locked;
   assign rd_is_put = rdcmd_bus.cmd.meta.is_put;
   assign rd_new_lines = rdcmd_bus.cmd.meta.new_lines;
+  assign rd_charge = rdcmd_bus.cmd.meta.charge;
 
   assign verdict_bus.valid = verdict_valid;
   assign verdict_bus.verdict = '{
@@ -230,7 +248,8 @@ module ukv_ctx_tb
           lines: verdict_lines,
           version: verdict_version,
           value_len: verdict_value_len,
-          attempt: verdict_attempt
+          attempt: verdict_attempt,
+          slot: verdict_slot
       };
 
   assign lock_valid = lock_bus.cmd_valid;
@@ -242,6 +261,10 @@ module ukv_ctx_tb
   assign lock_lines = lock_bus.cmd.lines;
   assign lock_version = lock_bus.cmd.version;
   assign lock_deadline = lock_bus.cmd.deadline;
+  assign lock_conditional = lock_bus.cmd.conditional;
+  assign lock_delete_writes = lock_bus.cmd.delete_writes;
+  assign lock_bucket_line = lock_bus.cmd.bucket_line;
+  assign lock_slot = lock_bus.cmd.slot;
   assign lock_bus.evt_valid = lock_evt_valid;
   assign lock_bus.evt = '{
           ctx: lock_evt_ctx,
