@@ -505,7 +505,8 @@ command outstanding.
      - Takes the admission fields and the candidate from their RAMs, selects
        the table's base and index mask and forms the bucket address, table
        base plus (hash AND (2^geometry - 1)) times 64. Scales the backoff
-       span by the verdict's attempt count. Compares the deadline with the
+       span by the verdict's attempt count, and compares that count with
+       ``RETRY_BUDGET`` for an ``LE_CHANGED``. Compares the deadline with the
        stamp, and the release record with the candidate
    * - S2
      - Reads phase, flags and chain link, adds the jitter to the backoff span
@@ -582,7 +583,8 @@ lifetime decisions below shows.
    * - ``PH_VERSION``
      - The verdict on the version re-read
    * - ``PH_BACKOFF``
-     - Expiry on the backoff wheel, then the bucket read
+     - Expiry on the backoff wheel, then the bucket read (after a failed
+       attempt or an ``LE_CHANGED``)
    * - ``PH_ERR_WAIT``
      - Expiry on the backoff wheel after a failed read of the object, the
        version or line 0, then the object read (line 0 for a PUT or on the
@@ -590,7 +592,7 @@ lifetime decisions below shows.
    * - ``PH_ACQUIRE``
      - A lock event after ``LK_ACQUIRE``
    * - ``PH_CHECK``
-     - The verdict on a read under the lock
+     - The verdict on a read under the lock (the bucket read of a DELETE)
    * - ``PH_RELEASE``
      - ``LE_RELEASED`` after the final release
    * - ``PH_RESTART``
@@ -600,15 +602,24 @@ lifetime decisions below shows.
    * - ``PH_RESPOND``
      - The done of its response frame
 
-Besides the phase, a context keeps ``writer`` (a PUT or a GET that reached the
-locked path), ``owner`` (it owns its conflict entry), ``lock_path``, ``held``
-(a lock is held), ``fresh`` (no bucket read yet), the final status to
-answer after a release, ``err_count`` (error restarts so far), ``err_seen``
-(a read of the request failed), ``candidate`` (a candidate is recorded) and
-``expired`` (the lifetime limit decided the final release).
+Besides the phase, a context keeps ``writer`` (a PUT, a DELETE or a GET that
+reached the locked path), ``owner`` (it owns its conflict entry),
+``lock_path``, ``held`` (a lock is held), ``fresh`` (no bucket read yet), the
+final status to answer after a release, ``err_count`` (error restarts so
+far), ``err_seen`` (a read of the request failed), ``candidate`` (a candidate
+is recorded), ``expired`` (the lifetime limit decided the final release) and
+``charge`` (the next bucket read follows an ``LE_CHANGED``).
 The phase and flags are flops that reset clears, and the done of the
 response clears them again. The admission fields with the deadline, the
 candidate and the release record are in RAMs.
+
+The admission fields hold the request kind: ``is_put`` for a PUT or a DELETE,
+which are both writers from admission, and ``is_delete`` and ``conditional``
+from the admission's ``cond`` field. A DELETE and a conditional request own
+their conflict entry and chain exactly as a PUT does, and their reads and lock
+commands carry ``is_put``. The expected version is not kept here. It is
+stored in the upper bits of the key record, where the validator compares it.
+``conditional`` is sent with every lock command of the request.
 
 .. list-table:: Decisions of ``ukv_ctx_decide``
    :header-rows: 1
@@ -621,16 +632,16 @@ candidate and the release record are in RAMs.
      - early status is not OK
      - Respond with that status
    * - admit
-     - PUT and the entry is owned or handing off, or GET and the owner's
-       hash equals the request's
+     - PUT or DELETE and the entry is owned or handing off, or GET and the
+       owner's hash equals the request's
      - Append to the chain, ``CONFLICT_WAIT`` counted
    * - admit
      - otherwise
-     - ``RD_BUCKET`` marked fresh. A PUT becomes the owner
+     - ``RD_BUCKET`` marked fresh. A PUT or DELETE becomes the owner
    * - ``VD_CANDIDATE``
      -
-     - Record the candidate. ``RD_LINE0`` for a PUT or on the locked path,
-       ``RD_OBJECT`` otherwise
+     - Record the candidate. ``RD_LINE0`` for a writer, ``RD_OBJECT``
+       otherwise
    * - ``VD_ERROR``
      - restart left, lock held
      - Count the restart, ``LK_RETRY``, final status ERROR
@@ -649,6 +660,11 @@ candidate and the release record are in RAMs.
    * - ``VD_NOT_FOUND``, ``VD_TOO_LARGE``, ``VD_BUSY``, ``VD_ERROR``
      - no lock held (``VD_ERROR``: no restart left)
      - Respond. On the locked path send ``LK_FINISH`` as well
+   * - ``VD_MISMATCH``
+     -
+     - Respond VERSION_MISMATCH with the verdict's version. On the locked
+       path (after a restart or an ``LE_CHANGED``) send ``LK_FINISH`` as
+       well
    * - ``VD_OBJECT_OK``
      - phase ``PH_LINE0``
      - ``LK_ACQUIRE`` with the verdict's version
@@ -671,23 +687,33 @@ candidate and the release record are in RAMs.
    * - ``VD_CHECK_OK``
      -
      - ``LK_RELEASE`` with the new object's lines for a PUT and none for a
-       GET, final status OK
+       GET or DELETE, final status OK. A DELETE sets ``delete_writes``, with
+       ``bucket_line`` (the bucket address divided by 64) and the verdict's
+       slot
    * - ``VD_CHECK_FAIL``
      -
      - ``LK_RESTART``
    * - ``LE_GRANTED``
      -
-     - Held. ``RD_LINE0`` for a PUT or ``RD_OBJECT`` for a GET, marked
-       locked, after ``LK_ACQUIRE`` and ``LK_RETRY`` alike
+     - Held. ``RD_LINE0`` for a PUT, ``RD_BUCKET`` of the request's bucket
+       for a DELETE or ``RD_OBJECT`` for a GET, marked locked, after
+       ``LK_ACQUIRE`` and ``LK_RETRY`` alike
+   * - ``LE_CHANGED``
+     - attempt count of the payload plus one reaches ``RETRY_BUDGET``
+     - ``LK_FINISH`` and respond BUSY
+   * - ``LE_CHANGED``
+     - otherwise
+     - Backoff of that failed attempt, then ``RD_BUCKET`` marked
+       ``charge``. The slot stays owned
    * - ``LE_RELEASED``
      - phase ``PH_RESTART``
      - ``RD_BUCKET``
    * - ``LE_RELEASED``
      - otherwise
      - Respond with the final status (ERROR after ``LK_RETRY``, whose lease
-       expired). OK carries v+2 for a PUT, and v and the value length for a
-       GET. The chain head gets the release record (the object and the
-       event's version v+2)
+       expired). OK carries the event's version v+2, and for a GET the value
+       length. The chain head gets the release record (the object, the
+       event's version v+2, and the deleted mark after a DELETE)
    * - ``LE_BUSY``, ``LE_ERROR``
      -
      - Respond BUSY or ERROR
@@ -702,10 +728,14 @@ candidate and the release record are in RAMs.
      - otherwise
      - ``RD_BUCKET``
    * - wake
-     - PUT
+     - PUT or DELETE
      - Become the owner, ``RD_BUCKET``
    * - wake
-     - locked GET
+     - locked GET, release record marked deleted
+     - Become the owner, ``RD_BUCKET``. The first lines are read on the
+       locked path, and ``VD_OBJECT_OK`` sends ``LK_ACQUIRE``
+   * - wake
+     - locked GET, otherwise
      - Become the owner, ``LK_ACQUIRE`` with the candidate of its
        ``VD_FALLBACK``. The version is the release record's when the record
        names the same line address and is newer by the wrapping 32-bit
@@ -733,8 +763,8 @@ the deadline has its writes in the transmit queue already, so its
    * - held (``LE_GRANTED``, or a verdict under the lock)
      - ``LK_RELEASE`` without image, final status ERROR, ``expired`` set.
        The ``LE_RELEASED`` that follows answers ERROR
-   * - slot owned without the lock (``LE_RELEASED`` of a restart, or a
-       verdict or expiry after a restart)
+   * - slot owned without the lock (``LE_RELEASED`` of a restart,
+       ``LE_CHANGED``, or a verdict or expiry after either)
      - ``LK_FINISH`` and answer ERROR
    * - none (``LE_EXPIRED`` always lands here)
      - Answer ERROR. A woken context leaves the chain and wakes the next one
@@ -745,6 +775,20 @@ neither ``ERR_RECOVERED`` nor ``ERR_FAILED``, and logs ``ERR_LIFETIME`` with
 the object address of the candidate, or zero before the request has one, and
 info zero. It gives up the conflict entry like the other final answers.
 
+An ``LE_CHANGED`` ends a failed attempt of a conditional request: its CAS
+found another even version, and the lock unit keeps the slot for the
+context without the lock. The attempt's number is one more than the attempt
+count of the ``VD_OBJECT_OK`` that led to the acquire. That verdict is still
+the context's payload in the verdict RAM, because no read is sent between the
+acquire and its lock event, so no per-context count is added. S1 compares the
+count with ``RETRY_BUDGET`` less one (a budget of zero counts as one, as in the
+validator), and shifts the backoff span by the count itself instead of the
+count less one. The bucket read at the expiry carries ``charge``, so that the
+validator adds the failed attempt to its own count before it decides. Only
+that first bucket read carries it: a read that fails and is restarted does
+not charge again, so the validator must count the charge even when the read
+fails.
+
 A request has restarts left while ``err_count`` is below ``ERROR_BUDGET``. The
 validator's ``VD_ERROR`` carries the request's failed attempts, so the
 backoff is that of the latest failed attempt, or of the first when none
@@ -753,7 +797,8 @@ not fresh, so the validator keeps the attempt count.
 
 A context that owns its entry gives it up with every response from the
 locked path (final ``LE_RELEASED``, ``LE_BUSY``, ``LE_ERROR``, an answer at
-the lifetime limit, or an answer without a lock held). If the chain is not
+the lifetime limit, or an answer without a lock held, such as
+VERSION_MISMATCH). If the chain is not
 empty, the entry enters hand-off and the chain head is woken. A release
 followed by a restart keeps ownership.
 
@@ -768,6 +813,14 @@ candidate, and a woken locked GET takes the record's version for its
 ``LK_ACQUIRE`` when the line addresses match and the record is newer. A host
 writer that took the lock in between makes that CAS fail, which
 ``ukv_lock`` retries as any failed CAS.
+
+The final release of a DELETE marks its record deleted, whatever status it
+answers. A woken locked GET with a marked record does not send a CAS to its
+recorded candidate, which may be the deleted object. It reads the bucket on
+the locked path instead (first lines, then ``LK_ACQUIRE`` on
+``VD_OBJECT_OK``), keeps its entry meanwhile and answers NOT_FOUND when the
+key is gone. It has no slot yet, so such an answer sends no ``LK_FINISH``. A
+plain GET passes the mark on with the rest of the record.
 
 The conflict entry flags (owned, handoff, chain) are flops so that reset
 clears them. The owner, the owner's full hash and the chain head and tail are
@@ -803,7 +856,9 @@ of the slot reads.
 counts ``ERR_RECOVERED`` when the request made an error restart and answers
 another status than ERROR, ``ERR_FAILED`` when a read of the request failed
 and it answers ERROR other than at its lifetime limit, whatever failed last,
-and ``LIFETIME_EXPIRED`` with its error log report at the lifetime limit. It
+and ``LIFETIME_EXPIRED`` with its error log report at the lifetime limit.
+``RESP_MISMATCH`` counts the VERSION_MISMATCH answers, those at admission
+included. Every answer carries version 0 except OK and VERSION_MISMATCH. It
 raises the in-flight increment one cycle after an admission and the
 decrement with the response. The done arrives only after the frame has
 left, and a host that reads ``INFLIGHT`` once it has seen the frame must not
@@ -846,9 +901,22 @@ Note these points when you test it:
 - The checker counts per table the requests admitted and not yet answered
   and compares the count with the in-flight pulses, allowing one cycle for
   the increment (``a_inflight_balance``).
-- ``PUT_EN`` = 0 leaves the PUT flag and new lines out of the admission RAM
-  and ties them to zero in ``ukv_ctx_decide``, so the PUT branches fold
-  away. ``TABLES`` = 1 keeps one table descriptor and names table 0 in every
+- The checker asserts that only a DELETE holding its lock and checked by
+  ``VD_CHECK_OK`` sends ``delete_writes``, and that such a DELETE always
+  does (``a_delete_writes``, ``a_delete_release``), that a context woken by a
+  marked record sends no ``LK_ACQUIRE`` before a bucket read
+  (``a_deleted_no_acquire``), that exactly the first bucket read after an
+  ``LE_CHANGED`` restart carries ``charge`` (``a_charge_after_changed``,
+  ``a_changed_charges``), that an ``LE_CHANGED`` comes only to a conditional
+  acquire whose payload is its ``VD_OBJECT_OK`` (``a_changed_acquire``), and
+  that a VERSION_MISMATCH answer carries an even version and every answer
+  other than OK carries version 0 (``a_mismatch_even``, ``a_version_zero``).
+  ``c_mismatch``, ``c_changed_restart``, ``c_changed_busy``,
+  ``c_delete_found``, ``c_delete_not_found`` and ``c_deleted_wake`` cover
+  those flows.
+- ``PUT_EN`` = 0 leaves the PUT and DELETE flags and new lines out of the
+  admission RAM and ties them to zero in ``ukv_ctx_decide``, so the PUT and
+  DELETE branches fold away. ``TABLES`` = 1 keeps one table descriptor and names table 0 in every
   command, but the table of a request is still kept for the in-flight count.
 
 ukv_val
@@ -1740,8 +1808,9 @@ Locked GET
 4. ``ukv_ctx`` sends ``LK_RELEASE`` without image. ``ukv_lock`` sends the
    release command, ``ukv_wr`` sends the 1-DW MWr of v+2 and reports done, and
    ``ukv_lock`` sends ``LE_RELEASED``.
-5. ``ukv_ctx`` responds OK with v and the value length, ends its ownership and
-   wakes the chain head.
+5. ``ukv_ctx`` responds OK with v+2, the version of the event, and the value
+   length, ends its ownership and wakes the chain head. The engine's own
+   read-only lock changed no data, so v+2 names the value that was read.
 
 A ``VD_CHECK_FAIL`` in step 3 sends ``LK_RESTART``. After ``LE_RELEASED`` the
 context reads the bucket again (``RD_BUCKET``, then ``RD_LINE0`` on the
@@ -1769,6 +1838,51 @@ PUT
    is in ``ukv_txq``.
 7. On ``LE_RELEASED``, ``ukv_ctx`` responds OK with version v+2 and hands the
    conflict entry on.
+
+DELETE
+~~~~~~
+
+1. ``ukv_rx`` admits the DELETE with ``is_put`` clear, ``cond.is_delete`` set
+   and no new lines. ``ukv_ctx`` treats it as a PUT until it holds the lock: it
+   owns or joins the conflict entry, sends ``RD_BUCKET`` and ``RD_LINE0`` with
+   ``is_put`` set, and sends ``LK_ACQUIRE`` with ``is_put`` set on
+   ``VD_OBJECT_OK``. With no new lines the validator never answers
+   ``VD_TOO_LARGE``.
+2. On ``LE_GRANTED``, ``ukv_ctx`` sends ``RD_BUCKET`` of its bucket marked
+   locked. ``ukv_val`` searches the new bucket line for the slot that links
+   the line address of the held lock, without changing the stored candidates.
+3. ``VD_CHECK_OK`` sends ``LK_RELEASE`` with ``delete_writes``, the bucket
+   line and the verdict's slot. ``ukv_wr`` clears the slot, writes the flags
+   byte and then the release of v+2.
+4. On ``LE_RELEASED``, ``ukv_ctx`` responds OK with v+2 and wakes the chain
+   head with a release record marked deleted.
+
+``VD_CHECK_FAIL`` sends ``LK_RESTART`` and the request starts again at the
+bucket read with its slot, as a PUT does. A failed bucket read under the lock
+sends ``LK_RETRY``, and the ``LE_GRANTED`` that follows sends the locked
+bucket read again.
+
+Conditional PUT and DELETE
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request with IF_VERSION is admitted with ``cond.conditional`` set and runs
+as an unconditional one, with these changes:
+
+1. At the unlocked first-line read ``ukv_val`` compares the version with the
+   expected one. A different even version answers ``VD_MISMATCH``, and
+   ``ukv_ctx`` responds VERSION_MISMATCH with that version, sending
+   ``LK_FINISH`` first when it owns a slot.
+2. Its ``LK_ACQUIRE`` carries ``conditional``. When the CAS returns another
+   even version, ``ukv_lock`` keeps the slot without the lock and sends
+   ``LE_CHANGED``. ``ukv_ctx`` counts a failed attempt and answers BUSY with
+   ``LK_FINISH`` when it reaches ``RETRY_BUDGET``. Otherwise it backs off
+   and sends ``RD_BUCKET`` with ``charge``, and the request starts again at
+   step 1.
+3. Once the lock is held, the request runs as an unconditional one and
+   answers OK with v+2.
+
+An expected version that is odd is answered VERSION_MISMATCH with version 0
+at admission.
 
 Flow control and deadlock
 -------------------------
