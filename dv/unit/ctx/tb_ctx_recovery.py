@@ -1,5 +1,7 @@
 """Unit tests of completion-error recovery in the context table."""
 
+import itertools
+
 import cocotb
 
 import tb_ctx
@@ -7,7 +9,7 @@ from ctx_model import (
     LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_FINISH, LK_RELEASE, LK_RESTART,
     RD_BUCKET, RD_LINE0, RD_OBJECT, RD_VERSION, SRC_EXPIRY, SRC_LOCK, ST_ERROR, ST_NOT_FOUND, ST_OK,
     VD_BUSY, VD_CANDIDATE, VD_CHECK_FAIL, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND,
-    VD_OBJECT_OK, VD_RETRY, Outcome, SeqModel, backoff_delay,
+    VD_OBJECT_OK, VD_RETRY, Outcome, SeqModel, backoff_delay, VD_MISMATCH,
 )
 from tb_ctx import Bench, RandomTraffic, claim_contexts, get_req, put_req
 
@@ -319,9 +321,9 @@ async def test_exhausted_under_lock(dut):
 
 @cocotb.test()
 async def test_undefined_verdict(dut):
-    """A verdict code above VD_BUSY ends the request with ERROR at every step."""
+    """A verdict code above VD_MISMATCH ends the request with ERROR at every step."""
     bench = await new_bench(dut, seed=17, error_budget=2)
-    codes = iter(range(VD_BUSY + 1, 16))
+    codes = itertools.cycle(range(VD_MISMATCH + 1, 16))
 
     # Plain GET at its bucket read
     (ctx,) = await claim_contexts(bench, 1)
