@@ -1,5 +1,7 @@
 """Unit tests of completion-error recovery in the context table."""
 
+import itertools
+
 import cocotb
 
 import tb_ctx
@@ -7,7 +9,7 @@ from ctx_model import (
     LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_FINISH, LK_RELEASE, LK_RESTART,
     RD_BUCKET, RD_LINE0, RD_OBJECT, RD_VERSION, SRC_EXPIRY, SRC_LOCK, ST_ERROR, ST_NOT_FOUND, ST_OK,
     VD_BUSY, VD_CANDIDATE, VD_CHECK_FAIL, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND,
-    VD_OBJECT_OK, VD_RETRY, Outcome, SeqModel, backoff_delay,
+    VD_OBJECT_OK, VD_RETRY, Outcome, SeqModel, backoff_delay, VD_MISMATCH,
 )
 from tb_ctx import Bench, RandomTraffic, claim_contexts, get_req, put_req
 
@@ -57,7 +59,7 @@ class RecoveryModel(SeqModel):
                                                 self.backoff_max, self.lfsr.value)
                     self.lfsr.step()
                     # A PUT restarts at the bucket, its object may have moved
-                    restart_bucket = state.phase == "BUCKET" or state.req.is_put
+                    restart_bucket = state.phase == "BUCKET" or state.req.writes
                     state.phase = "BACKOFF" if restart_bucket else "ERR_WAIT"
                 return
             state.err_seen = True
@@ -71,8 +73,7 @@ class RecoveryModel(SeqModel):
             state.err_seen = False
         if source == SRC_EXPIRY and state.phase == "ERR_WAIT":
             out = Outcome()
-            use_line0 = state.req.is_put or state.lock_path
-            self._read(out, ctx, RD_LINE0 if use_line0 else RD_OBJECT)
+            self._read(out, ctx, RD_LINE0 if state.writer else RD_OBJECT)
             return out
         return super().process(source, ctx, payload)
 
@@ -320,9 +321,9 @@ async def test_exhausted_under_lock(dut):
 
 @cocotb.test()
 async def test_undefined_verdict(dut):
-    """A verdict code above VD_BUSY ends the request with ERROR at every step."""
+    """A verdict code above VD_MISMATCH ends the request with ERROR at every step."""
     bench = await new_bench(dut, seed=17, error_budget=2)
-    codes = iter(range(VD_BUSY + 1, 16))
+    codes = itertools.cycle(range(VD_MISMATCH + 1, 16))
 
     # Plain GET at its bucket read
     (ctx,) = await claim_contexts(bench, 1)
@@ -465,3 +466,41 @@ async def test_recovery_random_budget2(dut):
 async def test_recovery_random_budget7(dut):
     """Random traffic with failed reads against the model, error budget 7."""
     await recovery_random(dut, 22, 7)
+
+
+@cocotb.test()
+async def test_delete_recovery(dut):
+    """A DELETE's failed bucket read under the lock is read again after LK_RETRY."""
+    bench = await new_bench(dut, seed=19, error_budget=2)
+    (ctx,) = await claim_contexts(bench, 1)
+    start = bench.cycle
+    bench.admit(ctx, tb_ctx.delete_req(0x5656_0202))
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x2_0000, lines=2)
+    await next_read(bench, ctx, RD_LINE0)
+    bench.send_verdict(ctx, verdict=VD_ERROR, attempt=0)
+
+    # The unlocked error goes back to the bucket, as for a PUT
+    await next_read(bench, ctx, RD_BUCKET)
+    bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x2_0000, lines=2)
+    await next_read(bench, ctx, RD_LINE0)
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x40)
+    await next_lock(bench, ctx, LK_ACQUIRE)
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x40)
+    await next_read(bench, ctx, RD_BUCKET, locked=True)
+    bench.send_verdict(ctx, verdict=VD_ERROR)
+    await next_lock(bench, ctx, LK_RETRY)
+    bench.send_lock_evt(ctx, LE_GRANTED, 0x40)
+    await next_read(bench, ctx, RD_BUCKET, locked=True)
+    bench.send_verdict(ctx, verdict=VD_CHECK_OK, slot=7)
+    cmd = await next_lock(bench, ctx, LK_RELEASE)
+    if not cmd["delete_writes"]:
+        raise AssertionError(f"DELETE release {cmd}")
+    bench.send_lock_evt(ctx, LE_RELEASED, 0x42)
+    await bench.drain()
+    if answers(bench, ctx, start) != [ST_OK]:
+        raise AssertionError(f"answered {answers(bench, ctx, start)}")
+    if lock_ops(bench, ctx, start) != [LK_ACQUIRE, LK_RETRY, LK_RELEASE]:
+        raise AssertionError(f"lock commands {lock_ops(bench, ctx, start)}")
+    bench.log.info("DELETE recovered from an unlocked and a locked read error")
+    await bench.check_free_list_full()
