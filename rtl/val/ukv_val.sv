@@ -15,12 +15,13 @@ module ukv_val
           ukv_event_if.src   evt
 );
 
-  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS_PER_BUCKET);
   localparam int unsigned OBJ_VLEN_W = 16;
   localparam int unsigned SIZE_W = OBJ_VLEN_W + 1;
   localparam int unsigned KEY_CHUNKS = KEY_W / 32;
 
   // Results of a line message kept until the done of its command
+  // A conditional first-line read keeps the version it will report in v1, which is the
+  // expected version when the first version is odd.
   typedef struct packed {
     logic [VERSION_W-1:0]   v1;
     logic [VERSION_W-1:0]   v2;
@@ -30,6 +31,7 @@ module ukv_val
     logic                   sane;
     logic                   live;
     logic                   fits;
+    logic                   mismatch;
   } line_res_t;
 
   localparam int unsigned LINE_RES_W = $bits(line_res_t);
@@ -90,14 +92,16 @@ module ukv_val
 
   // Keep the bucket line as the candidate list
   // Lines of a failed read are kept out of the candidate RAM and the line results, so that
-  // nothing of a failed read is ever decided on.
+  // nothing of a failed read is ever decided on. A DELETE's bucket read under the lock is kept out
+  // as well, because a restart after it must go on from the candidates found before the lock.
   logic    [DATA_W-1:0] cand_rdata;
   logic                 cand_we;
   logic                 p4_valid;
   rd_val_t              p4_msg;
 
   assign cand_we = rst_n && rdval.valid && rdval.msg.line_valid &&
-      (rdval.msg.status == RS_OK) && (rdval.msg.kind == RD_BUCKET);
+      (rdval.msg.status == RS_OK) && (rdval.msg.kind == RD_BUCKET) &&
+      !(PUT_EN && rdval.msg.meta.locked);
 
   ukv_ram_1r1w #(
       .DEPTH(NUM_CTX),
@@ -132,6 +136,22 @@ module ukv_val
   end
 
   assign p3_key = key_rd.rsp_data[KEY_REC_W-1:0];
+
+  // Take the condition from above the key record
+  // A port without room for it, which a unit synthesized alone with the interface default has,
+  // reads as unconditional, so the elaboration warns.
+  localparam int unsigned KEY_RD_W = key_rd.WIDTH;
+
+  cond_t p3_cond;
+
+  if (PUT_EN && KEY_RD_W >= KEY_REC_W + COND_W) begin : g_cond_rec
+    assign p3_cond = key_rd.rsp_data[KEY_REC_W+:COND_W];
+  end else begin : g_no_cond_rec
+    if (PUT_EN) begin : g_narrow
+      $warning("ukv_val: key_rd is %0d bits wide, without the condition", KEY_RD_W);
+    end
+    assign p3_cond = '0;
+  end
 
   // Split the object header
   logic [            7:0] p3_obj_key_len;
@@ -243,6 +263,7 @@ module ukv_val
   logic                             p5_bucket_ok;
   logic      [      SLOT_IDX_W-1:0] p5_cur_idx;
   logic      [       VERSION_W-1:0] p5_vb;
+  logic                             p5_bucket_locked;
 
   // Decode the merge selects a stage early, since the version decrement follows the merge
   always_ff @(posedge clk) begin
@@ -287,31 +308,54 @@ module ukv_val
     end
   end
 
-  // Check the new PUT object against the slot size
-  // Only a PUT reads the result, so a build without PUT leaves the bit unwritten.
-  if (PUT_EN) begin : g_put_size
-    logic p4_fits;
-    logic p5_fits;
+  // Check the new PUT object against the slot size and the first version against the condition
+  // Only a PUT or DELETE reads these results, so a build without PUT leaves them unwritten.
+  if (PUT_EN) begin : g_put_line
+    logic                 p3_first_line;
+    logic                 p4_fits;
+    logic                 p4_conditional;
+    logic                 p4_version_eq;
+    logic [VERSION_W-1:0] p4_expected;
+    logic                 p5_fits;
+    logic                 p5_mismatch;
+    logic [VERSION_W-1:0] p5_first_version;
 
+    assign p3_first_line = p3_msg.line_valid && (p3_msg.kind == RD_LINE0) && p3_msg.meta.is_put &&
+        !p3_msg.meta.locked;
+
+    // Compare s with e as the condition leaves the key RAM
     always_ff @(posedge clk) begin
-      p4_fits <= (p3_msg.meta.new_lines <= p3_cur_lines);
+      p4_fits        <= (p3_msg.meta.new_lines <= p3_cur_lines) || p3_cond.is_delete;
+      p4_conditional <= p3_first_line && p3_cond.conditional;
+      p4_version_eq  <= p3_msg.data[VERSION_W-1:0] == p3_cond.expected;
+      p4_expected    <= p3_cond.expected;
+    end
+
+    // Pick the reported version a stage ahead of the merge
+    // An odd s means a host writer holds the lock, so the CAS compares with e instead.
+    always_ff @(posedge clk) begin
       p5_fits <= p4_fits;
+      p5_mismatch <= p4_conditional && !p4_msg.data[0] && !p4_version_eq;
+      p5_first_version <= (p4_conditional && p4_msg.data[0]) ? p4_expected :
+          p4_msg.data[VERSION_W-1:0];
     end
 
     always_comb begin
       p5_res = p5_res_line;
       if (p5_line_v1) begin
-        p5_res.fits = p5_fits;
+        p5_res.v1       = p5_first_version;
+        p5_res.fits     = p5_fits;
+        p5_res.mismatch = p5_mismatch;
       end
     end
-  end else begin : g_no_put_size
+  end else begin : g_no_put_line
     assign p5_res = p5_res_line;
   end
 
   assign p5_vb = p5_is_version ? p5_res.v2 : p5_res.v1;
 
   assign p5_line_ok = p5_msg.line_valid && (p5_msg.status == RS_OK);
-  assign p5_bucket_ok = p5_line_ok && (p5_msg.kind == RD_BUCKET);
+  assign p5_bucket_ok = p5_line_ok && (p5_msg.kind == RD_BUCKET) && !p5_bucket_locked;
   assign res_we = p5_valid && p5_line_ok && (p5_msg.kind != RD_BUCKET);
   assign res_waddr = p5_msg.ctx;
   assign res_wdata = p5_res;
@@ -336,6 +380,7 @@ module ukv_val
   window_t                          p6_vb_window;
   cand_t                            p6_cur;
   logic      [  NUM_LOCK_SLOTS-1:0] p6_rec_hit;
+  logic      [                 1:0] p6_rec_step   [NUM_LOCK_SLOTS];
 
   assign p5_cand_slots = cand_rdata;
 
@@ -412,7 +457,75 @@ module ukv_val
       p6_rec_hit[rec] = lockrec.rec[rec].valid &&
           (lockrec.rec[rec].line_addr == p6_cur.line_addr) && near_v1 && near_vb &&
           (!rec_released_q[rec] || age[STAMP_W-1]);
+      p6_rec_step[rec] = p6_v1_window.low - lockrec.rec[rec].version[1:0];
     end
+  end
+
+  // Search a DELETE's bucket read under the lock for the held object
+  // The line address comes from the lock's own record, never from the stored candidate, because
+  // host software may have linked another object into the candidate's slot since it was read.
+  logic                  p7_hold_found;
+  logic [SLOT_IDX_W-1:0] p7_hold_slot;
+
+  if (PUT_EN) begin : g_delete_search
+    logic [  NUM_LOCK_SLOTS-1:0] p3_hold_hit;
+    logic [     LINE_ADDR_W-1:0] p3_hold_line;
+    logic                        p4_hold_valid;
+    logic [     LINE_ADDR_W-1:0] p4_hold_line;
+    logic [SLOTS_PER_BUCKET-1:0] p4_hold_match;
+    logic [SLOTS_PER_BUCKET-1:0] p5_hold_match;
+    logic [SLOTS_PER_BUCKET-1:0] p6_hold_match;
+    logic [      SLOT_IDX_W-1:0] p6_hold_slot;
+
+    // Select the line address of the lock the context holds
+    always_comb begin
+      p3_hold_line = '0;
+      for (int slot = 0; slot < NUM_LOCK_SLOTS; slot++) begin
+        p3_hold_hit[slot] = lockrec.hold[slot].valid && (lockrec.hold[slot].ctx == p3_msg.ctx);
+        p3_hold_line = p3_hold_line |
+            ({LINE_ADDR_W{p3_hold_hit[slot]}} & lockrec.hold[slot].line_addr);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      p4_hold_valid <= |p3_hold_hit;
+      p4_hold_line  <= p3_hold_line;
+    end
+
+    // Compare the line address of every slot
+    always_comb begin
+      for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
+        p4_hold_match[slot] = p4_hold_valid && (p4_slots[slot].line_addr == p4_hold_line);
+      end
+    end
+
+    // Search only a line that came with its done
+    // ukv_rd sends a one-line read's line with its done, and the checker holds it to that.
+    always_ff @(posedge clk) begin
+      p5_hold_match <= p4_hold_match;
+      p6_hold_match <= (p5_bucket_locked && p5_msg.line_valid) ? p5_hold_match : '0;
+    end
+
+    assign p5_bucket_locked = p5_msg.meta.locked && (p5_msg.kind == RD_BUCKET);
+
+    // Pick the lowest matching slot
+    always_comb begin
+      p6_hold_slot = '0;
+      for (int slot = SLOTS_PER_BUCKET - 1; slot >= 0; slot--) begin
+        if (p6_hold_match[slot]) begin
+          p6_hold_slot = SLOT_IDX_W'(slot);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      p7_hold_found <= |p6_hold_match;
+      p7_hold_slot  <= p6_hold_slot;
+    end
+  end else begin : g_no_delete_search
+    assign p5_bucket_locked = 1'b0;
+    assign p7_hold_found    = 1'b0;
+    assign p7_hold_slot     = '0;
   end
 
   // Decision stage
@@ -430,6 +543,12 @@ module ukv_val
   logic      [SLOTS_PER_BUCKET-1:0] p7_remaining;
   logic                             p7_rec_ok;
   logic      [  NUM_LOCK_SLOTS-1:0] p7_rec_hit;
+  logic      [                 1:0] p7_rec_step    [NUM_LOCK_SLOTS];
+  logic      [       VERSION_W-1:0] p7_v1_plus1;
+  logic      [       VERSION_W-1:0] p7_v1_plus2;
+  logic                             p7_rec_step0;
+  logic                             p7_rec_step1;
+  logic      [       VERSION_W-1:0] p7_rec_version;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -449,9 +568,26 @@ module ukv_val
     p7_next_any  <= p6_next_any;
     p7_remaining <= p6_remaining;
     p7_rec_hit   <= p6_rec_hit;
+    p7_rec_step  <= p6_rec_step;
+    p7_v1_plus1  <= p6_res.v1 + 1'b1;
+    p7_v1_plus2  <= p6_res.v1 + VERSION_W'(2);
   end
 
   assign p7_rec_ok = |p7_rec_hit;
+
+  // Report the version that an excusing record's release writes
+  // A hit record lies 0 to 2 below v1, so its version + 2 is v1 + 2 less that step, and the sums
+  // are ready a stage early. When several records excuse the attempt, the newest one is taken.
+  always_comb begin
+    p7_rec_step0 = 1'b0;
+    p7_rec_step1 = 1'b0;
+    for (int rec = 0; rec < NUM_LOCK_SLOTS; rec++) begin
+      p7_rec_step0 = p7_rec_step0 || (p7_rec_hit[rec] && p7_rec_step[rec] == 2'd0);
+      p7_rec_step1 = p7_rec_step1 || (p7_rec_hit[rec] && p7_rec_step[rec] == 2'd1);
+    end
+  end
+
+  assign p7_rec_version = p7_rec_step0 ? p7_v1_plus2 : p7_rec_step1 ? p7_v1_plus1 : p7_res.v1;
 
   typedef enum logic [1:0] {
     ACT_NONE,
@@ -462,6 +598,9 @@ module ukv_val
   logic                     p7_put_locked;
   logic                     p7_is_put;
   logic                     p7_too_large;
+  logic                     p7_charge;
+  logic                     p7_mismatch;
+  logic     [ATTEMPT_W-1:0] p7_attempt_base;
   logic     [ATTEMPT_W-1:0] p7_attempt;
   logic     [ATTEMPT_W-1:0] p7_budget;
   logic     [  ATTEMPT_W:0] p7_attempt_next;
@@ -470,21 +609,31 @@ module ukv_val
   logic                     p7_key_mismatch;
   logic                     p7_fallback;
 
-  assign p7_attempt = (p7_msg.kind == RD_BUCKET && p7_msg.meta.fresh) ? '0 : attempt_q[p7_msg.ctx];
+  // Count the failed CAS of a charged bucket read before deciding it
+  // A bucket read never fails an attempt, so the one increment serves both cases.
+  assign p7_attempt_base = (p7_msg.kind == RD_BUCKET && p7_msg.meta.fresh && !p7_put_locked) ? '0 :
+      attempt_q[p7_msg.ctx];
+  assign p7_attempt_next = (p7_attempt_base == '1) ? {1'b0, p7_attempt_base} :
+      p7_attempt_base + 1'b1;
+  assign p7_attempt = p7_charge ? p7_attempt_next[ATTEMPT_W-1:0] : p7_attempt_base;
   assign p7_budget = (cfg.cfg.retry_budget == '0) ? ATTEMPT_W'(1) : cfg.cfg.retry_budget;
-  assign p7_attempt_next = (p7_attempt == '1) ? {1'b0, p7_attempt} : p7_attempt + 1'b1;
   assign p7_fallback = p7_attempt_next >= {1'b0, p7_budget};
 
-  // Decide the PUT cases of a first-line read
-  // Only a PUT reads its first line under the lock, because a locked GET reads the whole object.
+  // Decide the writer cases of a first-line or bucket read
+  // Only a PUT or DELETE reads its first line or bucket under the lock, because a locked GET reads
+  // the whole object.
   if (PUT_EN) begin : g_put_line0
     assign p7_put_locked = p7_msg.meta.locked;
     assign p7_is_put = p7_msg.meta.is_put;
     assign p7_too_large = p7_msg.meta.is_put && !p7_res.fits;
+    assign p7_mismatch = p7_msg.meta.is_put && p7_res.mismatch;
+    assign p7_charge = p7_msg.meta.charge && (p7_msg.kind == RD_BUCKET) && !p7_msg.meta.locked;
   end else begin : g_no_put_line0
     assign p7_put_locked = 1'b0;
     assign p7_is_put = 1'b0;
     assign p7_too_large = 1'b0;
+    assign p7_mismatch = 1'b0;
+    assign p7_charge = 1'b0;
   end
 
   // Choose the verdict
@@ -504,7 +653,12 @@ module ukv_val
       p7_verdict.value_len = (p7_msg.kind == RD_BUCKET) ? '0 : p7_res.value_len;
       case (p7_msg.kind)
         RD_BUCKET: begin
-          p7_action = ACT_NEXT;
+          if (p7_put_locked) begin
+            p7_verdict.verdict = p7_hold_found ? VD_CHECK_OK : VD_CHECK_FAIL;
+            p7_verdict.slot    = p7_hold_slot;
+          end else begin
+            p7_action = ACT_NEXT;
+          end
         end
 
         RD_OBJECT: begin
@@ -525,8 +679,7 @@ module ukv_val
         RD_VERSION: begin
           if ((p7_res.v2 == p7_res.v1 && !p7_res.v1[0]) || p7_rec_ok) begin
             p7_verdict.verdict = VD_HIT;
-            // Report the version before the engine's own read-only lock when a record excused v1
-            p7_verdict.version = {p7_res.v1[VERSION_W-1:1], 1'b0};
+            p7_verdict.version = p7_rec_ok ? p7_rec_version : p7_res.v1;
           end else begin
             p7_action = ACT_FAIL;
           end
@@ -548,6 +701,9 @@ module ukv_val
             end
           end else if (p7_too_large) begin
             p7_verdict.verdict = VD_TOO_LARGE;
+          end else if (p7_mismatch) begin
+            p7_verdict.verdict = VD_MISMATCH;
+            p7_verdict.version = p7_res.v1;
           end else begin
             p7_verdict.verdict = VD_OBJECT_OK;
             p7_verdict.version = even_version(p7_res.v1);
