@@ -1,5 +1,6 @@
 """Unit tests of the validator: PUTs that find their object not live, odd first versions, the lock
-record window and failed reads of every kind."""
+record window, failed reads of every kind, the conditional check, DELETE's bucket read under the lock,
+the charged bucket read and the version a GET reports."""
 
 import os
 import random
@@ -23,12 +24,14 @@ LINE_ADDR_W = NAMES["LINE_ADDR_W"]
 VERSION_W = NAMES["VERSION_W"]
 STAMP_W = NAMES["STAMP_W"]
 NUM_LOCK_SLOTS = NAMES["NUM_LOCK_SLOTS"]
+CTX_W = NAMES["CTX_W"]
 LIVE_BIT = NAMES["OBJ_FLAG_LIVE"]
 RETRY_BUDGET_RESET = NAMES["RETRY_BUDGET_RESET"]
 MASK32 = (1 << 32) - 1
 # A verdict leaves this many cycles after its done message
 LATENCY = 6
 REC_W = 2 + LINE_ADDR_W + VERSION_W + STAMP_W
+HOLD_W = 1 + CTX_W + LINE_ADDR_W
 
 
 def put_enabled():
@@ -63,6 +66,10 @@ def lock_record(line_addr, version, released=False, release_stamp=0, valid=True)
             | ((version & MASK32) << STAMP_W) | (release_stamp & MASK32))
 
 
+def lock_hold(ctx, line_addr, valid=True):
+    return (int(valid) << (HOLD_W - 1)) | (ctx << LINE_ADDR_W) | line_addr
+
+
 def expect(condition, text):
     assert condition, text
 
@@ -76,6 +83,7 @@ class Bench:
         self.messages = []
         self.keys = []
         self.records = [0] * NUM_LOCK_SLOTS
+        self.holds = [0] * NUM_LOCK_SLOTS
         self.verdicts = []
         self.done_cycles = {}
         self.log = dut._log
@@ -85,9 +93,9 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, 2604, unit="ps").start())
         dut.rst_n.value = 0
         dut.retry_budget.value = budget
-        for name in ("rd_valid", "rd_ctx", "rd_kind", "rd_fresh", "rd_locked", "rd_is_put", "rd_new_lines",
-                     "rd_sig", "rd_line_valid", "rd_done", "rd_status", "rd_data", "key_we", "key_ctx", "key_rec",
-                     "records", "stamp"):
+        for name in ("rd_valid", "rd_ctx", "rd_kind", "rd_fresh", "rd_locked", "rd_is_put", "rd_charge",
+                     "rd_new_lines", "rd_sig", "rd_line_valid", "rd_done", "rd_status", "rd_data", "key_we", "key_ctx",
+                     "key_rec", "key_delete", "key_conditional", "key_expected", "records", "holds", "stamp"):
             getattr(dut, name).value = 0
         for _ in range(5):
             await RisingEdge(dut.clk)
@@ -107,11 +115,15 @@ class Bench:
         dut = self.dut
         dut.stamp.value = self.cycle & MASK32
         dut.records.value = sum(record << (REC_W * index) for index, record in enumerate(self.records))
+        dut.holds.value = sum(hold << (HOLD_W * index) for index, hold in enumerate(self.holds))
         if self.keys:
-            ctx, key = self.keys.pop(0)
+            ctx, key, cond = self.keys.pop(0)
             dut.key_we.value = 1
             dut.key_ctx.value = ctx
             dut.key_rec.value = key_record(key)
+            dut.key_delete.value = cond["is_delete"]
+            dut.key_conditional.value = cond["conditional"]
+            dut.key_expected.value = cond["expected"] & MASK32
         else:
             dut.key_we.value = 0
         if not self.messages:
@@ -139,6 +151,7 @@ class Bench:
                 "version": int(dut.verdict_version.value),
                 "value_len": int(dut.verdict_value_len.value),
                 "attempt": int(dut.verdict_attempt.value),
+                "slot": int(dut.verdict_slot.value),
                 "attempt_fail": int(dut.stat_attempt_fail.value),
                 "key_mismatch": int(dut.stat_key_mismatch.value),
             })
@@ -147,16 +160,16 @@ class Bench:
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
 
-    async def set_key(self, ctx, key):
-        self.keys.append((ctx, key))
+    async def set_key(self, ctx, key, is_delete=0, conditional=0, expected=0):
+        self.keys.append((ctx, key, {"is_delete": is_delete, "conditional": conditional, "expected": expected}))
         await self.wait(2)
 
     async def read(self, ctx, kind, line=None, status="RS_OK", split=False, fresh=0, locked=0, is_put=0,
-                   new_lines=0, sig=0):
+                   new_lines=0, sig=0, charge=0):
         """Send one command's messages and return its verdict and the line's stamp."""
         tag = {}
         common = {"ctx": ctx, "kind": KIND[kind], "fresh": fresh, "locked": locked, "is_put": is_put,
-                  "new_lines": new_lines, "sig": sig, "tag": tag}
+                  "charge": charge, "new_lines": new_lines, "sig": sig, "tag": tag}
         if split and line is not None:
             self.messages.append(dict(common, line_valid=1, done=0, status=STATUS["RS_OK"], data=line))
             self.messages.append(dict(common, line_valid=0, done=1, status=STATUS[status], data=0))
@@ -285,13 +298,13 @@ async def odd_first_version(dut):
     verdict = await bench.read(ctx, "RD_OBJECT", object_line(7, key, 20), split=True, sig=sig)
     check_verdict(verdict, "VD_RETRY", attempt=1, attempt_fail=1)
 
-    # A read-only lock that took version 6 excuses 7, and the re-read of 7 hits with 6
+    # A read-only lock that took version 6 excuses 7, and the re-read of 7 hits with the release's 8
     bench.records[3] = lock_record(line_addr, 6)
     await find_candidate(bench, ctx, line_addr, lines, sig, 1)
     verdict = await bench.read(ctx, "RD_OBJECT", object_line(7, key, 20), split=True, sig=sig)
     check_verdict(verdict, "VD_OBJECT_OK", version=7, value_len=20, attempt=1)
     verdict = await bench.read(ctx, "RD_VERSION", 7, sig=sig)
-    check_verdict(verdict, "VD_HIT", version=6, value_len=20, attempt=1)
+    check_verdict(verdict, "VD_HIT", version=8, value_len=20, attempt=1)
 
 
 def excused(version, base, stamp, record):
@@ -336,7 +349,10 @@ async def record_window(dut):
                 second = (base + rng.choice([0, 1, 2, 3])) & MASK32
                 verdict = await bench.read(ctx, "RD_VERSION", second, sig=sig)
                 hit = excused(base, second, stamp, record)
-                check_verdict(verdict, "VD_HIT" if hit else "VD_RETRY")
+                if hit:
+                    check_verdict(verdict, "VD_HIT", version=(record["version"] + 2) & MASK32)
+                else:
+                    check_verdict(verdict, "VD_RETRY")
                 hits += hit
             checked += 1
             bench.records = [0] * NUM_LOCK_SLOTS
@@ -376,3 +392,246 @@ async def failed_reads(dut):
     # The state of the last good read is kept: the same candidate is read again after the error
     verdict = await bench.read(ctx, "RD_OBJECT", line, sig=sig)
     check_verdict(verdict, "VD_OBJECT_OK", line_addr=line_addr, lines=lines, version=4, value_len=8)
+
+
+async def first_line(bench, ctx, key, version, sig, line_addr=0x3000, lines=2, new_lines=1, live=True, locked=0):
+    """A writer's bucket read that finds the object, then its first line; returns the first-line verdict."""
+    if not locked:
+        await find_candidate(bench, ctx, line_addr, lines, sig, 0, fresh=1, is_put=1)
+    return await bench.read(ctx, "RD_LINE0", object_line(version, key, 8, live=live), is_put=1, locked=locked,
+                            new_lines=new_lines, sig=sig)
+
+
+@cocotb.test()
+async def conditional_first_line(dut):
+    """A conditional PUT or DELETE compares its first version s with e: equal goes on with s, another even
+    s is a mismatch, an odd s goes on with e."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(11)
+    ctx, key, sig = 12, b"cond-key", 0x0c0d
+    checked = 0
+
+    # Even, odd and wrapping versions, and versions one bit away from e
+    pairs = [(20, 20), (22, 20), (18, 20), (21, 20), (0, 0), (1, 0), (MASK32 - 1, MASK32 - 1), (MASK32, 0),
+             (0, MASK32 - 1), (0x8000_0000, 0)]
+    for _ in range(6):
+        expected = rng.getrandbits(32) & ~1
+        pairs.append((expected ^ (1 << rng.randrange(1, 32)), expected))
+        pairs.append((expected | 1, expected))
+    for is_delete in (0, 1):
+        for first, expected in pairs:
+            await bench.set_key(ctx, key, is_delete=is_delete, conditional=1, expected=expected)
+            new_lines = 0 if is_delete else 1
+            verdict = await first_line(bench, ctx, key, first, sig, new_lines=new_lines)
+            if first & 1:
+                check_verdict(verdict, "VD_OBJECT_OK", version=expected, attempt_fail=0)
+            elif first == expected:
+                check_verdict(verdict, "VD_OBJECT_OK", version=first, attempt_fail=0)
+            else:
+                check_verdict(verdict, "VD_MISMATCH", version=first, attempt=0, attempt_fail=0, key_mismatch=0)
+            checked += 1
+    bench.log.info("%d conditional first lines decided", checked)
+
+    # Without IF_VERSION the first version decides alone, as in release 1.0
+    await bench.set_key(ctx, key, conditional=0, expected=40)
+    verdict = await first_line(bench, ctx, key, 43, sig)
+    check_verdict(verdict, "VD_OBJECT_OK", version=44)
+    verdict = await first_line(bench, ctx, key, 46, sig)
+    check_verdict(verdict, "VD_OBJECT_OK", version=46)
+
+    # Size, then live, come before the condition
+    await bench.set_key(ctx, key, conditional=1, expected=40)
+    verdict = await first_line(bench, ctx, key, 42, sig, lines=1, new_lines=2)
+    check_verdict(verdict, "VD_TOO_LARGE")
+    verdict = await first_line(bench, ctx, key, 42, sig, live=False)
+    check_verdict(verdict, "VD_RETRY", attempt=1, attempt_fail=1)
+
+    # A DELETE is never too large, whatever the new lines say
+    await bench.set_key(ctx, key, is_delete=1, conditional=1, expected=40)
+    verdict = await first_line(bench, ctx, key, 40, sig, lines=1, new_lines=3)
+    check_verdict(verdict, "VD_OBJECT_OK", version=40)
+    await bench.set_key(ctx, key, is_delete=1)
+    verdict = await first_line(bench, ctx, key, 41, sig, lines=1, new_lines=0)
+    check_verdict(verdict, "VD_OBJECT_OK", version=42)
+
+    # A key mismatch moves on without comparing
+    await bench.set_key(ctx, key, conditional=1, expected=40)
+    bucket = bucket_line({1: (0x500, 1, sig), 4: (0x600, 1, sig)})
+    verdict = await bench.read(ctx, "RD_BUCKET", bucket, fresh=1, is_put=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=0x500)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(42, b"other-key", 8), is_put=1, new_lines=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=0x600, key_mismatch=1)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(44, key, 8), is_put=1, new_lines=1, sig=sig)
+    check_verdict(verdict, "VD_MISMATCH", version=44, line_addr=0x600)
+
+    # Under the lock the check reports the version read, never e
+    verdict = await first_line(bench, ctx, key, 41, sig, locked=1)
+    check_verdict(verdict, "VD_CHECK_OK", version=41)
+    verdict = await first_line(bench, ctx, key, 44, sig, locked=1)
+    check_verdict(verdict, "VD_CHECK_OK", version=44)
+
+    # A GET never carries the condition into its decision
+    other = 13
+    await bench.set_key(other, key, conditional=1, expected=40)
+    await find_candidate(bench, other, 0x3000, 2, sig, 0, fresh=1)
+    verdict = await bench.read(other, "RD_LINE0", object_line(46, key, 8), sig=sig)
+    check_verdict(verdict, "VD_OBJECT_OK", version=46)
+
+
+@cocotb.test()
+async def delete_locked_bucket(dut):
+    """DELETE's bucket read under the lock finds the slot by the held lock's line address and leaves the
+    candidates, remaining mask and attempt count alone."""
+    bench = Bench(dut)
+    await bench.start()
+    ctx, key, sig = 50, b"delete-key", 0x4d4d
+    object_x, object_w, object_y = 0x0abc_def0_123, 0x0abc_def0_124, 0x777
+    await bench.set_key(ctx, key, is_delete=1)
+
+    # Before the lock: one failed attempt, then X found in slot 2 with slot 6 left as a candidate
+    before = bucket_line({2: (object_x, 1, sig), 6: (object_y, 2, sig)})
+    verdict = await bench.read(ctx, "RD_BUCKET", before, fresh=1, is_put=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=object_x, attempt=0)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(9, key, 8, live=False), is_put=1, sig=sig)
+    check_verdict(verdict, "VD_RETRY", attempt=1)
+    verdict = await bench.read(ctx, "RD_BUCKET", before, is_put=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=object_x, attempt=1)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(10, key, 8), is_put=1, sig=sig)
+    check_verdict(verdict, "VD_OBJECT_OK", line_addr=object_x, version=10, attempt=1)
+
+    # Held locks: another context's on W, a stale one of this context on W, and this context's on X
+    bench.holds[0] = lock_hold(ctx + 1, object_w)
+    bench.holds[4] = lock_hold(ctx, object_w, valid=False)
+    bench.holds[9] = lock_hold(ctx, object_x)
+
+    async def locked_bucket(slots, status="RS_OK"):
+        return await bench.read(ctx, "RD_BUCKET", bucket_line(slots), status=status, locked=1, is_put=1, sig=sig)
+
+    # Host software deleted X and linked W into slot 2: no slot links X
+    verdict = await locked_bucket({2: (object_w, 1, sig), 6: (object_y, 2, sig)})
+    check_verdict(verdict, "VD_CHECK_FAIL", attempt=1, attempt_fail=0, key_mismatch=0)
+    bench.log.info("W in the candidate's slot: VD_CHECK_FAIL")
+
+    # X still linked, from slot 5: the line address alone decides, signature and size aside
+    verdict = await locked_bucket({2: (object_w, 1, sig), 5: (object_x, 1, sig)})
+    check_verdict(verdict, "VD_CHECK_OK", slot=5, attempt=1, attempt_fail=0)
+    verdict = await locked_bucket({7: (object_x, 3, sig ^ 0x5555)})
+    check_verdict(verdict, "VD_CHECK_OK", slot=7)
+    verdict = await locked_bucket({0: (object_x, 1, sig)})
+    check_verdict(verdict, "VD_CHECK_OK", slot=0)
+
+    # Two links, which host rule 7 forbids, give the lower slot
+    verdict = await locked_bucket({3: (object_x, 1, sig), 6: (object_x, 1, sig)})
+    check_verdict(verdict, "VD_CHECK_OK", slot=3)
+
+    # Line addresses one bit away from X's never match
+    for bit in (0, 20, LINE_ADDR_W - 1):
+        verdict = await locked_bucket({slot: (object_x ^ (1 << bit), 1, sig) for slot in range(8)})
+        check_verdict(verdict, "VD_CHECK_FAIL", slot=0)
+
+    # A failed read under the lock is an error, with or without its line
+    for status in ("RS_CPL_ERROR", "RS_TIMEOUT"):
+        verdict = await locked_bucket({5: (object_x, 1, sig)}, status=status)
+        check_verdict(verdict, "VD_ERROR", line_addr=0, version=0, attempt=1, attempt_fail=0)
+    verdict = await bench.read(ctx, "RD_BUCKET", None, status="RS_TIMEOUT", locked=1, is_put=1, sig=sig)
+    check_verdict(verdict, "VD_ERROR", attempt=1)
+
+    # Without a held lock nothing matches, not even an empty slot
+    bench.holds[9] = 0
+    verdict = await locked_bucket({5: (object_x, 1, sig)})
+    check_verdict(verdict, "VD_CHECK_FAIL")
+    bench.holds = [0] * NUM_LOCK_SLOTS
+
+    # The candidates before the lock are untouched: X's key mismatch moves on to slot 6, not to W
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(12, b"another", 8), is_put=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=object_y, lines=2, attempt=1, key_mismatch=1)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(12, b"another", 8), is_put=1, sig=sig)
+    check_verdict(verdict, "VD_NOT_FOUND", attempt=1)
+    bench.log.info("candidates, remaining mask and attempt count kept across the locked bucket reads")
+
+
+@cocotb.test()
+async def charge_bucket(dut):
+    """A charged bucket read counts the failed conditional CAS without a pulse, so the budget still ends in
+    BUSY."""
+    bench = Bench(dut)
+    await bench.start(budget=4)
+    ctx, key, sig, line_addr = 61, b"charge-key", 0x1c1c, 0x9000
+    await bench.set_key(ctx, key, conditional=1, expected=30)
+
+    # The first CAS finds another even version: the next bucket read counts it
+    verdict = await first_line(bench, ctx, key, 30, sig, line_addr=line_addr)
+    check_verdict(verdict, "VD_OBJECT_OK", version=30, attempt=0)
+    verdict = await bench.read(ctx, "RD_BUCKET", bucket_line({5: (line_addr, 2, sig)}), is_put=1, charge=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=line_addr, attempt=1, attempt_fail=0)
+
+    # A failed attempt follows on from the charged count
+    dead = object_line(30, key, 8, live=False)
+    verdict = await bench.read(ctx, "RD_LINE0", dead, is_put=1, new_lines=1, sig=sig)
+    check_verdict(verdict, "VD_RETRY", attempt=2, attempt_fail=1)
+    verdict = await bench.read(ctx, "RD_BUCKET", bucket_line({5: (line_addr, 2, sig)}), is_put=1, charge=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", attempt=3, attempt_fail=0)
+    verdict = await bench.read(ctx, "RD_LINE0", dead, is_put=1, new_lines=1, sig=sig)
+    check_verdict(verdict, "VD_BUSY", attempt=4, attempt_fail=1)
+    bench.log.info("charged bucket reads count toward the budget")
+
+    # A charged bucket read without a candidate answers NOT_FOUND with the count
+    verdict = await first_line(bench, ctx, key, 30, sig, line_addr=line_addr)
+    check_verdict(verdict, "VD_OBJECT_OK", attempt=0)
+    verdict = await bench.read(ctx, "RD_BUCKET", bucket_line({5: (line_addr, 2, sig ^ 1)}), is_put=1, charge=1,
+                               sig=sig)
+    check_verdict(verdict, "VD_NOT_FOUND", attempt=1, attempt_fail=0)
+
+    # An uncharged bucket read keeps the count
+    verdict = await bench.read(ctx, "RD_BUCKET", bucket_line({5: (line_addr, 2, sig)}), is_put=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", attempt=1, attempt_fail=0)
+
+
+@cocotb.test()
+async def get_version_report(dut):
+    """VD_HIT reports the release version of the record that excused the attempt, and v1 otherwise."""
+    bench = Bench(dut)
+    await bench.start(budget=7)
+    ctx, key, sig, line_addr, lines = 90, b"report-key", 0x2b2b, 0x4_0000, 1
+    await bench.set_key(ctx, key)
+
+    async def attempt(first, second, wanted, version=None):
+        await find_candidate(bench, ctx, line_addr, lines, sig, 0, fresh=1)
+        verdict = await bench.read(ctx, "RD_OBJECT", object_line(first, key, 4), sig=sig)
+        check_verdict(verdict, "VD_OBJECT_OK")
+        verdict = await bench.read(ctx, "RD_VERSION", second, sig=sig)
+        if version is None:
+            check_verdict(verdict, wanted)
+        else:
+            check_verdict(verdict, wanted, version=version)
+        bench.log.info("v1 %#x, v2 %#x: %s %#x", first, second, verdict["verdict"], verdict["version"])
+
+    # No record: v1
+    await attempt(10, 10, "VD_HIT", 10)
+
+    # One record, before, during and after its lock
+    bench.records[6] = lock_record(line_addr, 10)
+    await attempt(10, 10, "VD_HIT", 12)
+    await attempt(10, 11, "VD_HIT", 12)
+    await attempt(11, 12, "VD_HIT", 12)
+    await attempt(12, 12, "VD_HIT", 12)
+    await attempt(10, 13, "VD_RETRY")
+
+    # Two records that both excuse: the newer release
+    bench.records[2] = lock_record(line_addr, 12, released=True, release_stamp=bench.cycle + 1000)
+    await attempt(12, 12, "VD_HIT", 14)
+    bench.records[6] = 0
+    await attempt(12, 13, "VD_HIT", 14)
+
+    # A record of another object is never taken
+    bench.records = [lock_record(line_addr + 1, 20)] * NUM_LOCK_SLOTS
+    await attempt(20, 20, "VD_HIT", 20)
+
+    # Across the wrap
+    bench.records = [0] * NUM_LOCK_SLOTS
+    bench.records[15] = lock_record(line_addr, MASK32 - 1)
+    await attempt(MASK32, MASK32, "VD_HIT", 0)
+    await attempt(MASK32 - 1, 0, "VD_HIT", 0)
+    bench.records[15] = lock_record(line_addr, MASK32 - 3)
+    await attempt(MASK32 - 1, MASK32 - 1, "VD_HIT", MASK32 - 1)

@@ -18,6 +18,7 @@ module ukv_val_tb
     input logic                   rd_fresh,
     input logic                   rd_locked,
     input logic                   rd_is_put,
+    input logic                   rd_charge,
     input logic [OBJ_LINES_W-1:0] rd_new_lines,
     input logic [      SIG_W-1:0] rd_sig,
     input logic                   rd_line_valid,
@@ -25,14 +26,18 @@ module ukv_val_tb
     input logic [            2:0] rd_status,
     input logic [     DATA_W-1:0] rd_data,
 
-    // Request keys, written by the test and read back as the context unit does
+    // Request keys and conditions, written by the test and read back as the context unit does
     input logic                 key_we,
     input logic [    CTX_W-1:0] key_ctx,
     input logic [KEY_REC_W-1:0] key_rec,
+    input logic                 key_delete,
+    input logic                 key_conditional,
+    input logic [VERSION_W-1:0] key_expected,
 
-    // Read-only lock records and the stamp counter
-    input lock_rec_t [NUM_LOCK_SLOTS-1:0] records,
-    input logic      [       STAMP_W-1:0] stamp,
+    // Read-only lock records, held locks and the stamp counter
+    input lock_rec_t  [NUM_LOCK_SLOTS-1:0] records,
+    input lock_hold_t [NUM_LOCK_SLOTS-1:0] holds,
+    input logic       [       STAMP_W-1:0] stamp,
 
     // Verdicts and counters
     output logic                   verdict_valid,
@@ -43,6 +48,7 @@ module ukv_val_tb
     output logic [  VERSION_W-1:0] verdict_version,
     output logic [VALUE_LEN_W-1:0] verdict_value_len,
     output logic [  ATTEMPT_W-1:0] verdict_attempt,
+    output logic [ SLOT_IDX_W-1:0] verdict_slot,
     output logic                   stat_attempt_fail,
     output logic                   stat_key_mismatch
 );
@@ -68,7 +74,12 @@ module ukv_val_tb
       .clk  (core_clk),
       .rst_n(rst_n)
   );
-  ukv_ctxrd_if key_bus (
+  // The key record carries the condition in builds with PUT, as in the top
+  localparam int unsigned KEY_RD_W = PUT_EN ? KEY_REC_W + COND_W : KEY_REC_W;
+
+  ukv_ctxrd_if #(
+      .WIDTH(KEY_RD_W)
+  ) key_bus (
       .clk  (core_clk),
       .rst_n(rst_n)
   );
@@ -100,6 +111,7 @@ module ukv_val_tb
     rdval_bus.msg.meta.fresh     = rd_fresh;
     rdval_bus.msg.meta.locked    = rd_locked;
     rdval_bus.msg.meta.is_put    = rd_is_put;
+    rdval_bus.msg.meta.charge    = rd_charge;
     rdval_bus.msg.meta.new_lines = rd_new_lines;
     rdval_bus.msg.meta.sig       = rd_sig;
     rdval_bus.msg.line_valid     = rd_line_valid;
@@ -109,11 +121,14 @@ module ukv_val_tb
   end
 
   // Answer key reads one cycle later, as the key RAM does
-  logic [KEY_REC_W-1:0] key_mem[NUM_CTX];
+  logic  [KEY_RD_W-1:0] key_mem [NUM_CTX];
+  cond_t                key_cond;
+
+  assign key_cond = '{is_delete: key_delete, conditional: key_conditional, expected: key_expected};
 
   always_ff @(posedge core_clk) begin
     if (key_we) begin
-      key_mem[key_ctx] <= key_rec;
+      key_mem[key_ctx] <= KEY_RD_W'({key_cond, key_rec});
     end
     key_bus.rsp_data <= key_mem[key_bus.req_ctx];
   end
@@ -127,6 +142,7 @@ module ukv_val_tb
   end
 
   assign lockrec_bus.rec   = records;
+  assign lockrec_bus.hold  = holds;
   assign lockrec_bus.stamp = stamp;
 
   // Pass the verdicts and counters out
@@ -138,6 +154,7 @@ module ukv_val_tb
   assign verdict_version   = verdict_bus.verdict.version;
   assign verdict_value_len = verdict_bus.verdict.value_len;
   assign verdict_attempt   = verdict_bus.verdict.attempt;
+  assign verdict_slot      = verdict_bus.verdict.slot;
   assign stat_attempt_fail = evt_bus.stat_inc[STAT_ATTEMPT_FAIL];
   assign stat_key_mismatch = evt_bus.stat_inc[STAT_KEY_MISMATCH];
 
