@@ -264,6 +264,7 @@ module ukv_val
   logic      [      SLOT_IDX_W-1:0] p5_cur_idx;
   logic      [       VERSION_W-1:0] p5_vb;
   logic                             p5_bucket_locked;
+  logic      [       VERSION_W-1:0] p5_first_version;
 
   // Decode the merge selects a stage early, since the version decrement follows the merge
   always_ff @(posedge clk) begin
@@ -296,7 +297,7 @@ module ukv_val
   always_comb begin
     p5_res_line = p5_res_old;
     if (p5_line_v1) begin
-      p5_res_line.v1        = p5_msg.data[31:0];
+      p5_res_line.v1        = p5_first_version;
       p5_res_line.stamp     = p5_stamp;
       p5_res_line.value_len = p5_vlen;
       p5_res_line.key_match = p5_key_match;
@@ -318,7 +319,6 @@ module ukv_val
     logic [VERSION_W-1:0] p4_expected;
     logic                 p5_fits;
     logic                 p5_mismatch;
-    logic [VERSION_W-1:0] p5_first_version;
 
     assign p3_first_line = p3_msg.line_valid && (p3_msg.kind == RD_LINE0) && p3_msg.meta.is_put &&
         !p3_msg.meta.locked;
@@ -343,12 +343,12 @@ module ukv_val
     always_comb begin
       p5_res = p5_res_line;
       if (p5_line_v1) begin
-        p5_res.v1       = p5_first_version;
         p5_res.fits     = p5_fits;
         p5_res.mismatch = p5_mismatch;
       end
     end
   end else begin : g_no_put_line
+    assign p5_first_version = p5_msg.data[VERSION_W-1:0];
     assign p5_res = p5_res_line;
   end
 
