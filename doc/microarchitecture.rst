@@ -874,21 +874,26 @@ verdict per done message.
        compares the key field in eight 32-bit chunks and the key length as
        the key record leaves the RAM, checks value length at most 472, 40 plus
        value length within the slot size, and the new PUT object within the
-       slot size
+       slot size. Compares the first version s with the expected version e
+       of the key record, and selects the line address of the lock that the
+       context holds
    * - P4
-     - Slot match over the eight slots (signature equal, size 1 to 8). Reads
+     - Slot match over the eight slots (signature equal, size 1 to 8), and
+       the line address of each slot against the held line address. Reads
        the line results and the current candidate index, the candidate RAM
-       for a done message, and decodes the merge selects of P5
+       for a done message, and decodes the merge selects of P5. Picks the
+       version a conditional first line reports and its mismatch bit
    * - P5
      - Merges the message into the line results with a one-cycle write
        bypass. Line 0 of an object or first line sets v1, stamp, value
-       length, key match, sane, live and fits. A version read sets v2. Only
-       a line with status ``RS_OK`` is written back. Selects the current
-       candidate and prepares v1 and the compared version for the record
-       match
+       length, key match, sane, live, fits and mismatch. A version read sets
+       v2. Only a line with status ``RS_OK`` is written back. Selects the
+       current candidate and prepares v1 and the compared version for the
+       record match
    * - P6
-     - Picks the lowest remaining candidate, matches the 16 lock records and
-       marks the read good when its status is ``RS_OK`` and a line arrived
+     - Picks the lowest remaining candidate and the lowest slot that links
+       the held object, matches the 16 lock records and marks the read good
+       when its status is ``RS_OK`` and a line arrived. Adds 1 and 2 to v1
    * - P7
      - Decides the verdict, updates the attempt count, remaining mask and
        current candidate
@@ -912,6 +917,9 @@ verdict per done message.
    * - ``RD_BUCKET``
      - no candidate
      - ``VD_NOT_FOUND``
+   * - ``RD_BUCKET`` locked
+     - a slot links the held object, or none does
+     - ``VD_CHECK_OK`` with the lowest such slot, or ``VD_CHECK_FAIL``
    * - ``RD_OBJECT`` locked
      - key match and sane, or not
      - ``VD_CHECK_OK`` or ``VD_CHECK_FAIL``
@@ -925,8 +933,11 @@ verdict per done message.
      - otherwise
      - ``VD_OBJECT_OK`` with v1
    * - ``RD_VERSION``
-     - v2 equals v1 and v1 is even, or a record excuses both
-     - ``VD_HIT`` with v1 made even
+     - a record excuses v1 and v2
+     - ``VD_HIT`` with the record's version + 2
+   * - ``RD_VERSION``
+     - v2 equals v1 and v1 is even, no record excuses them
+     - ``VD_HIT`` with v1
    * - ``RD_VERSION``
      - otherwise
      - failed attempt
@@ -945,6 +956,12 @@ verdict per done message.
    * - ``RD_LINE0``
      - PUT whose new object exceeds the slot size
      - ``VD_TOO_LARGE``
+   * - ``RD_LINE0``
+     - conditional, s even and s differs from e
+     - ``VD_MISMATCH`` with s
+   * - ``RD_LINE0``
+     - conditional, s even and equal to e, or s odd
+     - ``VD_OBJECT_OK`` with s, or with e when s is odd
    * - ``RD_LINE0``
      - otherwise
      - ``VD_OBJECT_OK`` with v1 made even
@@ -965,9 +982,48 @@ last good read. The attempt count is kept, because an error restart is not a
 failed attempt. Note that a bucket read marked fresh still resets the count,
 so ``ukv_ctx`` must not mark the bucket read of an error restart fresh.
 
-In a build without PUT, the new-object size check, ``VD_TOO_LARGE`` and the
-locked first-line check are left out. The unlocked first-line read stays,
-because a GET on the locked path uses it to find its candidate again.
+A DELETE's first-line read is decided as a PUT's, except that it is never
+too large. The key record that ``ukv_ctx`` returns for a first line carries
+the request's condition (``cond_t``) above the key in builds with PUT. A
+conditional request with first version s and expected version e goes on
+to its CAS with s when s equals e, and with e when s is odd, because an odd
+s means that a host writer holds the lock. Any other even s answers
+``VD_MISMATCH`` with s, which is not a failed attempt. The compare is plain
+equality, and no lock record takes part in it. Note that e is never odd
+here, since ``ukv_rx`` answers a conditional request with an odd e at once.
+
+A DELETE reads its bucket again once it holds the lock, as an
+``RD_BUCKET`` marked locked. Its line is searched for a slot whose line
+address (bits 63:20) equals the line address of the lock that the context
+holds, which ``ukv_lock`` gives in ``lockrec.hold`` (valid, context and line
+address per lock slot). The signature and size of the slot are not looked
+at. The stored candidate is never used for this search, because host
+software may have linked another object into the candidate's slot after the
+candidate was read. The locked bucket line is not written to the candidate
+RAM, and the remaining mask, current candidate, attempt count and line
+results are left as they were, so that a restart goes on from the state
+before the lock. ``ukv_rd`` sends the line of a one-line read together with
+its done message, and only that line is searched. A failed locked bucket
+read answers ``VD_ERROR``.
+
+A bucket read marked charge follows a conditional CAS that found another
+even version. The validator adds one failed attempt to the count before it
+decides the read, without an ``ATTEMPT_FAIL`` pulse, since ``ukv_lock``
+counts that CAS. A later failed attempt that reaches ``RETRY_BUDGET`` then
+gives ``VD_BUSY`` to the writer as usual.
+
+A ``VD_HIT`` that a lock record excused reports the version that the
+record's release writes (version + 2), because the engine's own read-only
+lock changes no data. When several records excuse the attempt, the newest
+one is taken. A hit record lies 0 to 2 below v1, so its version + 2 is
+v1 + 2 less that distance. P6 registers v1 + 1, v1 + 2 and the distance to
+each record, and P7 only selects, so no adder follows the record match.
+
+In a build without PUT, the new-object size check, the conditional check,
+the locked bucket search, the charge, ``VD_TOO_LARGE``, ``VD_MISMATCH`` and
+the locked first-line check are left out. The unlocked first-line read
+stays, because a GET on the locked path uses it to find its candidate
+again. The version report of ``VD_HIT`` is a GET rule and stays.
 
 A lock record excuses a version when it is valid, its object is the current
 candidate, both v1 and the compared version lie in v to v+2 of the record
