@@ -3,7 +3,7 @@
 interface ukv_ctxrd_if
   import ukv_pkg::*;
 #(
-    parameter int unsigned WIDTH = KEY_REC_W
+    parameter int unsigned WIDTH = KEY_REC_W + COND_W
 ) (
     // Clock and reset are kept for checkers bound to the path
     /* verilator lint_off UNUSEDSIGNAL */
