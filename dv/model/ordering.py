@@ -8,6 +8,9 @@ from dv.common.frames import OP_PUT
 from dv.common.hostmem import LINE, lines_for, put_image
 from dv.common.tlp import CAS, CPL, CPLD, MRD, MWR, SC
 
+# Flags byte of an object a DELETE removed: live clear, deleted set
+DELETED_FLAGS = 0x02
+
 
 class StreamChecker:
     """Format, tag, attribute and lock-order checks on every engine TLP.
@@ -16,8 +19,10 @@ class StreamChecker:
     and attributes against the table configuration, image writes only while
     the engine holds the object's lock, the release after its image writes on
     the stream and carrying v+2, and, when the release lands in host memory,
-    an object that holds either its unchanged bytes (read-only lock) or a
-    complete PUT image.
+    an object that holds either its unchanged bytes (read-only lock), those
+    bytes with the flags of a deleted object (DELETE) or a complete PUT image.
+    A write into a bucket must clear one slot that links an object the engine
+    holds.
     """
 
     def __init__(self, tb):
@@ -61,6 +66,26 @@ class StreamChecker:
                 if entry and entry.addr <= addr < entry.addr + entry.lines * LINE:
                     return entry
         return None
+
+    def _bucket_of(self, addr):
+        for image in self.tb.tables.values():
+            if image.base <= addr < image.base + (LINE << image.geom):
+                return addr & ~(LINE - 1)
+        return None
+
+    def _check_slot_clear(self, tlp, now):
+        """A DELETE's slot clear: 8 zero bytes at one slot that links an object the engine holds."""
+        if tlp.len_dw != 2 or tlp.addr % 8 or tlp.first_be != 0xF or tlp.last_be != 0xF or not tlp.ro \
+                or any(tlp.payload[:8]):
+            self.problem(now, f"{tlp!r}: bucket write is not an 8-byte slot clear of zero with RO")
+            return
+        word = struct.unpack("<Q", self.tb.host.mem.load(tlp.addr, 8))[0]
+        linked = (word >> 20) << 6
+        grant = self.grants.get(linked)
+        if word == 0 or grant is None or grant["released"]:
+            self.problem(now, f"{tlp!r}: clears slot {word:#018x}, which links no object the engine holds")
+            return
+        grant["slot_clear"] = tlp.addr
 
     def _msi_address(self):
         return getattr(self.tb, "msi_address", None)
@@ -143,6 +168,9 @@ class StreamChecker:
                                  "granted": now}
 
     def _check_write(self, tlp, now):
+        if self._bucket_of(tlp.addr) is not None:
+            self._check_slot_clear(tlp, now)
+            return
         obj = self._object_at(tlp.addr)
         if obj is None:
             self.problem(now, f"{tlp!r}: write outside every object")
@@ -162,6 +190,10 @@ class StreamChecker:
             grant["release_sent"] = now
             self.releases.append((now, tlp))
             return
+        if tlp.addr == obj.addr + 4 and tlp.len_dw == 1 and tlp.first_be == 0x2:
+            if tlp.payload[1] != DELETED_FLAGS or not tlp.ro:
+                self.problem(now, f"{tlp!r}: flags write of a DELETE must set byte 5 to {DELETED_FLAGS:#04x} with RO")
+            grant["deleted"] = True
         if not tlp.ro:
             self.problem(now, f"{tlp!r}: image write without RO")
         if tlp.addr % 256 + length > 256:
@@ -180,6 +212,9 @@ class StreamChecker:
             return
         current = self.tb.host.mem.load(obj.addr, obj.lines * LINE)
         if current[4:] == grant["snapshot"][4:]:
+            return
+        if grant.get("deleted") and current[4:] == grant["snapshot"][4:5] + bytes([DELETED_FLAGS]) + \
+                grant["snapshot"][6:]:
             return
         for record in self.tb.model.records.values():
             request = record.request
