@@ -577,3 +577,80 @@ def test_minimum_reset_values():
 
 def test_dr4_reset_host_read_first_cycle():
     run_cocotb("Dr4ResetHostReadFirstCycle", seed=477, module=LINK)
+
+
+CONDITIONAL = "dv.top.tb_conditional"
+CONDITIONAL_RACES = "dv.top.tb_conditional_races"
+
+
+def test_conditional_match():
+    run_cocotb("ConditionalMatch", seed=501, module=CONDITIONAL)
+
+
+def test_conditional_mismatch():
+    run_cocotb("ConditionalMismatch", seed=502, module=CONDITIONAL)
+
+
+def test_conditional_odd_first_line():
+    run_cocotb("ConditionalOddFirstLine", seed=503, module=CONDITIONAL)
+
+
+def test_conditional_odd_expected():
+    run_cocotb("ConditionalOddExpected", seed=504, module=CONDITIONAL)
+
+
+def test_delete_outcomes():
+    run_cocotb("DeleteOutcomes", seed=505, module=CONDITIONAL)
+
+
+@in_build("sim_noput")
+def test_noput_delete():
+    run_cocotb("DeleteNoPutBuild", seed=506, build="sim_noput", module=CONDITIONAL)
+
+
+def test_conditional_lease_expiry():
+    run_cocotb("ConditionalLeaseExpiry", seed=507, module=CONDITIONAL)
+
+
+def test_delete_cas_error():
+    run_cocotb("DeleteCasError", seed=508, module=CONDITIONAL)
+
+
+def test_delete_locked_bucket_error():
+    run_cocotb("DeleteLockedBucketError", seed=509, module=CONDITIONAL)
+
+
+def test_delete_lifetime_before_writes():
+    run_cocotb("DeleteLifetimeBeforeWrites", seed=510, module=CONDITIONAL)
+
+
+def test_conditional_version_wrap():
+    run_cocotb("ConditionalVersionWrap", seed=511, module=CONDITIONAL)
+
+
+def test_dr11_locked_get_version():
+    run_cocotb("Dr11LockedGetVersion", seed=512, module=CONDITIONAL_RACES)
+
+
+def test_dr12_host_delete_during_cas():
+    run_cocotb("Dr12HostDeleteDuringCas", seed=513, module=CONDITIONAL_RACES)
+
+
+def test_dr12_host_move_during_cas():
+    run_cocotb("Dr12HostMoveDuringCas", seed=514, module=CONDITIONAL_RACES)
+
+
+def test_dr13_delete_slot_refilled():
+    run_cocotb("Dr13DeleteSlotRefilled", seed=515, module=CONDITIONAL_RACES)
+
+
+def test_dr15_chained_behind_delete():
+    run_cocotb("Dr15ChainedBehindDelete", seed=516, module=CONDITIONAL_RACES)
+
+
+def test_dr16_reset_mid_delete():
+    run_cocotb("Dr16ResetMidDelete", seed=517, module=CONDITIONAL_RACES)
+
+
+def test_delete_conditional_latency():
+    run_cocotb("DeleteConditionalLatency", seed=518, module=CONDITIONAL_RACES)
