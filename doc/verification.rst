@@ -626,6 +626,85 @@ core and check the host access errors and the reset of minimum length.
        and a GET in the first cycle after it
      - ``test_dr4_reset_host_read_first_cycle``
 
+Conditional PUT and DELETE
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These directed tests of release 1.1 live in ``dv/top/tb_conditional.py`` and
+``dv/top/tb_conditional_races.py``. Each derives its expected answers, host
+memory contents and TLPs from the specification. Host threads race the
+engine deterministically, from fabric hooks that act when the engine's CAS
+or read leaves or is served. While the reference model predates release 1.1,
+the answers to DELETE and conditional requests, and the versions reported by
+GETs after the engine's own read-only lock, are checked only against these
+expectations. Each test logs which of the two applies.
+
+.. list-table:: Conditional PUT and DELETE cases
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Test
+   * - Conditional PUT and DELETE with e equal to the object's version:
+       OK with e+2, the image written, the slot cleared and the flags byte
+       0x02
+     - ``test_conditional_match``
+   * - Even first-line version other than e: VERSION_MISMATCH with it, no
+       CAS, memory unchanged
+     - ``test_conditional_mismatch``
+   * - Odd first line behind a host lock: the CAS and its retry compare e and
+       apply after the host releases to e; a host release to another even
+       version sends the request back to the bucket read and to
+       VERSION_MISMATCH with that version
+     - ``test_conditional_odd_first_line``
+   * - Odd e answered at once with version 0 and no host access, its place
+       among the answered-at-once checks, and a GET that ignores the flag
+     - ``test_conditional_odd_expected``
+   * - DELETE of a present and of a missing key, with a value length field,
+       to a table without DELETE enable (UNSUPPORTED), and a DELETE frame
+       whose UDP length is not 56 (``DROP_LENGTH``)
+     - ``test_delete_outcomes``
+   * - DELETE and conditional requests in the build without PUT
+     - ``test_noput_delete``
+   * - Host lock held past the lease of a conditional PUT and DELETE: every
+       CAS compares e, then BUSY
+     - ``test_conditional_lease_expiry``
+   * - CAS of a DELETE completing with CA: ERROR, no write, error log
+     - ``test_delete_cas_error``
+   * - Bucket read under a DELETE's lock completing with CA: the same read
+       again under the lock, then OK
+     - ``test_delete_locked_bucket_error``
+   * - Lifetime limit passed before a DELETE's writes: the release alone,
+       ERROR and the ``LIFETIME`` log entry
+     - ``test_delete_lifetime_before_writes``
+   * - e = 0xFFFFFFFE released through zero, and conditional DELETEs at 0
+       and 0xFFFFFFFE
+     - ``test_conditional_version_wrap``
+   * - DR-11: a locked GET and a GET excused by its record report v+2, and a
+       conditional PUT with that version applies
+     - ``test_dr11_locked_get_version``
+   * - DR-12: host delete during a conditional CAS answers NOT_FOUND, with the
+       CAS retried on e after an odd result
+     - ``test_dr12_host_delete_during_cas``
+   * - DR-12: host move at the same version during a conditional CAS applies
+       on the new object
+     - ``test_dr12_host_move_during_cas``
+   * - DR-13: X's slot refilled with W before the DELETE's CAS takes X's lock:
+       release, restart, NOT_FOUND and W's slot untouched. DR-14: a
+       conditional DELETE that locks an unlinked object restarts after its
+       own release and answers NOT_FOUND, not VERSION_MISMATCH
+     - ``test_dr13_delete_slot_refilled``
+   * - DR-15: a plain GET, a locked GET and a PUT chained behind a DELETE
+       answer NOT_FOUND, and no TLP reaches the deleted object after its
+       release
+     - ``test_dr15_chained_behind_delete``
+   * - DR-16: reset after a DELETE's slot clear and during its bucket read
+       under the lock, then the host repair: the key is absent
+     - ``test_dr16_reset_mid_delete``
+   * - Latency of uncontended DELETEs and conditional PUTs beyond their four
+       and three round trips, logged with ``LATENCY``. No target applies, and
+       every request must answer OK
+     - ``test_delete_conditional_latency``
+
 Invariants
 ~~~~~~~~~~
 

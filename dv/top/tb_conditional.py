@@ -86,6 +86,7 @@ class SpecChecks:
 
     def __init__(self, tb, log):
         self.tb = tb
+        self.dropped = {}
         self.model_knows = model_knows_release11(tb)
         if self.model_knows:
             log.info("reference model knows release 1.1; DELETE and conditional answers checked by it as well")
@@ -110,6 +111,7 @@ class SpecChecks:
         if fate == "drop":
             model.records.pop(ident, None)
             model.open.pop(ident, None)
+            self.dropped[ident] = record
         elif ident not in model.records:
             model.records[ident] = record
             model.open[ident] = record
@@ -122,6 +124,12 @@ class SpecChecks:
         model = tb.model
         ident = model.ident(response.dst_ip, response.dst_port, response.request_id)
         record = model.records.get(ident)
+        if record is None and ident in self.dropped:
+            model.responses += 1
+            reason = tb.k.STAT_NAMES.get(self.dropped[ident].detail)
+            model.problems.append(f"{now}: request {response.request_id} answered with status {response.status}, "
+                                  f"although its frame is dropped ({reason})")
+            return None
         if record is None or not getattr(record, "spec11", False):
             return original(response, now)
         model.responses += 1
