@@ -701,7 +701,7 @@ expectations. Each test logs which of the two applies.
        under the lock, then the host repair: the key is absent
      - ``test_dr16_reset_mid_delete``
    * - Latency of uncontended DELETEs and conditional PUTs beyond their four
-       and three round trips, logged with ``LATENCY``. No target applies, and
+       round trips each, logged with ``LATENCY``. No target applies, and
        every request must answer OK
      - ``test_delete_conditional_latency``
 

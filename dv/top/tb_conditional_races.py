@@ -447,8 +447,8 @@ class Dr16ResetMidDelete(ConditionalBase):
 
 @pyuvm.test()
 class DeleteConditionalLatency(TargetBase):
-    """Engine latency of uncontended DELETEs and conditional PUTs beyond their host round trips: four for a
-    DELETE (bucket, first line, CAS, bucket under the lock) and three for a conditional PUT."""
+    """Engine latency of uncontended DELETEs and conditional PUTs beyond their four host round trips: the bucket,
+    the first line, the CAS, and under the lock the bucket again (DELETE) or the first line again (PUT)."""
 
     count = 200
     gap = 100
@@ -481,7 +481,7 @@ class DeleteConditionalLatency(TargetBase):
         await tb.drain(60000)
 
         latencies = {"DELETE": [], "conditional PUT": []}
-        trips = {"DELETE": 4, "conditional PUT": 3}
+        trips = {"DELETE": 4, "conditional PUT": 4}
         problems = []
         for name, entry, record in records:
             response = record.response
