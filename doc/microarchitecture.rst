@@ -409,7 +409,7 @@ it back through the admission path with ``drop`` set.
      - Snapshot of the frame at its last beat
    * - D4
      - Header field checks, key masked past the key length, early status,
-       new object lines of a PUT
+       new object lines of a PUT, condition of a PUT or DELETE
    * - D5
      - Frame, IPv4 and UDP length checks, IPv4 header sum tree
    * - D6 to D8
@@ -418,6 +418,41 @@ it back through the admission path with ``drop`` set.
    * - queue
      - 8-entry admission FIFO, popped once every staged line of the frame has
        been written, then one register to ``ukv_ctx``
+
+The opcode decides the length rule and the early status at D3. A DELETE
+(0x03) is sized like a GET, so its UDP length must be 56 and its value length
+is ignored, in every build. On a PUT or DELETE, bit 0 of the flags byte
+(``IF_VERSION``) makes the request conditional on the expected version in
+request bytes 12 to 15. ``ukv_rx`` passes the condition to ``ukv_ctx`` in
+``admit.cond``: ``is_delete``, ``conditional`` and ``expected``, which is zero
+when the request is not conditional. The flag and the expected version of a
+GET are ignored. ``admit.admit.is_put`` is set for a PUT alone, and a DELETE
+has zero new lines and stages no image.
+
+.. list-table:: Early status, first match wins
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Condition
+     - Status
+   * - Opcode is not GET, PUT or DELETE
+     - UNSUPPORTED
+   * - PUT without the PUT path, or with the table's PUT enable clear
+     - UNSUPPORTED
+   * - DELETE without the PUT path, or with the table's DELETE enable clear
+     - UNSUPPORTED
+   * - PUT with a value length over 472
+     - TOO_LARGE
+   * - Conditional PUT or DELETE with an odd expected version
+     - VERSION_MISMATCH
+   * - Table not built or disabled
+     - BAD_TABLE
+
+A table number that is not built has both enables clear. The odd expected
+version is answered at once because no committed version is odd, and the
+engine must never send a CAS with an odd compare value. The admission FIFO carries the condition
+beside each entry in a build with the PUT path. A build without it keeps the
+entry at its release 1.0 width and drives ``admit.cond`` to zero.
 
 The UDP checksum (``ukv_rx_udp``) runs beside the pipeline. It masks each beat
 to the datagram, puts the pseudo-header fields into the words of the MAC
@@ -459,8 +494,9 @@ off the reset tree. A beat taken in the first cycle of reset is dropped,
 because ``ukv_ctx`` and then ``ukv_rx`` are reset.
 
 ``ukv_rx`` counts ``RX_FRAMES``, the first failing ``DROP_*`` reason,
-``GET_REQUESTS`` and ``PUT_REQUESTS`` at D8. A PUT that later answers at once
-(UNSUPPORTED, TOO_LARGE, BAD_TABLE) is still counted as a PUT request.
+``GET_REQUESTS``, ``PUT_REQUESTS`` and ``DELETE_REQUESTS`` at D8. A request
+that later answers at once is still counted under its opcode, so a DELETE in
+a build without the PUT path counts as a DELETE request.
 
 Note these points when you test it:
 
@@ -470,6 +506,8 @@ Note these points when you test it:
 - A frame longer than 14 bytes plus its IPv4 total length is dropped as
   ``DROP_LENGTH``.
 - The first beat after reset is taken as a frame start.
+- A conditional request with an odd expected version to a disabled table
+  answers VERSION_MISMATCH, not BAD_TABLE.
 
 ukv_ctx
 -------

@@ -48,6 +48,8 @@ module ukv_rx_check
     logic [KEY_REC_W-1:0]   key_rec;
     logic                   is_get;
     logic                   is_put;
+    logic                   is_delete;
+    cond_t                  cond;
     logic [TABLE_W-1:0]     table_id;
     logic [OBJ_LINES_W-1:0] new_lines;
     status_e                status;
@@ -61,6 +63,8 @@ module ukv_rx_check
     logic [KEY_REC_W-1:0] key_rec;
     reply_t               reply;
   } entry_t;
+
+  localparam int unsigned QUEUE_W = PUT_EN ? $bits(entry_t) + COND_W : $bits(entry_t);
 
   // Snapshot of the frame at its last beat
   logic                                 d3_valid;
@@ -87,15 +91,20 @@ module ukv_rx_check
   logic    [                 7:0]       opcode;
   logic    [                 7:0]       table_byte;
   logic    [                 7:0]       key_len;
+  logic    [                 7:0]       flags;
+  logic    [       VERSION_W-1:0]       expected;
   logic    [                15:0]       value_len;
   logic    [           KEY_W-1:0]       key;
   logic    [           KEY_W-1:0]       key_masked;
   logic    [           LEN_W-1:0]       keep_count;
   logic                                 is_get;
   logic                                 is_put;
+  logic                                 is_delete;
+  cond_t                                cond;
   logic                                 table_present;
   logic                                 table_enable;
   logic                                 table_put_enable;
+  logic                                 table_delete_enable;
   logic                                 d5_valid;
   // Queue occupancy is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -177,7 +186,9 @@ module ukv_rx_check
   assign opcode      = d3_beat0[8*(KV_START+2)+:8];
   assign table_byte  = d3_beat0[8*(KV_START+3)+:8];
   assign key_len     = d3_beat0[8*(KV_START+8)+:8];
+  assign flags       = d3_beat0[8*(KV_START+9)+:8];
   assign value_len   = field16(d3_beat0, KV_START + 10);
+  assign expected    = field32(d3_beat0, KV_START + 12);
   assign key         = {d3_key_high, d3_beat0[DATA_W-1-:8*KEY_LOW_BYTES]};
 
   // Zero the key bytes past the key length
@@ -198,41 +209,65 @@ module ukv_rx_check
   // Pick the early status
   assign is_get = (opcode == OP_GET);
   assign is_put = (opcode == OP_PUT);
+  assign is_delete = (opcode == OP_DELETE);
   assign table_present = (32'(table_byte) < TABLES);
 
   if (TABLES == 1) begin : g_one_table
-    assign table_enable     = cfg.cfg.tables[0].enable;
-    assign table_put_enable = cfg.cfg.tables[0].put_enable;
+    assign table_enable        = cfg.cfg.tables[0].enable;
+    assign table_put_enable    = cfg.cfg.tables[0].put_enable;
+    assign table_delete_enable = cfg.cfg.tables[0].delete_enable;
   end else begin : g_tables
-    assign table_enable     = cfg.cfg.tables[table_byte[TABLE_W-1:0]].enable;
-    assign table_put_enable = cfg.cfg.tables[table_byte[TABLE_W-1:0]].put_enable;
+    assign table_enable        = cfg.cfg.tables[table_byte[TABLE_W-1:0]].enable;
+    assign table_put_enable    = cfg.cfg.tables[table_byte[TABLE_W-1:0]].put_enable;
+    assign table_delete_enable = cfg.cfg.tables[table_byte[TABLE_W-1:0]].delete_enable;
   end
 
-  // Size the image of a PUT
+  // Size the image of a PUT, read the condition of a PUT or DELETE
   logic                   put_ok;
+  logic                   delete_ok;
   logic                   put_too_large;
+  logic                   expected_odd;
   logic [OBJ_LINES_W-1:0] put_new_lines;
 
   if (PUT_EN) begin : g_put
+    logic conditional;
+
     assign put_ok = table_present && table_put_enable;
+    assign delete_ok = table_present && table_delete_enable;
     assign put_too_large = (value_len > 16'(VALUE_MAX_BYTES));
     assign put_new_lines = put_too_large ? '0 :
         OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >> LINE_SHIFT);
+    assign conditional = flags[REQ_FLAG_IF_VERSION] && (is_put || is_delete);
+    assign expected_odd = conditional && expected[0];
+    assign cond = '{
+            is_delete: is_delete,
+            conditional: conditional,
+            expected: conditional ? expected : '0
+        };
   end else begin : g_no_put
     logic unused_put;
-    assign unused_put    = table_put_enable;
+    assign unused_put    = ^{table_put_enable, table_delete_enable, flags, expected};
     assign put_ok        = 1'b0;
+    assign delete_ok     = 1'b0;
     assign put_too_large = 1'b0;
     assign put_new_lines = '0;
+    assign expected_odd  = 1'b0;
+    assign cond          = '0;
   end
 
+  // An odd expected version is answered before the table check, because no committed
+  // version is odd and the CAS must never compare against one
   always_comb begin
-    if (!is_get && !is_put) begin
+    if (!is_get && !is_put && !is_delete) begin
       status = ST_UNSUPPORTED;
     end else if (is_put && !put_ok) begin
       status = ST_UNSUPPORTED;
+    end else if (is_delete && !delete_ok) begin
+      status = ST_UNSUPPORTED;
     end else if (is_put && put_too_large) begin
       status = ST_TOO_LARGE;
+    end else if (expected_odd) begin
+      status = ST_MISMATCH;
     end else if (!table_present || !table_enable) begin
       status = ST_BAD_TABLE;
     end else begin
@@ -274,6 +309,8 @@ module ukv_rx_check
     d4.key_rec <= {key_len, key_masked};
     d4.is_get <= is_get;
     d4.is_put <= is_put;
+    d4.is_delete <= is_delete;
+    d4.cond <= cond;
     d4.table_id <= table_byte[TABLE_W-1:0];
     d4.new_lines <= is_put ? put_new_lines : '0;
     d4.status <= status;
@@ -303,7 +340,7 @@ module ukv_rx_check
   assign length_bad = (d4_frame_len != frame_expect) ||
       (17'(d4_udp_len) + 17'(IP_HDR_BYTES) != 17'(d4_total_len)) ||
       (d4_udp_len < 16'(UDP_MIN)) ||
-      (d4.is_get && d4_udp_len != 16'(UDP_MIN)) ||
+      ((d4.is_get || d4.is_delete) && d4_udp_len != 16'(UDP_MIN)) ||
       (d4.is_put && 17'(d4_udp_len) != 17'(UDP_MIN) + 17'(d4_value_len));
 
   always_ff @(posedge clk) begin
@@ -362,6 +399,7 @@ module ukv_rx_check
       stat_next[STAT_DROP_KEY_LEN:STAT_DROP_RUNT] = first_fail;
       stat_next[STAT_GET_REQUESTS] = !drop && d8.is_get;
       stat_next[STAT_PUT_REQUESTS] = !drop && d8.is_put;
+      stat_next[STAT_DELETE_REQUESTS] = !drop && d8.is_delete;
     end
   end
 
@@ -395,17 +433,38 @@ module ukv_rx_check
     entry.reply = d8.reply;
   end
 
+  // Queue the condition with the entry, and load it with the request, in builds with PUT only
+  logic [QUEUE_W-1:0] push_word;
+  logic [QUEUE_W-1:0] head_word;
+
+  if (PUT_EN) begin : g_queue_cond
+    cond_t head_cond;
+
+    assign push_word = {entry, d8.cond};
+    assign {head, head_cond} = head_word;
+
+    always_ff @(posedge clk) begin
+      admit.cond <= head_cond;
+    end
+  end else begin : g_queue_plain
+    logic unused_cond;
+    assign unused_cond = ^d8.cond;
+    assign push_word = entry;
+    assign head = head_word;
+    assign admit.cond = '0;
+  end
+
   ukv_fifo #(
       .DEPTH(DEPTH),
-      .WIDTH($bits(entry_t))
+      .WIDTH(QUEUE_W)
   ) u_admit_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (d8_valid),
-      .push_data (entry),
+      .push_data (push_word),
       .pop       (pop),
       .head_valid(head_valid),
-      .head_data (head),
+      .head_data (head_word),
       .count     (queue_count)
   );
 
