@@ -1662,6 +1662,11 @@ masked to the value bytes and summed in a tree, and the value's sum waits in a
      - Places the 58 header bytes in beat 0 and shifts the value by 18 bytes
        across later beats, masks the last beat by ``tkeep``
 
+The response opcode is the request opcode with bit 7 set (0x83 for a
+DELETE). Only a GET answered OK carries a value. The version field is sent
+from ``resp.version`` for OK and VERSION_MISMATCH and as zero for every other
+status. ``ukv_ctx`` gives version 0 to a VERSION_MISMATCH answered at once.
+
 The context is reported done one cycle after the MAC takes the last beat, and
 ``TX_FRAMES`` counts the same event. The response queue has a place per
 context, and the descriptor, line read and sum queues are bounded by the 16

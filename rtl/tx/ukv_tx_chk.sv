@@ -14,6 +14,7 @@ module ukv_tx_chk
     input logic    [      CTX_W-1:0] resp_ctx,
     input status_e                   resp_status,
     input logic    [VALUE_LEN_W-1:0] resp_value_len,
+    input logic                      resp_version_odd,
     input logic                      done_valid,
     input logic    [      CTX_W-1:0] done_ctx,
     input logic                      reply_req,
@@ -31,7 +32,17 @@ module ukv_tx_chk
     input logic    [            4:0] sum_count
 );
 
+  localparam int unsigned OPCODE_BYTE = FRAME_KV_OFFSET + 2;
+  localparam int unsigned STATUS_BYTE = FRAME_KV_OFFSET + 3;
+  localparam int unsigned VALUE_LEN_BYTE = FRAME_KV_OFFSET + 8;
+  localparam int unsigned VERSION_BYTE = FRAME_KV_OFFSET + 12;
+
   logic [NUM_CTX-1:0] pending;
+  logic               first_beat;
+  logic [        7:0] out_opcode;
+  logic [        7:0] out_status;
+  logic [       15:0] out_value_len;
+  logic [       31:0] out_version;
 
   // Track one response per context until its release
   always_ff @(posedge clk) begin
@@ -54,6 +65,44 @@ module ukv_tx_chk
   a_value_len :
   assert property (@(posedge clk) disable iff (!rst_n) resp_valid && resp_status == ST_OK |->
       resp_value_len <= VALUE_LEN_W'(VALUE_MAX_BYTES));
+  a_mismatch_even :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid && resp_status == ST_MISMATCH |->
+      !resp_version_odd);
+
+  // Find the first beat of each frame
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_beat <= 1'b1;
+    end else if (mac_tx_tvalid && mac_tx_tready) begin
+      first_beat <= mac_tx_tlast;
+    end
+  end
+
+  assign out_opcode = mac_tx_tdata[8*OPCODE_BYTE+:8];
+  assign out_status = mac_tx_tdata[8*STATUS_BYTE+:8];
+  assign out_value_len = {mac_tx_tdata[8*VALUE_LEN_BYTE+:8], mac_tx_tdata[8*(VALUE_LEN_BYTE+1)+:8]};
+  assign out_version = {
+    mac_tx_tdata[8*VERSION_BYTE+:8],
+    mac_tx_tdata[8*(VERSION_BYTE+1)+:8],
+    mac_tx_tdata[8*(VERSION_BYTE+2)+:8],
+    mac_tx_tdata[8*(VERSION_BYTE+3)+:8]
+  };
+
+  // Answer with the request opcode, a value for GET OK only, a version for OK and
+  // VERSION_MISMATCH only
+  a_out_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid && first_beat |->
+      out_opcode[7] && (out_status == 8'(ST_UNSUPPORTED) ||
+      out_opcode inside {OP_GET | OP_RESPONSE, OP_PUT | OP_RESPONSE, OP_DELETE | OP_RESPONSE}));
+  a_out_value :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid && first_beat &&
+      !(out_opcode == (OP_GET | OP_RESPONSE) && out_status == 8'(ST_OK)) |-> out_value_len == '0);
+  a_out_version :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid && first_beat &&
+      out_status != 8'(ST_OK) && out_status != 8'(ST_MISMATCH) |-> out_version == '0);
+  a_out_mismatch_even :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid && first_beat &&
+      out_status == 8'(ST_MISMATCH) |-> !out_version[0]);
 
   // Valid stays low in reset, and a beat is held until taken
   a_valid_in_reset :
@@ -110,30 +159,31 @@ module ukv_tx_chk
 endmodule
 
 bind ukv_tx ukv_tx_chk u_ukv_tx_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .mac_tx_tvalid  (mac_tx_tvalid),
-    .mac_tx_tready  (mac_tx_tready),
-    .mac_tx_tlast   (mac_tx_tlast),
-    .mac_tx_tkeep   (mac_tx_tkeep),
-    .mac_tx_tdata   (mac_tx_tdata),
-    .resp_valid     (resp.valid),
-    .resp_ctx       (resp.resp.ctx),
-    .resp_status    (resp.resp.status),
-    .resp_value_len (resp.resp.value_len),
-    .done_valid     (resp.done_valid),
-    .done_ctx       (resp.done_ctx),
-    .reply_req      (reply_rd.req_valid),
-    .reply_rsp      (reply_rd.rsp_valid),
-    .value_req_valid(value_rd.req_valid),
-    .value_req_ready(value_rd.req_ready),
-    .value_req_ctx  (value_rd.req_ctx),
-    .value_req_line (value_rd.req_line),
-    .value_rsp_valid(value_rd.rsp_valid),
-    .inflight       (5'(u_fetch.inflight)),
-    .ring_used      (7'(u_fetch.ring_used)),
-    .queue_count    (8'(u_fetch.queue_count)),
-    .desc_count     (5'(u_fetch.desc_count)),
-    .read_count     (5'(u_fetch.read_count)),
-    .sum_count      (5'(u_fetch.sum_count))
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .mac_tx_tvalid   (mac_tx_tvalid),
+    .mac_tx_tready   (mac_tx_tready),
+    .mac_tx_tlast    (mac_tx_tlast),
+    .mac_tx_tkeep    (mac_tx_tkeep),
+    .mac_tx_tdata    (mac_tx_tdata),
+    .resp_valid      (resp.valid),
+    .resp_ctx        (resp.resp.ctx),
+    .resp_status     (resp.resp.status),
+    .resp_value_len  (resp.resp.value_len),
+    .resp_version_odd(resp.resp.version[0]),
+    .done_valid      (resp.done_valid),
+    .done_ctx        (resp.done_ctx),
+    .reply_req       (reply_rd.req_valid),
+    .reply_rsp       (reply_rd.rsp_valid),
+    .value_req_valid (value_rd.req_valid),
+    .value_req_ready (value_rd.req_ready),
+    .value_req_ctx   (value_rd.req_ctx),
+    .value_req_line  (value_rd.req_line),
+    .value_rsp_valid (value_rd.rsp_valid),
+    .inflight        (5'(u_fetch.inflight)),
+    .ring_used       (7'(u_fetch.ring_used)),
+    .queue_count     (8'(u_fetch.queue_count)),
+    .desc_count      (5'(u_fetch.desc_count)),
+    .read_count      (5'(u_fetch.read_count)),
+    .sum_count       (5'(u_fetch.sum_count))
 );

@@ -76,6 +76,7 @@ module ukv_tx_frame
 
   desc_t                          head;
   logic                           has_value;
+  logic                           has_version;
   logic                           advance;
   logic                           take;
 
@@ -134,6 +135,9 @@ module ukv_tx_frame
   assign has_value = (head.reply.opcode == OP_GET) && (head.resp.status == ST_OK) &&
       (head.resp.value_len != '0);
 
+  // Only OK and VERSION_MISMATCH carry a version
+  assign has_version = (head.resp.status == ST_OK) || (head.resp.status == ST_MISMATCH);
+
   // Stall the checksum pipeline only while its last stage waits for the sequencer
   assign advance = !f4_valid || take;
   assign desc_pop = advance && desc_valid && (!has_value || sum_valid);
@@ -154,7 +158,7 @@ module ukv_tx_frame
       f1.request_id <= head.reply.request_id;
       f1.value_len  <= has_value ? head.resp.value_len : '0;
       f1.table_id   <= head.reply.table_id;
-      f1.version    <= (head.resp.status == ST_OK) ? head.resp.version : '0;
+      f1.version    <= has_version ? head.resp.version : '0;
       f1.udp_len    <= '0;
       f1.total_len  <= '0;
       f1.beats      <= '0;
