@@ -1684,7 +1684,10 @@ the absent descriptors of the one-table build read zero and ignore writes
 without a log entry. ``RETRY_BUDGET`` 0 is stored as 1, and a ``GEOMETRY``
 write above 24 is stored as 24, so that ``cfg_t`` is plain registers.
 ``ERROR_BUDGET`` is stored as written, 0 included. In the one-table build the
-descriptors of tables 1 to 7 are not built.
+descriptors of tables 1 to 7 are not built. The PUT enable (bit 1) and the
+DELETE enable (bit 3) of ``TBL_CTRL`` are stored only in a build with the PUT
+path, so they read as zero without it, and ``ID`` reads 0x554B0101 from the
+release number in ``ukv_pkg``.
 
 The registers of ``ukv_csr`` are reset from a registered copy of ``rst_n``,
 which takes the statistics and the error log off the reset tree. The request
@@ -1704,10 +1707,12 @@ counter's snapshot, which +4 returns.
    * - Counters
      - Unit
      - Event
-   * - ``RX_FRAMES``, ``DROP_*``, ``GET_REQUESTS``, ``PUT_REQUESTS``
+   * - ``RX_FRAMES``, ``DROP_*``, ``GET_REQUESTS``, ``PUT_REQUESTS``,
+       ``DELETE_REQUESTS``
      - rx
      - End of the frame checks
-   * - ``RESP_*``, ``LOCKED_PATH``, ``CONFLICT_WAIT``
+   * - ``RESP_*`` (``RESP_MISMATCH`` included), ``LOCKED_PATH``,
+       ``CONFLICT_WAIT``
      - ctx
      - Response issued, ``VD_FALLBACK``, chain append
    * - ``ATTEMPT_FAIL``, ``KEY_MISMATCH``

@@ -3,6 +3,7 @@
 module ukv_csr_chk
   import ukv_pkg::*;
 #(
+    parameter bit          PUT_EN = 1'b1,
     parameter int unsigned TABLES = NUM_TABLES
 ) (
     input logic clk,
@@ -75,6 +76,10 @@ module ukv_csr_chk
       a_absent_zero :
       assert property (cfg.tables[t] == '0);
     end
+    if (!PUT_EN) begin : g_no_put
+      a_no_put_enables :
+      assert property (!cfg.tables[t].put_enable && !cfg.tables[t].delete_enable);
+    end
   end
 
   // Keep a captured error until cleared
@@ -88,6 +93,7 @@ module ukv_csr_chk
 endmodule
 
 bind ukv_csr ukv_csr_chk #(
+    .PUT_EN(PUT_EN),
     .TABLES(TABLES)
 ) u_csr_chk (
     .clk           (clk),

@@ -34,6 +34,7 @@ module ukv_csr_table
   logic                  enable_q;
   logic                  put_q;
   logic                  ido_q;
+  logic                  delete_q;
   logic [INFLIGHT_W-1:0] inflight_q;
 
   // Read the addressed word
@@ -48,6 +49,7 @@ module ukv_csr_table
         read_word[TBL_CTRL_ENABLE] = enable_q;
         read_word[TBL_CTRL_PUT]    = put_q;
         read_word[TBL_CTRL_IDO]    = ido_q;
+        read_word[TBL_CTRL_DELETE] = delete_q;
       end
       REG_TBL_INFLIGHT: read_word = 32'(inflight_q);
       default:          read_word = '0;
@@ -65,6 +67,7 @@ module ukv_csr_table
       enable_q    <= 1'b0;
       put_q       <= 1'b0;
       ido_q       <= 1'b0;
+      delete_q    <= 1'b0;
     end else if (write_en) begin
       case (reg_offset)
         REG_TBL_BASE_LO: base_low_q <= write_data[31:LINE_SHIFT];
@@ -77,6 +80,7 @@ module ukv_csr_table
           enable_q <= write_data[TBL_CTRL_ENABLE];
           put_q    <= PUT_EN && write_data[TBL_CTRL_PUT];
           ido_q    <= IDO_EN && write_data[TBL_CTRL_IDO];
+          delete_q <= PUT_EN && write_data[TBL_CTRL_DELETE];
         end
         default: ;
       endcase
@@ -116,7 +120,7 @@ module ukv_csr_table
           req_id: req_id_q,
           enable: enable_q,
           put_enable: put_q,
-          delete_enable: 1'b0,
+          delete_enable: delete_q,
           ido_enable: ido_q
       };
 

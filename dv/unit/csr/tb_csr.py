@@ -1,4 +1,5 @@
-"""Unit tests of the register block: new counters, error log, MSI, error budget, one-table build."""
+"""Unit tests of the register block: new counters, error log, MSI, error budget, table control, one-table and
+no-PUT builds."""
 
 import os
 
@@ -9,7 +10,12 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from common import ukv_tables as k
 
 SOURCE = {"rx": 0, "ctx": 1, "val": 2, "lock": 3, "rd": 4, "rxq": 5, "tx": 6}
-TABLE_CFG_W = 64 + 5 + 16 + 3
+# table_cfg_t from its last field: delete_enable, ido_enable, put_enable, enable, req_id, geom, base
+CFG_DELETE = 0
+CFG_IDO = 1
+CFG_PUT = 2
+CFG_ENABLE = 3
+TABLE_CFG_W = 64 + 5 + 16 + 4
 
 
 class Bench:
@@ -105,13 +111,18 @@ def expect(condition, text):
     assert condition, text
 
 
+def table_cfg(dut, table):
+    return int(dut.cfg_tables.value) >> (TABLE_CFG_W * table) & ((1 << TABLE_CFG_W) - 1)
+
+
 @cocotb.test()
 async def new_counters(dut):
     bench = Bench(dut)
     await bench.start()
 
-    dut._log.info("pulsing CPL_MALFORMED, ERR_RECOVERED and ERR_FAILED")
-    expected = {k.STAT_CPL_MALFORMED: 0, k.STAT_ERR_RECOVERED: 0, k.STAT_ERR_FAILED: 0}
+    dut._log.info("pulsing CPL_MALFORMED, ERR_RECOVERED, ERR_FAILED, DELETE_REQUESTS and RESP_MISMATCH")
+    expected = {k.STAT_CPL_MALFORMED: 0, k.STAT_ERR_RECOVERED: 0, k.STAT_ERR_FAILED: 0,
+                k.STAT_DELETE_REQUESTS: 0, k.STAT_RESP_MISMATCH: 0}
     for _ in range(3):
         await bench.pulse([("rd", k.STAT_CPL_MALFORMED)])
         expected[k.STAT_CPL_MALFORMED] += 1
@@ -124,6 +135,17 @@ async def new_counters(dut):
         await bench.pulse([("ctx", k.STAT_ERR_RECOVERED)])
         await bench.cycles(1)
         expected[k.STAT_ERR_RECOVERED] += 1
+    for mismatch in (True, False, True):
+        pulses = [("rx", k.STAT_DELETE_REQUESTS)]
+        if mismatch:
+            pulses.append(("ctx", k.STAT_RESP_MISMATCH))
+            expected[k.STAT_RESP_MISMATCH] += 1
+        await bench.pulse(pulses)
+        expected[k.STAT_DELETE_REQUESTS] += 1
+    await bench.pulse([("rx", k.STAT_DELETE_REQUESTS), ("ctx", k.STAT_RESP_MISMATCH), ("rx", k.STAT_GET_REQUESTS)])
+    expected[k.STAT_DELETE_REQUESTS] += 1
+    expected[k.STAT_RESP_MISMATCH] += 1
+    expected[k.STAT_GET_REQUESTS] = 1
     await bench.cycles(5)
 
     dut._log.info("reading all %d counters", k.NUM_STATS)
@@ -226,6 +248,46 @@ async def table_descriptors(dut):
         got = await bench.access(base + k.REG_TBL_REQ_ID)
         want = 0x100 + table if table < tables else 0
         expect(got == want, f"table {table} REQ_ID reads {got:#x}, expected {want:#x}")
-        cfg = int(dut.cfg_tables.value) >> (TABLE_CFG_W * table) & ((1 << TABLE_CFG_W) - 1)
+        cfg = table_cfg(dut, table)
         expect((cfg != 0) == (table < tables), f"table {table} cfg {cfg:#x} with {tables} tables")
     expect(await bench.access(k.REG_ERR_STATUS) == 0, "a descriptor access was logged")
+
+
+@cocotb.test()
+async def identity_and_table_control(dut):
+    bench = Bench(dut)
+    await bench.start()
+    tables = int(os.environ.get("CSR_TABLES", "8"))
+    put_built = int(os.environ.get("CSR_PUT", "1"))
+    ident = await bench.access(k.REG_ID)
+    expect(ident == k.ID_VALUE, f"ID reads {ident:#010x}, expected {k.ID_VALUE:#010x}")
+    expect(ident == 0x554B0101, f"ID reads {ident:#010x}, expected release 1.1")
+    build = await bench.access(k.REG_BUILD)
+    expect((build >> k.BUILD_PUT) & 1 == put_built, f"BUILD {build:#x}, PUT built expected {put_built}")
+
+    # Every combination of the four bits, with a bit above them that must read zero
+    bits = {k.TBL_CTRL_ENABLE: CFG_ENABLE, k.TBL_CTRL_PUT: CFG_PUT, k.TBL_CTRL_IDO: CFG_IDO,
+            k.TBL_CTRL_DELETE: CFG_DELETE}
+    for table in range(k.NUM_TABLES):
+        dut._log.info("writing TBL_CTRL of table %d", table)
+        base = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table
+        for value in range(16):
+            written = value | 0x10
+            await bench.access(base + k.REG_TBL_CTRL, write=True, data=written)
+            got = await bench.access(base + k.REG_TBL_CTRL)
+            want = value if table < tables else 0
+            if not put_built:
+                want &= ~((1 << k.TBL_CTRL_PUT) | (1 << k.TBL_CTRL_DELETE))
+            expect(got == want, f"table {table} TBL_CTRL written {written:#x} reads {got:#x}, expected {want:#x}")
+            cfg = table_cfg(dut, table)
+            for reg_bit, cfg_bit in bits.items():
+                expect((cfg >> cfg_bit) & 1 == (want >> reg_bit) & 1,
+                       f"table {table} TBL_CTRL {written:#x}: cfg bit {cfg_bit} is {(cfg >> cfg_bit) & 1}")
+        await bench.access(base + k.REG_TBL_CTRL, write=True, data=1 << k.TBL_CTRL_DELETE)
+    await bench.cycles(5)
+    for table in range(k.NUM_TABLES):
+        cfg = table_cfg(dut, table)
+        want = int(table < tables and put_built)
+        expect((cfg >> CFG_DELETE) & 1 == want, f"table {table} keeps delete_enable {(cfg >> CFG_DELETE) & 1}")
+        expect((cfg >> CFG_PUT) & 1 == 0, f"table {table} put_enable set by a DELETE enable write")
+    expect(await bench.access(k.REG_ERR_STATUS) == 0, "a TBL_CTRL access was logged")

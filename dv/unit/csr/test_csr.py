@@ -6,7 +6,8 @@ import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
-TESTS = ("new_counters", "malformed_error_log_and_msi", "error_budget", "table_descriptors")
+TESTS = ("new_counters", "malformed_error_log_and_msi", "error_budget", "table_descriptors",
+         "identity_and_table_control")
 
 
 def sources():
@@ -19,22 +20,24 @@ def sources():
     return files
 
 
-def build(tables):
+def build(tables, put=True):
     runner = get_runner("verilator")
-    build_dir = ROOT / "build" / "csr" / ("sim" if tables > 1 else "sim_onetable")
-    print(f"building ukv_csr with {tables} tables in {build_dir.relative_to(ROOT)}", flush=True)
+    name = "sim" if tables > 1 else "sim_onetable"
+    build_dir = ROOT / "build" / "csr" / (name if put else name + "_noput")
+    print(f"building ukv_csr with {tables} tables{'' if put else ' without PUT'} in "
+          f"{build_dir.relative_to(ROOT)}", flush=True)
     runner.build(
         sources=sources(),
         hdl_toplevel="ukv_csr_tb",
         build_dir=build_dir,
-        parameters={"TABLES": tables},
+        parameters={"TABLES": tables, "PUT_EN": int(put)},
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
         always=True,
     )
     return runner, build_dir
 
 
-def run(runner, build_dir, testcase, tables):
+def run(runner, build_dir, testcase, tables, put=True):
     results = build_dir / f"{testcase}.result.xml"
     if results.exists():
         results.unlink()
@@ -45,7 +48,7 @@ def run(runner, build_dir, testcase, tables):
         build_dir=build_dir,
         test_dir=ROOT / "dv" / "unit" / "csr",
         seed=1,
-        extra_env={"CSR_TABLES": str(tables), "PYTHONPATH": str(ROOT / "dv")},
+        extra_env={"CSR_TABLES": str(tables), "CSR_PUT": str(int(put)), "PYTHONPATH": str(ROOT / "dv")},
         results_xml=str(results),
     )
     assert results.exists(), f"{testcase} wrote no results"
@@ -68,7 +71,19 @@ def test_csr(built, testcase):
     run(runner, build_dir, testcase, 8)
 
 
+@pytest.fixture(scope="module")
+def built_one_table():
+    return build(1)
+
+
 @pytest.mark.model("csr sim_onetable", lambda: build(1))
-def test_csr_one_table():
-    runner, build_dir = build(1)
-    run(runner, build_dir, "table_descriptors", 1)
+@pytest.mark.parametrize("testcase", ("table_descriptors", "identity_and_table_control"))
+def test_csr_one_table(built_one_table, testcase):
+    runner, build_dir = built_one_table
+    run(runner, build_dir, testcase, 1)
+
+
+@pytest.mark.model("csr sim_noput", lambda: build(8, put=False))
+def test_csr_no_put():
+    runner, build_dir = build(8, put=False)
+    run(runner, build_dir, "identity_and_table_control", 8, put=False)
