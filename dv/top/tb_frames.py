@@ -291,7 +291,8 @@ class ResponseHeaderFields(UkvBase):
 
 @pyuvm.test()
 class IgnoredRequestFields(UkvBase):
-    """GET value length, flags and reserved bytes are ignored, and the DF flag drops nothing."""
+    """GET value length, flags and reserved bytes are ignored, as are the flags of a PUT other than IF_VERSION, and
+    the DF flag drops nothing."""
 
     async def scenario(self, tb):
         k = tb.k
@@ -306,7 +307,8 @@ class IgnoredRequestFields(UkvBase):
         send_request(tb, tb.request(OP_GET, make_key(900), flags=0xFF, value_len_field=0xFFFF),
                      {"status": k.ST_NOT_FOUND}, reserved=0xFFFFFFFF)
         old = tb.tables[0].read_object(entries[7].key)
-        request = tb.request(OP_PUT, entries[7].key, 0, random_bytes(tb.rng, 12), flags=0xFF)
+        # Bit 0 of the flags makes a PUT conditional, the other bits stay ignored
+        request = tb.request(OP_PUT, entries[7].key, 0, random_bytes(tb.rng, 12), flags=0xFE)
         send_request(tb, request, {"status": k.ST_OK, "version": (old["version"] + 2) & 0xFFFFFFFF},
                      reserved=0xA5A5A5A5)
         await tb.drain()

@@ -60,7 +60,8 @@ class MmioRegisters(UkvBase):
                   (k.REG_TABLE_BASE + k.REG_TBL_GEOMETRY, 24, 24),
                   (k.REG_TABLE_BASE + k.REG_TBL_REQ_ID, 0xABCDEF01, 0xEF01),
                   (k.REG_TABLE_BASE + k.REG_TBL_CTRL, 0xFF,
-                   (1 << k.TBL_CTRL_ENABLE) | (put_built << k.TBL_CTRL_PUT) | (ido_built << k.TBL_CTRL_IDO))]
+                   (1 << k.TBL_CTRL_ENABLE) | (put_built << k.TBL_CTRL_PUT) | (ido_built << k.TBL_CTRL_IDO)
+                   | (put_built << k.TBL_CTRL_DELETE))]
         if tables > 1:
             writes.append((table1 + k.REG_TBL_GEOMETRY, 30, 24))
         else:
