@@ -20,15 +20,21 @@ module ukv_wr
   localparam int unsigned CMD_DEPTH = NUM_LOCK_SLOTS;
   localparam int unsigned LINE_CNT_W = $clog2(OBJ_MAX_LINES) + 1;
   localparam logic [BE_W-1:0] DW_BE = BE_W'(4'hF);
+  localparam logic [BE_W-1:0] SLOT_BE = BE_W'(8'hFF);
+  localparam int unsigned FLAGS_DW_OFFSET = OBJ_FLAGS_OFFSET - OBJ_FLAGS_OFFSET % 4;
+  localparam logic [3:0] FLAGS_FIRST_BE = 4'(1) << (OBJ_FLAGS_OFFSET % 4);
+  localparam logic [7:0] FLAGS_DELETED = 8'(1) << OBJ_FLAG_DELETED;
 
   if (TABLES != 1 && TABLES != NUM_TABLES) begin : g_bad_tables
     $error("ukv_wr: TABLES must be 1 or %0d", NUM_TABLES);
   end
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PH_IDLE,
     PH_CHECK,
     PH_IMAGE,
+    PH_CLEAR,
+    PH_FLAGS,
     PH_RELEASE
   } phase_e;
 
@@ -61,13 +67,16 @@ module ukv_wr
   );
 
   // Current command
-  // Only the context, table, line address, release version and deadline of cur are read here.
+  // Only the context, table, line address, release version, deadline and bucket slot of cur are
+  // read here.
   phase_e                   phase;
   /* verilator lint_off UNUSEDSIGNAL */
   wr_cmd_t                  cur;
   wr_cmd_t                  cmdq_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
   logic    [LINE_CNT_W-1:0] cmdq_lines;
+  logic                     cmdq_delete;
+  logic                     cur_delete;
   logic                     cur_late;
   logic                     cur_skip;
 
@@ -120,19 +129,24 @@ module ukv_wr
   logic [       9:0] image_len_dw;
   logic [DATA_W-1:0] image_data;
   logic [  BE_W-1:0] image_be;
-  logic              image_start;
+  logic              writes_start;
   logic              cmd_take;
 
-  assign image_take  = image_valid && tx_free;
-  assign image_start = (phase == PH_CHECK) && !cur_late;
+  assign image_take   = image_valid && tx_free;
+  assign writes_start = (phase == PH_CHECK) && !cur_late;
 
   if (PUT_EN) begin : g_image
     assign cmdq_lines = !cmdq_cmd.with_image ? '0 :
         (cmdq_cmd.lines > OBJ_LINES_W'(OBJ_MAX_LINES)) ? LINE_CNT_W'(OBJ_MAX_LINES) :
         LINE_CNT_W'(cmdq_cmd.lines);
 
-    // Keep the image size, and compare the deadline with the stamp of this cycle, which is one
-    // more than the registered one
+    logic image_start;
+
+    assign cmdq_delete = cmdq_cmd.with_delete;
+    assign image_start = writes_start && !cur_delete;
+
+    // Keep the image size and the DELETE flag, and compare the deadline with the stamp of this
+    // cycle, which is one more than the registered one
     logic [LINE_CNT_W-1:0] cur_lines;
     logic [   STAMP_W-1:0] stamp_q;
     logic [   STAMP_W-1:0] behind;
@@ -140,7 +154,8 @@ module ukv_wr
     always_ff @(posedge clk) begin
       stamp_q <= wrcmd.stamp;
       if (cmd_take) begin
-        cur_lines <= cmdq_lines;
+        cur_lines  <= cmdq_lines;
+        cur_delete <= cmdq_delete;
       end
     end
 
@@ -174,6 +189,8 @@ module ukv_wr
     assign unused_stamp       = ^wrcmd.stamp;
     assign cur_late           = 1'b0;
     assign cmdq_lines         = '0;
+    assign cmdq_delete        = 1'b0;
+    assign cur_delete         = 1'b0;
     assign image_valid        = 1'b0;
     assign image_sop          = 1'b0;
     assign image_eop          = 1'b0;
@@ -272,6 +289,30 @@ module ukv_wr
         next_be = image_be;
       end
 
+      PH_CLEAR: begin
+        // Zero the bucket slot that links the object, 8 bytes in their own lanes
+        load = tx_free;
+        next_hdr.addr = ADDR_W'({cur.bucket_line, cur.slot, 3'b000});
+        next_hdr.len_dw = 10'd2;
+        next_hdr.last_be = 4'hF;
+        next_hdr.req_id = cur_req_id;
+        next_hdr.ido = cur_ido;
+        next_hdr.ro = 1'b1;
+        next_be = SLOT_BE << (8 * cur.slot);
+      end
+
+      PH_FLAGS: begin
+        // Object flags byte alone, live clear and deleted set
+        load = tx_free;
+        next_hdr.addr = ADDR_W'({cur.line_addr, LINE_SHIFT'(FLAGS_DW_OFFSET)});
+        next_hdr.first_be = FLAGS_FIRST_BE;
+        next_hdr.req_id = cur_req_id;
+        next_hdr.ido = cur_ido;
+        next_hdr.ro = 1'b1;
+        next_data = DATA_W'(FLAGS_DELETED) << (8 * OBJ_FLAGS_OFFSET);
+        next_be = BE_W'(1) << OBJ_FLAGS_OFFSET;
+      end
+
       default: begin
         // Release write of v+2 at the version word
         load = tx_free;
@@ -292,17 +333,34 @@ module ukv_wr
       case (phase)
         PH_IDLE: begin
           if (cmd_take) begin
-            phase <= (cmdq_lines == '0) ? PH_RELEASE : PH_CHECK;
+            phase <= ((cmdq_lines == '0) && !cmdq_delete) ? PH_RELEASE : PH_CHECK;
           end
         end
 
-        // Skip the image of a command past its deadline and send the release alone
+        // Skip the image or the DELETE writes of a command past its deadline and send the
+        // release alone
         PH_CHECK: begin
-          phase <= cur_late ? PH_RELEASE : PH_IMAGE;
+          if (cur_late) begin
+            phase <= PH_RELEASE;
+          end else begin
+            phase <= cur_delete ? PH_CLEAR : PH_IMAGE;
+          end
         end
 
         PH_IMAGE: begin
           if (image_take && image_last) begin
+            phase <= PH_RELEASE;
+          end
+        end
+
+        PH_CLEAR: begin
+          if (tx_free) begin
+            phase <= PH_FLAGS;
+          end
+        end
+
+        PH_FLAGS: begin
+          if (tx_free) begin
             phase <= PH_RELEASE;
           end
         end

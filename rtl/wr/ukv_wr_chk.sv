@@ -31,8 +31,14 @@ module ukv_wr_chk
     input logic     [             STAMP_W-1:0] cur_deadline,
     input logic                                in_check,
     input logic                                in_image,
-    input logic                                image_start,
-    input logic                                cur_skip
+    input logic                                writes_start,
+    input logic                                cur_skip,
+    input logic                                cmd_take,
+    input logic                                load,
+    input logic                                load_release,
+    input logic                                load_clear,
+    input logic                                load_flags,
+    input logic                                cur_with_delete
 );
 
   // Queues never overflow
@@ -118,17 +124,102 @@ module ukv_wr_chk
   assign past_deadline = (cur_deadline - stamp) >= (STAMP_W'(1) << (STAMP_W - 1));
 
   a_image_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) image_start |-> in_check && !past_deadline);
+  assert property (@(posedge clk) disable iff (!rst_n) writes_start |-> in_check && !past_deadline);
 
   a_skip_late :
-  assert property (@(posedge clk) disable iff (!rst_n) in_check && !image_start |-> past_deadline);
+  assert property (@(posedge clk) disable iff (!rst_n) in_check && !writes_start |-> past_deadline);
 
   // A command that skipped its image sends no value write
   a_skip_no_image :
   assert property (@(posedge clk) disable iff (!rst_n) in_image |-> !cur_skip);
 
+  // Follow each command from its take to its release beat
+  logic released;
+  logic cleared;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cmd_take) begin
+      released <= 1'b0;
+      cleared  <= 1'b0;
+    end else begin
+      if (load_release) begin
+        released <= 1'b1;
+      end
+      if (load_clear) begin
+        cleared <= 1'b1;
+      end
+    end
+  end
+
+  // Send the DELETE writes only for a DELETE command, the flags after the slot clear, and both
+  // ahead of its release
+  a_delete_writes_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_clear || load_flags |-> cur_with_delete && !released && !cur_skip);
+
+  a_flags_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) load_flags |-> cleared);
+
+  a_delete_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_release && cur_with_delete && !cur_skip |-> cleared);
+
+  // Keep the form of the DELETE writes while they are offered
+  logic tx_clear;
+  logic tx_flags;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_clear <= 1'b0;
+      tx_flags <= 1'b0;
+    end else if (load) begin
+      tx_clear <= load_clear;
+      tx_flags <= load_flags;
+    end else if (tx_valid && tx_ready) begin
+      tx_clear <= 1'b0;
+      tx_flags <= 1'b0;
+    end
+  end
+
+  // Slot clear: 8 zero bytes aligned to 8, RO set
+  a_clear_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && tx_clear |-> tx_sop && tx_eop && tx_hdr.ro && tx_hdr.len_dw == 10'd2 &&
+      tx_hdr.addr[2:0] == 3'd0 && tx_hdr.first_be == 4'hF && tx_hdr.last_be == 4'hF &&
+      tx_be == (BE_W'(8'hFF) << tx_hdr.addr[5:0]) && tx_data == '0);
+
+  // Flags write: the byte at object offset 5 alone, data 0x02, RO set
+  a_flags_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && tx_flags |-> tx_sop && tx_eop && tx_hdr.ro && tx_hdr.len_dw == 10'd1 &&
+      tx_hdr.addr[5:0] == 6'd4 && tx_hdr.first_be == 4'b0010 && tx_hdr.last_be == 4'h0 &&
+      tx_be == (BE_W'(1) << 5) && tx_data == (DATA_W'(8'h02) << 40));
+
+  // Send no DELETE write in builds without PUT
+  if (!PUT_EN) begin : g_no_delete
+    a_no_delete_write :
+    assert property (@(posedge clk) disable iff (!rst_n) !load_clear && !load_flags);
+  end
+
+  // Carry the DELETE mark of a release along with its beat to the done
+  logic tx_delete_release;
+  logic done_delete;
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      tx_delete_release <= load_release && cur_with_delete;
+    end
+    done_delete <= tx_delete_release;
+  end
+
   c_image_skipped :
   cover property (@(posedge clk) disable iff (!rst_n) done_valid && done_skipped);
+
+  c_delete_writes :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_ready && tx_flags);
+
+  c_delete_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done_skipped && done_delete);
 
 endmodule
 
@@ -136,28 +227,34 @@ bind ukv_wr ukv_wr_chk #(
     .PUT_EN(PUT_EN),
     .IDO_EN(IDO_EN)
 ) u_wr_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .cmd_valid   (wrcmd.cmd_valid),
-    .cmdq_count  (cmdq_count),
-    .rd_req_valid(image_rd.req_valid),
-    .msi_valid   (msi.valid),
-    .msi_ready   (msi.ready),
-    .msi_addr    (msi.addr),
-    .tx_valid    (txreq.valid),
-    .tx_ready    (txreq.ready),
-    .tx_sop      (txreq.sop),
-    .tx_eop      (txreq.eop),
-    .tx_hdr      (txreq.hdr),
-    .tx_data     (txreq.data),
-    .tx_be       (txreq.be),
-    .tx_release  (tx_release_q),
-    .done_valid  (wrcmd.done_valid),
-    .done_skipped(wrcmd.done_skipped),
-    .stamp       (wrcmd.stamp),
-    .cur_deadline(cur.deadline),
-    .in_check    (phase == PH_CHECK),
-    .in_image    (phase == PH_IMAGE),
-    .image_start (image_start),
-    .cur_skip    (cur_skip)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cmd_valid      (wrcmd.cmd_valid),
+    .cmdq_count     (cmdq_count),
+    .rd_req_valid   (image_rd.req_valid),
+    .msi_valid      (msi.valid),
+    .msi_ready      (msi.ready),
+    .msi_addr       (msi.addr),
+    .tx_valid       (txreq.valid),
+    .tx_ready       (txreq.ready),
+    .tx_sop         (txreq.sop),
+    .tx_eop         (txreq.eop),
+    .tx_hdr         (txreq.hdr),
+    .tx_data        (txreq.data),
+    .tx_be          (txreq.be),
+    .tx_release     (tx_release_q),
+    .done_valid     (wrcmd.done_valid),
+    .done_skipped   (wrcmd.done_skipped),
+    .stamp          (wrcmd.stamp),
+    .cur_deadline   (cur.deadline),
+    .in_check       (phase == PH_CHECK),
+    .in_image       (phase == PH_IMAGE),
+    .writes_start   (writes_start),
+    .cur_skip       (cur_skip),
+    .cmd_take       (cmd_take),
+    .load           (load),
+    .load_release   (load && next_release),
+    .load_clear     (load && phase == PH_CLEAR),
+    .load_flags     (load && phase == PH_FLAGS),
+    .cur_with_delete(cur_delete)
 );

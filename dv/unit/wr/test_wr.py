@@ -6,7 +6,8 @@ import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
-TESTS = ("image_then_release", "image_skipped_late")
+TESTS = ("image_then_release", "image_skipped_late", "delete_writes", "delete_skipped_late")
+MINIMAL_TESTS = ("image_skipped_late", "delete_ignored_without_put")
 FULL = {"PUT_EN": 1, "IDO_EN": 1, "TABLES": 8}
 MINIMAL = {"PUT_EN": 0, "IDO_EN": 0, "TABLES": 1}
 
@@ -75,5 +76,6 @@ def test_wr(built, testcase):
     run(built, testcase)
 
 
-def test_wr_minimal(built_minimal):
-    run(built_minimal, "image_skipped_late")
+@pytest.mark.parametrize("testcase", MINIMAL_TESTS)
+def test_wr_minimal(built_minimal, testcase):
+    run(built_minimal, testcase)

@@ -19,6 +19,9 @@ module ukv_wr_tb
     input  logic                   cmd_valid,
     input  logic [      CTX_W-1:0] cmd_ctx,
     input  logic                   cmd_with_image,
+    input  logic                   cmd_with_delete,
+    input  logic [LINE_ADDR_W-1:0] cmd_bucket_line,
+    input  logic [ SLOT_IDX_W-1:0] cmd_slot,
     input  logic [    TABLE_W-1:0] cmd_table,
     input  logic [LINE_ADDR_W-1:0] cmd_line_addr,
     input  logic [OBJ_LINES_W-1:0] cmd_lines,
@@ -51,6 +54,9 @@ module ukv_wr_tb
     output logic [       2:0] tx_type,
     output logic [      63:0] tx_addr,
     output logic [       9:0] tx_len,
+    output logic [       3:0] tx_first_be,
+    output logic [       3:0] tx_last_be,
+    output logic              tx_ido,
     output logic              tx_ro,
     output logic [      15:0] tx_req_id,
     output logic [DATA_W-1:0] tx_data,
@@ -106,6 +112,9 @@ module ukv_wr_tb
   assign wrcmd_bus.cmd_valid           = cmd_valid;
   assign wrcmd_bus.cmd.ctx             = cmd_ctx;
   assign wrcmd_bus.cmd.with_image      = cmd_with_image;
+  assign wrcmd_bus.cmd.with_delete     = cmd_with_delete;
+  assign wrcmd_bus.cmd.bucket_line     = cmd_bucket_line;
+  assign wrcmd_bus.cmd.slot            = cmd_slot;
   assign wrcmd_bus.cmd.table_id        = cmd_table;
   assign wrcmd_bus.cmd.line_addr       = cmd_line_addr;
   assign wrcmd_bus.cmd.lines           = cmd_lines;
@@ -137,6 +146,9 @@ module ukv_wr_tb
   assign tx_type                       = txreq_bus.hdr.ttype;
   assign tx_addr                       = txreq_bus.hdr.addr;
   assign tx_len                        = txreq_bus.hdr.len_dw;
+  assign tx_first_be                   = txreq_bus.hdr.first_be;
+  assign tx_last_be                    = txreq_bus.hdr.last_be;
+  assign tx_ido                        = txreq_bus.hdr.ido;
   assign tx_ro                         = txreq_bus.hdr.ro;
   assign tx_req_id                     = txreq_bus.hdr.req_id;
   assign tx_data                       = txreq_bus.data;
