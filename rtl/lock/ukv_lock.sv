@@ -494,18 +494,23 @@ module ukv_lock
   logic      [SLOT_W-1:0] evt_last;
   logic      [SLOT_W-1:0] evt_pick;
   logic                   evt_busy_q;
+  logic                   evt_changed_q;
 
   assign evt_pick = rr_pick(slot_evt_req, evt_last);
   assign slot_evt_load = (|slot_evt_req) ? (SLOTS'(1) << evt_pick) : '0;
 
+  // Count LE_BUSY as a lease expiry and LE_CHANGED as a failed attempt of the request, as each
+  // event leaves
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      evt_valid_q <= 1'b0;
-      evt_busy_q  <= 1'b0;
-      evt_last    <= '1;
+      evt_valid_q   <= 1'b0;
+      evt_busy_q    <= 1'b0;
+      evt_changed_q <= 1'b0;
+      evt_last      <= '1;
     end else begin
-      evt_valid_q <= |slot_evt_req;
-      evt_busy_q  <= (|slot_evt_req) && (slot_evt[evt_pick].evt == LE_BUSY);
+      evt_valid_q   <= |slot_evt_req;
+      evt_busy_q    <= (|slot_evt_req) && (slot_evt[evt_pick].evt == LE_BUSY);
+      evt_changed_q <= PUT_EN && (|slot_evt_req) && (slot_evt[evt_pick].evt == LE_CHANGED);
       if (|slot_evt_req) begin
         evt_last <= evt_pick;
       end
@@ -599,6 +604,7 @@ module ukv_lock
     evt.stat_inc[STAT_CAS_ISSUED] = stat_issued_q;
     evt.stat_inc[STAT_CAS_FAILED] = stat_failed_q;
     evt.stat_inc[STAT_LEASE_EXPIRED] = evt_busy_q;
+    evt.stat_inc[STAT_ATTEMPT_FAIL] = evt_changed_q;
     evt.stat_inc[STAT_CPL_STALE] = stat_stale_q;
     evt.stat_inc[STAT_CPL_TIMEOUT] = err_timeout_q;
     evt.stat_inc[STAT_CPL_ERROR] = stat_error_q;
@@ -667,7 +673,8 @@ module ukv_lock
         .err_req        (slot_err_req[slot]),
         .err_code       (slot_err_code[slot]),
         .err_load       (slot_err_load[slot]),
-        .rec            (lockrec.rec[slot])
+        .rec            (lockrec.rec[slot]),
+        .hold           (lockrec.hold[slot])
     );
   end
 

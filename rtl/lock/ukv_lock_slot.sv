@@ -75,8 +75,9 @@ module ukv_lock_slot
     output err_code_e err_code,
     input  logic      err_load,
 
-    // Read-only lock record
-    output lock_rec_t rec
+    // Read-only lock record, and the object of the lock while it is held
+    output lock_rec_t  rec,
+    output lock_hold_t hold
 );
 
   typedef enum logic [3:0] {
@@ -106,9 +107,13 @@ module ukv_lock_slot
   lock_evt_e                     evt_kind;
   logic        [      CTX_W-1:0] ctx;
   logic                          is_put;
+  logic                          conditional;
   logic        [LINE_ADDR_W-1:0] line_addr;
   logic        [  VERSION_W-1:0] version;
   logic                          with_image;
+  logic                          with_delete;
+  logic        [LINE_ADDR_W-1:0] bucket_line;
+  logic        [ SLOT_IDX_W-1:0] bucket_slot;
   logic        [OBJ_LINES_W-1:0] image_lines;
   logic                          take_alloc;
   logic        [            3:0] odd_count;
@@ -118,12 +123,21 @@ module ukv_lock_slot
   logic                          expired;
   logic                          err_pend;
   logic                          grant;
+  logic                          take_acquire;
+  logic                          take_grant;
+  logic                          drop_hold;
 
   assign expired = lease_run && (lease_left == '0);
   assign grant = cpl_value == version;
 
-  // Allocation of a free slot
+  // Allocation of a free slot, and a later acquire of the owner
   assign take_alloc = (state == SLOT_FREE) && alloc;
+  assign take_acquire = (state == SLOT_OWNED) && cmd_valid && (cmd.op == LK_ACQUIRE) &&
+      !overdue && !expired;
+
+  // Lock taken, and lock given up by its release command or a finish
+  assign take_grant = (state == SLOT_CAS_WAIT) && cpl_valid && !cpl_error && grant;
+  assign drop_hold = wr_load || ((state == SLOT_HELD) && cmd_valid && (cmd.op == LK_FINISH));
 
   // Status toward the arbiters
   assign cmd_ready = (state == SLOT_HELD) || (state == SLOT_OWNED);
@@ -147,11 +161,14 @@ module ukv_lock_slot
 
   assign wr_cmd.ctx = ctx;
   assign wr_cmd.with_image = with_image;
+  assign wr_cmd.with_delete = with_delete;
   assign wr_cmd.table_id = table_id;
   assign wr_cmd.line_addr = line_addr;
   assign wr_cmd.lines = image_lines;
   assign wr_cmd.release_version = version + VERSION_W'(2);
   assign wr_cmd.deadline = deadline;
+  assign wr_cmd.bucket_line = bucket_line;
+  assign wr_cmd.slot = bucket_slot;
 
   assign evt.ctx = ctx;
   assign evt.evt = evt_kind;
@@ -159,17 +176,12 @@ module ukv_lock_slot
 
   // Table of the operation
   if (TABLES > 1) begin : g_table
-    logic take_object;
-
-    assign take_object = (state == SLOT_OWNED) && cmd_valid && (cmd.op == LK_ACQUIRE) &&
-        !overdue && !expired;
-
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         table_id <= '0;
       end else if (take_alloc) begin
         table_id <= alloc_cmd.table_id;
-      end else if (take_object) begin
+      end else if (take_acquire) begin
         table_id <= cmd.table_id;
       end
     end
@@ -177,9 +189,9 @@ module ukv_lock_slot
     assign table_id = '0;
   end
 
-  // PUT image of the final release
-  // The image flag is set only by the final release and cleared while the slot is free, so a
-  // restart or an expired release never carries an image.
+  // PUT image or DELETE writes of the final release
+  // Both flags are set only by the final release and cleared while the slot is free, so a
+  // restart or an expired release never carries writes ahead of the release.
   if (PUT_EN) begin : g_image
     logic take_release;
 
@@ -188,24 +200,64 @@ module ukv_lock_slot
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         is_put      <= 1'b0;
+        conditional <= 1'b0;
         with_image  <= 1'b0;
+        with_delete <= 1'b0;
         image_lines <= '0;
       end else begin
         if (take_alloc) begin
-          is_put <= alloc_cmd.is_put;
+          is_put      <= alloc_cmd.is_put;
+          conditional <= alloc_cmd.conditional;
+        end else if (take_acquire) begin
+          conditional <= cmd.conditional;
         end
         if (state == SLOT_FREE) begin
-          with_image <= 1'b0;
+          with_image  <= 1'b0;
+          with_delete <= 1'b0;
         end else if (take_release) begin
-          with_image  <= is_put && (cmd.lines != '0);
+          with_image  <= is_put && !cmd.delete_writes && (cmd.lines != '0);
+          with_delete <= is_put && cmd.delete_writes;
           image_lines <= cmd.lines;
         end
       end
     end
+
+    // Keep the bucket slot that links the object
+    always_ff @(posedge clk) begin
+      if (take_release) begin
+        bucket_line <= cmd.bucket_line;
+        bucket_slot <= cmd.slot;
+      end
+    end
+
+    // Publish the held lock's object
+    logic hold_valid;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hold_valid <= 1'b0;
+      end else if (take_grant) begin
+        hold_valid <= 1'b1;
+      end else if (drop_hold) begin
+        hold_valid <= 1'b0;
+      end
+    end
+
+    assign hold.valid     = hold_valid;
+    assign hold.ctx       = ctx;
+    assign hold.line_addr = line_addr;
   end else begin : g_no_image
+    logic unused_hold;
+
+    assign unused_hold = take_grant ^ drop_hold;
     assign is_put      = 1'b0;
+    assign conditional = 1'b0;
     assign with_image  = 1'b0;
+    assign with_delete = 1'b0;
     assign image_lines = '0;
+    assign bucket_line = '0;
+    assign bucket_slot = '0;
+    assign hold        = '0;
   end
 
   // Deadline of the request, kept from its first acquire
@@ -351,9 +403,19 @@ module ukv_lock_slot
               after_evt <= SLOT_FREE;
               state     <= SLOT_EVENT;
             end else if (cpl_value[0]) begin
-              version   <= cpl_value + 1'b1;
+              // A conditional CAS keeps its compare value through the backoff
+              if (!conditional) begin
+                version <= cpl_value + 1'b1;
+              end
               odd_count <= backoff_attempt;
               state     <= SLOT_BACKOFF_CALC;
+            end else if (conditional) begin
+              // Report the even value found and keep the slot without the lock. The version
+              // register carries the event value, and the next acquire loads a new compare value.
+              version   <= cpl_value;
+              evt_kind  <= LE_CHANGED;
+              after_evt <= SLOT_OWNED;
+              state     <= SLOT_EVENT;
             end else begin
               version <= cpl_value;
               state   <= SLOT_CAS_REQ;
@@ -439,7 +501,7 @@ module ukv_lock_slot
           end
         end
 
-        // Lock given back by a restart, the lease still runs
+        // Lock given back by a restart or not taken by a conditional CAS, the lease still runs
         SLOT_OWNED: begin
           if (cmd_valid) begin
             case (cmd.op)

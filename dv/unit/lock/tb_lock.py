@@ -1,5 +1,6 @@
 """Unit tests of the lock unit: retry under the held lock, the CAS pick, images, build options, CAS
-timeouts from the send notice, malformed CAS completions and the request lifetime limit."""
+timeouts from the send notice, malformed CAS completions, the request lifetime limit, the
+conditional CAS loop, held lock records and DELETE releases."""
 
 import os
 import random
@@ -23,11 +24,13 @@ STAT = ENUMS["stat_e"]
 ERR = ENUMS["err_code_e"]
 ERR_NAME = {value: name for name, value in ERR.items()}
 TAG_LOCK = NAMES["TAG_LOCK"]
-COUNTED = ("STAT_CPL_TIMEOUT", "STAT_CPL_ERROR", "STAT_CPL_MALFORMED", "STAT_CPL_STALE", "STAT_CAS_ISSUED")
+COUNTED = ("STAT_CPL_TIMEOUT", "STAT_CPL_ERROR", "STAT_CPL_MALFORMED", "STAT_CPL_STALE", "STAT_CAS_ISSUED",
+           "STAT_CAS_FAILED", "STAT_ATTEMPT_FAIL", "STAT_LEASE_EXPIRED")
 # A timeout is acted on within this many cycles after it expires (interface specification, "Tags")
 TIMEOUT_ACT_CYCLES = 260
 NUM_SLOTS = NAMES["NUM_LOCK_SLOTS"]
 CTX_W = NAMES["CTX_W"]
+LINE_ADDR_W = NAMES["LINE_ADDR_W"]
 MASK32 = (1 << 32) - 1
 # Deadline of a command that gives none, far enough ahead never to pass in a test
 FAR = 1 << 30
@@ -84,6 +87,8 @@ class Bench:
         self.discards = []
         self.skips = []
         self.offered = {}
+        self.holds = []
+        self.script = {}
 
     async def start(self, lease, cpl_timeout=100000):
         dut = self.dut
@@ -95,7 +100,8 @@ class Bench:
         dut.backoff_max.value = 4
         dut.table_req_id.value = sum(req_id << (16 * table) for table, req_id in enumerate(self.req_ids))
         dut.table_ido.value = sum(ido << table for table, ido in enumerate(self.idos))
-        for name in ("cmd_valid", "cmd_ctx", "cmd_op", "cmd_is_put", "cmd_table", "cmd_line_addr", "cmd_lines",
+        for name in ("cmd_valid", "cmd_ctx", "cmd_op", "cmd_is_put", "cmd_conditional", "cmd_delete_writes",
+                     "cmd_bucket_line", "cmd_slot", "cmd_table", "cmd_line_addr", "cmd_lines",
                      "cmd_version", "cmd_deadline", "tx_ready", "sent_valid", "sent_tag", "discard_valid",
                      "discard_tag", "cpl_valid", "cpl_type", "cpl_tag", "cpl_status", "cpl_len", "cpl_byte_count",
                      "cpl_lower_addr", "cpl_value", "wr_done_valid", "wr_done_ctx", "wr_done_skipped"):
@@ -123,6 +129,10 @@ class Bench:
             dut.cmd_ctx.value = command["ctx"]
             dut.cmd_op.value = OP[command["op"]]
             dut.cmd_is_put.value = command.get("is_put", 0)
+            dut.cmd_conditional.value = command.get("conditional", 0)
+            dut.cmd_delete_writes.value = command.get("delete_writes", 0)
+            dut.cmd_bucket_line.value = command.get("bucket_line", 0)
+            dut.cmd_slot.value = command.get("slot", 0)
             dut.cmd_table.value = command.get("table", 0)
             dut.cmd_line_addr.value = command.get("line", 0)
             dut.cmd_lines.value = command.get("lines", 0)
@@ -191,6 +201,9 @@ class Bench:
         """Apply a CAS in host memory as it leaves, and answer it after the CAS delay."""
         cas["sent"] = self.cycle
         line = cas["addr"] >> LINE_SHIFT
+        # A host thread may have changed the version word since the last CAS
+        if self.script.get(line):
+            self.memory[line] = self.script[line].pop(0)
         old = self.memory.get(line, 0)
         if old == cas["compare"]:
             self.memory[line] = cas["swap"]
@@ -246,22 +259,46 @@ class Bench:
                 self.notices.append((self.cycle + self.send_delay, cas))
         if int(dut.wr_valid.value):
             write = {"ctx": int(dut.wr_ctx.value), "with_image": int(dut.wr_with_image.value),
+                     "with_delete": int(dut.wr_with_delete.value), "bucket_line": int(dut.wr_bucket_line.value),
+                     "slot": int(dut.wr_slot.value),
                      "table": int(dut.wr_table.value), "line": int(dut.wr_line_addr.value),
                      "lines": int(dut.wr_lines.value), "version": int(dut.wr_release_version.value),
                      "deadline": int(dut.wr_deadline.value), "cycle": self.cycle}
             self.writes.append(write)
             self.memory[write["line"]] = write["version"]
-            # The write engine starts an image a cycle after the command at the earliest
-            skipped = int(write["with_image"] and past(write["deadline"], self.stamp + 1))
+            # The write engine starts an image or the DELETE writes a cycle after the command at
+            # the earliest
+            skipped = int((write["with_image"] or write["with_delete"]) and past(write["deadline"], self.stamp + 1))
             if skipped:
                 self.skips.append(write)
             self.dones.append((self.cycle + self.wr_delay, write["ctx"], skipped))
+        self.sample_holds()
         stat_inc = int(dut.stat_inc.value)
         for name in COUNTED:
             self.stats[name] += (stat_inc >> STAT[name]) & 1
         if int(dut.err_valid.value):
             self.errors.append({"cycle": self.cycle, "code": ERR_NAME[int(dut.err_code.value)],
                                 "addr": int(dut.err_addr.value), "info": int(dut.err_info.value)})
+
+    def sample_holds(self):
+        """Log every change of the held lock records as (cycle, {slot: (ctx, line)})."""
+        valid = int(self.dut.hold_valid.value)
+        ctxs = int(self.dut.hold_ctx.value)
+        lines = int(self.dut.hold_line_addr.value)
+        holds = {slot: ((ctxs >> (CTX_W * slot)) & ((1 << CTX_W) - 1),
+                        (lines >> (LINE_ADDR_W * slot)) & ((1 << LINE_ADDR_W) - 1))
+                 for slot in range(NUM_SLOTS) if (valid >> slot) & 1}
+        if not self.holds or self.holds[-1][1] != holds:
+            self.holds.append((self.cycle, holds))
+
+    def holds_at(self, cycle):
+        """The held lock records in one cycle."""
+        current = {}
+        for when, holds in self.holds:
+            if when > cycle:
+                break
+            current = holds
+        return current
 
     async def wait(self, cycles):
         for _ in range(cycles):
@@ -904,3 +941,296 @@ async def outputs_quiet_in_reset(dut):
     bench.active.clear()
     bench.memory[0x280] = 60
     await acquire(bench, 2, 0x280, 60)
+
+
+def stats_since(bench, before):
+    return {key: bench.stats[key] - before[key] for key in COUNTED}
+
+
+def cas_to(bench, line):
+    return [cas for cas in bench.cas_sent if cas["addr"] == line << LINE_SHIFT]
+
+
+@cocotb.test()
+async def conditional_odd_retry(dut):
+    bench = Bench(dut, seed=12)
+    await bench.start(100000)
+    ctx, line = 60, 0xC40
+
+    dut._log.info("a conditional PUT meets two host writers in a row, then the expected version")
+    bench.memory[line] = 10
+    bench.script[line] = [13, 15, 10]
+    before = dict(bench.stats)
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=10, is_put=1, conditional=1)
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_GRANTED", 10), f"conditional acquire answered {kind} {got}")
+    mine = cas_to(bench, line)
+    expect([(cas["compare"], cas["swap"]) for cas in mine] == [(10, 11)] * 3,
+           f"conditional CAS values {[(cas['compare'], cas['swap']) for cas in mine]}")
+    expect(len({cas["tag"] & (NUM_SLOTS - 1) for cas in mine}) == 1, "the retries changed slot")
+    # Backoff of attempt n is at least base << (n - 1) after the completion
+    for attempt, (first, second) in enumerate(zip(mine, mine[1:]), start=1):
+        gap = second["cycle"] - (first["sent"] + bench.cas_delay)
+        expect(gap >= 32 << (attempt - 1), f"retry {attempt} came {gap} cycles after the odd result")
+    delta = stats_since(bench, before)
+    expect(delta["STAT_CAS_FAILED"] == 2 and delta["STAT_ATTEMPT_FAIL"] == 0, f"counted {delta}")
+
+    dut._log.info("an unconditional CAS still follows the odd value")
+    other, other_line = 61, 0xC80
+    bench.memory[other_line] = 10
+    bench.script[other_line] = [13, 14]
+    bench.send(other, "LK_ACQUIRE", line=other_line, version=10, is_put=1)
+    kind, got = await bench.next_event(other)
+    expect((kind, got) == ("LE_GRANTED", 14), f"unconditional acquire answered {kind} {got}")
+    expect([cas["compare"] for cas in cas_to(bench, other_line)] == [10, 14],
+           f"unconditional compare values {[cas['compare'] for cas in cas_to(bench, other_line)]}")
+
+    dut._log.info("releasing both")
+    bench.send(ctx, "LK_RELEASE")
+    bench.send(other, "LK_RELEASE")
+    kinds = await next_events(bench, [ctx, other])
+    expect(kinds == ["LE_RELEASED", "LE_RELEASED"], f"releases answered {kinds}")
+    expect((bench.memory[line], bench.memory[other_line]) == (12, 16), f"memory {bench.memory}")
+
+
+@cocotb.test()
+async def conditional_changed(dut):
+    bench = Bench(dut, seed=13)
+    lease = 2000
+    await bench.start(lease)
+
+    dut._log.info("a conditional CAS that finds another even version keeps its slot without the lock")
+    ctx, line = 62, 0xCC0
+    bench.memory[line] = 14
+    before = dict(bench.stats)
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=10, is_put=1, conditional=1)
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_CHANGED", 14), f"conditional acquire answered {kind} {got}")
+    await bench.wait(5)
+    delta = stats_since(bench, before)
+    expect(delta["STAT_CAS_FAILED"] == 1 and delta["STAT_ATTEMPT_FAIL"] == 1, f"counted {delta}")
+    expect(len(cas_to(bench, line)) == 1 and not bench.writes, f"CAS {cas_to(bench, line)}, writes {bench.writes}")
+    slot = bench.cas_slot(ctx)
+    expect((slots_owned(bench) >> slot) & 1, f"slot {slot} given up: {slots_owned(bench):#x}")
+    expect(all(not holds for _, holds in bench.holds), f"held records {bench.holds}")
+
+    dut._log.info("the next acquire of the context uses the same slot with the new compare value")
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=14, is_put=1, conditional=1)
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_GRANTED", 14), f"second acquire answered {kind} {got}")
+    again = cas_to(bench, line)[-1]
+    expect(again["tag"] & (NUM_SLOTS - 1) == slot and again["compare"] == 14, f"second CAS {again}")
+    bench.send(ctx, "LK_RELEASE")
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_RELEASED", 16), f"release answered {kind} {got}")
+
+    dut._log.info("an odd value backs off, then an even one ends the loop, and a finish frees the slot")
+    ctx, line = 63, 0xD00
+    bench.memory[line] = 10
+    bench.script[line] = [11, 12]
+    before = dict(bench.stats)
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=10, is_put=1, conditional=1)
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_CHANGED", 12), f"conditional acquire answered {kind} {got}")
+    expect([cas["compare"] for cas in cas_to(bench, line)] == [10, 10], f"CASes {cas_to(bench, line)}")
+    delta = stats_since(bench, before)
+    expect(delta["STAT_CAS_FAILED"] == 2 and delta["STAT_ATTEMPT_FAIL"] == 1, f"counted {delta}")
+    bench.send(ctx, "LK_FINISH")
+    await bench.wait(10)
+    expect(slots_owned(bench) == 0, f"slots still owned after the finish: {slots_owned(bench):#x}")
+
+    dut._log.info("the lease keeps running from the first CAS after LE_CHANGED")
+    ctx, line = 64, 0xD40
+    bench.memory[line] = 20
+    before = dict(bench.stats)
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=18, conditional=1, is_put=1)
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_CHANGED", 20), f"conditional acquire answered {kind} {got}")
+    first = cas_to(bench, line)[0]
+    await bench.wait(first["cycle"] + lease + 10 - bench.cycle)
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=20, conditional=1, is_put=1)
+    kind, _ = await bench.next_event(ctx)
+    expect(kind == "LE_BUSY", f"acquire after the lease answered {kind}")
+    expect(len(cas_to(bench, line)) == 1, f"an acquire past the lease sent a CAS: {cas_to(bench, line)}")
+    expect(stats_since(bench, before)["STAT_LEASE_EXPIRED"] == 1, f"counted {stats_since(bench, before)}")
+
+    dut._log.info("the deadline applies to the acquire after LE_CHANGED")
+    ctx, line = 65, 0xD80
+    bench.memory[line] = 30
+    deadline = bench.stamp + 300
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=28, conditional=1, is_put=1, deadline=deadline)
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_CHANGED", 30), f"conditional acquire answered {kind} {got}")
+    await wait_past(bench, deadline)
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=30, conditional=1, is_put=1)
+    kind, _ = await bench.next_event(ctx)
+    expect(kind == "LE_EXPIRED", f"acquire past the deadline answered {kind}")
+    expect(len(cas_to(bench, line)) == 1, f"an acquire past the deadline sent a CAS: {cas_to(bench, line)}")
+
+    dut._log.info("an unconditional CAS still retries at once with the even value")
+    ctx, line = 66, 0xDC0
+    bench.memory[line] = 40
+    before = dict(bench.stats)
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=38, is_put=1)
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_GRANTED", 40), f"unconditional acquire answered {kind} {got}")
+    expect([cas["compare"] for cas in cas_to(bench, line)] == [38, 40], f"CASes {cas_to(bench, line)}")
+    expect(stats_since(bench, before)["STAT_ATTEMPT_FAIL"] == 0, f"counted {stats_since(bench, before)}")
+    await bench.wait(5)
+    expect(slots_owned(bench) == 1 << bench.cas_slot(ctx), f"slots owned {slots_owned(bench):#x}")
+
+
+@cocotb.test()
+async def hold_records(dut):
+    bench = Bench(dut, seed=14)
+    lease = 2000
+    await bench.start(lease)
+
+    dut._log.info("a GET and a PUT hold their locks, each record named by context and object")
+    bench.memory[0xE00] = 2
+    bench.memory[0xE40] = 4
+    bench.send(70, "LK_ACQUIRE", line=0xE00, version=2)
+    bench.send(71, "LK_ACQUIRE", line=0xE40, version=4, is_put=1, conditional=1)
+    kinds = await next_events(bench, [70, 71])
+    expect(kinds == ["LE_GRANTED", "LE_GRANTED"], f"acquires answered {kinds}")
+    slot_get, slot_put = bench.cas_slot(70), bench.cas_slot(71)
+    holds = bench.holds_at(bench.cycle)
+    expect(holds == {slot_get: (70, 0xE00), slot_put: (71, 0xE40)}, f"held records {holds}")
+    for ctx, slot, line in ((70, slot_get, 0xE00), (71, slot_put, 0xE40)):
+        completion = cas_to(bench, line)[-1]["sent"] + bench.cas_delay
+        expect(slot not in bench.holds_at(completion), f"slot {slot} held before its completion")
+        granted = [event[0] for event in events_of(bench, ctx) if event[2] == "LE_GRANTED"][-1]
+        expect(slot in bench.holds_at(granted), f"slot {slot} not held at its grant")
+
+    dut._log.info("a retry keeps the record, the release command ends it")
+    bench.send(70, "LK_RETRY")
+    kind, _ = await bench.next_event(70)
+    expect(kind == "LE_GRANTED" and slot_get in bench.holds_at(bench.cycle), f"retry answered {kind}")
+    bench.send(70, "LK_RELEASE")
+    kind, _ = await bench.next_event(70)
+    write = bench.writes[-1]
+    expect(kind == "LE_RELEASED" and write["ctx"] == 70, f"release answered {kind}, write {write}")
+    expect(slot_get in bench.holds_at(write["cycle"] - 1) and slot_get not in bench.holds_at(write["cycle"]),
+           f"record of slot {slot_get} around the release command: {bench.holds}")
+
+    dut._log.info("a restart ends the record, the next grant takes the new object")
+    bench.send(71, "LK_RESTART")
+    kind, _ = await bench.next_event(71)
+    write = bench.writes[-1]
+    expect(kind == "LE_RELEASED" and write["ctx"] == 71, f"restart answered {kind}, write {write}")
+    expect(slot_put in bench.holds_at(write["cycle"] - 1) and slot_put not in bench.holds_at(write["cycle"]),
+           f"record of slot {slot_put} around the restart command: {bench.holds}")
+    expect(not bench.holds_at(bench.cycle), f"records after the restart {bench.holds_at(bench.cycle)}")
+    bench.memory[0xE80] = 8
+    bench.send(71, "LK_ACQUIRE", line=0xE80, version=8, is_put=1, conditional=1)
+    kind, _ = await bench.next_event(71)
+    expect(kind == "LE_GRANTED" and bench.holds_at(bench.cycle) == {slot_put: (71, 0xE80)},
+           f"second acquire answered {kind}, records {bench.holds_at(bench.cycle)}")
+
+    dut._log.info("a finish under the lock ends the record with the slot")
+    bench.send(71, "LK_FINISH")
+    await bench.wait(3)
+    expect(not bench.holds_at(bench.cycle) and slots_owned(bench) == 0,
+           f"records {bench.holds_at(bench.cycle)}, slots {slots_owned(bench):#x} after the finish")
+
+    dut._log.info("a grant after the lease holds the lock until its release command")
+    bench.memory[0xEC0] = 6
+    bench.cas_delay = lease + 100
+    bench.send(72, "LK_ACQUIRE", line=0xEC0, version=6)
+    kind, _ = await bench.next_event(72, limit=3 * lease)
+    write = bench.writes[-1]
+    expect(kind == "LE_BUSY" and write["ctx"] == 72 and write["version"] == 8, f"answered {kind}, write {write}")
+    slot = bench.cas_slot(72)
+    expect(slot in bench.holds_at(write["cycle"] - 1) and slot not in bench.holds_at(write["cycle"]),
+           f"record of slot {slot} around the release of the late grant: {bench.holds}")
+    expect(not bench.holds_at(bench.cycle), f"records left {bench.holds_at(bench.cycle)}")
+
+
+@cocotb.test()
+async def delete_release(dut):
+    bench = Bench(dut, seed=15)
+    await bench.start(100000)
+
+    dut._log.info("a DELETE releases with the slot clear and the flags write")
+    bench.memory[0xF00] = 50
+    deadline = bench.stamp + 20000
+    await acquire_with(bench, 80, 0xF00, 50, deadline, is_put=1)
+    bench.send(80, "LK_RELEASE", delete_writes=1, bucket_line=0x12345, slot=5)
+    kind, got = await bench.next_event(80)
+    write = bench.writes[-1]
+    expect((kind, got) == ("LE_RELEASED", 52), f"DELETE release answered {kind} {got}")
+    expect((write["with_delete"], write["with_image"], write["bucket_line"], write["slot"], write["line"],
+            write["version"], write["deadline"]) == (1, 0, 0x12345, 5, 0xF00, 52, deadline),
+           f"DELETE write command {write}")
+
+    dut._log.info("a DELETE that also gives image lines sends no image")
+    bench.memory[0xF40] = 60
+    await acquire(bench, 81, 0xF40, 60, is_put=1)
+    bench.send(81, "LK_RELEASE", delete_writes=1, bucket_line=0x777, slot=7, lines=2)
+    kind, _ = await bench.next_event(81)
+    write = bench.writes[-1]
+    expect(kind == "LE_RELEASED" and (write["with_delete"], write["with_image"], write["slot"]) == (1, 0, 7),
+           f"answered {kind}, write command {write}")
+
+    dut._log.info("a restart of a DELETE is a bare release, its final release carries the writes")
+    bench.memory[0xF80] = 70
+    await acquire(bench, 82, 0xF80, 70, is_put=1)
+    bench.send(82, "LK_RESTART")
+    kind, got = await bench.next_event(82)
+    write = bench.writes[-1]
+    expect((kind, got) == ("LE_RELEASED", 72) and not write["with_delete"] and not write["with_image"],
+           f"restart answered {kind} {got}, write command {write}")
+    await acquire(bench, 82, 0xF80, 72, is_put=1)
+    bench.send(82, "LK_RELEASE", delete_writes=1, bucket_line=0x400, slot=0)
+    kind, got = await bench.next_event(82)
+    write = bench.writes[-1]
+    expect((kind, got) == ("LE_RELEASED", 74) and (write["with_delete"], write["bucket_line"], write["slot"]) ==
+           (1, 0x400, 0), f"answered {kind} {got}, write command {write}")
+
+    dut._log.info("a PUT release without lines is the bare release")
+    bench.memory[0xFC0] = 80
+    await acquire(bench, 83, 0xFC0, 80, is_put=1)
+    bench.send(83, "LK_RELEASE")
+    kind, _ = await bench.next_event(83)
+    write = bench.writes[-1]
+    expect(kind == "LE_RELEASED" and not write["with_delete"] and not write["with_image"],
+           f"answered {kind}, write command {write}")
+
+    dut._log.info("a DELETE released past its deadline has its writes skipped")
+    bench.memory[0x1000] = 90
+    deadline = bench.stamp + 80
+    await acquire_with(bench, 84, 0x1000, 90, deadline, is_put=1)
+    await wait_past(bench, deadline)
+    bench.send(84, "LK_RELEASE", delete_writes=1, bucket_line=0x99, slot=3)
+    kind, _ = await bench.next_event(84)
+    write = bench.writes[-1]
+    expect(kind == "LE_EXPIRED" and write["with_delete"] and bench.skips == [write],
+           f"answered {kind}, write command {write}, skips {bench.skips}")
+    expect(bench.memory[0x1000] == 92, "the release was not written")
+    await bench.wait(5)
+    expect(slots_owned(bench) == 0, f"slots still owned: {slots_owned(bench):#x}")
+
+
+@cocotb.test()
+async def put_fields_ignored(dut):
+    bench = Bench(dut, seed=16)
+    await bench.start(100000)
+
+    dut._log.info("without the PUT path a conditional acquire runs the plain CAS loop")
+    line = 0xA40
+    bench.memory[line] = 14
+    before = dict(bench.stats)
+    bench.send(90, "LK_ACQUIRE", line=line, version=10, is_put=1, conditional=1)
+    kind, got = await bench.next_event(90)
+    expect((kind, got) == ("LE_GRANTED", 14), f"acquire answered {kind} {got}")
+    expect([cas["compare"] for cas in cas_to(bench, line)] == [10, 14], f"CASes {cas_to(bench, line)}")
+    expect(stats_since(bench, before)["STAT_ATTEMPT_FAIL"] == 0, f"counted {stats_since(bench, before)}")
+
+    dut._log.info("and a release never carries DELETE writes")
+    bench.send(90, "LK_RELEASE", delete_writes=1, bucket_line=0x55, slot=3, lines=2)
+    kind, got = await bench.next_event(90)
+    write = bench.writes[-1]
+    expect((kind, got) == ("LE_RELEASED", 16), f"release answered {kind} {got}")
+    expect((write["with_delete"], write["with_image"], write["bucket_line"], write["slot"]) == (0, 0, 0, 0),
+           f"write command {write}")
+    expect(all(not holds for _, holds in bench.holds), f"held records in a build without PUT: {bench.holds}")

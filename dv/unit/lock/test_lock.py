@@ -10,6 +10,9 @@ TESTS = ("retry_under_held_lock", "put_release_image", "cas_pick_all_slots", "ca
          "cas_timeout_from_send", "cas_timeout_beside_other_slot",
          "cas_malformed_completion", "cas_refused_at_deadline", "cas_discarded_in_queue",
          "image_skipped_expired", "outputs_quiet_in_reset")
+# The conditional CAS loop, held lock records and DELETE releases exist only with the PUT path
+PUT_TESTS = ("conditional_odd_retry", "conditional_changed", "hold_records", "delete_release")
+NO_PUT_TESTS = ("put_fields_ignored",)
 MINIMAL = {"PUT_EN": 0, "IDO_EN": 0, "TABLES": 1}
 FULL = {"PUT_EN": 1, "IDO_EN": 1, "TABLES": 8}
 
@@ -75,12 +78,12 @@ def built_minimal():
 
 
 @pytest.mark.model("lock sim", lambda: build(FULL))
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", TESTS + PUT_TESTS)
 def test_lock(built, testcase):
     run(built, testcase)
 
 
 @pytest.mark.model("lock sim_minimal", lambda: build(MINIMAL))
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", TESTS + NO_PUT_TESTS)
 def test_lock_minimal(built_minimal, testcase):
     run(built_minimal, testcase)

@@ -23,6 +23,10 @@ module ukv_lock_tb
     input logic [      CTX_W-1:0] cmd_ctx,
     input logic [            2:0] cmd_op,
     input logic                   cmd_is_put,
+    input logic                   cmd_conditional,
+    input logic                   cmd_delete_writes,
+    input logic [LINE_ADDR_W-1:0] cmd_bucket_line,
+    input logic [ SLOT_IDX_W-1:0] cmd_slot,
     input logic [    TABLE_W-1:0] cmd_table,
     input logic [LINE_ADDR_W-1:0] cmd_line_addr,
     input logic [OBJ_LINES_W-1:0] cmd_lines,
@@ -68,6 +72,9 @@ module ukv_lock_tb
     output logic                   wr_valid,
     output logic [      CTX_W-1:0] wr_ctx,
     output logic                   wr_with_image,
+    output logic                   wr_with_delete,
+    output logic [LINE_ADDR_W-1:0] wr_bucket_line,
+    output logic [ SLOT_IDX_W-1:0] wr_slot,
     output logic [    TABLE_W-1:0] wr_table,
     output logic [LINE_ADDR_W-1:0] wr_line_addr,
     output logic [OBJ_LINES_W-1:0] wr_lines,
@@ -83,7 +90,12 @@ module ukv_lock_tb
     output logic                 err_valid,
     output logic [          3:0] err_code,
     output logic [         63:0] err_addr,
-    output logic [         31:0] err_info
+    output logic [         31:0] err_info,
+
+    // Held lock records
+    output logic [NUM_LOCK_SLOTS-1:0]                  hold_valid,
+    output logic [NUM_LOCK_SLOTS-1:0][      CTX_W-1:0] hold_ctx,
+    output logic [NUM_LOCK_SLOTS-1:0][LINE_ADDR_W-1:0] hold_line_addr
 );
 
   // Hold the clock until the bench drives reset. The bench raises the clock at
@@ -151,30 +163,34 @@ module ukv_lock_tb
   end
 
   // Drive the commands
-  assign lock_bus.cmd_valid     = cmd_valid;
-  assign lock_bus.cmd.ctx       = cmd_ctx;
-  assign lock_bus.cmd.op        = lock_op_e'(cmd_op);
-  assign lock_bus.cmd.is_put    = cmd_is_put;
-  assign lock_bus.cmd.table_id  = cmd_table;
-  assign lock_bus.cmd.line_addr = cmd_line_addr;
-  assign lock_bus.cmd.lines     = cmd_lines;
-  assign lock_bus.cmd.version   = cmd_version;
-  assign lock_bus.cmd.deadline  = cmd_deadline;
+  assign lock_bus.cmd_valid         = cmd_valid;
+  assign lock_bus.cmd.ctx           = cmd_ctx;
+  assign lock_bus.cmd.op            = lock_op_e'(cmd_op);
+  assign lock_bus.cmd.is_put        = cmd_is_put;
+  assign lock_bus.cmd.conditional   = cmd_conditional;
+  assign lock_bus.cmd.delete_writes = cmd_delete_writes;
+  assign lock_bus.cmd.bucket_line   = cmd_bucket_line;
+  assign lock_bus.cmd.slot          = cmd_slot;
+  assign lock_bus.cmd.table_id      = cmd_table;
+  assign lock_bus.cmd.line_addr     = cmd_line_addr;
+  assign lock_bus.cmd.lines         = cmd_lines;
+  assign lock_bus.cmd.version       = cmd_version;
+  assign lock_bus.cmd.deadline      = cmd_deadline;
 
-  assign evt_valid              = lock_bus.evt_valid;
-  assign evt_ctx                = lock_bus.evt.ctx;
-  assign evt_kind               = lock_bus.evt.evt;
-  assign evt_version            = lock_bus.evt.version;
+  assign evt_valid                  = lock_bus.evt_valid;
+  assign evt_ctx                    = lock_bus.evt.ctx;
+  assign evt_kind                   = lock_bus.evt.evt;
+  assign evt_version                = lock_bus.evt.version;
 
   // Pass the CAS out and its completion in
-  assign tx_valid               = txreq_bus.valid;
-  assign txreq_bus.ready        = tx_ready;
-  assign tx_type                = txreq_bus.hdr.ttype;
-  assign tx_addr                = txreq_bus.hdr.addr;
-  assign tx_tag                 = txreq_bus.hdr.tag;
-  assign tx_req_id              = txreq_bus.hdr.req_id;
-  assign tx_ido                 = txreq_bus.hdr.ido;
-  assign tx_data                = txreq_bus.data[63:0];
+  assign tx_valid                   = txreq_bus.valid;
+  assign txreq_bus.ready            = tx_ready;
+  assign tx_type                    = txreq_bus.hdr.ttype;
+  assign tx_addr                    = txreq_bus.hdr.addr;
+  assign tx_tag                     = txreq_bus.hdr.tag;
+  assign tx_req_id                  = txreq_bus.hdr.req_id;
+  assign tx_ido                     = txreq_bus.hdr.ido;
+  assign tx_data                    = txreq_bus.data[63:0];
 
   always_comb begin
     cpl_bus.valid          = cpl_valid;
@@ -201,6 +217,9 @@ module ukv_lock_tb
   assign wr_valid               = wrcmd_bus.cmd_valid;
   assign wr_ctx                 = wrcmd_bus.cmd.ctx;
   assign wr_with_image          = wrcmd_bus.cmd.with_image;
+  assign wr_with_delete         = wrcmd_bus.cmd.with_delete;
+  assign wr_bucket_line         = wrcmd_bus.cmd.bucket_line;
+  assign wr_slot                = wrcmd_bus.cmd.slot;
   assign wr_table               = wrcmd_bus.cmd.table_id;
   assign wr_line_addr           = wrcmd_bus.cmd.line_addr;
   assign wr_lines               = wrcmd_bus.cmd.lines;
@@ -216,6 +235,14 @@ module ukv_lock_tb
   assign err_code               = evt_bus.err.code;
   assign err_addr               = evt_bus.err.addr;
   assign err_info               = evt_bus.err.info;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_LOCK_SLOTS; slot++) begin
+      hold_valid[slot]     = lockrec_bus.hold[slot].valid;
+      hold_ctx[slot]       = lockrec_bus.hold[slot].ctx;
+      hold_line_addr[slot] = lockrec_bus.hold[slot].line_addr;
+    end
+  end
 
   ukv_lock #(
       .PUT_EN(PUT_EN),
