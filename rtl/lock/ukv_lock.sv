@@ -361,6 +361,7 @@ module ukv_lock
   logic      [    TAG_W-1:0] cpl_tag_q;
   logic                      cpl_error_q;
   logic      [VERSION_W-1:0] cpl_value_q;
+  logic      [VERSION_W-1:0] cpl_value_next_q;
   tlp_type_e                 cpl_type_q;
   logic      [          9:0] cpl_len_q;
   logic      [         11:0] cpl_byte_count_q;
@@ -374,11 +375,14 @@ module ukv_lock
     end
   end
 
-  // The CAS address is line aligned, so the old value is in lanes 0..3
+  // The CAS address is line aligned, so the old value is in lanes 0..3. Its successor is added
+  // here, so that the retry value of an unconditional CAS reaches the slots without an adder
+  // behind the compare.
   always_ff @(posedge clk) begin
     cpl_tag_q        <= cpl.hdr.tag;
     cpl_error_q      <= cpl.hdr.cpl_status != CPL_SC;
     cpl_value_q      <= cpl.data[VERSION_W-1:0];
+    cpl_value_next_q <= cpl.data[VERSION_W-1:0] + 1'b1;
     cpl_type_q       <= cpl.hdr.ttype;
     cpl_len_q        <= cpl.hdr.len_dw;
     cpl_byte_count_q <= cpl.hdr.byte_count;
@@ -656,6 +660,7 @@ module ukv_lock
         .cpl_valid      (slot_cpl_valid[slot]),
         .cpl_error      (cpl_failed),
         .cpl_value      (cpl_value_q),
+        .cpl_value_next (cpl_value_next_q),
         .cas_failed     (slot_cas_failed[slot]),
         .backoff_start  (slot_backoff_start[slot]),
         .backoff_attempt(slot_backoff_attempt[slot]),

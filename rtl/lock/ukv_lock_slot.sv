@@ -51,6 +51,7 @@ module ukv_lock_slot
     input  logic                 cpl_valid,
     input  logic                 cpl_error,
     input  logic [VERSION_W-1:0] cpl_value,
+    input  logic [VERSION_W-1:0] cpl_value_next,
     output logic                 cas_failed,
     output logic                 backoff_start,
     output logic [          3:0] backoff_attempt,
@@ -405,7 +406,7 @@ module ukv_lock_slot
             end else if (cpl_value[0]) begin
               // A conditional CAS keeps its compare value through the backoff
               if (!conditional) begin
-                version <= cpl_value + 1'b1;
+                version <= cpl_value_next;
               end
               odd_count <= backoff_attempt;
               state     <= SLOT_BACKOFF_CALC;
