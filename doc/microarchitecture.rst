@@ -1018,7 +1018,9 @@ requester ID and IDO enable, compare value v in lanes 0 to 3 and swap value
 v+1 in lanes 4 to 7. Its completion is registered, matched to a slot in
 ``SLOT_CAS_WAIT`` with the same generation, and the value in lanes 0 to 3 is
 compared with v. A completion that does not match is counted as
-``CPL_STALE``. Only the first beat of a completion is read.
+``CPL_STALE``. Only the first beat of a completion is read. The old value r
+and r + 1 are registered together at the completion input, so the retry value
+reaches the slots without an adder behind the compare.
 
 A matched completion with status SC is malformed unless it is a CplD with
 ``len`` 1, ``byte_count`` 4 and ``lower_addr`` equal to {line address bit 0,
@@ -1054,10 +1056,12 @@ more than ``CPL_TIMEOUT`` after the link core took the CAS.
        dropped and the slot sends ``LE_EXPIRED``
    * - ``SLOT_CAS_WAIT``
      - Old value equal to v sets the lock record (valid only for a GET) and
-       sends ``LE_GRANTED``, or after lease expiry writes a release and sends
-       ``LE_BUSY``. An even old value r retries at once with v = r. An odd r
-       backs off and retries with v = r + 1, unless the lease has expired
-       (``LE_BUSY``). An error status, a malformed completion or a timeout
+       the held record, and sends ``LE_GRANTED``, or after lease expiry
+       writes a release and sends ``LE_BUSY``. An even old value r retries at
+       once with v = r, or for a conditional CAS sends ``LE_CHANGED`` with r
+       and keeps the slot as in ``SLOT_OWNED``. An odd r backs off and retries
+       with v = r + 1, or with the same v for a conditional CAS, unless the
+       lease has expired (``LE_BUSY``). An error status, a malformed completion or a timeout
        after the send notice changes the generation, sends ``LE_ERROR``, logs
        ``CAS_STATUS`` (error status or malformed) or ``CAS_TIMEOUT`` and never
        releases. A discard notice changes the generation and sends
@@ -1066,8 +1070,9 @@ more than ``CPL_TIMEOUT`` after the link core took the CAS.
      - Waits for the two-stage backoff computation and then for the delay.
        The deadline sends ``LE_EXPIRED``, and lease expiry ``LE_BUSY``
    * - ``SLOT_HELD``
-     - Takes ``LK_RELEASE`` (with the image when the operation is a PUT and
-       lines are given), ``LK_RESTART``, ``LK_FINISH`` or ``LK_RETRY``.
+     - Takes ``LK_RELEASE`` (with the DELETE writes when ``delete_writes`` is
+       set, else with the image when the operation is a PUT and lines are
+       given), ``LK_RESTART``, ``LK_FINISH`` or ``LK_RETRY``.
        ``LK_RETRY`` sends ``LE_GRANTED`` with the same version while the lease
        runs. After expiry it writes the final release of v+2 without an
        image, sends ``LE_RELEASED`` and frees the slot
@@ -1075,10 +1080,11 @@ more than ``CPL_TIMEOUT`` after the link core took the CAS.
      - Sends the write command with release version v+2 and the deadline,
        stamps the record as released, and waits for the done from ``ukv_wr``.
        A final release sends ``LE_RELEASED``, or ``LE_EXPIRED`` when
-       ``ukv_wr`` skipped the image. A restart sends ``LE_RELEASED`` and keeps
+       ``ukv_wr`` skipped the image or the DELETE writes. A restart sends ``LE_RELEASED`` and keeps
        the slot, or ``LE_BUSY`` and frees it when the lease has expired
    * - ``SLOT_OWNED``
-     - Lock given back after a restart. ``LK_ACQUIRE`` sends a new CAS with
+     - Lock given back after a restart, or not taken by a conditional CAS
+       (``LE_CHANGED``). ``LK_ACQUIRE`` sends a new CAS with
        the new object and version, ``LE_EXPIRED`` past the deadline, or
        ``LE_BUSY`` when the lease has expired. ``LK_FINISH`` frees the slot
        without an event
@@ -1094,6 +1100,45 @@ only decides whether a restart may continue and whether a CAS still in flight
 at expiry is answered with a release and ``LE_BUSY``. The backoff after an odd CAS result uses the same formula
 as the optimistic path, with the number of odd results as the attempt and its
 own LFSR.
+
+A conditional acquire (``cmd.conditional``) keeps its compare value at
+``cmd.version`` for the whole CAS loop. An odd old value is a host writer's
+lock, so the slot backs off by the same rule as an unconditional CAS and sends
+the same compare value again. An even old value r that differs from v ends the
+loop with ``LE_CHANGED`` and version r, because the object may have been
+deleted or moved since the validator's sample. The slot stays with the
+context without the lock, exactly as after a restart. The lease keeps running
+from the first CAS, the next ``LK_ACQUIRE`` of the context goes to this slot
+with a new compare value, and ``LK_FINISH`` frees it. Lease expiry, the
+deadline, error status, timeouts, discards and quarantine act on a
+conditional CAS as on any other. ``is_put`` is set for a PUT and for a
+DELETE, so neither leaves a read-only record.
+
+Each slot publishes the object of the lock it holds on ``lockrec.hold``,
+which ``ukv_val`` reads to find the bucket slot of a DELETE. The record is
+driven from registers.
+
+.. list-table:: Held lock record of a slot (``lock_hold_t``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``valid``
+     - Set at the grant, also a grant after lease expiry. Cleared when the
+       slot's release command (final, restart or expired) is loaded into the
+       release register, or by ``LK_FINISH`` under the lock
+   * - ``ctx``
+     - Context that owns the slot
+   * - ``line_addr``
+     - Object line address taken at the acquire
+
+An ``LK_RELEASE`` with ``delete_writes`` stores ``bucket_line`` and ``slot``
+in the slot and sends a write command with ``with_delete`` set,
+``with_image`` clear, the bucket line and slot, release version v+2 and the
+deadline. ``ukv_wr`` then sends the slot clear and the flags write ahead of the
+release. A release without ``delete_writes`` and without image lines is the
+bare release. A restart never carries the DELETE writes.
 
 ``ukv_ctx`` sends ``LK_RETRY`` after a failed read under the held lock, and
 the checker asserts that it reaches only a slot in ``SLOT_HELD``. A CAS error
@@ -1132,14 +1177,26 @@ refused (``c_refused``, ``c_refused_acquire``), dropped from the CAS
 registers (``c_dropped``) and discarded (``c_discarded``), and an image
 skipped (``c_image_skipped``).
 
+The slot checker also asserts that a conditional slot keeps the compare value
+of its acquire in every state of the CAS loop, that ``LE_CHANGED`` follows
+only a conditional completion with an even old value other than v and carries
+that value, that the held record is valid only from the grant until the
+release command leaves and names the owner and the acquired object, and that
+a release never carries both the image and the DELETE writes. Its cover
+points are a conditional retry after an odd value (``c_cond_odd_retry``),
+``LE_CHANGED`` (``c_changed``) and a DELETE release (``c_delete_release``).
+
 The build parameters remove logic from the slots. Without PUT, the operation
-kind, the image flag and the image size are gone, and every release is the
-bare write of v+2. With one table, the slots keep no table number and the CAS
+kind, the conditional flag, the image flag and size and the DELETE fields are
+gone, the held records read zero, and every release is the bare write of
+v+2. With one table, the slots keep no table number and the CAS
 and the release use table 0. Without IDO, the CAS is sent with IDO clear.
 
 ``ukv_lock`` counts ``CAS_ISSUED`` at the send notice, so that a discarded
 CAS is not counted, ``CAS_FAILED`` for a completion that did not take the
-lock, ``LEASE_EXPIRED`` for every ``LE_BUSY`` and ``CPL_STALE``.
+lock, ``LEASE_EXPIRED`` for every ``LE_BUSY``, ``ATTEMPT_FAIL`` for every
+``LE_CHANGED`` (the statistics block adds it to the validator's count) and
+``CPL_STALE``.
 ``CPL_ERROR`` and ``CPL_MALFORMED`` are counted when the matched completion
 is registered, and ``CPL_TIMEOUT`` when the error report leaves. It drives the
 stamp counter that ``ukv_val`` compares with the record release stamps and
@@ -1403,22 +1460,52 @@ DW less and byte enables that leave out bytes 0 to 3. The release follows, a
 ID come from the table descriptor. A command without an image sends only the
 release.
 
-The image starts one cycle after its command is taken, in a check cycle that
-compares the command's deadline with the stamp. The stamp is registered on
-entry, so the compare adds one to it. A command past its deadline skips the
-image and sends only the release. An image that has started is always sent to
-its end and followed by the release, whatever the deadline.
+A command with ``with_delete`` set sends three posted writes, with the
+requester ID and IDO of the image writes. Data is address-aligned (byte lane i
+carries the byte whose address mod 64 is i), and the byte enables mark exactly
+the written bytes.
+
+.. list-table:: Writes of a DELETE command
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Write
+     - Address
+     - Form
+   * - Slot clear
+     - {bucket_line, 000000} + 8 x slot
+     - ``len`` 2, ``first_be`` and ``last_be`` 0xF, 8 zero bytes, RO set
+   * - Flags write
+     - {line_addr, 000000} + 4
+     - ``len`` 1, ``first_be`` 0010, ``last_be`` 0, byte 5 of the object is
+       0x02 (live clear, deleted set), RO set
+   * - Release
+     - {line_addr, 000000}
+     - v+2 as for any command, RO clear
+
+The image or the DELETE writes start one cycle after the command is taken, in
+a check cycle that compares the command's deadline with the stamp. The stamp
+is registered on entry, so the compare adds one to it. A command past its
+deadline skips them, sends only the release and reports the skip. Writes that
+have started are always sent to their end and followed by the release,
+whatever the deadline.
 
 One cycle after ``ukv_txq`` takes the release beat, ``ukv_wr`` reports done
 for the context, with a flag when the image was skipped. ``ukv_lock`` turns
 it into ``LE_RELEASED``, ``LE_BUSY`` or ``LE_EXPIRED``, so a response never
 leaves before its release has entered the transmit queue. The checker
-asserts that an image starts only before the deadline and is skipped only
-after it, with its own compare, and covers a skipped image.
+asserts that an image or the DELETE writes start only before the deadline and
+are skipped only after it, with its own compare. It asserts that the DELETE
+writes are sent only for a ``with_delete`` command, the flags write after the
+slot clear and both ahead of the release, that the slot clear is 8 zero bytes
+aligned to 8 with RO set, and that the flags write has ``first_be`` 0010, the
+byte 0x02 in lane 5 and RO set. It covers a skipped image
+(``c_image_skipped``), a DELETE's writes (``c_delete_writes``) and a DELETE
+whose writes were skipped (``c_delete_skipped``).
 
 The image reads, line buffer and TLP split are in ``ukv_wr_image``, which a
-build without PUT leaves out. Such a build sends only releases and MSI
-writes. With one table the requester ID and IDO come from descriptor 0, and
+build without PUT leaves out together with the DELETE writes. Such a build
+sends only releases and MSI writes. With one table the requester ID and IDO come from descriptor 0, and
 without IDO the IDO bit of every write is clear.
 
 The registers of ``ukv_wr`` are reset from a registered copy of ``rst_n``, so
