@@ -361,6 +361,7 @@ module ukv_lock
   logic      [    TAG_W-1:0] cpl_tag_q;
   logic                      cpl_error_q;
   logic      [VERSION_W-1:0] cpl_value_q;
+  logic      [VERSION_W-1:0] cpl_value_next_q;
   tlp_type_e                 cpl_type_q;
   logic      [          9:0] cpl_len_q;
   logic      [         11:0] cpl_byte_count_q;
@@ -374,11 +375,14 @@ module ukv_lock
     end
   end
 
-  // The CAS address is line aligned, so the old value is in lanes 0..3
+  // The CAS address is line aligned, so the old value is in lanes 0..3. Its successor is added
+  // here, so that the retry value of an unconditional CAS reaches the slots without an adder
+  // behind the compare.
   always_ff @(posedge clk) begin
     cpl_tag_q        <= cpl.hdr.tag;
     cpl_error_q      <= cpl.hdr.cpl_status != CPL_SC;
     cpl_value_q      <= cpl.data[VERSION_W-1:0];
+    cpl_value_next_q <= cpl.data[VERSION_W-1:0] + 1'b1;
     cpl_type_q       <= cpl.hdr.ttype;
     cpl_len_q        <= cpl.hdr.len_dw;
     cpl_byte_count_q <= cpl.hdr.byte_count;
@@ -494,18 +498,23 @@ module ukv_lock
   logic      [SLOT_W-1:0] evt_last;
   logic      [SLOT_W-1:0] evt_pick;
   logic                   evt_busy_q;
+  logic                   evt_changed_q;
 
   assign evt_pick = rr_pick(slot_evt_req, evt_last);
   assign slot_evt_load = (|slot_evt_req) ? (SLOTS'(1) << evt_pick) : '0;
 
+  // Count LE_BUSY as a lease expiry and LE_CHANGED as a failed attempt of the request, as each
+  // event leaves
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      evt_valid_q <= 1'b0;
-      evt_busy_q  <= 1'b0;
-      evt_last    <= '1;
+      evt_valid_q   <= 1'b0;
+      evt_busy_q    <= 1'b0;
+      evt_changed_q <= 1'b0;
+      evt_last      <= '1;
     end else begin
-      evt_valid_q <= |slot_evt_req;
-      evt_busy_q  <= (|slot_evt_req) && (slot_evt[evt_pick].evt == LE_BUSY);
+      evt_valid_q   <= |slot_evt_req;
+      evt_busy_q    <= (|slot_evt_req) && (slot_evt[evt_pick].evt == LE_BUSY);
+      evt_changed_q <= PUT_EN && (|slot_evt_req) && (slot_evt[evt_pick].evt == LE_CHANGED);
       if (|slot_evt_req) begin
         evt_last <= evt_pick;
       end
@@ -599,6 +608,7 @@ module ukv_lock
     evt.stat_inc[STAT_CAS_ISSUED] = stat_issued_q;
     evt.stat_inc[STAT_CAS_FAILED] = stat_failed_q;
     evt.stat_inc[STAT_LEASE_EXPIRED] = evt_busy_q;
+    evt.stat_inc[STAT_ATTEMPT_FAIL] = evt_changed_q;
     evt.stat_inc[STAT_CPL_STALE] = stat_stale_q;
     evt.stat_inc[STAT_CPL_TIMEOUT] = err_timeout_q;
     evt.stat_inc[STAT_CPL_ERROR] = stat_error_q;
@@ -650,6 +660,7 @@ module ukv_lock
         .cpl_valid      (slot_cpl_valid[slot]),
         .cpl_error      (cpl_failed),
         .cpl_value      (cpl_value_q),
+        .cpl_value_next (cpl_value_next_q),
         .cas_failed     (slot_cas_failed[slot]),
         .backoff_start  (slot_backoff_start[slot]),
         .backoff_attempt(slot_backoff_attempt[slot]),
@@ -667,7 +678,8 @@ module ukv_lock
         .err_req        (slot_err_req[slot]),
         .err_code       (slot_err_code[slot]),
         .err_load       (slot_err_load[slot]),
-        .rec            (lockrec.rec[slot])
+        .rec            (lockrec.rec[slot]),
+        .hold           (lockrec.hold[slot])
     );
   end
 
