@@ -364,3 +364,91 @@ Each fix is now in the specification.
      - Top-level ``test_locked_restart_bucket_error``,
        ``test_locked_restart_line_error`` and
        ``test_odd_first_version_no_reread``
+
+Conditional PUT and DELETE
+--------------------------
+
+The design of conditional PUT and DELETE by version was worked through in the
+same way before its RTL was written, across the whole engine. Three cases
+corrupt data or give a wrong answer, and three lesser ones were found beside
+them. Every fix is in the interface specification.
+
+.. list-table:: Cases of the conditional PUT and DELETE review
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-11
+     - A locked GET takes object X from 20 to 22 and answers version 20. A
+       client's conditional PUT with e = 20 waits behind it in the conflict
+       chain, reads 22 and answers VERSION_MISMATCH, so every
+       read-modify-write after a locked GET fails. Letting lock records
+       excuse later reads would let a record outlive a reuse of X.
+     - High
+     - The conditional check is plain equality with no lock records. A GET
+       answered OK reports v + 2 whenever the engine's own read-only lock
+       on v was held during or across its read, because that lock changes
+       no data and always ends in the release of v + 2.
+     - Top-level ``test_dr11_locked_get_version``. Validator unit test
+       ``odd_first_version``
+   * - DR-12
+     - X holds K at 10. A conditional DELETE with e = 10 sends its CAS, and
+       a host thread deletes K first (10 to 11, unlink, not live, 12). The
+       CAS sees 11, backs off, sees 12 and answers VERSION_MISMATCH 12,
+       although K no longer exists. A host move that keeps the version gives
+       a false mismatch the same way.
+     - High
+     - An even old value of a conditional CAS gives no answer. It is a
+       failed attempt, and the request starts again at the bucket read with
+       the same e. VERSION_MISMATCH comes only from a first-line sample of a
+       live object whose key matched.
+     - Top-level ``test_dr12_host_delete_during_cas`` and
+       ``test_dr12_host_move_during_cas``. Protocol model runs of
+       ``make model``
+   * - DR-13
+     - A DELETE reads X in slot 2 while a host thread deletes K, and another
+       host thread inserts W into the emptied slot 2. The engine's CAS takes
+       X's lock, and its bucket read under the lock overwrites the stored
+       candidate line, so the slot search matches slot 2 and clears the
+       link of W.
+     - High
+     - The slot search compares the line address that the lock took at
+       acquire, never a stored bucket line, by line address alone, and the
+       clear goes to the bucket that was read. No match releases and
+       restarts, and the restart answers NOT_FOUND.
+     - Top-level ``test_dr13_delete_slot_refilled`` (first case).
+       Validator unit tests of the slot search. Protocol model invariant
+       that the engine never clears a slot that links another object
+   * - DR-14
+     - A failed check under the lock restarts after the engine's own
+       release moved the version to e + 2, so a restarted conditional
+       request could mismatch on a version it wrote itself.
+     - Medium
+     - With the slot search by line address and the key and live check, a
+       failed check under the lock means that the object is unlinked and is
+       never found again, so e needs no carry-forward.
+     - Top-level ``test_dr13_delete_slot_refilled`` (second case, a
+       conditional DELETE of an object unlinked and released at e)
+   * - DR-15
+     - A locked GET woken by a DELETE's release sends its CAS to the deleted
+       object, takes its lock, fails the check and releases, so the engine
+       writes a deleted object after the DELETE answered OK.
+     - Medium
+     - The waiters that a DELETE's final release wakes start at the bucket
+       read.
+     - Top-level ``test_dr15_chained_behind_delete``. Context unit test of a
+       locked GET behind a DELETE
+   * - DR-16
+     - A reset after a DELETE's slot clear leaves X unlinked, live and odd,
+       so X leaks. A PUT or DELETE answered before a reset whose writes were
+       still queued is lost.
+     - Medium
+     - The Reset section of the interface specification states what a reset
+       does to answered writes, and its repair procedure finishes a
+       half-done DELETE.
+     - Top-level ``test_dr16_reset_mid_delete``, with the repair run by the
+       testbench host
