@@ -16,6 +16,7 @@ module ukv_lock_formal
     input logic                  cmd_valid,
     input logic     [USER_W-1:0] cmd_user,
     input lock_op_e              cmd_op,
+    input logic                  cmd_conditional,
     input logic     [       0:0] cmd_table,
     input logic     [ OBJ_W-1:0] cmd_object,
     input logic     [       1:0] cmd_version,
@@ -77,6 +78,8 @@ module ukv_lock_formal
     cmd = '0;
     cmd.ctx = CTX_W'(cmd_user);
     cmd.op = cmd_op;
+    cmd.is_put = cmd_conditional;
+    cmd.conditional = cmd_conditional;
     cmd.table_id = TABLE_W'(cmd_table);
     cmd.line_addr = LINE_ADDR_W'(cmd_object);
     cmd.version = VERSION_W'(cmd_version);
@@ -154,6 +157,7 @@ module ukv_lock_formal
       if (evt_mine) begin
         case (lock.evt.evt)
           LE_GRANTED: user_state[evt_user] <= USER_HELD;
+          LE_CHANGED: user_state[evt_user] <= USER_OWNED;
           LE_RELEASED: begin
             user_state[evt_user] <= (user_op[evt_user] == LK_RESTART) ? USER_OWNED : USER_NONE;
           end
@@ -179,7 +183,7 @@ module ukv_lock_formal
 
   // Environment: each context has one command in flight and sends only what its state allows,
   // never acquires an object that another context holds or waits for, and acquires again after
-  // a restart with its first deadline. The write engine reports only writes it was given, and
+  // a restart or LE_CHANGED with its first deadline. The write engine reports only writes it was given, and
   // the transmit queue discards only CASes whose slot it sees cancelled
   always_comb begin
     if (!started) begin
@@ -234,6 +238,11 @@ module ukv_lock_formal
                     u_lock.slot_table[first] != u_lock.slot_table[second]);
           end
         end
+
+        // A held lock record names a slot that holds its object, never one kept without the lock
+        if (lockrec.hold[first].valid) begin
+          assert (holding[first] && lockrec.hold[first].ctx == u_lock.slot_owner[first]);
+        end
       end
     end
   end
@@ -244,6 +253,7 @@ module ukv_lock_formal
       cover (holding[0] && holding[1] && user_state[0] == USER_HELD);
       cover (evt_mine && lock.evt.evt == LE_ERROR && holding != '0);
       cover (evt_mine && lock.evt.evt == LE_EXPIRED && holding != '0);
+      cover (evt_mine && lock.evt.evt == LE_CHANGED && holding != '0);
     end
   end
 
