@@ -5,15 +5,25 @@ MODEL_BUILD ?= build/model
 RUMUR       ?= rumur
 MODEL_CC    ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
+# verifier threads of a passing run, empty for all hardware threads
+MODEL_THREADS ?=
+
+# release 1.1 sizes: one GET, one engine writer, one host operation of each kind
+R11_SIZES := NGET=1,RETRY_BUDGET=2,HOST_WRITES=1,HOST_DELETES=1,HOST_MOVES=1,HOST_INSERTS=1,SPARE=1
+R11_DELETE := $(R11_SIZES),NPUT=0,NDEL=1,COND=2
+R11_COND_PUT := $(R11_SIZES),COND=1
 
 # run name, source, expected result (pass, or the failure text with dots for
-# spaces), constants. A planted run uses one thread so that it reports the
-# shortest counterexample.
+# spaces), constants. A source written as model+name is the model with the
+# test fault in model/planted/name.patch applied to its copy. A planted run
+# uses one thread so that it reports the shortest counterexample.
 MODEL_RUNS := \
   protocol:ukv_protocol:pass:HOST_WRITES=3,RETRY_BUDGET=2 \
   protocol_two_puts:ukv_protocol:pass:NPUT=2 \
   protocol_move:ukv_protocol:pass:HOST_MOVE=1 \
   protocol_reuse:ukv_protocol:pass:HOST_REUSE=1 \
+  protocol_delete:ukv_protocol:pass:$(R11_DELETE) \
+  protocol_cond_put:ukv_protocol:pass:$(R11_COND_PUT) \
   pipe:ukv_ctx_pipe:pass: \
   pipe_two_entries:ukv_ctx_pipe:pass:NENT=2,NHASH=3 \
   planted_move_unlocked:ukv_protocol:did.not.hold.in.its.lifetime:HOST_MOVE=1,MOVE_LOCK_RULE=0 \
@@ -24,24 +34,35 @@ MODEL_RUNS := \
   planted_reuse_early:ukv_protocol:odd.version.exactly.while.a.lock.is.held:HOST_REUSE=1,REUSE_WAITS_FOR_WRITES=0 \
   planted_no_interlock:ukv_ctx_pipe:at.most.one.owner:ENTRY_INTERLOCK=0 \
   planted_wake_race:ukv_ctx_pipe:chain.holds.exactly.the.waiters:ENTRY_INTERLOCK=2 \
-  planted_wake_race_owner:ukv_ctx_pipe:lock.event.from.a.non-owner:ENTRY_INTERLOCK=2,CHECK_CHAIN=0,CHECK_OWNERS=0,CHECK_IDLE=0
+  planted_wake_race_owner:ukv_ctx_pipe:lock.event.from.a.non-owner:ENTRY_INTERLOCK=2,CHECK_CHAIN=0,CHECK_OWNERS=0,CHECK_IDLE=0 \
+  planted_cas_even_mismatch:ukv_protocol+cas_even_mismatch:VERSION_MISMATCH.on.a.version.the.live.key.never.held:$(R11_DELETE) \
+  planted_search_stored_line:ukv_protocol+search_stored_line:engine.cleared.a.slot.that.links.another.object:$(R11_DELETE)
+
+# run names to keep, empty for every run
+MODEL_ONLY ?=
+MODEL_SELECTED := $(if $(MODEL_ONLY),$(filter $(addsuffix :%,$(MODEL_ONLY)),$(MODEL_RUNS)),$(MODEL_RUNS))
 
 .PHONY: model
 model:
 	@command -v $(RUMUR) >/dev/null 2>&1 || apt-get install -y rumur
 	@mkdir -p $(MODEL_BUILD)
 	@fail=0; \
-	for run in $(MODEL_RUNS); do \
+	for run in $(MODEL_SELECTED); do \
 	  name=$$(echo "$$run" | cut -d: -f1); \
 	  src=$$(echo "$$run" | cut -d: -f2); \
+	  fault=; case $$src in *+*) fault=$${src#*+}; src=$${src%%+*};; esac; \
 	  want=$$(echo "$$run" | cut -d: -f3); \
 	  sets=$$(echo "$$run" | cut -d: -f4 | tr ',' ' '); \
-	  echo "model: $$name ($$src $$sets)"; \
+	  echo "model: $$name ($$src $$fault $$sets)"; \
 	  cp $(MODEL_DIR)/$$src.m $(MODEL_BUILD)/$$name.m; \
+	  if [ -n "$$fault" ]; then \
+	    patch -s $(MODEL_BUILD)/$$name.m < $(MODEL_DIR)/planted/$$fault.patch || exit 1; \
+	  fi; \
 	  for kv in $$sets; do \
 	    sed -i "s/^  $${kv%%=*}: [0-9]*;/  $${kv%%=*}: $${kv#*=};/" $(MODEL_BUILD)/$$name.m; \
 	  done; \
-	  threads=; [ "$$want" = pass ] || threads="--threads 1"; \
+	  threads="$(if $(MODEL_THREADS),--threads $(MODEL_THREADS))"; \
+	  [ "$$want" = pass ] || threads="--threads 1"; \
 	  $(RUMUR) $$threads --deadlock-detection stuck $(MODEL_BUILD)/$$name.m -o $(MODEL_BUILD)/$$name.c || exit 1; \
 	  $(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$$name $(MODEL_BUILD)/$$name.c -lpthread || exit 1; \
 	  start=$$(date +%s.%N); \

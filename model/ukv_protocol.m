@@ -8,9 +8,21 @@ const
   RETRY_BUDGET: 1;
   HOST_WRITES: 2;
 
+  -- release 1.1: engine DELETEs, and writers unconditional (0), conditional
+  -- (1) or either (2), with expected versions 0, 2 .. 2 * (NE - 1)
+  NDEL: 0;
+  COND: 0;
+  NE: 2;
+
   -- host operations besides writes (0 or 1)
   HOST_MOVE: 0;
   HOST_REUSE: 0;
+
+  -- release 1.1 host operations on the key, and objects kept for them
+  HOST_DELETES: 0;
+  HOST_MOVES: 0;
+  HOST_INSERTS: 0;
+  SPARE: 0;
 
   -- rules under test (1 is the specified behaviour)
   MOVE_LOCK_RULE: 1;
@@ -20,8 +32,9 @@ const
   REUSE_WAITS_FOR_WRITES: 1;
 
   NVER: 1 << VBITS;
-  NCTX: NGET + NPUT;
-  NOBJ: 1 + HOST_MOVE;
+  NCTX: NGET + NPUT + NDEL;
+  NOBJ: 1 + HOST_MOVE + SPARE;
+  EXT: NDEL + COND + HOST_DELETES + HOST_MOVES + HOST_INSERTS;
   EMPTY: NOBJ;
   NONE: NCTX;
   HOST: NCTX;
@@ -34,7 +47,8 @@ const
   V_REUSE: 2;
   V_HOST: 3;
   V_PUT: V_HOST + HOST_WRITES;
-  NVAL: V_PUT + NPUT;
+  V_INS: V_PUT + NPUT;
+  NVAL: V_INS + HOST_INSERTS;
 
 type
   Ver: 0..NVER-1;
@@ -47,7 +61,8 @@ type
   QIdx: 0..QMAX-1;
   QLen: 0..QMAX;
 
-  Kind: enum { RD_BUCKET, RD_OBJ, RD_LINE0, RD_VER, CAS, WR_LINE0, WR_LINE1, WR_REL };
+  Kind: enum { RD_BUCKET, RD_OBJ, RD_LINE0, RD_VER, CAS, WR_LINE0, WR_LINE1,
+               WR_CLEAR, WR_FLAGS, WR_REL };
 
   Tlp: record
     kind: Kind;
@@ -74,6 +89,7 @@ type
     C_PW0,      -- PUT issues line 0 write
     C_PW1,      -- PUT issues line 1 write
     C_PREL,     -- PUT issues release
+    C_DBKT,     -- DELETE bucket read under the lock
     C_DONE
   };
 
@@ -93,6 +109,10 @@ type
     bumps: 0..NVER;           -- ghost: version steps since line 0 was sampled
     seen: array [Val] of boolean;  -- ghost: values the key held in the lifetime
     answered: boolean;
+    cond: boolean;            -- conditional writer
+    e: Ver;                   -- expected version
+    applied: boolean;         -- DELETE took effect
+    vseen: array [Ver] of boolean;  -- ghost: versions the live key held
   end;
 
   Object: record
@@ -105,7 +125,8 @@ type
   HostPhase: enum {
     H_IDLE, H_W0, H_W1, H_WREL,
     H_MCOPY, H_MLINK, H_MLOCK, H_MMARK, H_MREL,
-    H_DUNLINK, H_DMARK, H_DREL, H_RLINK
+    H_DUNLINK, H_DMARK, H_DREL, H_RLINK,
+    H_KUNLINK, H_KLINK, H_KMARK, H_KREL
   };
 
 var
@@ -139,11 +160,30 @@ var
   host_reused: boolean;
   host_old: array [Ctx] of boolean;  -- requests alive at the delete
 
+  -- release 1.1 host state
+  host_dest: Obj;
+  host_dels: 0..HOST_DELETES;
+  host_moves: 0..HOST_MOVES;
+  host_ins: 0..HOST_INSERTS;
+  spare: array [Obj] of boolean;     -- unlinked and given up by the key
+  old: array [Obj] of array [Ctx] of boolean;  -- requests alive at the unlink
+
 -- helpers
 
 function is_get(c: Ctx): boolean;
 begin
   return c < NGET;
+end;
+
+function is_del(c: Ctx): boolean;
+begin
+  return c >= NGET + NPUT;
+end;
+
+-- every request keeps the values of the key in release 1.1 runs
+function tracked(c: Ctx): boolean;
+begin
+  return is_get(c) | EXT > 0;
 end;
 
 function active(c: Ctx): boolean;
@@ -168,7 +208,7 @@ end;
 
 function posted(k: Kind): boolean;
 begin
-  return k = WR_LINE0 | k = WR_LINE1 | k = WR_REL;
+  return k = WR_LINE0 | k = WR_LINE1 | k = WR_CLEAR | k = WR_FLAGS | k = WR_REL;
 end;
 
 -- the version range a record excuses
@@ -181,10 +221,26 @@ procedure linearize(nv: Val);
 begin
   cur := nv;
   for c: Ctx do
-    if is_get(c) & active(c) then
+    if tracked(c) & active(c) then
       ctx[c].seen[nv] := true;
     endif;
   endfor;
+end;
+
+-- ghost: record the version of the linked live object for conditional writers
+procedure note_key();
+begin
+  if EXT > 0 & mem_slot != EMPTY then
+    if mem[mem_slot].live then
+      for c: Ctx do
+        if !is_get(c) & active(c) then
+          if ctx[c].cond then
+            ctx[c].vseen[mem[mem_slot].ver] := true;
+          endif;
+        endif;
+      endfor;
+    endif;
+  endif;
 end;
 
 -- ghost count of version steps seen by attempts on object o
@@ -204,7 +260,32 @@ begin
   if mem[o].ver != v then
     mem[o].ver := v;
     bump(o);
+    note_key();
   endif;
+end;
+
+-- an unlinked object waits for the requests alive now before reuse
+procedure retire(o: Obj);
+begin
+  spare[o] := true;
+  for c: Ctx do
+    old[o][c] := active(c);
+  endfor;
+end;
+
+function reclaimable(o: Obj): boolean;
+begin
+  return spare[o] & holder[o] = FREE &
+    (forall c: Ctx do !old[o][c] | ctx[c].ph = C_DONE endforall) &
+    (forall j: QIdx do j >= qlen | !old[o][q[j].ctx] endforall);
+end;
+
+procedure claim(o: Obj);
+begin
+  spare[o] := false;
+  for c: Ctx do
+    undefine old[o][c];
+  endfor;
 end;
 
 procedure send(k: Kind; c: Ctx; o: Obj; ro: boolean; v: Ver; x: Val);
@@ -275,8 +356,13 @@ end;
 procedure end_ownership(c: Ctx);
 var w: Ctx;
 var stop: boolean;
+var deleted: boolean;
 begin
   assert owner = c "ownership ended by a non-owner";
+  deleted := false;
+  if EXT > 0 & is_del(c) then
+    deleted := ctx[c].applied;
+  endif;
   owner := NONE;
   stop := false;
   while !stop & clen > 0 do
@@ -290,7 +376,7 @@ begin
     if ctx[w].locked then
       owner := w;
       stop := true;
-      if is_get(w) then
+      if is_get(w) & !deleted then
         issue_cas(w);
       else
         start_bucket(w);
@@ -322,6 +408,30 @@ begin
   ctx[c].lease := L_NONE;
   undefine ctx[c].locked;
   undefine ctx[c].seen;
+  undefine ctx[c].cond;
+  undefine ctx[c].e;
+  undefine ctx[c].applied;
+  undefine ctx[c].vseen;
+end;
+
+-- a failed attempt of a writer: backoff, or BUSY once the budget is spent
+procedure writer_fail(c: Ctx);
+begin
+  if ctx[c].fails + 1 >= RETRY_BUDGET then
+    answer(c, ABSENT, false);
+  else
+    ctx[c].fails := ctx[c].fails + 1;
+    clear_attempt(c);
+    undefine ctx[c].obj;
+    ctx[c].ph := C_BACKOFF;
+  endif;
+end;
+
+procedure mismatch(c: Ctx; s: Ver);
+begin
+  assert ctx[c].cond & even(s) "VERSION_MISMATCH from an unconditional request";
+  assert ctx[c].vseen[s] "VERSION_MISMATCH on a version the live key never held";
+  answer(c, ABSENT, false);
 end;
 
 procedure take_or_wait(c: Ctx);
@@ -353,6 +463,20 @@ begin
   endif;
 end;
 
+-- DELETE writes once the slot search found the lock's object
+procedure delete_writes(c: Ctx);
+var o: Obj;
+begin
+  o := ctx[c].obj;
+  assert !ctx[c].cond | ctx[c].v = ctx[c].e "conditional request applied on a version other than e";
+  send(WR_CLEAR, c, o, true, 0, 0);
+  send(WR_FLAGS, c, o, true, 0, 0);
+  release(c);
+  ctx[c].applied := true;
+  linearize(ABSENT);
+  answer(c, ABSENT, false);
+end;
+
 startstate
 begin
   mem_slot := 0;
@@ -370,6 +494,23 @@ begin
     mem[NOBJ - 1].live := false;
     mem[NOBJ - 1].val0 := ABSENT;
     mem[NOBJ - 1].val1 := ABSENT;
+  endif;
+  undefine spare;
+  undefine old;
+  if EXT > 0 then
+    -- spare objects, unlinked and free for the host
+    for o: Obj do
+      spare[o] := o != 0;
+      for c: Ctx do
+        if o != 0 then old[o][c] := false; endif;
+      endfor;
+      if o != 0 then
+        mem[o].ver := 0;
+        mem[o].live := false;
+        mem[o].val0 := ABSENT;
+        mem[o].val1 := ABSENT;
+      endif;
+    endfor;
   endif;
   undefine q;
   qlen := 0;
@@ -394,15 +535,47 @@ begin
   host_deleted := false;
   host_reused := false;
   undefine host_old;
+  undefine host_dest;
+  host_dels := 0;
+  host_moves := 0;
+  host_ins := 0;
 end;
 
 -- admission
 
-ruleset c: Ctx do
+-- mode 0 is unconditional, mode m expects version 2 * (m - 1)
+function mode_allowed(c: Ctx; m: 0..NE): boolean;
+begin
+  if is_get(c) | COND = 0 then
+    return m = 0;
+  elsif COND = 1 then
+    return m > 0;
+  else
+    return true;
+  endif;
+end;
+
+ruleset c: Ctx; m: 0..NE do
   rule "admit"
-    ctx[c].ph = C_IDLE
+    ctx[c].ph = C_IDLE & mode_allowed(c, m)
   ==>
   begin
+    if EXT > 0 & !is_get(c) then
+      ctx[c].fails := 0;
+      ctx[c].applied := false;
+      ctx[c].cond := m > 0;
+      for x: Val do ctx[c].seen[x] := false; endfor;
+      ctx[c].seen[cur] := true;
+      if m > 0 then
+        ctx[c].e := 2 * (m - 1);
+        for v: Ver do ctx[c].vseen[v] := false; endfor;
+        if mem_slot != EMPTY then
+          if mem[mem_slot].live then
+            ctx[c].vseen[mem[mem_slot].ver] := true;
+          endif;
+        endif;
+      endif;
+    endif;
     if is_get(c) then
       ctx[c].locked := false;
       ctx[c].fails := 0;
@@ -449,7 +622,8 @@ ruleset c: Ctx do
 
   rule "lease expires"
     ctx[c].lease = L_RUN &
-    (ctx[c].ph = C_BKT | ctx[c].ph = C_PL0 | ctx[c].ph = C_CAS | ctx[c].ph = C_CASWAIT)
+    (ctx[c].ph = C_BKT | ctx[c].ph = C_PL0 | ctx[c].ph = C_CAS | ctx[c].ph = C_CASWAIT |
+     ctx[c].ph = C_BACKOFF)
   ==>
   begin
     ctx[c].lease := L_EXPIRED;
@@ -539,12 +713,21 @@ ruleset i: QIdx do
     switch t.kind
 
     case RD_BUCKET:
-      assert ctx[c].ph = C_BKT "unexpected bucket completion";
-      if mem_slot = EMPTY then
+      assert ctx[c].ph = C_BKT | ctx[c].ph = C_DBKT "unexpected bucket completion";
+      if ctx[c].ph = C_DBKT then
+        -- DELETE under the lock: search by the line address the lock took
+        assert holder[ctx[c].obj] = c "read under a lock the engine does not hold";
+        if mem_slot = ctx[c].obj then
+          delete_writes(c);
+        else
+          release(c);
+          start_bucket(c);
+        endif;
+      elsif mem_slot = EMPTY then
         if ctx[c].locked & owner != c then
           error "locked path without ownership";
         endif;
-        assert !is_get(c) | ctx[c].seen[ABSENT] "NOT_FOUND while the key existed throughout";
+        assert !tracked(c) | ctx[c].seen[ABSENT] "NOT_FOUND while the key existed throughout";
         answer(c, ABSENT, false);
       else
         ctx[c].obj := mem_slot;
@@ -577,16 +760,31 @@ ruleset i: QIdx do
 
     case RD_LINE0:
       assert ctx[c].ph = C_PL0 | ctx[c].ph = C_LOBJ "unexpected first-line completion";
+      r := mem[o].ver;
       if ctx[c].ph = C_PL0 then
-        ctx[c].v := evenize(mem[o].ver);
-        if ctx[c].lease = L_EXPIRED then
-          answer(c, ABSENT, false);
+        if EXT > 0 & !is_get(c) & !mem[o].live then
+          writer_fail(c);
+        elsif EXT > 0 & !is_get(c) & ctx[c].cond & even(r) & r != ctx[c].e then
+          mismatch(c, r);
         else
-          issue_cas(c);
+          if EXT > 0 & !is_get(c) & ctx[c].cond then
+            ctx[c].v := ctx[c].e;
+          else
+            ctx[c].v := evenize(r);
+          endif;
+          if ctx[c].lease = L_EXPIRED then
+            answer(c, ABSENT, false);
+          else
+            issue_cas(c);
+          endif;
         endif;
       else
         assert holder[o] = c "read under a lock the engine does not hold";
         if mem[o].live then
+          if EXT > 0 then
+            assert mem_slot = o "PUT applied to an object the key does not link";
+            assert !ctx[c].cond | ctx[c].v = ctx[c].e "conditional request applied on a version other than e";
+          endif;
           ctx[c].ph := C_PW0;
         else
           release(c);
@@ -644,6 +842,9 @@ ruleset i: QIdx do
             rec_released := false;
             ctx[c].ph := C_LOBJ;
             send(RD_OBJ, c, o, false, 0, 0);
+          elsif is_del(c) then
+            ctx[c].ph := C_DBKT;
+            send(RD_BUCKET, c, 0, false, 0, 0);
           else
             ctx[c].ph := C_LOBJ;
             send(RD_LINE0, c, o, false, 0, 0);
@@ -651,6 +852,14 @@ ruleset i: QIdx do
         endif;
       elsif ctx[c].lease = L_EXPIRED then
         answer(c, ABSENT, false);
+      elsif EXT > 0 & !is_get(c) & ctx[c].cond then
+        -- An even old value is a failed attempt that restarts at the bucket
+        -- read with e, because the object may have been deleted or moved.
+        if even(r) then
+          writer_fail(c);
+        else
+          ctx[c].ph := C_CASWAIT;
+        endif;
       elsif even(r) then
         ctx[c].v := r;
         issue_cas(c);
@@ -667,17 +876,33 @@ ruleset i: QIdx do
       assert holder[o] = c "data write without the lock";
       mem[o].val1 := t.val;
 
+    case WR_CLEAR:
+      assert holder[o] = c "slot clear without the lock";
+      assert mem_slot = o "engine cleared a slot that links another object";
+      mem_slot := EMPTY;
+
+    case WR_FLAGS:
+      assert holder[o] = c "flags write without the lock";
+      mem[o].live := false;
+
     case WR_REL:
       assert holder[o] = c "release of a lock the engine does not hold";
       for j: QIdx do
         if j < qlen then
-          assert !(q[j].ctx = c & (q[j].kind = WR_LINE0 | q[j].kind = WR_LINE1))
+          assert !(q[j].ctx = c & (q[j].kind = WR_LINE0 | q[j].kind = WR_LINE1 |
+                                   q[j].kind = WR_CLEAR | q[j].kind = WR_FLAGS))
             "release visible before its data";
         endif;
       endfor;
       assert inc(mem[o].ver) = t.ver "release over a version the lock did not set";
       set_ver(o, t.ver);
       holder[o] := FREE;
+      -- an object the engine deleted is given up once its release lands
+      if EXT > 0 then
+        if !mem[o].live & mem_slot != o & !spare[o] then
+          retire(o);
+        endif;
+      endif;
 
     endswitch;
   endrule;
@@ -862,6 +1087,105 @@ begin
   host_ph := H_IDLE;
   undefine host_obj;
 endrule;
+
+-- release 1.1 host delete of the key: lock, empty the slot, mark the object
+-- not live, release
+
+rule "host locks to delete the key"
+  host_ph = H_IDLE & host_dels < HOST_DELETES & mem_slot != EMPTY &
+  even(mem[mem_slot].ver)
+==>
+begin
+  host_obj := mem_slot;
+  assert holder[host_obj] = FREE "host lock over a held lock";
+  holder[host_obj] := HOST;
+  set_ver(host_obj, inc(mem[host_obj].ver));
+  host_dels := host_dels + 1;
+  host_ph := H_KUNLINK;
+endrule;
+
+rule "host empties the slot"
+  host_ph = H_KUNLINK
+==>
+begin
+  mem_slot := EMPTY;
+  linearize(ABSENT);
+  retire(host_obj);
+  host_ph := H_KMARK;
+endrule;
+
+-- release 1.1 host move of the key into a free object, which keeps the
+-- version: lock, copy and store the slot, mark the old object not live,
+-- release
+
+ruleset y: Obj do
+  rule "host locks to move the key"
+    host_ph = H_IDLE & host_moves < HOST_MOVES & mem_slot != EMPTY &
+    y != mem_slot & even(mem[mem_slot].ver) & reclaimable(y)
+  ==>
+  begin
+    host_obj := mem_slot;
+    host_dest := y;
+    assert holder[host_obj] = FREE "host lock over a held lock";
+    holder[host_obj] := HOST;
+    set_ver(host_obj, inc(mem[host_obj].ver));
+    host_moves := host_moves + 1;
+    host_ph := H_KLINK;
+  endrule;
+endruleset;
+
+rule "host copies the key and stores the slot"
+  host_ph = H_KLINK
+==>
+begin
+  claim(host_dest);
+  mem[host_dest].ver := (mem[host_obj].ver + NVER - 1) % NVER;
+  mem[host_dest].val0 := mem[host_obj].val0;
+  mem[host_dest].val1 := mem[host_obj].val1;
+  mem[host_dest].live := true;
+  mem_slot := host_dest;
+  retire(host_obj);
+  note_key();
+  undefine host_dest;
+  host_ph := H_KMARK;
+endrule;
+
+rule "host marks the old object not live"
+  host_ph = H_KMARK
+==>
+begin
+  mem[host_obj].live := false;
+  host_ph := H_KREL;
+endrule;
+
+rule "host releases the old object"
+  host_ph = H_KREL
+==>
+begin
+  set_ver(host_obj, inc(mem[host_obj].ver));
+  holder[host_obj] := FREE;
+  host_ph := H_IDLE;
+  undefine host_obj;
+endrule;
+
+-- release 1.1 host insert of the key into an empty slot, with a free object
+-- written before it is linked and keeping its own even version
+
+ruleset y: Obj do
+  rule "host inserts the key"
+    host_ph = H_IDLE & host_ins < HOST_INSERTS & mem_slot = EMPTY & reclaimable(y)
+  ==>
+  begin
+    claim(y);
+    mem[y].val0 := V_INS + host_ins;
+    mem[y].val1 := V_INS + host_ins;
+    mem[y].live := true;
+    mem_slot := y;
+    linearize(V_INS + host_ins);
+    note_key();
+    host_ins := host_ins + 1;
+  endrule;
+endruleset;
 
 -- end of a run: every request answered and the fabric drained
 rule "quiescent"
