@@ -3,9 +3,10 @@ Protocol models
 
 The lock-elision protocol and the ``ukv_ctx`` event pipeline are checked with
 two Murphi models before their RTL is written. The message model
-(``model/ukv_protocol.m``) contains GETs, locked GETs and PUTs of the engine, a
-host thread that writes, moves, deletes and reuses objects, and a fabric that
-reorders transactions as far as the ordering rules allow. The pipeline model
+(``model/ukv_protocol.m``) contains GETs, locked GETs, PUTs and, since release
+1.1, conditional PUTs and DELETEs of the engine, a host thread that writes,
+moves, deletes, inserts and reuses objects, and a fabric that reorders
+transactions as far as the ordering rules allow. The pipeline model
 (``model/ukv_ctx_pipe.m``) runs the event pipeline of ``ukv_ctx`` cycle by
 cycle with its context table, its conflict table and its interlock. Both are
 checked by rumur at the smallest sizes at which requests collide.
@@ -19,14 +20,33 @@ runs take about a quarter of an hour. The target is defined in
 ``make -f model/model.mk model`` from the repository root. It installs the
 Debian package ``rumur`` when the tool is missing, writes each configuration
 into ``build/model/``, compiles the generated C with ``-O2 -mcx16`` and runs
-the verifier with all hardware threads (one for a planted run). Each run either must pass or, for a
-planted fault, must fail with a named check. The target fails if any run does
-not end as expected, and it prints the states explored and the wall time of
-each run.
+the verifier with all hardware threads (one for a planted run). You can set
+``MODEL_THREADS=2`` to share the machine, and ``MODEL_ONLY`` to a list of run
+names to make only those runs. Each run either must pass or, for a planted
+fault, must fail with a named check. The target fails if any run does not end
+as expected, and it prints the states explored and the wall time of each run.
 
 A configuration sets the constants at the top of a model. The planted runs
-turn one rule of the protocol off, which shows that the checks can see the
-fault that the rule prevents.
+of release 1.0 turn one rule of the protocol off with a constant, which shows
+that the checks can see the fault that the rule prevents. The release 1.1
+faults are kept as patches in ``model/planted/`` instead. The target applies
+each patch to its copy of the model in ``build/model/``, so the model itself
+holds no switch for them. These patches are deliberate test faults:
+
+.. list-table:: Test faults of release 1.1
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Patch
+     - Deliberate fault
+   * - ``cas_even_mismatch``
+     - A conditional CAS that returns an even old value other than e answers
+       VERSION_MISMATCH with that value instead of restarting at the bucket
+       read
+   * - ``search_stored_line``
+     - The slot search of a DELETE under the lock compares the slot with the
+       stored candidate, which its own bucket read has overwritten, so the
+       candidate slot matches whatever it links now
 
 .. list-table:: Runs of ``make model``
    :header-rows: 1
@@ -200,6 +220,91 @@ checked. A CAS retry loop against a host that keeps the lock is a cycle in the
 state graph and is not checked for progress, which the lease covers in the
 RTL.
 
+Conditional requests and DELETE
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The release 1.1 runs set ``NDEL``, ``COND`` and the host operation counts,
+with one GET. Two runs take one engine writer, a DELETE that may be
+unconditional or conditional, or a conditional PUT, with every host
+operation and a retry budget of 2. A third run takes an unconditional PUT
+and an unconditional DELETE together with a retry budget of 1 and no host
+delete, which checks their conflict chain. A conditional writer picks its
+expected version e from 0 and 2 at admission (``NE``), so that it may match
+at the first sample, never match, or match only after a host write. An odd e
+is answered at once by ``ukv_rx`` and is not modelled. Versions have 3 bits.
+
+Before the lock, a writer reads the bucket and the first line of the linked
+object. A line that is not live is a failed attempt. A conditional writer
+then compares the sampled version s with e. An even s other than e answers
+VERSION_MISMATCH at once, and an equal s or an odd one sends the CAS with the
+compare value e, which stays fixed for the whole CAS loop. A failed
+conditional CAS with an odd old value is retried after a backoff with e. One
+with an even old value is a failed attempt, so the writer backs off and
+starts again at the bucket read with e while its lease keeps running. After
+``RETRY_BUDGET`` failed attempts the writer answers BUSY, and the lease can
+expire during the backoff and the reads of a restart as well. An
+unconditional writer keeps the release 1.0 loop.
+
+Once a DELETE holds the lock, it reads the bucket again and looks for the
+slot that links the object its lock took. When it finds the slot, it queues
+the slot clear and the flags write, both with RO set, then the release with
+RO clear, and answers OK. When the slot links anything else or nothing, it
+releases and restarts at the bucket read on the locked path. The waiters
+that its final release wakes start at the bucket read, a locked GET
+included.
+
+The host runs at most one operation of each kind, each under the object's
+lock and in any order with the engine:
+
+- A write of both value lines.
+- A delete, which empties the slot, marks the object not live and releases
+  it.
+- A move into a free object that keeps the version. The host copies the
+  object, stores the slot, marks the old object not live and releases it.
+- An insert, which writes the key into a free object at its own even version
+  and fills the empty slot.
+
+An object is free after it was unlinked, and host software may take it once
+every request alive at the unlink has answered and its last write has
+reached memory. For an object that an engine DELETE removed, the wait counts
+from the landing of its release, where host software can see the deleted
+bit. Two objects and one slot give every case of the design review, the
+delete and insert of DR-13 and the move of DR-12 among them. The engine
+never sees a slot of another key, because a key mismatch is settled by the
+release 1.0 candidate rule.
+
+These runs add the following checks to those above:
+
+- A conditional request applies only when the version its lock took equals
+  e. A PUT applies when its check under the lock passes, and it must then
+  also find the object linked. A DELETE applies when its slot search finds
+  the slot.
+- VERSION_MISMATCH reports a version that the linked live object of the key
+  held at some instant since the request was admitted. Each conditional
+  request keeps that set of versions.
+- Every answer, including NOT_FOUND and the value of a GET, is checked
+  against the values that the key held since the request was admitted. A
+  DELETE sets the key's value to absent when its writes are queued, so a GET
+  admitted after the DELETE answered cannot return the old value unless the
+  host inserted the key again.
+- A slot clear of the engine lands only on a slot that links the object the
+  engine holds the lock of.
+- The release of a DELETE never lands before its slot clear and flags
+  write, and no state is stuck.
+
+The release 1.1 runs leave out the following. The version that a GET reports
+is not modelled, so the report of v + 2 after the engine's own read-only lock
+is not checked. There is one slot and one key, so a second slot and a
+neighbour key are not modelled. Completion errors under the lock, the lease
+under the lock, the request lifetime and reset with its repair are absent as
+in release 1.0. A move that gives the new object another version is not
+modelled, because a new version only turns a match into a mismatch that the
+sample reports. Conditional writers are not run together with a second
+writer. With a PUT, a DELETE, either of them conditional and every host
+operation, the run had explored 11.8 million states in 219 s at retry budget
+2, and 18.7 million in 298 s at retry budget 1, with states still queued
+both times, so both were stopped.
+
 Pipeline model
 --------------
 
@@ -296,6 +401,32 @@ The models fix the following points, which the specification states.
   and a GET reaching the locked path queues whenever the entry is valid.
 - A WAKE that finds the chain empty frees the entry.
 
+The release 1.1 runs fix these points as well.
+
+- VERSION_MISMATCH takes effect at the first-line sample that found the
+  other even version. It is answered even when the lease has expired by
+  then, because the request holds no lock.
+- The lease that starts with the first CAS keeps running through the
+  backoff and the reads of a restart after an even CAS result. When it has
+  expired by the time the next CAS would be sent, the request answers BUSY.
+  A NOT_FOUND or a mismatch found by those reads is answered as found.
+- A DELETE takes effect at its lock. The model records it when the slot
+  search succeeds, which no other request can tell apart, because the object
+  stays locked and linked in between. The answer may follow at any time
+  after the writes are queued, because later reads cannot pass them.
+- Host software may take the memory of an object that an engine DELETE
+  removed only after the release has landed (the deleted bit with an even
+  version) and every request alive then has answered and drained its
+  writes.
+- A version belongs to an object, not to a key. When host software inserts
+  the key again into an object whose version equals e, a conditional
+  request with e that is still in flight applies to the new object. The
+  model allows this, and the specification should state it, or host
+  software must give an inserted key a version that no client can hold.
+- A move that keeps the version makes a conditional request restart and
+  apply to the new object, and a DELETE restarts after its slot search
+  fails and deletes the new object.
+
 Findings
 --------
 
@@ -368,8 +499,27 @@ Findings
      - found while building the message model
      - bound by the maximum request lifetime
      - none
+   * - Test fault. A conditional DELETE with e = 0 sends CAS(0). The host
+       deletes the key (0 to 1, slot emptied, not live, release of 2), and
+       the CAS returns 2, which the fault answers as VERSION_MISMATCH 2. The
+       key never held 2, and NOT_FOUND is the only right answer. The trace
+       has 8 steps.
+     - planted_cas_even_mismatch (protocol_delete passes with the rule)
+     - an even old value restarts at the bucket read with e
+     - ``model_cas_even_mismatch``
+   * - Test fault. An unconditional DELETE samples object A while the host
+       holds it for a move and sends CAS(2). The host copies the key into B
+       at version 0, links B, and releases A with 2. The CAS takes A's lock,
+       and the bucket read under the lock finds B in the slot, which the
+       fault takes as the candidate and clears, so the key is lost. The
+       trace has 10 steps.
+     - planted_search_stored_line (protocol_delete passes with the rule)
+     - slot search by the line address the lock took
+     - ``model_search_stored_line``
 
-The test cases are in ``dv/tests/cases/``. Each gives the initial memory, the
+The release 1.1 runs found no counterexample against the intended protocol,
+so every release 1.1 row above is a test fault. The test cases are in
+``dv/tests/cases/``. Each gives the initial memory, the
 stimulus in order and the expected outcome, and adds the outcome without the
 rule for reference.
 

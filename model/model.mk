@@ -12,6 +12,7 @@ MODEL_THREADS ?=
 R11_SIZES := NGET=1,RETRY_BUDGET=2,HOST_WRITES=1,HOST_DELETES=1,HOST_MOVES=1,HOST_INSERTS=1,SPARE=1
 R11_DELETE := $(R11_SIZES),NPUT=0,NDEL=1,COND=2
 R11_COND_PUT := $(R11_SIZES),COND=1
+R11_PUT_DELETE := NGET=1,NDEL=1,HOST_WRITES=1,HOST_MOVES=1,HOST_INSERTS=1,SPARE=1
 
 # run name, source, expected result (pass, or the failure text with dots for
 # spaces), constants. A source written as model+name is the model with the
@@ -24,6 +25,7 @@ MODEL_RUNS := \
   protocol_reuse:ukv_protocol:pass:HOST_REUSE=1 \
   protocol_delete:ukv_protocol:pass:$(R11_DELETE) \
   protocol_cond_put:ukv_protocol:pass:$(R11_COND_PUT) \
+  protocol_put_delete:ukv_protocol:pass:$(R11_PUT_DELETE) \
   pipe:ukv_ctx_pipe:pass: \
   pipe_two_entries:ukv_ctx_pipe:pass:NENT=2,NHASH=3 \
   planted_move_unlocked:ukv_protocol:did.not.hold.in.its.lifetime:HOST_MOVE=1,MOVE_LOCK_RULE=0 \
