@@ -1088,8 +1088,7 @@ begin
   undefine host_obj;
 endrule;
 
--- release 1.1 host delete of the key: lock, empty the slot, mark the object
--- not live, release
+-- host delete of the key
 
 rule "host locks to delete the key"
   host_ph = H_IDLE & host_dels < HOST_DELETES & mem_slot != EMPTY &
@@ -1114,9 +1113,10 @@ begin
   host_ph := H_KMARK;
 endrule;
 
--- release 1.1 host move of the key into a free object, which keeps the
--- version: lock, copy and store the slot, mark the old object not live,
--- release
+-- host move of the key into a free object
+
+-- The copy keeps the old version, so that a conditional request on e can
+-- still match after the move.
 
 ruleset y: Obj do
   rule "host locks to move the key"
@@ -1168,8 +1168,10 @@ begin
   undefine host_obj;
 endrule;
 
--- release 1.1 host insert of the key into an empty slot, with a free object
--- written before it is linked and keeping its own even version
+-- host insert of the key into the empty slot
+
+-- The free object keeps its own even version, which may equal the e of a
+-- request still in flight.
 
 ruleset y: Obj do
   rule "host inserts the key"
