@@ -15,7 +15,7 @@ Running the models
 ------------------
 
 You run both models with ``make model``, which is not part of CI because its
-runs take about a quarter of an hour. The target is defined in
+runs take about 18 minutes at two threads. The target is defined in
 ``model/model.mk`` and also works on its own as
 ``make -f model/model.mk model`` from the repository root. It installs the
 Debian package ``rumur`` when the tool is missing, writes each configuration
@@ -61,47 +61,63 @@ holds no switch for them. These patches are deliberate test faults:
      - 2 GETs, 1 PUT, 3 host writes, retry budget 2
      - pass
      - 4,925,294
-     - 86.7
+     - 80.8
    * - protocol_two_puts
      - 2 GETs, 2 PUTs, 2 host writes, retry budget 1
      - pass
      - 8,811,067
-     - 174.9
+     - 165.2
    * - protocol_move
      - 2 GETs, 1 PUT, 2 host writes, one move
      - pass
      - 7,037,766
-     - 75.0
+     - 110.7
    * - protocol_reuse
      - 2 GETs, 1 PUT, 2 host writes, one delete and reuse
      - pass
      - 6,580,445
-     - 68.6
+     - 100.3
+   * - protocol_delete
+     - 1 GET, 1 DELETE of either kind, 1 host write, delete, move and
+       insert, 2 objects, retry budget 2
+     - pass
+     - 993,264
+     - 12.0
+   * - protocol_cond_put
+     - 1 GET, 1 conditional PUT, host as above
+     - pass
+     - 783,043
+     - 9.2
+   * - protocol_put_delete
+     - 1 GET, 1 PUT, 1 DELETE, 1 host write, move and insert, 2 objects
+     - pass
+     - 863,138
+     - 12.3
    * - pipe
      - 3 contexts, 1 conflict entry, 2 full hashes
      - pass
      - 635,921
-     - 14.3
+     - 15.9
    * - pipe_two_entries
      - 3 contexts, 2 conflict entries, 3 full hashes
      - pass
      - 3,301,591
-     - 105.1
+     - 78.8
    * - planted_move_unlocked
      - move without the move rule
      - GET value check fails
      - 545,163
-     - 12.9
+     - 13.1
    * - planted_record_wrap
      - record used by any attempt, 4 host writes
      - mixed value
      - 3,732,151
-     - 112.5
+     - 97.7
    * - planted_record_reuse
      - record used by any attempt, delete and reuse
      - mixed value
      - 1,410,196
-     - 32.3
+     - 29.9
    * - planted_release_ro
      - release written with RO set
      - release before data
@@ -126,16 +142,27 @@ holds no switch for them. These patches are deliberate test faults:
      - no entry interlock against WAKE events
      - waiter lost
      - 60,470
-     - 2.2
+     - 2.3
    * - planted_wake_race_owner
      - as above, chain, owner and idle checks off
      - lock event from a non-owner
      - 231,311
-     - 10.0
+     - 6.3
+   * - planted_cas_even_mismatch
+     - test fault ``cas_even_mismatch``, sizes of protocol_delete
+     - mismatch on a version the key never held
+     - 4,372
+     - 0.1
+   * - planted_search_stored_line
+     - test fault ``search_stored_line``, sizes of protocol_delete
+     - engine cleared another object's slot
+     - 13,169
+     - 0.2
 
-Times were measured by ``make model`` on an 8-core machine that was shared
-with other jobs at the time, so a quiet machine runs faster. The whole target
-took 15 minutes 19 seconds of wall time in that run. A planted run uses one
+Times were measured by ``make model MODEL_THREADS=2`` on an 8-core machine
+that was shared with other jobs at the time, so a quiet machine runs faster.
+The whole target took 17 minutes 47 seconds of wall time in that run, compilation
+included. A planted run uses one
 thread and stops at its first error, which is the shortest counterexample, so
 its state count is the number explored up to that error.
 
@@ -519,7 +546,7 @@ Findings
 
 The release 1.1 runs found no counterexample against the intended protocol,
 so every release 1.1 row above is a test fault. The test cases are in
-``dv/tests/cases/``. Each gives the initial memory, the
+``dv/tests/cases/``. The two release 1.1 cases have no top-level replay yet. Each gives the initial memory, the
 stimulus in order and the expected outcome, and adds the outcome without the
 rule for reference.
 
