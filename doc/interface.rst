@@ -732,6 +732,12 @@ never gives VERSION_MISMATCH. Because the engine's own requests on one key are
 serialized by the conflict entries, a conditional request reads the object
 only after any engine lock on it has been released.
 
+The condition is on the version of the object that links the key, not on the
+object's history. When host software deletes a key and inserts it again, a
+conditional request still in flight applies to the new object if its version
+equals e. To avoid this, give a new object of a key a version that no client
+can hold, for example one above every version the key had before.
+
 Completion-error recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
