@@ -585,6 +585,7 @@ def test_mixed_conditional_short():
 
 CONDITIONAL = "dv.top.tb_conditional"
 CONDITIONAL_RACES = "dv.top.tb_conditional_races"
+CONDITIONAL_CASES = "dv.top.tb_conditional_cases"
 
 
 def test_conditional_match():
@@ -658,3 +659,11 @@ def test_dr16_reset_mid_delete():
 
 def test_delete_conditional_latency():
     run_cocotb("DeleteConditionalLatency", seed=518, module=CONDITIONAL_RACES)
+
+
+def test_case_cas_even_mismatch():
+    run_cocotb("CaseCasEvenMismatch", seed=519, module=CONDITIONAL_CASES)
+
+
+def test_case_search_stored_line():
+    run_cocotb("CaseSearchStoredLine", seed=520, module=CONDITIONAL_CASES)
