@@ -546,9 +546,10 @@ Findings
 
 The release 1.1 runs found no counterexample against the intended protocol,
 so every release 1.1 row above is a test fault. The test cases are in
-``dv/tests/cases/``. The two release 1.1 cases have no top-level replay yet. Each gives the initial memory, the
-stimulus in order and the expected outcome, and adds the outcome without the
-rule for reference.
+``dv/tests/cases/``. Each gives the initial memory, the stimulus in order and
+the expected outcome, and adds the outcome without the rule for reference.
+The two release 1.1 cases are replayed at the ports by
+``test_case_cas_even_mismatch`` and ``test_case_search_stored_line``.
 
 The reference model of the top-level testbench holds the read-only lock
 record as the specification states it, in ``dv/model/lockrec.py``, with the

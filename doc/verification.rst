@@ -704,6 +704,16 @@ expectations. Each test logs which of the two applies.
        round trips each, logged with ``LATENCY``. No target applies, and
        every request must answer OK
      - ``test_delete_conditional_latency``
+   * - Case ``model_cas_even_mismatch``: the host deletes the key while a
+       conditional DELETE's CAS of e = 0 is in flight, so the CAS returns 2.
+       After the backoff the bucket is read again and the DELETE answers
+       NOT_FOUND with version 0, with no second CAS and no write
+     - ``test_case_cas_even_mismatch``
+   * - Case ``model_search_stored_line``: the host moves the key from A into
+       B in the same slot while a DELETE's CAS on A is in flight. The DELETE
+       locks A, finds no slot linking it, releases A with 4, then locks B,
+       clears the slot, writes B's flags as 0x02 and answers OK with version 2
+     - ``test_case_search_stored_line``
 
 Invariants
 ~~~~~~~~~~
@@ -898,6 +908,12 @@ with every checker in the build.
      - Record for any attempt: fails (the second GET re-reads version 3 and
        returns line 0 of V5 with line 1 of V4). The model's variant without
        the condition returns the same mix
+   * - ``model_cas_even_mismatch``
+     - ``test_case_cas_even_mismatch``
+     - Not run with the fault, which is a test fault of the model
+   * - ``model_search_stored_line``
+     - ``test_case_search_stored_line``
+     - Not run with the fault, which is a test fault of the model
 
 With the ``ukv_ctx`` checker in the build, its interlock assertion stops every
 failing run above first. ``tb_ctx.test_same_key_race`` also fails with either
