@@ -159,9 +159,9 @@ class StreamChecker:
                 locks.grant(addr, compare, now)
 
     def _check_write(self, tlp, now):
-        image, bucket = self._bucket_at(tlp.addr)
+        image, _ = self._bucket_at(tlp.addr)
         if image is not None:
-            self._check_slot_clear(tlp, image, bucket, now)
+            self._check_slot_clear(tlp, now)
             return
         obj = self._object_at(tlp.addr)
         if obj is None:
@@ -208,23 +208,26 @@ class StreamChecker:
         grant["images"] += 1
         self.images[obj.addr] += 1
 
-    def _check_slot_clear(self, tlp, image, bucket, now):
-        """The slot clear of a DELETE: 8 bytes of zero at a slot of a bucket that links an object the engine
-        holds, ahead of that object's release."""
+    def _check_slot_clear(self, tlp, now):
+        """The slot clear of a DELETE: 8 bytes of zero at the slot that links an object the engine holds,
+        ahead of that object's release."""
         if tlp.len_dw != 2 or tlp.addr % 8 or tlp.first_be != 0xF or tlp.last_be != 0xF or not tlp.ro \
                 or any(tlp.payload[:8]):
             self.problem(now, f"{tlp!r}: slot clear must be 8 bytes of zero at a slot, byte enables F/F, RO set")
-        held = [addr for addr, grant in self.grants.items() if not grant["released"]
-                and self._object_at(addr) is not None and self._object_at(addr).bucket_addr == bucket]
-        if not held:
-            self.problem(now, f"{tlp!r}: bucket write while the engine holds no object of bucket {bucket:#x}")
+
+        # Charge the clear to the object the slot links, not to every held object of the bucket. Another
+        # context may hold a second object of the same bucket, and under host rule 7 the slot of an object
+        # the engine holds cannot change before the release.
+        word = struct.unpack("<Q", self.tb.host.mem.load(tlp.addr & ~7, 8))[0]
+        addr = (word >> 20) << 6
+        grant = self.grants.get(addr)
+        if word == 0 or grant is None or grant["released"]:
+            self.problem(now, f"{tlp!r}: slot word {word:#018x} does not link an object the engine holds")
             return
-        for addr in held:
-            self.grants[addr]["clears"] += 1
+        grant["clears"] += 1
         locks = self._locks()
         if locks is not None:
-            for addr in held:
-                locks.wrote(addr)
+            locks.wrote(addr)
 
     def _landing_slot_clear(self, tlp, now):
         word = struct.unpack("<Q", self.tb.host.mem.load(tlp.addr & ~7, 8))[0]

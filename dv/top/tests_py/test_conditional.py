@@ -413,6 +413,40 @@ def test_checker_flags_a_slot_clear_of_another_object():
     assert any("does not link an object whose lock the engine holds" in p for p in checker.problems)
 
 
+def test_checker_keeps_a_delete_apart_from_a_put_in_the_same_bucket():
+    tb, image, mem, clock = fake_tb()
+    first = image.insert(b"alpha", b"one", version=4)
+    key = next(bytes([index]) * 3 for index in range(256)
+               if image.bucket_addr(bytes([index]) * 3) == first.bucket_addr and bytes([index]) * 3 != b"alpha")
+    second = image.insert(key, b"two" * 20, version=10)
+    checker = StreamChecker(tb)
+
+    # Lock both objects, the first for a DELETE and the second for a PUT
+    cas, clear, flags, release = delete_tlps(first, 4, first.slot)
+    put_cas = StreamTlp(CAS, addr=second.addr, len_dw=2, tag=0x313, req_id=0x200,
+                        payload=struct.pack("<II", 10, 11))
+    for now, tlp, version in ((1, cas, 4), (2, put_cas, 10)):
+        checker.on_engine_tlp(tlp, now)
+        mem.cas32(tlp.addr, version, version + 1)
+        checker.on_cas(tlp, version, now)
+
+    # Send the DELETE writes, then the PUT image and release
+    image_write = StreamTlp(MWR, addr=second.addr + 4, len_dw=4, first_be=0xF, last_be=0xF, ro=1, req_id=0x200,
+                            payload=bytes(16))
+    put_release = StreamTlp(MWR, addr=second.addr, len_dw=1, first_be=0xF, req_id=0x200,
+                            payload=struct.pack("<I", 12))
+    for now, tlp in enumerate((clear, flags, release, image_write, put_release), start=3):
+        checker.on_engine_tlp(tlp, now)
+    assert checker.problems == []
+    assert checker.grants[first.addr]["clears"] == 1 and checker.grants[second.addr]["clears"] == 0
+
+    # Land the DELETE whole and the PUT release alone
+    for now, tlp in enumerate((clear, flags, release, put_release), start=10):
+        clock.now = now
+        land(mem, tlp, checker, now)
+    assert checker.problems == [] and checker.final() == []
+
+
 @pytest.mark.parametrize("change", ["first_be", "ro", "data"])
 def test_checker_flags_a_bad_flags_write(change):
     tb, image, mem, clock = fake_tb()
