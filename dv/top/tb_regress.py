@@ -256,6 +256,12 @@ class MixedTraffic(UkvBase):
             yield rng.randint(*s["writer_gap"])
             yield from seqlock_update(tb.host.mem, rng.choice(hot), rng, tuple(s["writer_hold"]), new_value, stats)
 
+    @staticmethod
+    def kind_of(record):
+        conditional, _ = record.condition
+        name = {OP_GET: "GET", OP_PUT: "PUT", OP_DELETE: "DELETE"}.get(record.opcode, "other")
+        return ("IF " if conditional else "") + name
+
     def trace_stream(self, tb):
         """Log every request frame received, every TLP the engine sends, every host request and CAS completion
         it takes, and every completion of a read that has ended."""
@@ -283,7 +289,7 @@ class MixedTraffic(UkvBase):
                 if record.sent == now:
                     request = record.request
                     self.logger.info("%d: request %d received, %s of %r on table %d", now, request.request_id,
-                                     "PUT" if request.opcode == OP_PUT else "GET", request.key, request.table)
+                                     self.kind_of(record), request.key, request.table)
         tb.cycle_hooks.append(on_cycle)
 
     # completion faults
@@ -625,12 +631,6 @@ class MixedConditional(MixedTraffic):
         by_kind = Counter((self.kind_of(r), r.response.status) for r in self.submitted if r.response is not None)
         self.logger.info("answers by kind and status %s", dict(sorted(by_kind.items())))
         check(stats.inserts + stats.deletes + stats.moves > 0 or s["writers"] == 0, "no host insert, delete or move ran")
-
-    @staticmethod
-    def kind_of(record):
-        conditional, _ = record.condition
-        name = {OP_GET: "GET", OP_PUT: "PUT", OP_DELETE: "DELETE"}.get(record.opcode, "other")
-        return ("IF " if conditional else "") + name
 
     def remember_version(self, record, response):
         k = self.tb.k
