@@ -38,7 +38,10 @@ module ukv_wr_chk
     input logic                                load_release,
     input logic                                load_clear,
     input logic                                load_flags,
-    input logic                                cur_with_delete
+    input logic                                cur_with_delete,
+    input wr_cmd_t                             cmdq_cmd,
+    input logic     [              ADDR_W-1:0] load_addr,
+    input logic     [                    31:0] load_data
 );
 
   // Queues never overflow
@@ -164,6 +167,32 @@ module ukv_wr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       load_release && cur_with_delete && !cur_skip |-> cleared);
 
+  // Keep a copy of each command as the queue gave it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wr_cmd_t taken;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      taken <= cmdq_cmd;
+    end
+  end
+
+  // Address the slot clear, the flags write and the release to the command taken, so that no write
+  // of one command goes out under the lock of another
+  a_clear_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_clear |-> load_addr == ADDR_W'({taken.bucket_line, taken.slot, 3'b000}));
+
+  a_flags_object :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_flags |-> load_addr[ADDR_W-1:LINE_SHIFT] == (ADDR_W - LINE_SHIFT)'(taken.line_addr));
+
+  a_release_object :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_release |-> load_addr == ADDR_W'({taken.line_addr, LINE_SHIFT'(0)}) &&
+      load_data == taken.release_version);
+
   // Keep the form of the DELETE writes while they are offered
   logic tx_clear;
   logic tx_flags;
@@ -256,5 +285,8 @@ bind ukv_wr ukv_wr_chk #(
     .load_release   (load && next_release),
     .load_clear     (load && phase == PH_CLEAR),
     .load_flags     (load && phase == PH_FLAGS),
-    .cur_with_delete(cur_delete)
+    .cur_with_delete(cur_delete),
+    .cmdq_cmd       (cmdq_cmd),
+    .load_addr      (next_hdr.addr),
+    .load_data      (next_data[31:0])
 );
