@@ -998,6 +998,29 @@ Cover points
    * - ``c_read_behind_write`` (``ukv_rxq`` checker)
      - A host read at the head of its queue while an earlier host write is
        not yet applied
+   * - ``c_mismatch_line0``, ``c_cas_expected``, ``c_charge`` (``ukv_val``
+       checker)
+     - A conditional request answered VERSION_MISMATCH from its first line,
+       a CAS sent with e after an odd first version, and a charged bucket
+       read after a conditional CAS found another even version
+   * - ``c_delete_slot_found``, ``c_delete_slot_missing`` (``ukv_val``
+       checker)
+     - A DELETE's bucket read under the lock that finds the held object's
+       slot, and one that does not
+   * - ``c_mismatch``, ``c_changed_restart``, ``c_changed_busy``,
+       ``c_delete_found``, ``c_delete_not_found``, ``c_deleted_wake``
+       (``ukv_ctx`` checker)
+     - A VERSION_MISMATCH answer, a restart and a BUSY after a conditional
+       CAS found another even version, the two outcomes of the slot search
+       as decided, and a waiter woken by a DELETE's release
+   * - ``c_cond_odd_retry``, ``c_changed``, ``c_delete_release`` (``ukv_lock``
+       slot checker)
+     - A conditional CAS sent again with its own compare value after an odd
+       result, the event of an even result, and a release with the DELETE
+       writes
+   * - ``c_delete_writes``, ``c_delete_skipped`` (``ukv_wr`` checker)
+     - The flags write of a DELETE, and a DELETE's slot clear and flags
+       write skipped at the lifetime limit
    * - ``c_read_held_behind_write`` (``ukv_rxq`` checker)
      - A host read waits at the head of its queue, and is not taken, while an
        earlier host write has not yet been taken. Only the unit testbench of
