@@ -1549,6 +1549,12 @@ cut short. You then clear its slot if it is still linked, and write its flags
 byte with the live bit clear and the deleted bit set. In every case you
 repair the object by writing the next even version.
 
+A PUT cut short by a reset may have written part of its image, so an odd
+object that is still linked and live can hold a mix of its old and new
+values. The engine gives no sign of how far the image got. Before you write
+the next even version of such an object, write its value whole from your own
+copy, or unlink it and mark it not live as host software deletes a key.
+
 Build options
 -------------
 
