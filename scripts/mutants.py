@@ -484,8 +484,16 @@ def source_files():
     return ["rtl/ukv_pkg.sv"] + files
 
 
+PROOFS = ("eqy:", "eqy-ports:")
+
+
+def is_proof(test):
+    return test.startswith(PROOFS)
+
+
 def parse_proof(test):
-    """Split a proof row's test column, eqy:<module>[:NAME=value,...], into the module and its overrides."""
+    """Split a proof row's test column, eqy:<module>[:NAME=value,...] or eqy-ports:..., into the module and its
+    overrides."""
     fields = test.split(":")
     module = fields[1]
     overrides = [item for item in ",".join(fields[2:]).split(",") if item]
@@ -522,12 +530,21 @@ def run_proof(row, tree, log, timeout):
     gold_files = [str(gold / name) if name == row["file"] else str(tree / name) for name in files]
     gate_files = [str(tree / name) for name in files]
 
+    # Match only the ports for eqy-ports, so that each side keeps its own registers. PDR then finds the
+    # invariant that a fault in a reset value needs, which the induction over matched registers cannot.
+    gold_script = front_end(module, overrides, gold_files)
+    gate_script = front_end(module, overrides, gate_files)
+    strategy = "depth 2\nxprop off\nengine smtbmc yices\n"
+    if row["test"].startswith("eqy-ports:"):
+        gold_script += "rename -hide w:* i:* o:* %u %d\n"
+        gate_script += "rename -hide w:* i:* o:* %u %d\n"
+        strategy = "xprop off\nengine abc pdr\n"
+
     # Group every matched net into one partition, because a partition per memory bit takes hours
     config = work / f"{row['id']}.eqy"
-    config.write_text(f"[gold]\n{front_end(module, overrides, gold_files)}\n"
-                      f"[gate]\n{front_end(module, overrides, gate_files)}\n"
+    config.write_text(f"[gold]\n{gold_script}\n[gate]\n{gate_script}\n"
                       "[collect *]\ngroup *\n\n"
-                      "[strategy sby]\nuse sby\ndepth 2\nxprop off\nengine smtbmc yices\n")
+                      f"[strategy sby]\nuse sby\n{strategy}")
     started = time.time()
     with log.open("w") as out:
         try:
@@ -619,7 +636,7 @@ def run(args):
             print(f"mutants: {row['id']} {row['unit']}: not run, unit not in the mutant run list")
 
     # Run each catching test once without a mutant; a proof row needs no baseline
-    tests = sorted({row["test"] for row in to_run if not row["test"].startswith("eqy:")})
+    tests = sorted({row["test"] for row in to_run if not is_proof(row["test"])})
     (BUILD / "logs").mkdir(parents=True, exist_ok=True)
     build_jobs = max(1, 2 * cores() // args.jobs)
     print(f"mutants: {len(to_run)} rows, {args.jobs} at a time, {build_jobs} C++ jobs per build", flush=True)
@@ -660,7 +677,7 @@ def run(args):
     def one(row):
         tree = BUILD / row["id"]
         log = BUILD / "logs" / f"{row['id']}.log"
-        if row["test"].startswith("eqy:"):
+        if is_proof(row["test"]):
             return prove(row, tree, log)
         if baseline[row["test"]] != "passed":
             return row, "not-run", f"test does not pass without the mutant ({baseline[row['test']]})"
