@@ -395,12 +395,17 @@ def copy_tree(destination):
         shutil.copy2(source, target)
 
 
+def same_text(line, old):
+    """Compare a line with a row's old text, ignoring the spacing that the formatter realigns."""
+    return line.split() == old.split()
+
+
 def locate(row, lines):
     """Find the row's old text, at its own line number or, if the file moved it, uniquely elsewhere."""
     number = int(row["line"])
-    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+    if 0 < number <= len(lines) and same_text(lines[number - 1], row["old"]):
         return number, ""
-    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    matches = [index + 1 for index, line in enumerate(lines) if same_text(line, row["old"])]
     if len(matches) == 1:
         return matches[0], f"old text moved from line {number} to {matches[0]}"
     if matches:
