@@ -3,9 +3,9 @@ Mutant testing
 
 A mutant is a deliberate one-line fault placed in a copy of the RTL. If the
 test named for the line still passes with the fault in place, the tests do not
-check what that line does. The table ``dv/mutants.csv`` holds 56 such faults
-over the ten units, from a first draw of three lines per unit and a second
-draw from the lines added since (see `Results`_). Each row is applied
+check what that line does. The table ``dv/mutants.csv`` holds 75 such faults
+over the ten units, from a first draw of three lines per unit and two later
+draws from the lines added since (see `Results`_). Each row is applied
 only to a copy of the tree under ``build/mutants/``, and the RTL has no
 switch or define that selects a mutant.
 
@@ -31,7 +31,8 @@ The table has one row per mutant:
      - The whole line before and after the fault, without indentation
    * - ``test``
      - Pytest node ID of the test that must catch the fault, or an equivalence
-       proof of the form ``eqy:<module>[:NAME=value,...]``
+       proof of the form ``eqy:<module>[:NAME=value,...]`` or
+       ``eqy-ports:<module>[:NAME=value,...]``
    * - ``waiver``
      - Empty, or the reason a survivor is accepted
 
@@ -85,6 +86,13 @@ line is gone. It is then turned into a comment line of the form
 that kind than the first draw gave it, the next draw adds a new line of the
 same unit and kind. The draw never picks a line that is in the table or
 retired.
+
+``scripts/mutants.py draw --since REV`` draws a further share of every unit,
+on top of the rows it has, from the lines that were added or changed after the
+revision REV. Its random stream is named after the unit, the kind and REV. A
+unit whose added lines of one kind run short takes the rest from the other
+kind, and a unit with fewer such lines than its share gets a row for every
+added line to which an operator applies.
 
 Fault operators
 ---------------
@@ -163,7 +171,8 @@ files that git does not ignore, into ``build/mutants/<id>/``. It checks that
 the old text stands at the recorded line, replaces exactly that line with the
 new text and runs the row's test in the copy with pytest. If the old text has
 moved, it is used where it now stands, provided it occurs exactly once in the
-file, and the report says so. Before any mutant, every test named by the rows
+file, and the report says so. The comparison ignores spacing, because the
+formatter realigns neighbouring assignments. Before any mutant, every test named by the rows
 to be run is run once without a fault, each in a copy of its own under
 ``build/mutants/base/``, because two runs in one copy share its build
 folders, where one run deletes the results file that the other is about to
@@ -256,9 +265,17 @@ equivalent. A difference, an unproved partition, an error and a time-out after
 ``MUTANT_TIMEOUT`` all leave the row survived, and the eqy output is kept as
 ``build/mutants/logs/<id>.log``.
 
-A fault in a reset value is found as a difference even where the value is
-overwritten before it is read, because the faulted register no longer agrees
-with its match after reset. Such a row needs a test or a waiver.
+A fault in a reset value is found as a difference by ``eqy:`` even where the
+value is overwritten before it is read, because the faulted register no longer
+agrees with its match after reset. Such a row is proved with ``eqy-ports:``
+instead. It uses the same front end, and then hides every net name except
+those of the ports, so that only the ports are matched. The one partition then
+holds the whole state of the module on each side, starting from zero with the
+reset as a free input, and eqy's ``sby`` strategy proves it with ``abc pdr``.
+PDR finds the invariant that ties the faulted register to the state that
+guards its reader, which the induction over matched registers cannot. The
+proof suits a module of a few hundred flops. ``ukv_lock_slot`` takes under a
+minute.
 
 To check that a proof can fail, copy the header and a killed row into a table
 of your own, put a proof in its ``test`` column and run it with ``--table``.
@@ -292,6 +309,29 @@ has one row. Each row names the test that drives its logic. Rows M35 and
 M42 were later retired, because their lines were removed. Of the 56 rows
 left, the run of ``.ci/run`` on commit ``a377d6a`` (the release RTL) killed
 54, and M44 and M54 survived with their waivers.
+
+Rows M62 to M80 were drawn by ``scripts/mutants.py draw --since e8830c5``
+from the lines added since release 1.0 (conditional PUT and DELETE), and the
+table was committed before any of them was run. The draw gives three rows to
+each of ``ukv_rx``, ``ukv_ctx``, ``ukv_val``, ``ukv_lock`` and ``ukv_wr``, and
+two to ``ukv_tx`` and ``ukv_csr``, which had only two added lines with an
+operator each. The units that release 1.1 left alone (rd, txq and rxq) have no
+added lines and got no row. Each row names the unit test or the top-level
+test of the feature that drives its line, chosen before the first run. The
+rows were run with ``--only`` and three jobs on the RTL of commit
+``9df664d``. M65 survived ``test_ctx[test_delete_flow]``, because its fault
+changes the lock state only at the lifetime limit. It now names the lifetime
+test of LE_CHANGED, which kills it. M73 changes a reset value and is proved
+equivalent by ``eqy-ports:``. M66 sets a field that the build without PUT
+never reads, and is left to ``eqy:ukv_ctx:PUT_EN=0`` (see `Survivors and
+waivers`_).
+
+Release 1.1 added lines with the same text as those of M15, M44 and M48 to
+their files, so their old text no longer pointed to one line. Their ``line``
+column now gives the line that holds the drawn statement, and no other field
+was changed. The formatter had also realigned the line of M47, which the
+comparison without spacing finds again. The four rows were run again on this
+RTL with the results given in the table.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -592,6 +632,101 @@ left, the run of ``.ci/run`` on commit ``a377d6a`` (the release RTL) killed
      - data
      - ``msi_owed_q <= msi_owed_q + 1'b1;`` to ``msi_owed_q <= msi_owed_q - 1'b1;`` (``ukv_csr_errlog.sv``)
      - killed (``test_persistent_error_budget)``)
+   * - M62
+     - rx
+     - control
+     - ``end else if (expected_odd) begin`` to ``end else if (!(expected_odd)) begin`` (``ukv_rx_check.sv``)
+     - killed (``test_conditional_odd_expected``)
+   * - M63
+     - rx
+     - control
+     - ``assign delete_ok = table_present && table_delete_enable;`` to ``assign delete_ok = table_present || table_delete_enable;`` (``ukv_rx_check.sv``)
+     - killed (``test_delete_outcomes``)
+   * - M64
+     - rx
+     - data
+     - ``assign expected_odd  = 1'b0;`` to ``assign expected_odd  = 1'b1;`` (``ukv_rx_check.sv``)
+     - killed (``test_noput_delete``)
+   * - M65
+     - ctx
+     - control
+     - ``held_after = lock_evt.evt == LE_GRANTED;`` to ``held_after = lock_evt.evt != LE_GRANTED;`` (``ukv_ctx_decide.sv``)
+     - killed (``tb_ctx_lifetime.test_lifetime_changed failed``)
+   * - M66
+     - ctx
+     - data
+     - ``conditional: 1'b0,`` to ``conditional: 1'b1,`` (``ukv_ctx.sv``)
+     - survived, the proof timed out (see `Survivors and waivers`_)
+   * - M67
+     - ctx
+     - data
+     - ``s1_shift = s1_shift - 1'b1;`` to ``s1_shift = s1_shift + 1'b1;`` (``ukv_ctx.sv``)
+     - killed (``tb_ctx.test_backoff_same_slot failed``)
+   * - M68
+     - val
+     - control
+     - ``if (p6_hold_match[slot]) begin`` to ``if (!(p6_hold_match[slot])) begin`` (``ukv_val.sv``)
+     - killed (``tb_val.delete_locked_bucket``, ``a_delete_slot_ok`` failed)
+   * - M69
+     - val
+     - control
+     - ``p7_verdict.version = p7_rec_ok ? p7_rec_version : p7_res.v1;`` to ``p7_verdict.version = p7_rec_ok ? p7_res.v1 : p7_rec_version;`` (``ukv_val.sv``)
+     - killed (``tb_val.get_version_report failed``)
+   * - M70
+     - val
+     - data
+     - ``p7_v1_plus1  <= p6_res.v1 + 1'b1;`` to ``p7_v1_plus1  <= p6_res.v1 - 1'b1;`` (``ukv_val.sv``)
+     - killed (``tb_val.get_version_report failed``)
+   * - M71
+     - lock
+     - control
+     - ``assign drop_hold = wr_load || ((state == SLOT_HELD) && cmd_valid && (cmd.op == LK_FINISH));`` to ``assign drop_hold = wr_load || ((state != SLOT_HELD) && cmd_valid && (cmd.op == LK_FINISH));`` (``ukv_lock_slot.sv``)
+     - killed (``tb_lock.hold_records failed``)
+   * - M72
+     - lock
+     - data
+     - ``cpl_value_next_q <= cpl.data[VERSION_W-1:0] + 1'b1;`` to ``cpl_value_next_q <= cpl.data[VERSION_W-1:0] - 1'b1;`` (``ukv_lock.sv``)
+     - killed (``tb_lock.conditional_odd_retry failed``)
+   * - M73
+     - lock
+     - data
+     - ``conditional <= 1'b0;`` to ``conditional <= 1'b1;`` (``ukv_lock_slot.sv``)
+     - equivalent (``eqy-ports:ukv_lock_slot``)
+   * - M74
+     - wr
+     - control
+     - ``phase <= cur_delete ? PH_CLEAR : PH_IMAGE;`` to ``phase <= cur_delete ? PH_IMAGE : PH_CLEAR;`` (``ukv_wr.sv``)
+     - killed (``tb_wr.delete_writes failed``)
+   * - M75
+     - wr
+     - control
+     - ``if (tx_free) begin`` to ``if (!(tx_free)) begin`` (``ukv_wr.sv``)
+     - killed (``tb_wr.delete_writes failed``)
+   * - M76
+     - wr
+     - data
+     - ``assign cur_delete         = 1'b0;`` to ``assign cur_delete         = 1'b1;`` (``ukv_wr.sv``)
+     - killed (``tb_wr.delete_ignored_without_put``, ``a_delete_complete`` failed)
+   * - M77
+     - tx
+     - control
+     - ``assign has_version = (head.resp.status == ST_OK) || (head.resp.status == ST_MISMATCH);`` to ``assign has_version = (head.resp.status != ST_OK) || (head.resp.status == ST_MISMATCH);`` (``ukv_tx_frame.sv``)
+     - killed (``test_conditional_match``)
+   * - M78
+     - tx
+     - control
+     - ``f1.version    <= has_version ? head.resp.version : '0;`` to ``f1.version    <= has_version ? '0 : head.resp.version;`` (``ukv_tx_frame.sv``)
+     - killed (``test_conditional_match``)
+   * - M79
+     - csr
+     - control
+     - ``delete_q <= PUT_EN && write_data[TBL_CTRL_DELETE];`` to ``delete_q <= PUT_EN || write_data[TBL_CTRL_DELETE];`` (``ukv_csr_table.sv``)
+     - killed (``tb_csr.identity_and_table_control failed``)
+   * - M80
+     - csr
+     - data
+     - ``delete_q    <= 1'b0;`` to ``delete_q    <= 1'b1;`` (``ukv_csr_table.sv``)
+     - killed (``test_minimum_reset_values``)
    * - M07
      - val
      - control
@@ -627,6 +762,31 @@ The nine survivors of the second draw (M35, M37, M38, M42, M44, M45, M48,
 M50 and M54) had neither a new test nor a proof when they were first run.
 M37, M38, M45, M48 and M50 are now killed by new unit tests, M35 and M42 are
 retired with their lines, and M44 and M54 are waived.
+
+Of the rows of the third draw, M65 survived ``test_ctx[test_delete_flow]``.
+Its fault inverts the lock state that ``ukv_ctx_decide`` reads only when a
+lock event meets the lifetime limit, which that test never reaches. The row
+now names ``test_ctx_lifetime[test_lifetime_changed]``, where an LE_CHANGED
+past the deadline must be followed by LK_FINISH, and the fault sends
+LK_RELEASE instead.
+
+Row M73 sets the reset value of the conditional flag of a lock slot to 1. A
+slot leaves SLOT_FREE only through an allocation, which loads the flag, and
+the flag is read only in SLOT_CAS_WAIT, so the reset value is never seen.
+``eqy-ports:ukv_lock_slot`` proves this in about 40 seconds. The same proof
+reports a difference for a killed row of the same module (M71), and for a
+fault in the reset value of ``err_pend``, which drives a port.
+
+Row M66 sets the conditional field of the context record to 1 in the build
+without PUT. ``ukv_ctx_decide`` of that build ties its own conditional flag
+to 0 and reads the field nowhere, so the row cannot be killed by a test. Its
+proof, ``eqy:ukv_ctx:PUT_EN=0``, had not ended after 1,500 seconds, above
+the ``MUTANT_TIMEOUT`` of 1,200, because the context RAMs become flops on
+both sides. The front end alone takes about 6 minutes. ``eqy-ports:`` is out
+of reach at that size, and a front end that keeps the RAM models as black
+boxes gave each side its own RAM outputs, so its proof failed. The row has no
+waiver, because M44 and M54 hold both, so ``make mutants`` fails on it until
+a proof of ``ukv_ctx`` ends within the limit.
 
 Row M05 is killed by ``test_reset_mid_traffic`` of the context testbench and
 names that test. It carries no waiver.
