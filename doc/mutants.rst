@@ -323,8 +323,8 @@ rows were run with ``--only`` and three jobs on the RTL of commit
 changes the lock state only at the lifetime limit. It now names the lifetime
 test of LE_CHANGED, which kills it. M73 changes a reset value and is proved
 equivalent by ``eqy-ports:``. M66 sets a field that the build without PUT
-never reads, and is left to ``eqy:ukv_ctx:PUT_EN=0`` (see `Survivors and
-waivers`_).
+never reads, and is killed by an assertion of the context checker (see
+`Survivors and waivers`_).
 
 Release 1.1 added lines with the same text as those of M15, M44 and M48 to
 their files, so their old text no longer pointed to one line. Their ``line``
@@ -656,7 +656,7 @@ RTL with the results given in the table.
      - ctx
      - data
      - ``conditional: 1'b0,`` to ``conditional: 1'b1,`` (``ukv_ctx.sv``)
-     - survived, the proof timed out (see `Survivors and waivers`_)
+     - killed (``test_noput_delete`` failed, by assertion ``a_no_put_fields``)
    * - M67
      - ctx
      - data
@@ -778,15 +778,14 @@ reports a difference for a killed row of the same module (M71), and for a
 fault in the reset value of ``err_pend``, which drives a port.
 
 Row M66 sets the conditional field of the context record to 1 in the build
-without PUT. ``ukv_ctx_decide`` of that build ties its own conditional flag
-to 0 and reads the field nowhere, so the row cannot be killed by a test. Its
-proof, ``eqy:ukv_ctx:PUT_EN=0``, had not ended after 1,500 seconds, above
-the ``MUTANT_TIMEOUT`` of 1,200, because the context RAMs become flops on
-both sides. The front end alone takes about 6 minutes. ``eqy-ports:`` is out
-of reach at that size, and a front end that keeps the RAM models as black
-boxes gave each side its own RAM outputs, so its proof failed. The row has no
-waiver, because M44 and M54 hold both, so ``make mutants`` fails on it until
-a proof of ``ukv_ctx`` ends within the limit.
+without PUT, where ``ukv_ctx_decide`` ties its own conditional flag to 0 and
+reads the field nowhere. Its first test, the proof
+``eqy:ukv_ctx:PUT_EN=0``, had not ended after 1,500 seconds, because the
+context RAMs become flops on both sides. The context checker now asserts
+(``a_no_put_fields``) that no event of a build without PUT carries the PUT,
+DELETE or condition fields, since admission answers every such request there.
+The row names ``test_noput_delete``, which the assertion fails under the
+fault in 31 seconds.
 
 Row M05 is killed by ``test_reset_mid_traffic`` of the context testbench and
 names that test. It carries no waiver.
