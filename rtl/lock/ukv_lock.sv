@@ -93,7 +93,6 @@ module ukv_lock
   logic      [  SLOTS-1:0]                  slot_err_req;
   err_code_e [  SLOTS-1:0]                  slot_err_code;
   logic      [  SLOTS-1:0]                  slot_err_load;
-  logic      [       31:0]                  backoff_delay;
 
   // Stamp and random source
   logic      [STAMP_W-1:0]                  stamp;
@@ -420,11 +419,15 @@ module ukv_lock
   logic [       3:0] backoff1_shift;
   logic [      31:0] backoff1_span;
   logic [      31:0] backoff1_mask;
+  logic [      31:0] backoff1_jitter;
+  logic [      16:0] backoff1_low_sum;
+  logic [      15:0] backoff1_high_sum;
+  logic [      15:0] backoff1_high_carry_sum;
+  logic [      31:0] backoff1_delay;
   logic [      31:0] base_minus_one;
   logic              backoff2_valid;
   logic [SLOT_W-1:0] backoff2_slot;
-  logic [      31:0] backoff2_span;
-  logic [      31:0] backoff2_jitter;
+  logic [      31:0] backoff2_delay;
 
   // Precompute base - 1 so the mask needs only shifts
   always_ff @(posedge clk) begin
@@ -445,15 +448,25 @@ module ukv_lock
     backoff1_slot    <= cpl_slot;
     backoff1_attempt <= slot_backoff_attempt[cpl_slot];
     backoff2_slot    <= backoff1_slot;
-    backoff2_span    <= backoff1_span;
-    backoff2_jitter  <= lfsr & backoff1_mask;
+    backoff2_delay   <= backoff1_delay;
   end
 
   assign backoff1_shift = ((backoff1_attempt - 1'b1) < cfg.cfg.backoff_max) ?
       backoff1_attempt - 1'b1 : cfg.cfg.backoff_max;
   assign backoff1_span = 32'(cfg.cfg.backoff_base) << backoff1_shift;
   assign backoff1_mask = (base_minus_one << backoff1_shift) | ((32'd1 << backoff1_shift) - 1'b1);
-  assign backoff_delay = backoff2_span + backoff2_jitter;
+
+  // Add the jitter as two halves, the upper one for either carry
+  // The delay is registered ahead of the slot timers, and the split keeps the stage that adds it
+  // short behind the shifts.
+  assign backoff1_jitter = lfsr & backoff1_mask;
+  assign backoff1_low_sum = {1'b0, backoff1_span[15:0]} + {1'b0, backoff1_jitter[15:0]};
+  assign backoff1_high_sum = backoff1_span[31:16] + backoff1_jitter[31:16];
+  assign backoff1_high_carry_sum = backoff1_span[31:16] + backoff1_jitter[31:16] + 1'b1;
+  assign backoff1_delay = {
+    backoff1_low_sum[16] ? backoff1_high_carry_sum : backoff1_high_sum, backoff1_low_sum[15:0]
+  };
+
   assign slot_backoff_valid = backoff2_valid ? (SLOTS'(1) << backoff2_slot) : '0;
 
   // Release commands to the write engine
@@ -665,7 +678,7 @@ module ukv_lock
         .backoff_start  (slot_backoff_start[slot]),
         .backoff_attempt(slot_backoff_attempt[slot]),
         .backoff_valid  (slot_backoff_valid[slot]),
-        .backoff_delay  (backoff_delay),
+        .backoff_delay  (backoff2_delay),
         .wr_req         (slot_wr_req[slot]),
         .wr_cmd         (slot_wr_cmd[slot]),
         .wr_load        (slot_wr_load[slot]),
