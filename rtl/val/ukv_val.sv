@@ -262,9 +262,14 @@ module ukv_val
   logic                             p5_line_ok;
   logic                             p5_bucket_ok;
   logic      [      SLOT_IDX_W-1:0] p5_cur_idx;
-  logic      [       VERSION_W-1:0] p5_vb;
   logic                             p5_bucket_locked;
   logic      [       VERSION_W-1:0] p5_first_version;
+  window_t                          p5_first_window;
+  window_t                          p5_data_window;
+  logic                             p5_window_first;
+  logic                             p5_window_data;
+  window_t                          p5_v1_window;
+  window_t                          p5_v2_window;
 
   // Decode the merge selects a stage early, since the version decrement follows the merge
   always_ff @(posedge clk) begin
@@ -289,6 +294,15 @@ module ukv_val
     p5_line_v1    <= p4_msg.line_valid && (p4_msg.kind == RD_OBJECT || p4_msg.kind == RD_LINE0);
     p5_line_v2    <= p4_msg.line_valid && (p4_msg.kind == RD_VERSION);
     p5_is_version <= p4_msg.kind == RD_VERSION;
+  end
+
+  // Split the new versions ahead of the merge, with their own copies of the line selects
+  // The selects drive every field of the merge, so the windows take registered copies to keep the
+  // decrement off the loaded select.
+  always_ff @(posedge clk) begin
+    p5_data_window  <= version_window(p4_msg.data[VERSION_W-1:0]);
+    p5_window_first <= p4_msg.line_valid && (p4_msg.kind == RD_OBJECT || p4_msg.kind == RD_LINE0);
+    p5_window_data  <= p4_msg.line_valid && (p4_msg.kind == RD_VERSION);
   end
 
   // Forward the write of the previous cycle, which the RAM read missed
@@ -317,6 +331,7 @@ module ukv_val
     logic                 p4_conditional;
     logic                 p4_version_eq;
     logic [VERSION_W-1:0] p4_expected;
+    logic [VERSION_W-1:0] p4_first_version;
     logic                 p5_fits;
     logic                 p5_mismatch;
 
@@ -333,11 +348,14 @@ module ukv_val
 
     // Pick the reported version a stage ahead of the merge
     // An odd s means a host writer holds the lock, so the CAS compares with e instead.
+    assign p4_first_version = (p4_conditional && p4_msg.data[0]) ? p4_expected :
+        p4_msg.data[VERSION_W-1:0];
+
     always_ff @(posedge clk) begin
-      p5_fits <= p4_fits;
-      p5_mismatch <= p4_conditional && !p4_msg.data[0] && !p4_version_eq;
-      p5_first_version <= (p4_conditional && p4_msg.data[0]) ? p4_expected :
-          p4_msg.data[VERSION_W-1:0];
+      p5_fits          <= p4_fits;
+      p5_mismatch      <= p4_conditional && !p4_msg.data[0] && !p4_version_eq;
+      p5_first_version <= p4_first_version;
+      p5_first_window  <= version_window(p4_first_version);
     end
 
     always_comb begin
@@ -349,10 +367,13 @@ module ukv_val
     end
   end else begin : g_no_put_line
     assign p5_first_version = p5_msg.data[VERSION_W-1:0];
+    assign p5_first_window = p5_data_window;
     assign p5_res = p5_res_line;
   end
 
-  assign p5_vb = p5_is_version ? p5_res.v2 : p5_res.v1;
+  // Split the versions of the merged line
+  assign p5_v1_window = p5_window_first ? p5_first_window : version_window(p5_res_old.v1);
+  assign p5_v2_window = p5_window_data ? p5_data_window : version_window(p5_res_old.v2);
 
   assign p5_line_ok = p5_msg.line_valid && (p5_msg.status == RS_OK);
   assign p5_bucket_ok = p5_line_ok && (p5_msg.kind == RD_BUCKET) && !p5_bucket_locked;
@@ -398,8 +419,8 @@ module ukv_val
     p6_remaining <= p5_bucket_ok ? p5_mask : remaining_q[p5_msg.ctx];
     p6_res <= p5_res;
     p6_seen <= p5_seen;
-    p6_v1_window <= version_window(p5_res.v1);
-    p6_vb_window <= version_window(p5_vb);
+    p6_v1_window <= p5_v1_window;
+    p6_vb_window <= p5_is_version ? p5_v2_window : p5_v1_window;
     p6_cur.line_addr <= p5_cand_slots[p5_cur_idx].line_addr;
     p6_cur.lines <= p5_cand_slots[p5_cur_idx].lines;
     for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
