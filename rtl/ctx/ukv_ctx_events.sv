@@ -69,7 +69,8 @@ module ukv_ctx_events
   logic    [GROUP_SIZE-1:0] local_wake         [GROUPS];
   logic    [GROUP_SIZE-1:0] local_grant        [GROUPS];
   logic    [   LOCAL_W-1:0] local_index        [GROUPS];
-  logic    [CONFLICT_W-1:0] local_entry        [GROUPS];
+  logic    [CONFLICT_W-1:0] local_wake_entry   [GROUPS];
+  logic    [CONFLICT_W-1:0] local_other_entry  [GROUPS];
   source_e                  local_source       [GROUPS];
 
   // Pick of a group
@@ -79,6 +80,8 @@ module ukv_ctx_events
   logic    [    GROUPS-1:0] group_wake_grant;
   logic    [    GROUPS-1:0] group_grant;
   logic    [   GROUP_W-1:0] group_index;
+  logic    [CONFLICT_W-1:0] wake_entry;
+  logic    [CONFLICT_W-1:0] other_entry;
   logic                     wake_pick_valid;
   logic                     other_pick_valid;
   logic                     queued_ctx_valid;
@@ -196,14 +199,23 @@ module ukv_ctx_events
     assign grant              = (group_wake_q != '0) ? local_wake[group] : local_other[group];
     assign local_grant[group] = grant;
 
+    // Select the entries of the wake-up and of the other pick apart
+    // The choice between them waits for the group pick, because the wake-up select fans out to
+    // every group and would otherwise sit ahead of both entry multiplexers.
     always_comb begin
-      local_index[group]  = '0;
-      local_entry[group]  = '0;
-      local_source[group] = SRC_EXPIRY;
+      local_index[group]       = '0;
+      local_wake_entry[group]  = '0;
+      local_other_entry[group] = '0;
+      local_source[group]      = SRC_EXPIRY;
       for (int index = 0; index < GROUP_SIZE; index++) begin
         if (grant[index]) begin
           local_index[group] = local_index[group] | LOCAL_W'(index);
-          local_entry[group] = local_entry[group] | ctx_entry[group*GROUP_SIZE+index];
+        end
+        if (local_wake[group][index]) begin
+          local_wake_entry[group] = local_wake_entry[group] | ctx_entry[group*GROUP_SIZE+index];
+        end
+        if (local_other[group][index]) begin
+          local_other_entry[group] = local_other_entry[group] | ctx_entry[group*GROUP_SIZE+index];
         end
       end
       if ((local_other[group] & pend_plain[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
@@ -231,18 +243,25 @@ module ukv_ctx_events
 
   always_comb begin
     logic [$bits(source_e)-1:0] source_bits;
-    group_index  = '0;
-    queued_entry = '0;
-    queued_ctx   = '0;
-    source_bits  = '0;
+    group_index = '0;
+    wake_entry  = '0;
+    other_entry = '0;
+    queued_ctx  = '0;
+    source_bits = '0;
     for (int group = 0; group < GROUPS; group++) begin
       if (group_grant[group]) begin
-        group_index  = group_index | GROUP_W'(group);
-        queued_entry = queued_entry | local_entry[group];
-        queued_ctx   = queued_ctx | CTX_W'(local_index[group]);
-        source_bits  = source_bits | local_source[group];
+        group_index = group_index | GROUP_W'(group);
+        queued_ctx  = queued_ctx | CTX_W'(local_index[group]);
+        source_bits = source_bits | local_source[group];
+      end
+      if (group_wake_grant[group]) begin
+        wake_entry = wake_entry | local_wake_entry[group];
+      end
+      if (group_other_grant[group]) begin
+        other_entry = other_entry | local_other_entry[group];
       end
     end
+    queued_entry  = wake_pick_valid ? wake_entry : other_entry;
     queued_ctx    = queued_ctx | CTX_W'({group_index, LOCAL_W'(0)});
     queued_source = wake_pick_valid ? SRC_WAKE : source_e'(source_bits);
   end
