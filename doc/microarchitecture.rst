@@ -583,9 +583,12 @@ than a fallback, lock event, done or expiry. They are written from the next stat
 every group a context is picked at once (the lowest wake-up, or the next
 rotating event after the group's last grant), and a group is picked among the
 pending groups (the lowest for a wake-up, otherwise the next after the last
-group granted). Each group also selects the conflict index and source of its
-pick, so that no priority chain or select spans all 128 contexts. The grant
-clears the pending bit of the context in every source.
+group granted). Each group also selects the source of its pick and two
+conflict indexes, one for its lowest wake-up and one for its rotating pick, so
+that no priority chain or select spans all 128 contexts. The choice between the
+two indexes is made after the group pick, because the wake-up flag reaches
+every group and would otherwise lie ahead of both selects. The grant clears the
+pending bit of the context in every source.
 
 The settings the pipeline uses (table bases and index masks, backoff,
 ``ERROR_BUDGET``, ``LIFETIME``) are registered at the unit's edge, so a change
