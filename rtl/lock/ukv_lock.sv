@@ -421,12 +421,13 @@ module ukv_lock
   logic [      31:0] backoff1_mask;
   logic [      31:0] backoff1_jitter;
   logic [      16:0] backoff1_low_sum;
-  logic [      15:0] backoff1_high_sum;
-  logic [      15:0] backoff1_high_carry_sum;
-  logic [      31:0] backoff1_delay;
   logic [      31:0] base_minus_one;
   logic              backoff2_valid;
   logic [SLOT_W-1:0] backoff2_slot;
+  logic              backoff2_carry;
+  logic [      15:0] backoff2_low_delay;
+  logic [      15:0] backoff2_high_span;
+  logic [      15:0] backoff2_high_jitter;
   logic [      31:0] backoff2_delay;
 
   // Precompute base - 1 so the mask needs only shifts
@@ -445,10 +446,13 @@ module ukv_lock
   end
 
   always_ff @(posedge clk) begin
-    backoff1_slot    <= cpl_slot;
-    backoff1_attempt <= slot_backoff_attempt[cpl_slot];
-    backoff2_slot    <= backoff1_slot;
-    backoff2_delay   <= backoff1_delay;
+    backoff1_slot        <= cpl_slot;
+    backoff1_attempt     <= slot_backoff_attempt[cpl_slot];
+    backoff2_slot        <= backoff1_slot;
+    backoff2_carry       <= backoff1_low_sum[16];
+    backoff2_low_delay   <= backoff1_low_sum[15:0];
+    backoff2_high_span   <= backoff1_span[31:16];
+    backoff2_high_jitter <= backoff1_jitter[31:16];
   end
 
   assign backoff1_shift = ((backoff1_attempt - 1'b1) < cfg.cfg.backoff_max) ?
@@ -456,15 +460,14 @@ module ukv_lock
   assign backoff1_span = 32'(cfg.cfg.backoff_base) << backoff1_shift;
   assign backoff1_mask = (base_minus_one << backoff1_shift) | ((32'd1 << backoff1_shift) - 1'b1);
 
-  // Add the jitter as two halves, the upper one for either carry
-  // The delay is registered ahead of the slot timers, and the split keeps the stage that adds it
-  // short behind the shifts.
+  // Add the jitter in two halves, the lower one behind the shifts and the upper one with its carry
+  // a stage later
+  // Neither stage holds the whole carry chain, so neither the shift select nor the timer loads sit
+  // at the end of a 32-bit adder.
   assign backoff1_jitter = lfsr & backoff1_mask;
   assign backoff1_low_sum = {1'b0, backoff1_span[15:0]} + {1'b0, backoff1_jitter[15:0]};
-  assign backoff1_high_sum = backoff1_span[31:16] + backoff1_jitter[31:16];
-  assign backoff1_high_carry_sum = backoff1_span[31:16] + backoff1_jitter[31:16] + 1'b1;
-  assign backoff1_delay = {
-    backoff1_low_sum[16] ? backoff1_high_carry_sum : backoff1_high_sum, backoff1_low_sum[15:0]
+  assign backoff2_delay = {
+    backoff2_high_span + backoff2_high_jitter + 16'(backoff2_carry), backoff2_low_delay
   };
 
   assign slot_backoff_valid = backoff2_valid ? (SLOTS'(1) << backoff2_slot) : '0;
