@@ -255,6 +255,11 @@ module ukv_val
   logic                             p5_is_version;
   logic                             p5_bypass_hit;
   line_res_t                        bypass_res;
+  window_t                          bypass_v1_window;
+  window_t                          bypass_v2_window;
+  line_res_t                        p5_res_read;
+  window_t                          p5_old_v1_window;
+  window_t                          p5_old_v2_window;
   line_res_t                        p5_res_old;
   line_res_t                        p5_res_line;
   line_res_t                        p5_res;
@@ -306,7 +311,8 @@ module ukv_val
   end
 
   // Forward the write of the previous cycle, which the RAM read missed
-  assign p5_res_old = p5_bypass_hit ? bypass_res : res_rdata;
+  assign p5_res_read = res_rdata;
+  assign p5_res_old  = p5_bypass_hit ? bypass_res : p5_res_read;
 
   always_comb begin
     p5_res_line = p5_res_old;
@@ -372,8 +378,12 @@ module ukv_val
   end
 
   // Split the versions of the merged line
-  assign p5_v1_window = p5_window_first ? p5_first_window : version_window(p5_res_old.v1);
-  assign p5_v2_window = p5_window_data ? p5_data_window : version_window(p5_res_old.v2);
+  // The forwarded line keeps its windows from the write, so the decrement works on the RAM read
+  // alone and the loaded bypass select comes after it.
+  assign p5_old_v1_window = p5_bypass_hit ? bypass_v1_window : version_window(p5_res_read.v1);
+  assign p5_old_v2_window = p5_bypass_hit ? bypass_v2_window : version_window(p5_res_read.v2);
+  assign p5_v1_window = p5_window_first ? p5_first_window : p5_old_v1_window;
+  assign p5_v2_window = p5_window_data ? p5_data_window : p5_old_v2_window;
 
   assign p5_line_ok = p5_msg.line_valid && (p5_msg.status == RS_OK);
   assign p5_bucket_ok = p5_line_ok && (p5_msg.kind == RD_BUCKET) && !p5_bucket_locked;
@@ -383,7 +393,9 @@ module ukv_val
   assign p5_seen = p5_msg.line_valid || seen_q[p5_msg.ctx];
 
   always_ff @(posedge clk) begin
-    bypass_res <= res_wdata;
+    bypass_res       <= res_wdata;
+    bypass_v1_window <= p5_v1_window;
+    bypass_v2_window <= p5_v2_window;
   end
 
   // Candidate and record match stage
