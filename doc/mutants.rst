@@ -306,7 +306,8 @@ order of host requests, the leave-out builds, the lifetime limit and the
 quarantine bound), three per unit, after their RTL was complete and before
 any of them was run. ``ukv_tx`` had one added line with an operator, so it
 has one row. Each row names the test that drives its logic. Rows M35 and
-M42 were later retired, because their lines were removed. Of the 56 rows
+M42 were later retired, because their lines were removed, and so was M41,
+whose line the timing work of release 1.1 replaced. Of the 56 rows
 left, the run of ``.ci/run`` on commit ``a377d6a`` (the release RTL) killed
 54, and M44 and M54 survived with their waivers.
 
@@ -531,7 +532,8 @@ RTL with the results given in the table.
      - val
      - control
      - ``assign p5_vb = p5_is_version ? p5_res.v2 : p5_res.v1;`` to ``assign p5_vb = p5_is_version ? p5_res.v1 : p5_res.v2;`` (``ukv_val.sv``)
-     - killed (``tb_val.odd_first_version failed``)
+     - retired, line gone (the versions of the merged line are now split
+       into windows a stage earlier, for timing)
    * - M42
      - val
      - data
