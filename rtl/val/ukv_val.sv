@@ -2,6 +2,7 @@
 
 module ukv_val
   import ukv_pkg::*;
+  import ukv_val_pkg::*;
 #(
     parameter bit PUT_EN = 1'b1
 ) (
@@ -19,39 +20,7 @@ module ukv_val
   localparam int unsigned SIZE_W = OBJ_VLEN_W + 1;
   localparam int unsigned KEY_CHUNKS = KEY_W / 32;
 
-  // Results of a line message kept until the done of its command
-  // A conditional first-line read keeps the version it will report in v1, which is the
-  // expected version when the first version is odd.
-  typedef struct packed {
-    logic [VERSION_W-1:0]   v1;
-    logic [VERSION_W-1:0]   v2;
-    logic [STAMP_W-1:0]     stamp;
-    logic [VALUE_LEN_W-1:0] value_len;
-    logic                   key_match;
-    logic                   sane;
-    logic                   live;
-    logic                   fits;
-    logic                   mismatch;
-  } line_res_t;
-
   localparam int unsigned LINE_RES_W = $bits(line_res_t);
-
-  typedef struct packed {
-    logic [LINE_ADDR_W-1:0] line_addr;
-    logic [OBJ_LINES_W-1:0] lines;
-  } cand_t;
-
-  typedef struct packed {
-    logic [CTX_W-1:0] ctx;
-    rd_kind_e         kind;
-    val_meta_t        meta;
-    rd_status_e       status;
-  } msg_ctl_t;
-
-  // Version from which a lock may be taken
-  function automatic logic [VERSION_W-1:0] even_version(input logic [VERSION_W-1:0] version);
-    return version[0] ? version + 1'b1 : version;
-  endfunction
 
   // A version split for the record compare, with its upper part decremented ahead of time
   typedef struct packed {
@@ -495,66 +464,22 @@ module ukv_val
   end
 
   // Search a DELETE's bucket read under the lock for the held object
-  // The line address comes from the lock's own record, never from the stored candidate, because
-  // host software may have linked another object into the candidate's slot since it was read.
   logic                  p7_hold_found;
   logic [SLOT_IDX_W-1:0] p7_hold_slot;
 
   if (PUT_EN) begin : g_delete_search
-    logic [  NUM_LOCK_SLOTS-1:0] p3_hold_hit;
-    logic [     LINE_ADDR_W-1:0] p3_hold_line;
-    logic                        p4_hold_valid;
-    logic [     LINE_ADDR_W-1:0] p4_hold_line;
-    logic [SLOTS_PER_BUCKET-1:0] p4_hold_match;
-    logic [SLOTS_PER_BUCKET-1:0] p5_hold_match;
-    logic [SLOTS_PER_BUCKET-1:0] p6_hold_match;
-    logic [      SLOT_IDX_W-1:0] p6_hold_slot;
-
-    // Select the line address of the lock the context holds
-    always_comb begin
-      p3_hold_line = '0;
-      for (int slot = 0; slot < NUM_LOCK_SLOTS; slot++) begin
-        p3_hold_hit[slot] = lockrec.hold[slot].valid && (lockrec.hold[slot].ctx == p3_msg.ctx);
-        p3_hold_line = p3_hold_line |
-            ({LINE_ADDR_W{p3_hold_hit[slot]}} & lockrec.hold[slot].line_addr);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      p4_hold_valid <= |p3_hold_hit;
-      p4_hold_line  <= p3_hold_line;
-    end
-
-    // Compare the line address of every slot
-    always_comb begin
-      for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
-        p4_hold_match[slot] = p4_hold_valid && (p4_slots[slot].line_addr == p4_hold_line);
-      end
-    end
-
-    // Search only a line that came with its done
-    // ukv_rd sends a one-line read's line with its done, and the checker holds it to that.
-    always_ff @(posedge clk) begin
-      p5_hold_match <= p4_hold_match;
-      p6_hold_match <= (p5_bucket_locked && p5_msg.line_valid) ? p5_hold_match : '0;
-    end
-
-    assign p5_bucket_locked = p5_msg.meta.locked && (p5_msg.kind == RD_BUCKET);
-
-    // Pick the lowest matching slot
-    always_comb begin
-      p6_hold_slot = '0;
-      for (int slot = SLOTS_PER_BUCKET - 1; slot >= 0; slot--) begin
-        if (p6_hold_match[slot]) begin
-          p6_hold_slot = SLOT_IDX_W'(slot);
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      p7_hold_found <= |p6_hold_match;
-      p7_hold_slot  <= p6_hold_slot;
-    end
+    ukv_val_search u_search (
+        .clk             (clk),
+        .hold            (lockrec.hold),
+        .p3_ctx          (p3_msg.ctx),
+        .p4_slots        (p4_slots),
+        .p5_line_valid   (p5_msg.line_valid),
+        .p5_locked       (p5_msg.meta.locked),
+        .p5_kind         (p5_msg.kind),
+        .p5_bucket_locked(p5_bucket_locked),
+        .p7_hold_found   (p7_hold_found),
+        .p7_hold_slot    (p7_hold_slot)
+    );
   end else begin : g_no_delete_search
     assign p5_bucket_locked = 1'b0;
     assign p7_hold_found    = 1'b0;
@@ -563,11 +488,8 @@ module ukv_val
 
   // Decision stage
   logic                             p7_valid;
-  // The read status is used up at P6 and the line 0 stamp by the record match
-  /* verilator lint_off UNUSEDSIGNAL */
   msg_ctl_t                         p7_msg;
   line_res_t                        p7_res;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                             p7_read_ok;
   cand_t                            p7_cur;
   cand_t                            p7_next;
@@ -622,158 +544,30 @@ module ukv_val
 
   assign p7_rec_version = p7_rec_step0 ? p7_v1_plus2 : p7_rec_step1 ? p7_v1_plus1 : p7_res.v1;
 
-  typedef enum logic [1:0] {
-    ACT_NONE,
-    ACT_NEXT,
-    ACT_FAIL
-  } action_e;
-
-  logic                     p7_put_locked;
-  logic                     p7_is_put;
-  logic                     p7_too_large;
-  logic                     p7_charge;
-  logic                     p7_mismatch;
-  logic     [ATTEMPT_W-1:0] p7_attempt_base;
-  logic     [ATTEMPT_W-1:0] p7_attempt;
-  logic     [ATTEMPT_W-1:0] p7_budget;
-  logic     [  ATTEMPT_W:0] p7_attempt_next;
-  action_e                  p7_action;
-  verdict_t                 p7_verdict;
-  logic                     p7_key_mismatch;
-  logic                     p7_fallback;
-
-  // Count the failed CAS of a charged bucket read before deciding it
-  // A bucket read never fails an attempt, so the one increment serves both cases.
-  assign p7_attempt_base = (p7_msg.kind == RD_BUCKET && p7_msg.meta.fresh && !p7_put_locked) ? '0 :
-      attempt_q[p7_msg.ctx];
-  assign p7_attempt_next = (p7_attempt_base == '1) ? {1'b0, p7_attempt_base} :
-      p7_attempt_base + 1'b1;
-  assign p7_attempt = p7_charge ? p7_attempt_next[ATTEMPT_W-1:0] : p7_attempt_base;
-  assign p7_budget = (cfg.cfg.retry_budget == '0) ? ATTEMPT_W'(1) : cfg.cfg.retry_budget;
-  assign p7_fallback = p7_attempt_next >= {1'b0, p7_budget};
-
-  // Decide the writer cases of a first-line or bucket read
-  // Only a PUT or DELETE reads its first line or bucket under the lock, because a locked GET reads
-  // the whole object.
-  if (PUT_EN) begin : g_put_line0
-    assign p7_put_locked = p7_msg.meta.locked;
-    assign p7_is_put = p7_msg.meta.is_put;
-    assign p7_too_large = p7_msg.meta.is_put && !p7_res.fits;
-    assign p7_mismatch = p7_msg.meta.is_put && p7_res.mismatch;
-    assign p7_charge = p7_msg.meta.charge && (p7_msg.kind == RD_BUCKET) && !p7_msg.meta.locked;
-  end else begin : g_no_put_line0
-    assign p7_put_locked = 1'b0;
-    assign p7_is_put = 1'b0;
-    assign p7_too_large = 1'b0;
-    assign p7_mismatch = 1'b0;
-    assign p7_charge = 1'b0;
-  end
-
   // Choose the verdict
-  always_comb begin
-    p7_action          = ACT_NONE;
-    p7_key_mismatch    = 1'b0;
-    p7_verdict         = '0;
-    p7_verdict.ctx     = p7_msg.ctx;
-    p7_verdict.attempt = p7_attempt;
-    p7_verdict.verdict = VD_ERROR;
+  logic     p7_key_mismatch;
+  action_e  p7_action;
+  verdict_t p7_verdict;
 
-    // Take the candidate and line results only from a read that succeeded
-    if (p7_read_ok) begin
-      p7_verdict.line_addr = p7_cur.line_addr;
-      p7_verdict.lines     = p7_cur.lines;
-      // A bucket read has written no line result of its candidate yet
-      p7_verdict.value_len = (p7_msg.kind == RD_BUCKET) ? '0 : p7_res.value_len;
-      case (p7_msg.kind)
-        RD_BUCKET: begin
-          if (p7_put_locked) begin
-            p7_verdict.verdict = p7_hold_found ? VD_CHECK_OK : VD_CHECK_FAIL;
-            p7_verdict.slot    = p7_hold_slot;
-          end else begin
-            p7_action = ACT_NEXT;
-          end
-        end
-
-        RD_OBJECT: begin
-          if (p7_msg.meta.locked) begin
-            p7_verdict.verdict = (p7_res.key_match && p7_res.sane) ? VD_CHECK_OK : VD_CHECK_FAIL;
-            p7_verdict.version = p7_res.v1;
-          end else if (!p7_res.key_match) begin
-            p7_action = ACT_NEXT;
-            p7_key_mismatch = 1'b1;
-          end else if (!p7_res.sane || (p7_res.v1[0] && !p7_rec_ok)) begin
-            p7_action = ACT_FAIL;
-          end else begin
-            p7_verdict.verdict = VD_OBJECT_OK;
-            p7_verdict.version = p7_res.v1;
-          end
-        end
-
-        RD_VERSION: begin
-          if ((p7_res.v2 == p7_res.v1 && !p7_res.v1[0]) || p7_rec_ok) begin
-            p7_verdict.verdict = VD_HIT;
-            p7_verdict.version = p7_rec_ok ? p7_rec_version : p7_res.v1;
-          end else begin
-            p7_action = ACT_FAIL;
-          end
-        end
-
-        default: begin
-          if (p7_put_locked) begin
-            p7_verdict.verdict = (p7_res.key_match && p7_res.live) ? VD_CHECK_OK : VD_CHECK_FAIL;
-            p7_verdict.version = p7_res.v1;
-          end else if (!p7_res.key_match) begin
-            p7_action = ACT_NEXT;
-            p7_key_mismatch = 1'b1;
-          end else if (!p7_res.live) begin
-            // A PUT tries again, because host software may have moved the key
-            if (p7_is_put) begin
-              p7_action = ACT_FAIL;
-            end else begin
-              p7_verdict.verdict = VD_NOT_FOUND;
-            end
-          end else if (p7_too_large) begin
-            p7_verdict.verdict = VD_TOO_LARGE;
-          end else if (p7_mismatch) begin
-            p7_verdict.verdict = VD_MISMATCH;
-            p7_verdict.version = p7_res.v1;
-          end else begin
-            p7_verdict.verdict = VD_OBJECT_OK;
-            p7_verdict.version = even_version(p7_res.v1);
-          end
-        end
-      endcase
-    end
-
-    // Move to the next candidate or give up
-    if (p7_action == ACT_NEXT) begin
-      if (p7_next_any) begin
-        p7_verdict.verdict   = VD_CANDIDATE;
-        p7_verdict.line_addr = p7_next.line_addr;
-        p7_verdict.lines     = p7_next.lines;
-      end else begin
-        p7_verdict.verdict = VD_NOT_FOUND;
-      end
-    end
-
-    // Count a failed attempt
-    // A PUT out of attempts answers BUSY, since it was already headed for the lock.
-    if (p7_action == ACT_FAIL) begin
-      p7_verdict.attempt = p7_attempt_next[ATTEMPT_W-1:0];
-      if (p7_fallback && p7_is_put) begin
-        p7_verdict.verdict = VD_BUSY;
-      end else if (p7_fallback) begin
-        p7_verdict.verdict = VD_FALLBACK;
-        if (p7_msg.kind == RD_VERSION && !p7_res.v2[0]) begin
-          p7_verdict.version = p7_res.v2;
-        end else begin
-          p7_verdict.version = even_version(p7_res.v1);
-        end
-      end else begin
-        p7_verdict.verdict = VD_RETRY;
-      end
-    end
-  end
+  ukv_val_decide #(
+      .PUT_EN(PUT_EN)
+  ) u_decide (
+      .p7_msg           (p7_msg),
+      .p7_res           (p7_res),
+      .p7_read_ok       (p7_read_ok),
+      .p7_cur           (p7_cur),
+      .p7_next          (p7_next),
+      .p7_next_any      (p7_next_any),
+      .p7_rec_ok        (p7_rec_ok),
+      .p7_rec_version   (p7_rec_version),
+      .p7_hold_found    (p7_hold_found),
+      .p7_hold_slot     (p7_hold_slot),
+      .p7_attempt_stored(attempt_q[p7_msg.ctx]),
+      .retry_budget     (cfg.cfg.retry_budget),
+      .p7_action        (p7_action),
+      .p7_verdict       (p7_verdict),
+      .p7_key_mismatch  (p7_key_mismatch)
+  );
 
   // Update the per-context state
   always_ff @(posedge clk) begin

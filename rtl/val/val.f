@@ -1,1 +1,4 @@
+rtl/val/ukv_val_pkg.sv
+rtl/val/ukv_val_search.sv
+rtl/val/ukv_val_decide.sv
 rtl/val/ukv_val.sv
