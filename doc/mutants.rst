@@ -667,12 +667,12 @@ RTL with the results given in the table.
    * - M68
      - val
      - control
-     - ``if (p6_hold_match[slot]) begin`` to ``if (!(p6_hold_match[slot])) begin`` (``ukv_val.sv``)
+     - ``if (p6_hold_match[slot]) begin`` to ``if (!(p6_hold_match[slot])) begin`` (``ukv_val_search.sv``)
      - killed (``tb_val.delete_locked_bucket``, ``a_delete_slot_ok`` failed)
    * - M69
      - val
      - control
-     - ``p7_verdict.version = p7_rec_ok ? p7_rec_version : p7_res.v1;`` to ``p7_verdict.version = p7_rec_ok ? p7_res.v1 : p7_rec_version;`` (``ukv_val.sv``)
+     - ``p7_verdict.version = p7_rec_ok ? p7_rec_version : p7_res.v1;`` to ``p7_verdict.version = p7_rec_ok ? p7_res.v1 : p7_rec_version;`` (``ukv_val_decide.sv``)
      - killed (``tb_val.get_version_report failed``)
    * - M70
      - val
