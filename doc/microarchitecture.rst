@@ -1004,8 +1004,8 @@ verdict per done message.
        the held object, matches the 16 lock records and marks the read good
        when its status is ``RS_OK`` and a line arrived. Adds 1 and 2 to v1
    * - P7
-     - Decides the verdict, updates the attempt count, remaining mask and
-       current candidate
+     - Decides the verdict in ``ukv_val_decide``, updates the attempt count,
+       remaining mask and current candidate
    * - out
      - Verdict register, ``ATTEMPT_FAIL`` and ``KEY_MISMATCH`` pulses
 
@@ -1153,11 +1153,37 @@ arrived at least three cycles before the match. A record slot that is taken
 again keeps its old release for that one cycle, which can only withhold an
 excuse.
 
-The stages are named after the signal prefixes in the RTL. A verdict leaves six
-cycles after its done message arrives.
+The stages are named after the signal prefixes in the RTL, and the submodules
+keep the prefixes of the stages they work in. A verdict leaves six cycles after
+its done message arrives.
 
 ``ukv_val`` has no queue. It takes one message per cycle, and its per-context
 state is written before the next command of the context can arrive.
+
+The validator is contained in ``rtl/val/``. Every pipeline register other than
+those of the DELETE search is placed in ``ukv_val``.
+
+.. list-table:: Validator files
+   :header-rows: 1
+   :widths: 24 76
+
+   * - File
+     - Content
+   * - ``ukv_val.sv``
+     - Pipeline, candidate and line result RAMs, slot and record match,
+       per-context state, verdict register
+   * - ``ukv_val_search.sv``
+     - ``ukv_val_search``, the search of a DELETE's locked bucket line for
+       the held object from P3 to P7, with its own registers. It is
+       instantiated only in builds with PUT
+   * - ``ukv_val_decide.sv``
+     - ``ukv_val_decide``, the combinational verdict of P7, which also gives
+       the step that updates the remaining mask, current candidate and
+       attempt count
+   * - ``ukv_val_pkg.sv``
+     - Line result, candidate, message and step types shared by the modules
+   * - ``ukv_val_chk.sv``
+     - Checker bound into ``ukv_val``
 
 ukv_lock
 --------
