@@ -193,6 +193,52 @@ def slot_word(sig, lines, addr):
     return (sig & 0xFFFF) | ((lines & 0xF) << 16) | ((addr >> 6) << 20)
 
 
+class CountedDict(dict):
+    """A dict that counts its changes.
+
+    An index built over the table's objects is keyed on this count and not on the number of objects, because
+    a retire and a place between two lookups leave the number unchanged.
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.changes = 0
+
+    def __setitem__(self, key, value):
+        super().__setitem__(key, value)
+        self.changes += 1
+
+    def __delitem__(self, key):
+        super().__delitem__(key)
+        self.changes += 1
+
+    def pop(self, *args):
+        self.changes += 1
+        return super().pop(*args)
+
+    def popitem(self):
+        self.changes += 1
+        return super().popitem()
+
+    def setdefault(self, key, default=None):
+        self.changes += 1
+        return super().setdefault(key, default)
+
+    def update(self, *args, **kwargs):
+        self.changes += 1
+        super().update(*args, **kwargs)
+
+    def clear(self):
+        self.changes += 1
+        super().clear()
+
+
+def objects_revision(tables):
+    """A value that changes whenever an object of any table is placed, linked or retired."""
+    return tuple((table_id, id(image), image.entries.changes, image.known.changes)
+                 for table_id, image in tables.items())
+
+
 @dataclass
 class Entry:
     key: bytes
@@ -220,9 +266,9 @@ class TableImage:
         self.object_base = object_base
         self.rng = rng
         self.free_blocks = set(range(object_blocks))
-        self.entries = {}
+        self.entries = CountedDict()
         self.placed = {}
-        self.known = {}
+        self.known = CountedDict()
         self.key_log = {}
         self.quarantine = []
         self.busy = set()

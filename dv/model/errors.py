@@ -5,6 +5,7 @@ from dataclasses import dataclass
 
 from dv.common import pkg
 from dv.common.frames import OP_DELETE, OP_GET
+from dv.common.hostmem import objects_revision
 from dv.common.tlp import CAS, MRD, MWR
 
 LINE = 64
@@ -146,8 +147,7 @@ class ErrorModel:
 
     def _by_address(self):
         """Records by bucket address and by object line, rebuilt when the records or the table entries change."""
-        size = (len(self.tb.model.records), sum(len(image.entries) + len(getattr(image, "known", ()))
-                                                for image in self.tb.tables.values()))
+        size = (len(self.tb.model.records), objects_revision(self.tb.tables))
         if size != self.index_size:
             index = {}
             for record in self.tb.model.records.values():

@@ -5,7 +5,7 @@ from collections import Counter
 
 from dv.common import pkg
 from dv.common.frames import OP_PUT
-from dv.common.hostmem import FLAG_DELETED, LINE, lines_for, put_image
+from dv.common.hostmem import FLAG_DELETED, LINE, lines_for, objects_revision, put_image
 from dv.common.tlp import CAS, CPL, CPLD, MRD, MWR, SC
 
 
@@ -33,20 +33,20 @@ class StreamChecker:
         self.counts = Counter()
         tb.host.cas_hooks.append(self.on_cas)
         tb.host.landing_hooks.append(self.on_landing)
-        self._index_size = -1
+        self._index_revision = None
         self._objects = {}
 
     def problem(self, now, text):
         self.problems.append(f"{now}: {text}")
 
     def _objects_by_addr(self):
-        size = sum(len(t.entries) + len(getattr(t, "known", ())) for t in self.tb.tables.values())
-        if size != self._index_size:
+        revision = objects_revision(self.tb.tables)
+        if revision != self._index_revision:
             self._objects = {}
             for table in self.tb.tables.values():
-                self._objects.update(getattr(table, "known", {}))
+                self._objects.update(table.known)
                 self._objects.update({e.addr: e for e in table.entries.values()})
-            self._index_size = size
+            self._index_revision = revision
         return self._objects
 
     def _bucket_at(self, addr):

@@ -214,6 +214,26 @@ def test_checker_release_landing_over_torn_image():
     assert any("neither" in p for p in checker.problems)
 
 
+def test_checker_knows_an_object_placed_while_others_are_retired():
+    tb, image, mem, clock = fake_tb()
+    first = image.insert(b"alpha", b"one", version=4)
+    second = image.insert(b"beta", b"two", version=6)
+    checker = StreamChecker(tb)
+    checker.on_engine_tlp(StreamTlp(MRD, addr=first.addr, len_dw=16, first_be=0xF, last_be=0xF, tag=0x104,
+                                    req_id=0x200), 1)
+
+    # Retire two keys around an insert, which leaves the number of objects unchanged
+    for entry in (first, second):
+        mem.store(entry.bucket_addr + 8 * entry.slot, bytes(8))
+    image.retire(first, 1000)
+    fresh = image.insert(b"gamma", b"three", version=8)
+    image.retire(second, 1000)
+
+    checker.on_engine_tlp(StreamTlp(MRD, addr=fresh.addr, len_dw=16, first_be=0xF, last_be=0xF, tag=0x106,
+                                    req_id=0x200), 2)
+    assert not checker.problems
+
+
 def _error_tb():
     from types import SimpleNamespace
     from dv.model.errors import ErrorModel
