@@ -7,10 +7,17 @@ configuration (``syn/config.mk``) and the one set of constraints
 (``syn/ukv_top.sdc``), because the engine is past 40,000 cells. The layout of
 the whole engine (``make pnr-top``) is a separate run, which also passed on
 the release RTL. This chapter gives each run with the make target that
-measured it and the commit of the RTL it ran on. Every table of this chapter
-comes from runs on the RTL of commit ``d12dd90``, the RTL of release 1.0, or
-on a later commit with the same RTL. A figure of an older RTL is named with
-its commit in the text and is given only as history.
+measured it and the commit of the RTL it ran on.
+
+Release 1.1 adds conditional PUT and DELETE by version. Its RTL has been
+synthesized in the four builds (see `Synthesis of release 1.1`_), and its
+seed regression has been run. The unit layouts, the layout of the whole
+engine, the equivalence proofs and the gate-level runs have not yet been run
+on the release 1.1 RTL. The sections after `Synthesis of release 1.1`_ are
+therefore the record of release 1.0. Every table there comes from runs on the
+RTL of commit ``d12dd90``, the RTL of release 1.0, or on a later commit with
+the same RTL, and a figure of an older RTL is named with its commit in the
+text and is given only as history.
 
 Commit ``8a1f002`` laid out eight RTL sources as the Verible formatter writes
 them and named two expressions in the checkers of ``ukv_ctx`` and
@@ -21,6 +28,67 @@ layouts and proofs below start from the same netlist. Later commits added a
 FIFO checker, changed one assertion of the register block's checker and
 added a lint waiver for the FIFO checker. The checkers are not synthesized,
 and the CI runs below include them.
+
+Synthesis of release 1.1
+------------------------
+
+``make synth BUILD=...`` was run on the RTL of commit ``a4c95ff`` with the
+settings of release 1.0. The only later change to the synthesized RTL split
+``ukv_val`` into three modules (commit ``56231ea``), and ``make synth-unit
+UNIT=val`` gives the same cells, area and slack before and after it, with
+only the names of the slot search registers changed. Release 1.0 figures are
+in brackets.
+
+.. list-table:: Synthesis of the four builds (``make synth``, RTL ``a4c95ff``)
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - Worst slack
+     - Layout estimate
+   * - default (``BUILD=full``)
+     - 403,098 [386,257]
+     - 104,312 [100,445]
+     - 96,920 [94,436]
+     - +73.5 ps [+239.3 ps]
+     - met, 0 ps to spare [1 ps]
+   * - without PUT (``BUILD=noput``)
+     - 345,501 [342,002]
+     - 87,970 [87,387]
+     - 88,022 [87,391]
+     - +280.6 ps [+184.1 ps]
+     - met, 0 ps to spare [9 ps]
+   * - without IDO (``BUILD=noido``)
+     - 402,087 [388,148]
+     - 104,008 [100,141]
+     - 96,747 [94,306]
+     - +305.9 ps [+171.0 ps]
+     - met, 27 ps to spare [0 ps]
+   * - one table (``BUILD=onetable``)
+     - 393,785 [382,586]
+     - 102,035 [98,177]
+     - 95,564 [93,174]
+     - +106.3 ps [+260.0 ps]
+     - met, 3 ps to spare [43 ps]
+
+Every build meets the clock with ideal clocks and in the layout estimate, but
+the default and one-table builds keep less margin than in release 1.0. The
+default build is limited by the current-slot select of the backoff wheel in
+``ukv_ctx`` (``u_wheel.now`` to ``u_wheel.link``), and the one-table build by
+an admission taken straight into the event pick of ``ukv_ctx``
+(``admit_valid_q`` to ``group_other_q``). Neither path changed in release
+1.1. The first synthesis of the release 1.1 RTL (commit ``45810ad``) gave
++87.9 ps in the default build, on the backoff timer of the lock slots, and
++75.3 ps in the one-table build, on the event pick into S0. Two changes of
+the RTL (commits ``a39d5bb`` to ``a4c95ff``) moved the backoff add of the
+lock ahead of the timer load, split the version windows of the validator
+ahead of its merge and selected the wake-up and rotation entries of the
+event pick apart. They cleared those paths, and the build without IDO, which
+had missed its layout estimate by 4 ps, now meets it. The layout estimate of
+every build is limited by the paths from the reset port to the port outputs,
+which the reset contract requires to be combinational.
 
 Sign-off targets
 ----------------
