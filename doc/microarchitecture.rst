@@ -88,8 +88,8 @@ in request order, and the response is always taken.
      - ctx
      - valid only
      - ``admit_t`` (context, drop, PUT, table, hash, key length, value length,
-       new object lines, early status), the 264-bit key record and
-       ``reply_t``
+       new object lines, early status), the 264-bit key record, ``cond_t``
+       (DELETE, conditional, expected version) and ``reply_t``
    * - ``stage_bus`` (``ukv_bufwr_if``)
      - rx
      - rd
@@ -99,7 +99,8 @@ in request order, and the response is always taken.
      - val
      - ctx
      - request valid only, data one cycle later
-     - The key record (key field and key length) of a context
+     - The key record (key field and key length) of a context, with its
+       ``cond_t`` above it in builds with PUT
    * - ``reply_rd_bus`` (``ukv_ctxrd_if``)
      - tx
      - ctx
@@ -111,7 +112,8 @@ in request order, and the response is always taken.
      - valid only
      - ``rd_cmd_t``: context, kind (``RD_BUCKET``, ``RD_OBJECT``,
        ``RD_VERSION``, ``RD_LINE0``), table, byte address, lines and the
-       validator metadata (fresh, locked, PUT, new lines, signature)
+       validator metadata (fresh, locked, PUT or DELETE, charge, new lines,
+       signature)
    * - ``rdval_bus`` (``ukv_rdval_if``)
      - rd
      - val
@@ -123,38 +125,41 @@ in request order, and the response is always taken.
      - ctx
      - valid only
      - ``verdict_t``: a ``VD_*`` code, candidate line address and size,
-       version, value length and attempt count
+       version, value length, attempt count, and the slot of a DELETE's
+       search under the lock
    * - ``lock_bus`` commands (``ukv_lock_if``)
      - ctx
      - lock
      - valid only
-     - ``lock_cmd_t``: ``LK_ACQUIRE``, ``LK_RELEASE``, ``LK_RESTART`` or
-       ``LK_FINISH`` with the object, the version and the image lines
+     - ``lock_cmd_t``: ``LK_ACQUIRE``, ``LK_RELEASE``, ``LK_RESTART``,
+       ``LK_FINISH`` or ``LK_RETRY`` with the object, the version, the image
+       lines, the conditional flag, and for a DELETE's release the bucket
+       line and slot
    * - ``lock_bus`` events
      - lock
      - ctx
      - valid only
      - ``lock_evt_t``: ``LE_GRANTED``, ``LE_RELEASED``, ``LE_BUSY``,
-       ``LE_ERROR`` or ``LE_EXPIRED`` with a version
+       ``LE_ERROR``, ``LE_EXPIRED`` or ``LE_CHANGED`` with a version
    * - ``lockrec_bus`` (``ukv_lockrec_if``)
      - lock
      - val, ctx
      - level
-     - The 16 read-only lock records and the 32-bit stamp counter. ``ukv_ctx``
-       takes the stamp alone
+     - The 16 read-only lock records, the object and context of every held
+       lock, and the 32-bit stamp counter. ``ukv_ctx`` takes the stamp alone
    * - ``wrcmd_bus`` commands (``ukv_wrcmd_if``)
      - lock
      - wr
      - valid only
-     - ``wr_cmd_t``: context, image flag, table, object line address, image
-       lines, release version and deadline. The stamp counter travels beside
-       it as a level
+     - ``wr_cmd_t``: context, image flag, DELETE flag, table, object line
+       address, image lines, release version, deadline, and the bucket line
+       and slot of a DELETE. The stamp counter travels beside it as a level
    * - ``wrcmd_bus`` done
      - wr
      - lock
      - valid only
      - The context whose release write has entered ``ukv_txq``, and whether
-       its image was skipped
+       its image or DELETE writes were skipped
    * - ``msi_bus`` (``ukv_msi_if``)
      - csr
      - wr
