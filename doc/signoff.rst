@@ -396,9 +396,19 @@ Seed regression
 
 ``make regress`` runs the ``MixedTraffic`` scenario of the test plan on as
 many seeds as you ask for, each with 4,000 requests on eight tables and every
-checker and the cycle watchdog on. A seed passes when no checker reports a
-problem, the end checks of the run hold and the watchdog does not fire (see
-Seed regression in the Verification document).
+checker and the cycle watchdog on, and since release 1.1 also the
+``MixedConditional`` scenario, with 3,000 GET, PUT, DELETE and conditional
+requests and host inserts, deletes and moves. A seed passes when no checker
+reports a problem, the end checks of the run hold and the watchdog does not
+fire (see Seed regression in the Verification document).
+
+On the release 1.1 RTL (commit ``2f298a6``), ``make regress SEEDS=10
+REGRESS_JOBS=6`` ran seeds 1 to 10 of both scenarios in 12 minutes, and all
+20 runs passed. An earlier run of the same seeds had failed three seeds of
+``MixedConditional`` on a fault of the stream checker, which missed an object
+that host software inserted while it retired others. The checker was fixed,
+and seed 5 is kept as the case ``regress_conditional_seed_5``. The release 1.0
+run below is kept as history.
 
 The regression ran on the RTL of commit ``d12dd90`` for 65 minutes with two
 jobs (``make regress SEEDS=72 SEED_START=1 REGRESS_JOBS=2``) on a machine
