@@ -298,8 +298,7 @@ Results
 -------
 
 The table below gives the outcome of one run of every row with
-``make mutants`` on the current RTL, in a clean copy of the tree run by
-``.ci/run``. Rows M34 to M61 were drawn by ``scripts/mutants.py draw --since
+``make mutants``, in a clean copy of the tree run by ``.ci/run``. Rows M34 to M61 were drawn by ``scripts/mutants.py draw --since
 1e0b673`` from the lines added since the first draw (completion-error
 recovery, malformed completions, send-time timeouts, the error budget, the
 order of host requests, the leave-out builds, the lifetime limit and the
@@ -308,8 +307,12 @@ any of them was run. ``ukv_tx`` had one added line with an operator, so it
 has one row. Each row names the test that drives its logic. Rows M35 and
 M42 were later retired, because their lines were removed, and so was M41,
 whose line the timing work of release 1.1 replaced. Of the 56 rows
-left, the run of ``.ci/run`` on commit ``a377d6a`` (the release RTL) killed
-54, and M44 and M54 survived with their waivers.
+left, the run of ``.ci/run`` on commit ``a377d6a`` (the release 1.0 RTL)
+killed 54, and M44 and M54 survived with their waivers. On the release 1.1
+RTL, the run of ``.ci/run`` on commit ``5375743`` ran all 74 rows: 70 were
+killed, M73 was proved equivalent, M44 and M54 survived with their waivers,
+and M38 survived on a wrong line number, as described below. M38 alone was
+run again after its line was set right, and was killed.
 
 Rows M62 to M80 were drawn by ``scripts/mutants.py draw --since e8830c5``
 from the lines added since release 1.0 (conditional PUT and DELETE), and the
@@ -327,12 +330,16 @@ equivalent by ``eqy-ports:``. M66 sets a field that the build without PUT
 never reads, and is killed by an assertion of the context checker (see
 `Survivors and waivers`_).
 
-Release 1.1 added lines with the same text as those of M15, M44 and M48 to
-their files, so their old text no longer pointed to one line. Their ``line``
-column now gives the line that holds the drawn statement, and no other field
-was changed. The formatter had also realigned the line of M47, which the
-comparison without spacing finds again. The four rows were run again on this
-RTL with the results given in the table.
+Release 1.1 added lines with the same text as those of M15, M38, M44 and
+M48 to their files, so their old text no longer pointed to one line. Their
+``line`` column now gives the line that holds the drawn statement, and no
+other field was changed. M38 was found this way late: a run of ``.ci/run``
+on commit ``5375743`` applied its fault to the BUSY arm that had moved onto
+its old line number, and the row survived. With its line set back to the
+default arm of the verdict case, which it was drawn from, the row is killed
+by ``test_undefined_verdict`` again. The formatter had also realigned the
+line of M47, which the comparison without spacing finds again. These rows
+were run again on this RTL with the results given in the table.
 
 .. list-table:: Mutant results
    :header-rows: 1
