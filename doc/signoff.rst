@@ -476,6 +476,11 @@ The limits are 30 minutes on 8 cores and 100 minutes on 2.
      - release 1.1. Every step passed but ``make mutants``: 394 tests passed
        and 6 skipped, mutants 70 killed, M73 equivalent, M44 and M54 waived,
        and M38 survived on a wrong line number of the table
+   * - 8
+     - ``7cf4ff3``
+     - 20.4 minutes
+     - release 1.1, every step passed: 394 tests passed and 6 skipped,
+       mutants 71 killed, M73 equivalent, M44 and M54 waived
 
 The 6 skipped tests are those of ``dv/top/test_targets.py`` (the five
 contention seeds and the intake measurement), which run only under
@@ -489,7 +494,7 @@ the frame rules, the host table layout, the counters and the link core, and
 unit tests from random initial state. The commits after it change documents
 only.
 
-Commit ``5375743`` has the RTL of release 1.1. The commit after it set the
-line number of mutant row M38 back to the statement it was drawn from, and
-that row alone was run again and killed (see the Mutant testing chapter).
-``.ci/run`` of release 1.1 has not yet been timed on 2 cores.
+Commit ``5375743`` has the RTL of release 1.1. Commit ``7cf4ff3`` set the
+line number of mutant row M38 back to the statement it was drawn from and
+changed documents, and its run passed every step. ``.ci/run`` of release 1.1
+has not yet been timed on 2 cores.
