@@ -1,10 +1,11 @@
-"""Unit tests of the register block: new counters, error log, MSI, error budget, table control, one-table and
-no-PUT builds."""
+"""Unit tests of the register block: new counters, counter wrap and snapshot, error log, MSI, error budget, table
+control, one-table and no-PUT builds."""
 
 import os
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Deposit
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from common import ukv_tables as k
@@ -16,6 +17,9 @@ CFG_IDO = 1
 CFG_PUT = 2
 CFG_ENABLE = 3
 TABLE_CFG_W = 64 + 5 + 16 + 4
+STAT_LIMIT = 1 << k.STAT_W
+# Width of the low part of a counter inside ukv_csr_stats
+STAT_LOW_W = 16
 
 
 class Bench:
@@ -165,6 +169,158 @@ async def new_counters(dut):
     got = await bench.read_stat(k.STAT_CPL_MALFORMED)
     want = expected[k.STAT_CPL_MALFORMED] + (1 << 16)
     expect(got == want, f"CPL_MALFORMED reads {got:#x} after the carry, expected {want:#x}")
+
+
+def set_counters(dut, values):
+    """Deposit counter values, given as {counter: value}, into the low and high parts of the statistics unit.
+
+    Call it only while no pulses are pending, because a pending carry would be added on top. All counters go in
+    one call, because a deposit takes effect only later in the time step and a second read-modify-write of the
+    same vector would undo the first.
+    """
+    stats = dut.u_csr.u_stats
+    carry = int(stats.carry_q.value)
+    high_w = k.STAT_W - STAT_LOW_W
+    low = int(stats.low_q.value)
+    high = int(stats.high_q.value)
+    for index, value in values.items():
+        expect(not (carry >> index) & 1, f"counter {index} has a carry pending")
+        low &= ~(((1 << STAT_LOW_W) - 1) << (STAT_LOW_W * index))
+        low |= (value & ((1 << STAT_LOW_W) - 1)) << (STAT_LOW_W * index)
+        high &= ~(((1 << high_w) - 1) << (high_w * index))
+        high |= (value >> STAT_LOW_W) << (high_w * index)
+    stats.low_q.value = Deposit(low)
+    stats.high_q.value = Deposit(high)
+
+
+class Stream:
+    """Pulses one counter from some sources on every cycle and logs the running total."""
+
+    def __init__(self, dut, index, sources):
+        self.dut = dut
+        self.vector = sum(1 << (SOURCE[source] * k.NUM_STATS + index) for source in sources)
+        self.amount = len(sources)
+        self.totals = [0]
+        self.running = True
+
+    async def run(self):
+        while self.running:
+            self.dut.stat_inc.value = self.vector
+            await RisingEdge(self.dut.clk)
+            self.totals.append(self.totals[-1] + self.amount)
+        self.dut.stat_inc.value = 0
+
+
+@cocotb.test()
+async def counter_wrap(dut):
+    bench = Bench(dut)
+    await bench.start()
+    sources = list(SOURCE)
+
+    # Counter, start value and the pulses of each cycle
+    cases = [(k.STAT_RX_FRAMES, STAT_LIMIT - 1, [1]),
+             (k.STAT_CPL_MALFORMED, STAT_LIMIT - 3, [len(sources)]),
+             (k.NUM_STATS - 1, STAT_LIMIT - 20, [1] * 30),
+             (k.STAT_GET_REQUESTS, STAT_LIMIT - (1 << 16) - 2, [2, 3])]
+
+    dut._log.info("starting %d counters just below 2^48", len(cases))
+    await bench.cycles(3)
+    set_counters(dut, {index: start for index, start, _ in cases})
+    await bench.cycles(2)
+    for index, start, _ in cases:
+        got = await bench.read_stat(index)
+        expect(got == start, f"counter {index} reads {got:#x} after the deposit of {start:#x}")
+
+    dut._log.info("counting each across 2^48")
+    for index, _, amounts in cases:
+        for amount in amounts:
+            await bench.pulse([(source, index) for source in sources[:amount]])
+    await bench.cycles(5)
+    for index, start, amounts in cases:
+        got = await bench.read_stat(index)
+        want = (start + sum(amounts)) % STAT_LIMIT
+        expect(got == want, f"counter {index} from {start:#x} plus {sum(amounts)} reads {got:#x}, expected {want:#x}")
+        dut._log.info("counter %d from %#x plus %d reads %#x", index, start, sum(amounts), got)
+
+    dut._log.info("counting on after the wrap")
+    index = cases[0][0]
+    await bench.pulse([("rx", index)])
+    await bench.cycles(5)
+    got = await bench.read_stat(index)
+    expect(got == 1, f"counter {index} reads {got:#x} one pulse after wrapping to zero")
+    for index in (k.STAT_RX_FRAMES + 1, k.NUM_STATS - 2):
+        got = await bench.read_stat(index)
+        expect(got == 0, f"untouched counter {index} reads {got:#x}")
+
+
+@cocotb.test()
+async def counter_snapshot(dut):
+    bench = Bench(dut)
+    await bench.start()
+    index = k.STAT_RESP_OK
+    base = 0x7FFF << 32
+
+    dut._log.info("holding the snapshot of bits 47:32 while the counter crosses 2^32 boundaries")
+    await bench.cycles(3)
+    set_counters(dut, {index: base | 0xFFFF_FFF0})
+    await bench.cycles(2)
+    low = await bench.access(k.REG_STAT_BASE + k.REG_STAT_STRIDE * index)
+    expect(low == 0xFFFF_FFF0, f"+0 reads {low:#x}, expected 0xfffffff0")
+    for _ in range(0x20):
+        await bench.pulse([("tx", index)])
+    await bench.cycles(5)
+    for attempt in range(2):
+        high = await bench.access(k.REG_STAT_BASE + k.REG_STAT_STRIDE * index + 4)
+        expect(high == 0x7FFF, f"+4 read {attempt + 1} after the counter passed 0x8000_0000_0000 returns "
+                               f"{high:#x}, expected the snapshot 0x7fff")
+    got = await bench.read_stat(index)
+    expect(got == base + 0x1_0000_0010, f"+0 then +4 reads {got:#x}, expected {base + 0x1_0000_0010:#x}")
+
+    dut._log.info("keeping one snapshot per counter")
+    other = k.STAT_RESP_BUSY
+    set_counters(dut, {index: 0x1234_0000_0005, other: 0x0042_0000_0007})
+    await bench.cycles(2)
+    for counter in (index, other):
+        await bench.access(k.REG_STAT_BASE + k.REG_STAT_STRIDE * counter)
+    for counter, want in ((index, 0x1234), (other, 0x0042)):
+        high = await bench.access(k.REG_STAT_BASE + k.REG_STAT_STRIDE * counter + 4)
+        expect(high == want, f"+4 of counter {counter} returns {high:#x} after +0 of both, expected {want:#x}")
+
+    # Sweep the +0 read across the carry into bit 32 so that it falls on every cycle of the carry
+    for sources in (["rx"], ["rx", "ctx", "val"]):
+        dut._log.info("reading +0 then +4 while %d pulses a cycle carry into bit 32", len(sources))
+        before_sample = 0
+        between = 0
+        for distance in range(0, 24 * len(sources), len(sources)):
+            start = base | ((1 << 32) - 1 - distance)
+            set_counters(dut, {index: start})
+            await bench.cycles(1)
+            stream = Stream(dut, index, sources)
+            task = cocotb.start_soon(stream.run())
+            await bench.cycles(8)
+            first = len(stream.totals) - 1
+            low = await bench.access(k.REG_STAT_BASE + k.REG_STAT_STRIDE * index)
+            last = len(stream.totals) - 1
+            crossed = (start + stream.totals[max(0, last - 2)]) >> 32 == 0x8000
+            high = await bench.access(k.REG_STAT_BASE + k.REG_STAT_STRIDE * index + 4)
+            stream.running = False
+            await task
+            await bench.cycles(4)
+            got = (high << 32) | low
+            earliest = start + stream.totals[max(0, first - 2)]
+            latest = start + stream.totals[last]
+            expect(earliest <= got <= latest,
+                   f"counter from {start:#x}: +0 then +4 read {got:#x}, which it never held between "
+                   f"{earliest:#x} and {latest:#x}")
+            final = await bench.read_stat(index)
+            expect(final == start + stream.totals[-1],
+                   f"counter from {start:#x} reads {final:#x}, expected {start + stream.totals[-1]:#x}")
+            before_sample += high == 0x8000
+            between += high == 0x7FFF and crossed
+        dut._log.info("%d reads sampled after the carry, %d before it with the carry taken before +4",
+                      before_sample, between)
+        expect(before_sample and between, f"the sweep missed a side of the carry: {before_sample} reads "
+                                          f"after it, {between} with the carry between +0 and +4")
 
 
 @cocotb.test()

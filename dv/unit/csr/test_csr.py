@@ -6,8 +6,8 @@ import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
-TESTS = ("new_counters", "malformed_error_log_and_msi", "error_budget", "table_descriptors",
-         "identity_and_table_control")
+TESTS = ("new_counters", "counter_wrap", "counter_snapshot", "malformed_error_log_and_msi", "error_budget",
+         "table_descriptors", "identity_and_table_control")
 
 
 def sources():

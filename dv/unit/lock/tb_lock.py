@@ -1,12 +1,13 @@
 """Unit tests of the lock unit: retry under the held lock, the CAS pick, images, build options, CAS
 timeouts from the send notice, malformed CAS completions, the request lifetime limit, the
-conditional CAS loop, held lock records and DELETE releases."""
+conditional CAS loop, held lock records, DELETE releases and the end of a read-only lock record."""
 
 import os
 import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Deposit
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from common.pkg import parse_package_fallback
@@ -1234,3 +1235,114 @@ async def put_fields_ignored(dut):
     expect((write["with_delete"], write["with_image"], write["bucket_line"], write["slot"]) == (0, 0, 0, 0),
            f"write command {write}")
     expect(all(not holds for _, holds in bench.holds), f"held records in a build without PUT: {bench.holds}")
+
+
+# Ages of a released read-only lock record: kept below the first, dropped past the second
+RECORD_KEPT = 1 << 30
+RECORD_GONE = 1 << 31
+RECORD_WINDOW = 48
+
+
+class RecordWatch:
+    """Logs the stamp and the read-only lock record of one slot on every cycle."""
+
+    def __init__(self, dut, slot):
+        self.dut = dut
+        self.slot = slot
+        self.log = []
+        self.running = True
+
+    async def run(self):
+        dut = self.dut
+        while self.running:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            stamp = int(dut.stamp.value)
+            valid = (int(dut.rec_valid.value) >> self.slot) & 1
+            released = (int(dut.rec_released.value) >> self.slot) & 1
+            self.log.append((stamp, valid, released))
+
+
+def set_stamp(bench, value):
+    """Move the unit's stamp, which stands for that many cycles passing at once."""
+    expect(slots_owned(bench) == 0, f"stamp moved while slots {slots_owned(bench):#x} are owned")
+    bench.dut.u_lock.stamp.value = Deposit(value & MASK32)
+
+
+async def locked_get(bench, ctx, line, version):
+    """Take a read-only lock and release it, and return its slot and the stamp of the release command."""
+    bench.memory[line] = version
+    await acquire(bench, ctx, line, version)
+    slot = bench.cas_slot(ctx)
+    bench.send(ctx, "LK_RELEASE")
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_RELEASED", version + 2), f"release of context {ctx} answered {kind} {got}")
+    write = bench.writes[-1]
+    expect(write["ctx"] == ctx and write["line"] == line, f"release write {write}")
+    return slot, bench.stamp_at(write["cycle"])
+
+
+def record_at(dut, slot):
+    """The read-only lock record of one slot at the unit's record port."""
+    def field(port, width):
+        return (int(getattr(dut, port).value) >> (width * slot)) & ((1 << width) - 1)
+
+    return {"valid": field("rec_valid", 1), "released": field("rec_released", 1),
+            "line": field("rec_line_addr", LINE_ADDR_W), "version": field("rec_version", NAMES["VERSION_W"]),
+            "release_stamp": field("rec_release_stamp", NAMES["STAMP_W"])}
+
+
+@cocotb.test()
+async def record_dropped_after_release(dut):
+    bench = Bench(dut, seed=22)
+    await bench.start(100000)
+
+    dut._log.info("measuring the cycles from an acquire to its release command")
+    start = bench.stamp
+    _, released = await locked_get(bench, 100, 0xF00, 40)
+    latency = (released - start) & MASK32
+    await bench.wait(4)
+
+    # Release stamps on either side of two quarters of the stamp range, in a quarter and around the stamp wrap
+    targets = (0x3FFF_FFFF, 0x4000_0000, 0x4000_0001, 0x7FFF_FFFF, 0x8000_0000, 0x8000_0001, 0x9234_5678,
+               0xFFFF_FFF0, 0xFFFF_FFFF)
+    for number, target in enumerate(targets):
+        ctx, line, version = 101 + number, 0xF40 + 0x40 * number, 60 + 4 * number
+        dut._log.info("releasing a locked GET near stamp %#010x", target)
+        set_stamp(bench, target - latency)
+        await bench.wait(1)
+        slot, release = await locked_get(bench, ctx, line, version)
+        record = record_at(dut, slot)
+        dut._log.info("slot %d released at stamp %#010x, record %s", slot, release, record)
+        expect(record["valid"] and record["released"] and record["line"] == line and record["version"] == version,
+               f"record of slot {slot} after the release of context {ctx}: {record}")
+
+        # Watch the record after its release, then just below the first age, then past the second
+        # A jump skips the stamps in between, so a drop tied to one exact stamp value would be missed.
+        watch = RecordWatch(dut, slot)
+        task = cocotb.start_soon(watch.run())
+        await bench.wait(RECORD_WINDOW)
+        for age in (RECORD_KEPT - RECORD_WINDOW // 2, RECORD_GONE - RECORD_WINDOW // 2):
+            set_stamp(bench, release + age)
+            await bench.wait(RECORD_WINDOW)
+        watch.running = False
+        await task
+        await bench.wait(1)
+
+        ages = []
+        dropped_at = None
+        for stamp, valid, is_released in watch.log:
+            age = (stamp - release) & MASK32
+            ages.append(age)
+            if age < RECORD_KEPT:
+                expect(valid and is_released, f"record of slot {slot} gone {age:#x} cycles after its release")
+            if age > RECORD_GONE:
+                expect(not valid, f"record of slot {slot} still valid {age:#x} cycles after its release")
+            if dropped_at is None and not valid:
+                dropped_at = age
+            if dropped_at is not None:
+                expect(not valid, f"record of slot {slot} came back {age:#x} cycles after its release, "
+                                  f"dropped at {dropped_at:#x}")
+        expect(min(ages) < RECORD_WINDOW and any(RECORD_KEPT - 4 <= age < RECORD_KEPT for age in ages)
+               and any(age > RECORD_GONE for age in ages), f"the watch missed an age range: {sorted(set(ages))[:8]}")
+        dut._log.info("record of slot %d first seen dropped %#x cycles after its release", slot, dropped_at)

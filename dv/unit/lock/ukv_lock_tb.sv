@@ -95,7 +95,14 @@ module ukv_lock_tb
     // Held lock records
     output logic [NUM_LOCK_SLOTS-1:0]                  hold_valid,
     output logic [NUM_LOCK_SLOTS-1:0][      CTX_W-1:0] hold_ctx,
-    output logic [NUM_LOCK_SLOTS-1:0][LINE_ADDR_W-1:0] hold_line_addr
+    output logic [NUM_LOCK_SLOTS-1:0][LINE_ADDR_W-1:0] hold_line_addr,
+
+    // Read-only lock records
+    output logic [NUM_LOCK_SLOTS-1:0]                  rec_valid,
+    output logic [NUM_LOCK_SLOTS-1:0]                  rec_released,
+    output logic [NUM_LOCK_SLOTS-1:0][LINE_ADDR_W-1:0] rec_line_addr,
+    output logic [NUM_LOCK_SLOTS-1:0][  VERSION_W-1:0] rec_version,
+    output logic [NUM_LOCK_SLOTS-1:0][    STAMP_W-1:0] rec_release_stamp
 );
 
   // Hold the clock until the bench drives reset. The bench raises the clock at
@@ -238,9 +245,14 @@ module ukv_lock_tb
 
   always_comb begin
     for (int slot = 0; slot < NUM_LOCK_SLOTS; slot++) begin
-      hold_valid[slot]     = lockrec_bus.hold[slot].valid;
-      hold_ctx[slot]       = lockrec_bus.hold[slot].ctx;
-      hold_line_addr[slot] = lockrec_bus.hold[slot].line_addr;
+      hold_valid[slot]        = lockrec_bus.hold[slot].valid;
+      hold_ctx[slot]          = lockrec_bus.hold[slot].ctx;
+      hold_line_addr[slot]    = lockrec_bus.hold[slot].line_addr;
+      rec_valid[slot]         = lockrec_bus.rec[slot].valid;
+      rec_released[slot]      = lockrec_bus.rec[slot].released;
+      rec_line_addr[slot]     = lockrec_bus.rec[slot].line_addr;
+      rec_version[slot]       = lockrec_bus.rec[slot].version;
+      rec_release_stamp[slot] = lockrec_bus.rec[slot].release_stamp;
     end
   end
 
