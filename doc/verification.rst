@@ -561,6 +561,43 @@ Corner cases and targets
        checker's record and at the PCIe ports, as the Top-level testbench
        document describes
 
+Deposited state
+~~~~~~~~~~~~~~~
+
+Three rules of the interface specification take more cycles than a
+simulation can run. Their unit tests deposit a value in a register of the
+unit and then drive the unit through its ports, so they jump over the cycles
+in between. They run only at unit level.
+
+.. list-table:: Rules checked from deposited state
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Rule
+     - Test
+     - Deposited register
+   * - Counters wrap to zero at 2\ :sup:`48` and count on, also with
+       pulses of all seven sources in the cycle of the wrap
+     - ``tb_csr.counter_wrap``
+     - Low and high parts of four counters in ``ukv_csr_stats``
+   * - A read of +4 returns bits 47:32 as the last read of +0 of the same
+       counter took them, also after the counter has carried into bit 32.
+       Read +0 then +4 gives a value that the counter held during the read
+       of +0, with that read swept across the carry while the counter counts
+       on every cycle
+     - ``tb_csr.counter_snapshot``
+     - Low and high parts of the counter
+   * - A released read-only lock record stays valid for less than
+       2\ :sup:`30` cycles after its release command and is gone after
+       2\ :sup:`31`, for releases on either side of a quarter of the stamp
+       range and across the stamp wrap
+     - ``tb_lock.record_dropped_after_release``
+     - Stamp counter of ``ukv_lock``
+
+The lock test reads the record at the record port of ``ukv_lock`` and takes
+its age from the cycle in which the release command leaves the unit. It does
+not check that ``ukv_val`` stops excusing versions once the record is gone.
+
 Frame rules
 ~~~~~~~~~~~
 
