@@ -3,9 +3,10 @@ Mutant testing
 
 A mutant is a deliberate one-line fault placed in a copy of the RTL. If the
 test named for the line still passes with the fault in place, the tests do not
-check what that line does. The table ``dv/mutants.csv`` holds 75 such faults
-over the ten units, from a first draw of three lines per unit and two later
-draws from the lines added since (see `Results`_). Each row is applied
+check what that line does. The table ``dv/mutants.csv`` holds 78 such faults
+over the ten units. Most come from a first draw of three lines per unit and two
+later draws from the lines added since, and four were planted by hand (see
+`Results`_). Each row is applied
 only to a copy of the tree under ``build/mutants/``, and the RTL has no
 switch or define that selects a mutant.
 
@@ -93,6 +94,16 @@ revision REV. Its random stream is named after the unit, the kind and REV. A
 unit whose added lines of one kind run short takes the rest from the other
 kind, and a unit with fewer such lines than its share gets a row for every
 added line to which an operator applies.
+
+Planted rows
+------------
+
+A row can also be planted by hand, to find out whether a testbench catches a
+fault in the logic that it was written for. A planted row has the same columns
+as a drawn one. Its operator is one of the list below, but not necessarily the
+first that applies to the line, and its test is the quickest test of that
+testbench that should fail under the fault. Like a drawn row, it is committed
+before it is run, and the draw never picks its line again.
 
 Fault operators
 ---------------
@@ -289,10 +300,11 @@ still in its file, without running anything.
 Rows in CI
 ----------
 
-``make ci`` runs every row of the table. The rows of the context table (ctx),
-the read engine (rd) and the transmit queue (txq) name their unit test module.
-The rows of the other seven units name the unit test or the top-level test of
-``dv/top/test_top.py`` that catches them.
+``make ci`` runs every row of the table. The drawn rows of the context table
+(ctx), the read engine (rd) and the transmit queue (txq) name their unit test
+module or one of its tests, except M66, which names a top-level test. The rows
+of the other seven units and the planted rows name the unit test or the
+top-level test of ``dv/top/test_top.py`` that catches them.
 
 Results
 -------
@@ -330,6 +342,47 @@ test of LE_CHANGED, which kills it. M73 changes a reset value and is proved
 equivalent by ``eqy-ports:``. M66 sets a field that the build without PUT
 never reads, and is killed by an assertion of the context checker (see
 `Survivors and waivers`_).
+
+Rows M81 to M84 were planted by hand, one in the logic of each of the
+top-level testbenches of the frame rules, the host table layout, the counters
+and the link core (``tb_frames.py``, ``tb_table.py``, ``tb_counters.py`` and
+``tb_link.py``), which had not been run against a fault before. The table was
+committed before any of them was run.
+
+.. list-table:: Planted rows
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Row
+     - Fault
+     - What the test sees
+   * - M81
+     - The pick of the first failing frame check loses its inversion. A frame
+       that fails several checks is then counted under several reasons, and a
+       runt that also fails LENGTH under LENGTH alone
+     - The two PUTs cut short of their IPv4 total length are counted under
+       DROP_LENGTH, not DROP_RUNT
+   * - M82
+     - When the bucket index added to the base carries into address bit 30,
+       the base bits from bit 30 up are decremented instead of incremented
+     - A GET of table 1 whose bucket lies past the carry into bit 48 reads
+       0xffff800b1d00 instead of 0x10000000b1d00
+   * - M83
+     - The statistics decode no longer takes offset 0x400, so the low word of
+       RX_FRAMES reads as an unmapped register
+     - RX_FRAMES reads 0 after ten frames
+   * - M84
+     - A completion piece that ends short of its byte count is malformed when
+       it ends at a 64-byte boundary, and accepted when it ends inside a line
+     - GETs whose object reads are split at 64-byte boundaries answer ERROR
+       instead of OK
+
+The rows were run with ``--only`` and two jobs at commit ``328bdce``, whose
+RTL is that of commit ``4e28a2f``, and all four were killed. A run of a row,
+with the simulator build of its copy, took 88 to 107 seconds with the
+compiler cache cold for the faulted files, and 44 to 53 seconds in a second
+run with ``--keep``. The baselines of the four tests took 78 to 102 seconds
+and 41 to 61 seconds. The tests alone take 11 to 21 seconds.
 
 Release 1.1 added lines with the same text as those of M15, M38, M44 and
 M48 to their files, so their old text no longer pointed to one line. Their
@@ -737,6 +790,26 @@ were run again on this RTL with the results given in the table.
      - data
      - ``delete_q    <= 1'b0;`` to ``delete_q    <= 1'b1;`` (``ukv_csr_table.sv``)
      - killed (``test_minimum_reset_values``)
+   * - M81
+     - rx
+     - data
+     - ``first_fail = fail & (~fail + 1'b1);`` to ``first_fail = fail & (fail + 1'b1);`` (``ukv_rx_check.sv``)
+     - killed (``test_frame_lengths``)
+   * - M82
+     - ctx
+     - data
+     - ``assign s1_base_high_inc = s1_base_high + 1'b1;`` to ``assign s1_base_high_inc = s1_base_high - 1'b1;`` (``ukv_ctx.sv``)
+     - killed (``test_high_address_tables``)
+   * - M83
+     - csr
+     - control
+     - ``assign stat_hit = (req_addr_q >= REG_STAT_BASE) && ({1'b0, req_addr_q} < STAT_END);`` to ``assign stat_hit = (req_addr_q > REG_STAT_BASE) && ({1'b0, req_addr_q} < STAT_END);`` (``ukv_csr.sv``)
+     - killed (``test_request_counts_directed``)
+   * - M84
+     - rd
+     - control
+     - ``assign bad_end = short_piece && ((in_lower_addr[LINE_SHIFT-1:0] + len_bytes[LINE_SHIFT-1:0]) != '0);`` to ``assign bad_end = short_piece && ((in_lower_addr[LINE_SHIFT-1:0] + len_bytes[LINE_SHIFT-1:0]) == '0);`` (``ukv_rd_place.sv``)
+     - killed (``test_split_completions_allowed``)
    * - M07
      - val
      - control
