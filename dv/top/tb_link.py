@@ -335,7 +335,7 @@ GLOBAL_RESETS = ((0x000, "ID", 0x554B0101), (0x004, "CTRL", 0), (0x008, "BUILD",
                  (0x064, "ERR_COUNT", 0))
 DESCRIPTOR_FIELDS = (("BASE_LO", 0x00), ("BASE_HI", 0x04), ("GEOMETRY", 0x08), ("REQ_ID", 0x0C), ("CTRL", 0x10),
                      ("INFLIGHT", 0x14))
-COUNTERS = 41
+COUNTERS = 43
 MINIMUM_RESET = 2
 
 
@@ -354,6 +354,7 @@ class MinimumResetValues(UkvBase):
             check(getattr(k, "REG_" + name) == offset, f"package offset of {name} differs from {offset:#x}")
             constant = getattr(k, name + "_RESET", None)
             check(constant is None or constant == value, f"package reset of {name} {constant}, expected {value}")
+        check(k.NUM_STATS == COUNTERS, f"package has {k.NUM_STATS} counters, expected {COUNTERS}")
 
         # Move every register away from its reset value
         image = tb.add_table(0, self.geom, 256)
