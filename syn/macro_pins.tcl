@@ -262,6 +262,12 @@ if {!$grid_built} {
   }
   set core [$block getCoreArea]
   set halo [expr {[info exists ::env(MACRO_PLACE_HALO)] ? round([lindex $::env(MACRO_PLACE_HALO) 0] * $dbu) : 0}]
+
+  # Keep the narrower gap of MACRO_PIN_GAP where it is set. A placer halo
+  # wider than that gap leaves each macro room to move off a strap.
+  if {[info exists ::env(MACRO_PIN_GAP)]} {
+    set halo [expr {round($::env(MACRO_PIN_GAP) * $dbu)}]
+  }
   set patterns {}
   set moved 0
   set cleared 0

@@ -7,4 +7,10 @@ include $(dir $(DESIGN_CONFIG))config.mk
 # columns, and the global route ended with its overflow around the macros of
 # the lower left.
 export CORE_UTILIZATION = 35
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO = 6 5
+
+# Keep 5 um between macros when the pin hook moves them off the M5 straps.
+# The placer packs rows of macros at its halo, and with a 5 um halo a macro of
+# the release 1.1 key RAM had only 0.13 um of room, less than the 0.6 um band
+# that the straps close to its pin column.
+export MACRO_PIN_GAP = 5
