@@ -3,9 +3,9 @@ Mutant testing
 
 A mutant is a deliberate one-line fault placed in a copy of the RTL. If the
 test named for the line still passes with the fault in place, the tests do not
-check what that line does. The table ``dv/mutants.csv`` holds 78 such faults
+check what that line does. The table ``dv/mutants.csv`` holds 80 such faults
 over the ten units. Most come from a first draw of three lines per unit and two
-later draws from the lines added since, and four were planted by hand (see
+later draws from the lines added since, and six were planted by hand (see
 `Results`_). Each row is applied
 only to a copy of the tree under ``build/mutants/``, and the RTL has no
 switch or define that selects a mutant.
@@ -376,6 +376,12 @@ committed before any of them was run.
        it ends at a 64-byte boundary, and accepted when it ends inside a line
      - GETs whose object reads are split at 64-byte boundaries answer ERROR
        instead of OK
+   * - M85, M86
+     - A new request keeps the attempt count of the context's earlier
+       requests, in the validator (M85) or because ``ukv_ctx`` no longer
+       marks the first bucket read (M86)
+     - GETs whose records show the locked path after one to three failed
+       attempts of their own
 
 The rows were run with ``--only`` and two jobs at commit ``328bdce``, whose
 RTL is that of commit ``4e28a2f``, and all four were killed. A run of a row,
@@ -383,6 +389,38 @@ with the simulator build of its copy, took 88 to 107 seconds with the
 compiler cache cold for the faulted files, and 44 to 53 seconds in a second
 run with ``--keep``. The baselines of the four tests took 78 to 102 seconds
 and 41 to 61 seconds. The tests alone take 11 to 21 seconds.
+
+Rows M85 and M86 were planted by hand to put the per-GET check of the
+contention test against a fault. Both leave the attempt count of a context's
+earlier requests in place when a new request starts. In M85 the validator no
+longer clears the count at the first bucket read of a request, and in M86
+``ukv_ctx`` no longer marks that read as the first. A GET then takes the
+locked path after fewer than ``RETRY_BUDGET`` failed attempts of its own,
+which no assertion checks. A fault in the other direction is stopped
+earlier, because the context checker asserts the upper limits
+(``a_retry_budget`` and ``a_locked_path_once``) on the same counts that it
+writes into the records. A probe outside the table that let a GET fail a
+fifth attempt (``>=`` to ``>`` in ``p7_fallback`` of ``ukv_val_decide.sv``)
+stopped the test at ``a_retry_budget`` after 97 s, so it was not added.
+
+The two rows were committed before they were run, as M81 and M82 on a
+branch of their own, and took their numbers here when the branch was merged
+beside the other planted rows. Each was run with
+``--only`` and two jobs on the RTL of commit ``4e28a2f``, and
+``test_target_contention_per_get_short`` killed both at its check of each
+GET, after the totals, the counters, the CAS retries and the locked sessions
+had passed. Both rows gave the same counts, as the two faults act the same
+way, and the check reported 35 disagreements. It counts entries, not GETs,
+and one GET can appear twice. The first six it lists belong to five GETs
+whose records show the locked path after one to three failed attempts, and
+for one of them the odd versions of its object allowed at most two failed
+attempts. The rows took 221 s and 212 s after a baseline of 202 s, and 157 s
+and 163 s in a second run with the compiler cache filled.
+
+The faults are not caught by this check alone. On the same seed they raise
+the locked-path share to 3.07%, which the test checks last, and
+``test_target_contention_dr8``, run once on M85 outside the table, fails it
+by a share of 3.42%.
 
 Release 1.1 added lines with the same text as those of M15, M38, M44 and
 M48 to their files, so their old text no longer pointed to one line. Their
@@ -810,6 +848,18 @@ were run again on this RTL with the results given in the table.
      - control
      - ``assign bad_end = short_piece && ((in_lower_addr[LINE_SHIFT-1:0] + len_bytes[LINE_SHIFT-1:0]) != '0);`` to ``assign bad_end = short_piece && ((in_lower_addr[LINE_SHIFT-1:0] + len_bytes[LINE_SHIFT-1:0]) == '0);`` (``ukv_rd_place.sv``)
      - killed (``test_split_completions_allowed``)
+   * - M85
+     - val
+     - control
+     - ``assign p7_attempt_base = (p7_msg.kind == RD_BUCKET && p7_msg.meta.fresh && !p7_put_locked) ? '0 :`` to ``assign p7_attempt_base = (p7_msg.kind != RD_BUCKET && p7_msg.meta.fresh && !p7_put_locked) ? '0 :`` (``ukv_val_decide.sv``)
+     - killed (``test_target_contention_per_get_short``, GETs on the
+       locked path after one to three failed attempts)
+   * - M86
+     - ctx
+     - control
+     - ``rd_fresh  = (rd_kind == RD_BUCKET) && ctrl_next.fresh;`` to ``rd_fresh  = (rd_kind != RD_BUCKET) && ctrl_next.fresh;`` (``ukv_ctx_decide.sv``)
+     - killed (``test_target_contention_per_get_short``, GETs on the
+       locked path after one to three failed attempts)
    * - M07
      - val
      - control
