@@ -83,7 +83,9 @@ A later draw only adds rows. A unit whose RTL lands after the first draw gets
 its rows on the next ``make mutants-draw``, and rows already in the table are
 never changed. A row leaves the table only if its mutant does not build or its
 line is gone. It is then turned into a comment line of the form
-``# retired: <reason>: <row>``. When this leaves its unit with fewer rows of
+``# retired: <reason>: <row>``. Two rows broke this rule. M02 and M58 were changed in
+place when a timing change of the receive and transmit units rewrote their
+statements, and the results table gives their current text. When this leaves its unit with fewer rows of
 that kind than the first draw gave it, the next draw adds a new line of the
 same unit and kind. The draw never picks a line that is in the table or
 retired.
@@ -446,17 +448,17 @@ were run again on this RTL with the results given in the table.
      - rx
      - control
      - ``sum_valid <= 1'b0;`` to ``sum_valid <= 1'b1;`` (``ukv_rx_udp.sv``)
-     - killed (``test_frame_checks)``)
+     - killed (``test_frame_checks``)
    * - M02
      - rx
      - control
-     - ``assign accept = mac_rx_tvalid && mac_rx_tready;`` to ``assign accept = mac_rx_tvalid || mac_rx_tready;`` (``ukv_rx.sv``)
-     - killed (``test_frame_checks)``)
+     - ``assign accept = mac_rx_tvalid && open;`` to ``assign accept = mac_rx_tvalid || open;`` (``ukv_rx.sv``)
+     - killed (``test_frame_checks``)
    * - M03
      - rx
      - data
      - ``assign evt.inflight_inc = 1'b0;`` to ``assign evt.inflight_inc = 1'b1;`` (``ukv_rx_check.sv``)
-     - killed (``test_busy_after_lease)``)
+     - killed (``test_busy_after_lease``)
    * - M04
      - ctx
      - control
@@ -476,12 +478,12 @@ were run again on this RTL with the results given in the table.
      - val
      - control
      - ``p6_valid <= 1'b0;`` to ``p6_valid <= 1'b1;`` (``ukv_val.sv``)
-     - killed (``test_version_wrap)``)
+     - killed (``test_version_wrap``)
    * - M09
      - val
      - data
      - ``seen_q[p5_msg.ctx] <= 1'b1;`` to ``seen_q[p5_msg.ctx] <= 1'b0;`` (``ukv_val.sv``)
-     - killed (``test_version_wrap)``)
+     - killed (``test_version_wrap``)
    * - M11
      - lock
      - data
@@ -491,17 +493,17 @@ were run again on this RTL with the results given in the table.
      - lock
      - data
      - ``backoff1_attempt - 1'b1 : cfg.cfg.backoff_max;`` to ``backoff1_attempt + 1'b1 : cfg.cfg.backoff_max;`` (``ukv_lock.sv``)
-     - killed (``test_cas_backoff_spacing)``)
+     - killed (``test_cas_backoff_spacing``)
    * - M13
      - wr
      - control
      - ``if (load) begin`` to ``if (!(load)) begin`` (``ukv_wr.sv``)
-     - killed (``test_put_then_get)``)
+     - killed (``test_put_then_get``)
    * - M15
      - wr
      - data
      - ``next_hdr.ro = 1'b1;`` to ``next_hdr.ro = 1'b0;`` (``ukv_wr.sv``)
-     - killed (``test_put_then_get)``)
+     - killed (``test_put_then_get``)
    * - M16
      - rd
      - control
@@ -536,7 +538,7 @@ were run again on this RTL with the results given in the table.
      - rxq
      - control
      - ``started_q   <= 1'b1;`` to ``started_q   <= 1'b0;`` (``ukv_rxq.sv``)
-     - killed (``test_host_read_after_write_burst)``)
+     - killed (``test_host_read_after_write_burst``)
    * - M23
      - rxq
      - data
@@ -546,47 +548,47 @@ were run again on this RTL with the results given in the table.
      - rxq
      - data
      - ``assign evt.inflight_dec = 1'b0;`` to ``assign evt.inflight_dec = 1'b1;`` (``ukv_rxq.sv``)
-     - killed (``test_busy_after_lease)``)
+     - killed (``test_busy_after_lease``)
    * - M25
      - tx
      - control
      - ``tag_rptr <= tag_rptr + 1'b1;`` to ``tag_rptr <= tag_rptr - 1'b1;`` (``ukv_tx_fetch.sv``)
-     - killed (``test_get_basic)``)
+     - killed (``test_get_basic``)
    * - M26
      - tx
      - control
      - ``done_valid <= out_pop && out_head.last;`` to ``done_valid <= out_pop || out_head.last;`` (``ukv_tx_frame.sv``)
-     - killed (``test_get_basic)``)
+     - killed (``test_get_basic``)
    * - M27
      - tx
      - data
      - ``assign evt.inflight_inc = 1'b0;`` to ``assign evt.inflight_inc = 1'b1;`` (``ukv_tx.sv``)
-     - killed (``test_get_basic)``)
+     - killed (``test_get_basic``)
    * - M28
      - csr
      - control
      - ``assign write_en = req_valid_q && req_write_q && mapped && !read_only;`` to ``assign write_en = req_valid_q || req_write_q && mapped && !read_only;`` (``ukv_csr.sv``)
-     - killed (``test_mmio_registers)``)
+     - killed (``test_mmio_registers``)
    * - M29
      - csr
      - data
      - ``global_read_only = 1'b1;`` to ``global_read_only = 1'b0;`` (``ukv_csr.sv``)
-     - killed (``test_mmio_registers)``)
+     - killed (``test_mmio_registers``)
    * - M30
      - csr
      - data
      - ``put_q       <= 1'b0;`` to ``put_q       <= 1'b1;`` (``ukv_csr_table.sv``)
-     - killed (``test_mmio_registers)``)
+     - killed (``test_mmio_registers``)
    * - M31
      - val
      - control
      - ``p3_chunk_eq[chunk] = p3_msg.data[8*OBJ_KEY_OFFSET+32*chunk+:32] == p3_key[32*chunk+:32];`` to ``p3_chunk_eq[chunk] = p3_msg.data[8*OBJ_KEY_OFFSET+32*chunk+:32] != p3_key[32*chunk+:32];`` (``ukv_val.sv``)
-     - killed (``test_version_wrap)``)
+     - killed (``test_version_wrap``)
    * - M32
      - wr
      - control
      - ``assign beat_sop = (chunk_left == '0);`` to ``assign beat_sop = (chunk_left != '0);`` (``ukv_wr_image.sv``)
-     - killed (``test_put_then_get)``)
+     - killed (``test_put_then_get``)
    * - M33
      - lock
      - control
@@ -596,7 +598,7 @@ were run again on this RTL with the results given in the table.
      - rx
      - control
      - ``end else if (is_put && put_too_large) begin`` to ``end else if (is_put || put_too_large) begin`` (``ukv_rx_check.sv``)
-     - killed (``test_put_then_get)``)
+     - killed (``test_put_then_get``)
    * - M35
      - rx
      - control
@@ -606,7 +608,7 @@ were run again on this RTL with the results given in the table.
      - rx
      - data
      - ``OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >> LINE_SHIFT);`` to ``OBJ_LINES_W'((value_len + 16'(OBJ_VALUE_OFFSET + LINE_BYTES + 1)) >> LINE_SHIFT);`` (``ukv_rx_check.sv``)
-     - killed (``test_put_then_get)``)
+     - killed (``test_put_then_get``)
    * - M37
      - ctx
      - control
@@ -702,37 +704,37 @@ were run again on this RTL with the results given in the table.
      - rxq
      - control
      - ``assign np_ordered = np_valid && (np_head.stamp == issued_q);`` to ``assign np_ordered = np_valid && (np_head.stamp != issued_q);`` (``ukv_rxq_host.sv``)
-     - killed (``test_host_read_among_writes)``)
+     - killed (``test_host_read_among_writes``)
    * - M56
      - rxq
      - control
      - ``assign mmio.req_valid = read_candidate || posted_valid;`` to ``assign mmio.req_valid = read_candidate && posted_valid;`` (``ukv_rxq_host.sv``)
-     - killed (``test_host_read_among_writes)``)
+     - killed (``test_host_read_among_writes``)
    * - M57
      - rxq
      - control
      - ``assign release_npd = pend_pop ? pend_head.data_credits : '0;`` to ``assign release_npd = pend_pop ? '0 : pend_head.data_credits;`` (``ukv_rxq_host.sv``)
-     - killed (``test_host_read_after_write_burst)``)
+     - killed (``test_host_read_after_write_burst``)
    * - M58
      - tx
      - control
-     - ``assign mac_tx_tlast = mac_tx_tvalid && out_head.last;`` to ``assign mac_tx_tlast = mac_tx_tvalid || out_head.last;`` (``ukv_tx_frame.sv``)
-     - killed (``test_get_basic)``)
+     - ``assign mac_tx_tlast = rst_n && out_valid && out_head.last;`` to ``assign mac_tx_tlast = rst_n && out_valid || out_head.last;`` (``ukv_tx_frame.sv``)
+     - killed (``test_get_basic``)
    * - M59
      - csr
      - control
      - ``assign msi_pending = msi_owed_q != '0;`` to ``assign msi_pending = msi_owed_q == '0;`` (``ukv_csr_errlog.sv``)
-     - killed (``test_persistent_error_budget)``)
+     - killed (``test_persistent_error_budget``)
    * - M60
      - csr
      - data
      - ``msi_owed_q <= msi_owed_q - 1'b1;`` to ``msi_owed_q <= msi_owed_q + 1'b1;`` (``ukv_csr_errlog.sv``)
-     - killed (``test_persistent_error_budget)``)
+     - killed (``test_persistent_error_budget``)
    * - M61
      - csr
      - data
      - ``msi_owed_q <= msi_owed_q + 1'b1;`` to ``msi_owed_q <= msi_owed_q - 1'b1;`` (``ukv_csr_errlog.sv``)
-     - killed (``test_persistent_error_budget)``)
+     - killed (``test_persistent_error_budget``)
    * - M62
      - rx
      - control
