@@ -14,6 +14,13 @@ R11_DELETE := $(R11_SIZES),NPUT=0,NDEL=1,COND=2
 R11_COND_PUT := $(R11_SIZES),COND=1
 R11_PUT_DELETE := NGET=1,NDEL=1,HOST_WRITES=1,HOST_MOVES=1,HOST_INSERTS=1,SPARE=1
 
+# GET version report, and release 1.1 runs whose move renumbers the key
+GET_VERSION_SIZES := GET_VERSION=1,HOST_WRITES=3,RETRY_BUDGET=2
+R11_MOVE_DELETE := $(R11_DELETE),MOVE_NEW_VERSION=1,GET_VERSION=1
+R11_MOVE_COND_PUT := $(R11_COND_PUT),MOVE_NEW_VERSION=1,GET_VERSION=1
+GET_VERSION_COND := NGET=2,COND=1,HOST_WRITES=1,HOST_MOVES=1,SPARE=1,MOVE_NEW_VERSION=1,GET_VERSION=1
+R11_MOVE_ONLY := NGET=1,RETRY_BUDGET=2,HOST_WRITES=0,HOST_MOVES=1,SPARE=1,NPUT=0,NDEL=1,COND=2,MOVE_NEW_VERSION=1,GET_VERSION=1
+
 # run name, source, expected result (pass, or the failure text with dots for
 # spaces), constants. A source written as model+name is the model with the
 # test fault in model/planted/name.patch applied to its copy. A planted run
@@ -26,6 +33,11 @@ MODEL_RUNS := \
   protocol_delete:ukv_protocol:pass:$(R11_DELETE) \
   protocol_cond_put:ukv_protocol:pass:$(R11_COND_PUT) \
   protocol_put_delete:ukv_protocol:pass:$(R11_PUT_DELETE) \
+  protocol_get_version:ukv_protocol:pass:$(GET_VERSION_SIZES) \
+  protocol_get_version_reuse:ukv_protocol:pass:GET_VERSION=1,HOST_REUSE=1 \
+  protocol_move_version_delete:ukv_protocol:pass:$(R11_MOVE_DELETE) \
+  protocol_move_version_put:ukv_protocol:pass:$(R11_MOVE_COND_PUT) \
+  protocol_get_version_cond:ukv_protocol:pass:$(GET_VERSION_COND) \
   pipe:ukv_ctx_pipe:pass: \
   pipe_two_entries:ukv_ctx_pipe:pass:NENT=2,NHASH=3 \
   planted_move_unlocked:ukv_protocol:did.not.hold.in.its.lifetime:HOST_MOVE=1,MOVE_LOCK_RULE=0 \
@@ -38,7 +50,10 @@ MODEL_RUNS := \
   planted_wake_race:ukv_ctx_pipe:chain.holds.exactly.the.waiters:ENTRY_INTERLOCK=2 \
   planted_wake_race_owner:ukv_ctx_pipe:lock.event.from.a.non-owner:ENTRY_INTERLOCK=2,CHECK_CHAIN=0,CHECK_OWNERS=0,CHECK_IDLE=0 \
   planted_cas_even_mismatch:ukv_protocol+cas_even_mismatch:VERSION_MISMATCH.on.a.version.the.live.key.never.held:$(R11_DELETE) \
-  planted_search_stored_line:ukv_protocol+search_stored_line:engine.cleared.a.slot.that.links.another.object:$(R11_DELETE)
+  planted_search_stored_line:ukv_protocol+search_stored_line:engine.cleared.a.slot.that.links.another.object:$(R11_DELETE) \
+  planted_get_report_locked_v:ukv_protocol+get_report_locked_v:GET.reported.a.version.that.does.not.go.with.its.value:$(GET_VERSION_SIZES) \
+  planted_get_report_first_version:ukv_protocol+get_report_first_version:GET.reported.a.version.that.does.not.go.with.its.value:$(GET_VERSION_SIZES) \
+  planted_mismatch_compare_value:ukv_protocol+mismatch_compare_value:VERSION_MISMATCH.other.than.the.version.of.the.linked.object:$(R11_MOVE_ONLY)
 
 # run names to keep, empty for every run
 MODEL_ONLY ?=

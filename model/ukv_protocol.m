@@ -24,6 +24,12 @@ const
   HOST_INSERTS: 0;
   SPARE: 0;
 
+  -- GETs check the live bit of line 0 and the version they report (1)
+  GET_VERSION: 0;
+
+  -- a host move keeps the version (0) or gives the copy any even version (1)
+  MOVE_NEW_VERSION: 0;
+
   -- rules under test (1 is the specified behaviour)
   MOVE_LOCK_RULE: 1;
   RECORD_SAMPLED_BEFORE_RELEASE: 1;
@@ -113,6 +119,9 @@ type
     e: Ver;                   -- expected version
     applied: boolean;         -- DELETE took effect
     vseen: array [Ver] of boolean;  -- ghost: versions the live key held
+    live0: boolean;           -- line 0 had the live bit
+    quiet: boolean;           -- ghost: no writer but a read-only lock since line 0
+    held: array [Ver] of boolean;  -- ghost: versions the linked key held with val0 since line 0
   end;
 
   Object: record
@@ -255,12 +264,34 @@ begin
   endfor;
 end;
 
+-- ghost: versions at which a GET's object held its value, and whether a
+-- writer other than an engine read-only lock touched the object
+procedure note_held(o: Obj);
+begin
+  if GET_VERSION = 1 then
+    for c: Ctx do
+      if is_get(c) & active(c) & !isundefined(ctx[c].quiet) then
+        if ctx[c].obj = o then
+          if holder[o] != FREE & holder[o] >= NGET then
+            ctx[c].quiet := false;
+          endif;
+          if mem_slot = o & mem[o].live & even(mem[o].ver) &
+             mem[o].val0 = ctx[c].val0 & mem[o].val1 = ctx[c].val0 then
+            ctx[c].held[mem[o].ver] := true;
+          endif;
+        endif;
+      endif;
+    endfor;
+  endif;
+end;
+
 procedure set_ver(o: Obj; v: Ver);
 begin
   if mem[o].ver != v then
     mem[o].ver := v;
     bump(o);
     note_key();
+    note_held(o);
   endif;
 end;
 
@@ -333,6 +364,9 @@ begin
   undefine ctx[c].val1;
   undefine ctx[c].elig;
   undefine ctx[c].bumps;
+  undefine ctx[c].live0;
+  undefine ctx[c].quiet;
+  undefine ctx[c].held;
 end;
 
 procedure start_bucket(c: Ctx);
@@ -414,6 +448,24 @@ begin
   undefine ctx[c].vseen;
 end;
 
+-- The version of a GET answered OK goes with its value. When no writer but an
+-- engine read-only lock has touched the object since line 0, it is the version
+-- the object holds once that lock is released.
+procedure check_report(c: Ctx; r: Ver);
+var o: Obj;
+var x: Val;
+var pending: boolean;
+begin
+  if GET_VERSION = 1 then
+    o := ctx[c].obj;
+    x := ctx[c].val0;
+    pending := mem_slot = o & mem[o].live & holder[o] < NGET &
+               inc(mem[o].ver) = r & mem[o].val0 = x & mem[o].val1 = x;
+    assert (ctx[c].held[r] | pending) & (!ctx[c].quiet | r = evenize(mem[o].ver))
+      "GET reported a version that does not go with its value";
+  endif;
+end;
+
 -- a failed attempt of a writer: backoff, or BUSY once the budget is spent
 procedure writer_fail(c: Ctx);
 begin
@@ -431,6 +483,8 @@ procedure mismatch(c: Ctx; s: Ver);
 begin
   assert ctx[c].cond & even(s) "VERSION_MISMATCH from an unconditional request";
   assert ctx[c].vseen[s] "VERSION_MISMATCH on a version the live key never held";
+  assert mem_slot = ctx[c].obj & mem[ctx[c].obj].ver = s
+    "VERSION_MISMATCH other than the version of the linked object";
   answer(c, ABSENT, false);
 end;
 
@@ -686,8 +740,9 @@ ruleset c: Ctx do
       send(RD_VER, c, ctx[c].obj, false, 0, 0);
     else
       assert holder[ctx[c].obj] = c "read under a lock the engine does not hold";
-      -- under-lock checks passed on line 0, so the GET answers
+      -- under-lock checks passed on line 0, so the GET answers with v+2
       release(c);
+      check_report(c, inc(inc(ctx[c].v)));
       answer(c, ctx[c].val0, true);
     endif;
   endrule;
@@ -704,6 +759,7 @@ ruleset i: QIdx do
   var c: Ctx;
   var o: Obj;
   var r: Ver;
+  var s: Ver;
   var ok: boolean;
   begin
     t := q[i];
@@ -744,6 +800,12 @@ ruleset i: QIdx do
       assert ctx[c].ph = C_OBJ | ctx[c].ph = C_LOBJ "unexpected object completion";
       ctx[c].ver0 := mem[o].ver;
       ctx[c].val0 := mem[o].val0;
+      if GET_VERSION = 1 then
+        ctx[c].live0 := mem[o].live;
+        ctx[c].quiet := true;
+        for v: Ver do ctx[c].held[v] := false; endfor;
+        note_held(o);
+      endif;
       if ctx[c].ph = C_OBJ then
         ctx[c].bumps := 0;
         ctx[c].elig := false;
@@ -796,12 +858,21 @@ ruleset i: QIdx do
       assert ctx[c].ph = C_VER "unexpected version completion";
       r := mem[o].ver;
       ok := ctx[c].ver0 = r & even(r);
+      s := r;
       if rec_valid & rec_obj = o & in_record(ctx[c].ver0) & in_record(r) then
         if RECORD_SAMPLED_BEFORE_RELEASE = 0 | !rec_released | ctx[c].elig then
+          -- an excused attempt reports the version of the record's release
+          if !ok then
+            s := inc(inc(rec_ver));
+          endif;
           ok := true;
         endif;
       endif;
+      if GET_VERSION = 1 & !ctx[c].live0 then
+        ok := false;
+      endif;
       if ok then
+        check_report(c, s);
         answer(c, ctx[c].val0, true);
       else
         if ctx[c].fails + 1 < RETRY_BUDGET then
@@ -1116,7 +1187,8 @@ endrule;
 -- host move of the key into a free object
 
 -- The copy keeps the old version, so that a conditional request on e can
--- still match after the move.
+-- still match after the move, or with MOVE_NEW_VERSION takes any even
+-- version, which the host software rules allow.
 
 ruleset y: Obj do
   rule "host locks to move the key"
@@ -1134,21 +1206,25 @@ ruleset y: Obj do
   endrule;
 endruleset;
 
-rule "host copies the key and stores the slot"
-  host_ph = H_KLINK
-==>
-begin
-  claim(host_dest);
-  mem[host_dest].ver := (mem[host_obj].ver + NVER - 1) % NVER;
-  mem[host_dest].val0 := mem[host_obj].val0;
-  mem[host_dest].val1 := mem[host_obj].val1;
-  mem[host_dest].live := true;
-  mem_slot := host_dest;
-  retire(host_obj);
-  note_key();
-  undefine host_dest;
-  host_ph := H_KMARK;
-endrule;
+ruleset w: Ver do
+  rule "host copies the key and stores the slot"
+    host_ph = H_KLINK &
+    (MOVE_NEW_VERSION = 0 & w = (mem[host_obj].ver + NVER - 1) % NVER |
+     MOVE_NEW_VERSION = 1 & even(w))
+  ==>
+  begin
+    claim(host_dest);
+    mem[host_dest].ver := w;
+    mem[host_dest].val0 := mem[host_obj].val0;
+    mem[host_dest].val1 := mem[host_obj].val1;
+    mem[host_dest].live := true;
+    mem_slot := host_dest;
+    retire(host_obj);
+    note_key();
+    undefine host_dest;
+    host_ph := H_KMARK;
+  endrule;
+endruleset;
 
 rule "host marks the old object not live"
   host_ph = H_KMARK
