@@ -15,7 +15,7 @@ Running the models
 ------------------
 
 You run both models with ``make model``, which is not part of CI because its
-runs take about 18 minutes at two threads. The target is defined in
+runs take about 36 minutes at two threads. The target is defined in
 ``model/model.mk`` and also works on its own as
 ``make -f model/model.mk model`` from the repository root. It installs the
 Debian package ``rumur`` when the tool is missing, writes each configuration
@@ -47,6 +47,16 @@ holds no switch for them. These patches are deliberate test faults:
      - The slot search of a DELETE under the lock compares the slot with the
        stored candidate, which its own bucket read has overwritten, so the
        candidate slot matches whatever it links now
+   * - ``get_report_locked_v``
+     - A locked GET answers with the version v its CAS took, as release 1.0
+       did, instead of v+2
+   * - ``get_report_first_version``
+     - A GET attempt that a lock record excused answers with its first
+       version instead of the record's v+2
+   * - ``mismatch_compare_value``
+     - A conditional request that restarted after an even CAS result answers
+       VERSION_MISMATCH with its CAS compare value e instead of the version
+       its new first-line sample found
 
 .. list-table:: Runs of ``make model``
    :header-rows: 1
@@ -93,6 +103,34 @@ holds no switch for them. These patches are deliberate test faults:
      - pass
      - 863,138
      - 12.3
+   * - protocol_get_version
+     - sizes of protocol, with the GET version check
+     - pass
+     - 5,027,202
+     - 153.1
+   * - protocol_get_version_reuse
+     - sizes of protocol_reuse, with the GET version check
+     - pass
+     - 6,777,470
+     - 178.8
+   * - protocol_move_version_delete
+     - sizes of protocol_delete, with a move to any even version and the GET
+       version check
+     - pass
+     - 4,109,975
+     - 127.0
+   * - protocol_move_version_put
+     - sizes of protocol_cond_put, with a move to any even version and the
+       GET version check
+     - pass
+     - 3,210,840
+     - 96.7
+   * - protocol_get_version_cond
+     - 2 GETs, 1 conditional PUT, 1 host write, one move to any even
+       version, 2 objects, retry budget 1, GET version check
+     - pass
+     - 9,604,472
+     - 204.6
    * - pipe
      - 3 contexts, 1 conflict entry, 2 full hashes
      - pass
@@ -158,11 +196,33 @@ holds no switch for them. These patches are deliberate test faults:
      - engine cleared another object's slot
      - 13,169
      - 0.2
+   * - planted_get_report_locked_v
+     - test fault ``get_report_locked_v``, sizes of protocol_get_version
+     - GET version does not go with its value
+     - 119,270
+     - 4.0
+   * - planted_get_report_first_version
+     - test fault ``get_report_first_version``, sizes of
+       protocol_get_version
+     - GET version does not go with its value
+     - 353,513
+     - 12.6
+   * - planted_mismatch_compare_value
+     - test fault ``mismatch_compare_value``, sizes of
+       protocol_move_version_delete without host writes, deletes and inserts
+     - VERSION_MISMATCH other than the linked object's version
+     - 16,543
+     - 0.4
 
 Times were measured by ``make model MODEL_THREADS=2`` on an 8-core machine
 that was shared with other jobs at the time, so a quiet machine runs faster.
 The whole target took 17 minutes 47 seconds of wall time in that run, compilation
-included. A planted run uses one
+included, before the eight runs of the GET version and the move to a new
+version were added. Those eight were measured one at a time with
+``make model MODEL_THREADS=2 MODEL_ONLY=...`` on the same shared machine.
+Their runs took 778 s, and the generation and compilation of each took about
+36 s, so the whole target is now estimated at 36 minutes. The whole target
+has not been timed since. A planted run uses one
 thread and stops at its first error, which is the shortest counterexample, so
 its state count is the number explored up to that error.
 
@@ -318,17 +378,53 @@ These runs add the following checks to those above:
   engine holds the lock of.
 - The release of a DELETE never lands before its slot clear and flags
   write, and no state is stuck.
+- VERSION_MISMATCH reports the version of the object that the slot links at
+  the first-line sample, as well as a version the live key held.
 
-The release 1.1 runs leave out the following. The version that a GET reports
-is not modelled, so the report of v + 2 after the engine's own read-only lock
-is not checked. There is one slot and one key, so a second slot and a
-neighbour key are not modelled. Completion errors under the lock, the lease
-under the lock, the request lifetime and reset with its repair are absent as
-in release 1.0. A move that gives the new object another version is not
-modelled, because a new version only turns a match into a mismatch that the
-sample reports. Conditional writers are not run together with a second
-writer. With a PUT, a DELETE, either of them conditional and every host
-operation, the run had explored 11.8 million states in 219 s at retry budget
+GET version and renumbering move
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two constants add the version that a GET reports and a move that gives the
+key a new version. With ``GET_VERSION`` set, a GET answered OK reports the
+version the interface specification gives. That is the first version of a
+plain hit, v+2 of the record for an attempt that a read-only lock record
+excused, and v+2 for the locked GET itself, where v is the version its CAS
+took. The GET then also checks the live bit in line 0, as the header check of
+the specification asks, and an object that is not live fails the attempt.
+Without that check the optimistic GET may read an unlinked object, whose
+version the key never held, and the value check alone does not need it.
+
+Each GET attempt keeps, from its line 0 sample, the versions at which the
+linked live object held the value that line 0 returned, and whether a writer
+other than an engine read-only lock has touched the object since. The check
+is that the reported version goes with the returned value:
+
+- The linked live object held that version with that value at an instant
+  since line 0 was sampled, or an engine read-only lock holds it now with
+  that value and its release will write that version.
+- When no other writer has touched the object since line 0 was sampled, the
+  reported version is the one the object holds once the engine's read-only
+  lock is released. This is the rule that lets you use the version as the
+  expected version of a conditional request. The release 1.0 report of v
+  fails it.
+
+With ``MOVE_NEW_VERSION`` set, the host move of the release 1.1 runs gives
+the copy any even version instead of the old one, which the host software
+rules of the interface specification allow. The runs with it keep every
+check of the release 1.1 runs and add the GET version check. A conditional request on the old version then restarts
+after its CAS fails and answers VERSION_MISMATCH with the new version, or
+applies when the new version equals e.
+
+The release 1.1 runs leave out the following. There is one slot and one
+key, so a second slot and a neighbour key are not modelled. Completion errors
+under the lock, the lease under the lock, the request lifetime and reset with
+its repair are absent as in release 1.0. The model holds one read-only lock
+record, so the choice of the newest of several records that excuse an attempt
+is not checked. With a conditional writer, the GET version is checked either
+with one GET, or with two GETs and only a host write and a move, and an
+engine DELETE runs with one GET only. Conditional writers are not run
+together with a second writer. With a PUT, a DELETE, either of them
+conditional and every host operation, the run had explored 11.8 million states in 219 s at retry budget
 2, and 18.7 million in 298 s at retry budget 1, with states still queued
 both times, so both were stopped.
 
@@ -453,6 +549,12 @@ The release 1.1 runs fix these points as well.
 - A move that keeps the version makes a conditional request restart and
   apply to the new object, and a DELETE restarts after its slot search
   fails and deletes the new object.
+- A move that gives the copy a new even version is safe as well. A
+  conditional request on the old version restarts after its CAS fails, and
+  its next first-line sample answers VERSION_MISMATCH with the new version
+  unless that equals e.
+- A GET excused by a read-only lock record and the locked GET report v+2 of
+  the record, and a GET checks the live bit of line 0.
 
 Findings
 --------
@@ -543,9 +645,39 @@ Findings
      - planted_search_stored_line (protocol_delete passes with the rule)
      - slot search by the line address the lock took
      - ``model_search_stored_line``
+   * - Test fault. A GET fails twice on a host write, takes the locked path
+       and locks at version 2 (CAS of 2 to 3). It reads value 3 under the
+       lock and answers with version 2, which the fault reports instead of
+       4. The object holds 4 with that value after the release, so a
+       conditional request on 2 would answer VERSION_MISMATCH with no other
+       writer. The trace has 17 steps.
+     - planted_get_report_locked_v (protocol_get_version passes with the
+       rule)
+     - a locked GET reports v+2
+     - none
+   * - Test fault. GET A fails twice on a host write and takes the locked
+       path. After the host write releases version 2, GET B samples line 0
+       at 2. A's CAS takes the lock from 2 to 3, and B's version re-read
+       finds 3, which the record excuses. The fault reports B's first
+       version 2 instead of 4. The trace has 20 steps.
+     - planted_get_report_first_version (protocol_get_version passes with
+       the rule)
+     - an excused attempt reports v+2 of the record
+     - none
+   * - Test fault. A conditional DELETE with e = 0 samples object A at 0 and
+       sends CAS(0). The host moves the key into B at version 2 and releases
+       A with 2. The CAS returns 2, so the DELETE restarts, and its sample of
+       B finds 2. The fault answers VERSION_MISMATCH 0, its compare value,
+       where 2 is the right answer. The trace has 11 steps.
+     - planted_mismatch_compare_value (protocol_move_version_delete passes
+       with the rule)
+     - VERSION_MISMATCH reports the new first-line sample
+     - none
 
 The release 1.1 runs found no counterexample against the intended protocol,
-so every release 1.1 row above is a test fault. The test cases are in
+so every release 1.1 row above is a test fault. The three test faults of the
+GET version and the renumbering move have no case in ``dv/tests/cases/`` and
+are not replayed at the ports. The test cases are in
 ``dv/tests/cases/``. Each gives the initial memory, the stimulus in order and
 the expected outcome, and adds the outcome without the rule for reference.
 The two release 1.1 cases are replayed at the ports by
