@@ -30,6 +30,10 @@ export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 
+# Route the nets of any violation left by the detailed router again, from
+# scratch, before the route is saved
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))route_repair.tcl
+
 # Pins on two layers each way for the lock and receive queue units, which have
 # more ports than one layer of their die edge can hold. The other units keep
 # one layer, because txq with pins on two layers needed more hold buffers than
