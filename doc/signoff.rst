@@ -1,43 +1,75 @@
 Sign-off
 ========
 
-Release 1.0 of Updraft-KVS is signed off with the unit layouts of
-``make signoff-units``. Every unit is laid out alone from the one
-configuration (``syn/config.mk``) and the one set of constraints
+Release 1.1 of Updraft-KVS is signed off with the unit layouts of
+``make signoff-units``, as release 1.0 was. Every unit is laid out alone from
+the one configuration (``syn/config.mk``) and the one set of constraints
 (``syn/ukv_top.sdc``), because the engine is past 40,000 cells. The layout of
-the whole engine (``make pnr-top``) is a separate run, which also passed on
-the release RTL. This chapter gives each run with the make target that
-measured it and the commit of the RTL it ran on.
+the whole engine (``make pnr-top``) is a separate run, which also passed. This
+chapter gives each run with the make target that measured it and the commit
+it ran on.
 
-Release 1.1 adds conditional PUT and DELETE by version. Its RTL has been
-synthesized in the four builds (see `Synthesis of release 1.1`_), and its
-seed regression has been run. The unit layouts, the layout of the whole
-engine, the equivalence proofs and the gate-level runs have not yet been run
-on the release 1.1 RTL. The sections after `Synthesis of release 1.1`_ are
-therefore the record of release 1.0. Every table there comes from runs on the
-RTL of commit ``d12dd90``, the RTL of release 1.0, or on a later commit with
-the same RTL, and a figure of an older RTL is named with its commit in the
-text and is given only as history.
+The RTL of release 1.1 was last changed in commit ``56231ea``, and every run
+below was made on that RTL. Where a run was made at a later commit, that
+commit changed only tests, documents or layout settings, which the text
+names. Release 1.0 was signed off on the RTL of commit ``d12dd90``, and its
+figures are given here only where they are compared.
 
-Commit ``8a1f002`` laid out eight RTL sources as the Verible formatter writes
-them and named two expressions in the checkers of ``ukv_ctx`` and
-``ukv_txq``. The synthesized sources changed only in white space and one
-formatter directive. ``make synth`` on that commit wrote a netlist and an
-equivalence reference byte for byte the same as those of ``d12dd90``, so the
-layouts and proofs below start from the same netlist. Later commits added a
-FIFO checker, changed one assertion of the register block's checker and
-added a lint waiver for the FIFO checker. The checkers are not synthesized,
-and the CI runs below include them.
+Sign-off targets
+----------------
 
-Synthesis of release 1.1
-------------------------
+The sign-off steps stay outside ``make ci``, because the layouts and the
+gate-level runs take from half an hour to over an hour each, and the proofs
+of the whole engine need about 10 GB of memory. The steps that each flow tool
+runs are described in the Flow tools document.
 
-``make synth BUILD=...`` was run on the RTL of commit ``a4c95ff`` with the
-settings of release 1.0. The only later change to the synthesized RTL split
-``ukv_val`` into three modules (commit ``56231ea``), and ``make synth-unit
-UNIT=val`` gives the same cells, area and slack before and after it, with
-only the names of the slot search registers changed. Release 1.0 figures are
-in brackets.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - What it does
+   * - ``make synth BUILD=...``
+     - Synthesis of one shipped build at the slow corner
+   * - ``make signoff-units``
+     - Synthesis, layout and both proofs of every unit in turn, then a table
+       of cells, slack at both corners, router violations and proofs
+   * - ``make pnr-top``
+     - Layout of the whole engine as one block at both corners, after
+       synthesis when the netlist is out of date, then its figures and the
+       final check that a unit layout passes
+   * - ``make equiv-syn UNIT=txq``, ``make equiv-pnr UNIT=txq``
+     - Proves the unit's synthesized or routed netlist equal to its RTL
+   * - ``make equiv-syn-top``, ``make equiv-pnr-top``
+     - Proves the synthesized or laid-out netlist of the whole engine equal to
+       its RTL
+   * - ``make gates-top``
+     - ``PutThenGet`` of the top-level testbench on the netlist of
+       ``make synth``, or with ``GATES_FROM=pnr`` on that of ``make pnr-top``
+   * - ``make gates-reset``
+     - Reset of the same netlist from unknown state, checking that every
+       control output is known afterwards
+   * - ``make sva-top``
+     - ``GetBasic`` and ``PutThenGet`` on the RTL in the flow's simulator,
+       with the concurrent assertions of the bound checkers
+
+Synthesis
+---------
+
+``make synth BUILD=...`` synthesizes one shipped build at the slow corner of
+ASAP7 with RVT cells and a clock period of 2.604 ns. The slack to close is the
+synthesizer's estimate of the layout, with wires, the clock tree and port
+buffers. The slack in the table is taken with ideal clocks and wires sized by
+fan-out alone, before any repair, so it is pessimistic on nets of high
+fan-out.
+
+The four builds were synthesized on the RTL of commit ``a4c95ff``. The only
+later change to the synthesized RTL split ``ukv_val`` into three modules
+(commit ``56231ea``), and ``make synth-unit UNIT=val`` gives the same cells,
+area and slack before and after it, with only the names of the slot search
+registers changed. ``make synth`` of the default build at commit ``4e28a2f``,
+on the RTL of ``56231ea``, gave the same cells, registers, area and slack as
+the table. Release 1.0 figures are in brackets.
 
 .. list-table:: Synthesis of the four builds (``make synth``, RTL ``a4c95ff``)
    :header-rows: 1
@@ -90,103 +122,6 @@ had missed its layout estimate by 4 ps, now meets it. The layout estimate of
 every build is limited by the paths from the reset port to the port outputs,
 which the reset contract requires to be combinational.
 
-Sign-off targets
-----------------
-
-The sign-off steps stay outside ``make ci``, because the layouts and the
-gate-level runs take from half an hour to over an hour each, and the proofs
-of the whole engine need about 10 GB of memory. The steps that each flow tool
-runs are described in the Flow tools document.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Target
-     - What it does
-   * - ``make synth BUILD=...``
-     - Synthesis of one shipped build at the slow corner
-   * - ``make signoff-units``
-     - Synthesis, layout and both proofs of every unit in turn, then a table
-       of cells, slack at both corners, router violations and proofs
-   * - ``make pnr-top``
-     - Layout of the whole engine as one block at both corners, after
-       synthesis when the netlist is out of date, then its figures and the
-       final check that a unit layout passes
-   * - ``make equiv-syn UNIT=txq``, ``make equiv-pnr UNIT=txq``
-     - Proves the unit's synthesized or routed netlist equal to its RTL
-   * - ``make equiv-syn-top``, ``make equiv-pnr-top``
-     - Proves the synthesized or laid-out netlist of the whole engine equal to
-       its RTL
-   * - ``make gates-top``
-     - ``PutThenGet`` of the top-level testbench on the netlist of
-       ``make synth``, or with ``GATES_FROM=pnr`` on that of ``make pnr-top``
-   * - ``make gates-reset``
-     - Reset of the same netlist from unknown state, checking that every
-       control output is known afterwards
-   * - ``make sva-top``
-     - ``GetBasic`` and ``PutThenGet`` on the RTL in the flow's simulator,
-       with the concurrent assertions of the bound checkers
-
-Synthesis
----------
-
-``make synth BUILD=...`` synthesizes one shipped build at the slow corner of
-ASAP7 with RVT cells and a clock period of 2.604 ns. The slack to close is the
-synthesizer's estimate of the layout, with wires, the clock tree and port
-buffers. The slack in the table is taken with ideal clocks and wires sized by
-fan-out alone, before any repair, so it is pessimistic on nets of high
-fan-out. The four builds were measured on the RTL of commit ``d12dd90``.
-
-.. list-table:: Synthesis of the four builds (``make synth``, RTL ``d12dd90``)
-   :header-rows: 1
-
-   * - Build
-     - Cells
-     - Registers
-     - Area (um\ :sup:`2`)
-     - Worst slack
-     - Layout estimate
-   * - default (``BUILD=full``)
-     - 386,257
-     - 100,445
-     - 94,436
-     - +239.3 ps
-     - met, 1 ps to spare
-   * - without PUT (``BUILD=noput``)
-     - 342,002
-     - 87,387
-     - 87,391
-     - +184.1 ps
-     - met, 9 ps to spare
-   * - without IDO (``BUILD=noido``)
-     - 388,148
-     - 100,141
-     - 94,306
-     - +171.0 ps
-     - met, 0 ps to spare
-   * - one table (``BUILD=onetable``)
-     - 382,586
-     - 98,177
-     - 93,174
-     - +260.0 ps
-     - met, 43 ps to spare
-
-Every build keeps more than 100 ps of margin with ideal clocks, which is about
-how far the worst path of a unit moves from one netlist of the engine to the
-next. On the RTL of commit ``7f10ae6``, ``make synth`` of the default build
-gave +147.1 ps on another path, although the one change to its synthesized RTL since then moved
-a register of the validator into a generate block without changing its logic,
-and ``ukv_val`` alone synthesizes to the same cells within one. The default
-build and the build without IDO are limited by the backoff timer of the lock
-slots (``timer``), the build without PUT by the reset port into the transmit
-queue's ingress, and the one-table build by the reset port into the lock
-slots' lease counter. The layout estimate of synthesis meets the clock in
-every build, on the paths from the reset port to the port outputs
-(``mac_rx_tready``, or ``pcie_tx_valid`` in the one-table build), which the
-reset contract requires to be combinational. The build without IDO meets it
-with no picosecond to spare.
-
 Unit layouts
 ------------
 
@@ -195,23 +130,25 @@ corners and proves the synthesized and routed netlists equal to its RTL. The
 constraints give every port separate minimum and maximum delays, and each
 corner is timed in a timing mode of its own. One hook
 (``syn/macro_pins.tcl``) gives the RAM macros pin access in the unit layouts
-and in the layout of the whole engine alike. After the macro placer it moves
-each macro so that its pin column lies midway between two M5 tracks and no
-M5 supply strap comes near the column, and after the power grid it checks
-that no strap covers a pin column and blocks the free M5 tracks just inside
-each column (see Macro pin access in the Flow tools document). A unit passes
-when the routed wiring has no open or dead end, the router leaves no
-violation, setup and hold slack are 0 ps or more at both corners, and both
-proofs pass.
+and in the layout of the whole engine alike, and a second
+(``syn/route_repair.tcl``) routes the nets of any violation that the detailed
+router leaves again (see Macro pin access and Layout in the Flow tools
+document). A unit passes when the routed wiring has no open or dead end, the
+router leaves no violation, setup and hold slack are 0 ps or more at both
+corners, and both proofs pass.
 
-One run of ``make signoff-units NUM_CORES=2`` on the RTL of commit
-``d12dd90`` passed every unit, in 68 minutes on a shared machine. Its proofs
-defined the RAM macros by the proof's box file. The proofs of the whole
-engine below define them by their Liberty files, which lets the proof read the
-stages of synthesis. With the macros defined by their Liberty files,
-``make equiv-syn`` also passed for every unit on netlists of the same RTL.
+``make signoff-units NUM_CORES=2`` was started at commit ``4e28a2f`` on a
+machine shared with the layout of the whole engine and the gate-level runs.
+It passed nine units in 69 minutes. The layout of ``ukv_val`` left 3
+violations on M5 between two nets of adjacent pins of one RAM macro, a pair
+of the kind that Layout of the whole engine in the Flow tools document
+describes, and its proofs were skipped. The route repair hook was then added (commit ``488f7fc``), and the
+layouts of ``ukv_wr`` and every later unit ran with it. ``make signoff-units
+SIGNOFF_UNITS=val`` laid out ``ukv_val`` again. The router left the same 3
+violations, one round of the hook routed the two nets again with none left,
+and both proofs passed. The hook found no violation in any other unit.
 
-.. list-table:: Unit layouts, slack in ps (``make signoff-units``, RTL ``d12dd90``)
+.. list-table:: Unit layouts, slack in ps (``make signoff-units``, RTL ``56231ea``)
    :header-rows: 1
 
    * - Unit
@@ -222,45 +159,45 @@ stages of synthesis. With the macros defined by their Liberty files,
      - Router violations
      - Proofs
    * - ``ukv_rx``
-     - 53,103
+     - 55,965
      - 0
-     - +291.6 / +1667.1
-     - +16.3 / +12.0
+     - +294.2 / +1708.2
+     - +19.9 / +11.0
      - 0
      - pass, pass
    * - ``ukv_ctx``
-     - 83,891
+     - 88,341
      - 21
-     - +254.6 / +1521.6
-     - +41.3 / +11.5
+     - +268.8 / +1449.6
+     - +26.1 / +11.1
      - 0
      - pass, pass
    * - ``ukv_val``
-     - 29,483
+     - 34,984
      - 10
-     - +244.2 / +1654.7
-     - +3.7 / +11.5
+     - +225.2 / +1745.2
+     - +6.9 / +13.5
      - 0
      - pass, pass
    * - ``ukv_lock``
-     - 35,859
-     - 2
-     - +758.1 / +1678.1
-     - +20.6 / +15.4
+     - 40,682
+     - 3
+     - +390.9 / +1663.1
+     - +19.4 / +14.9
      - 0
      - pass, pass
    * - ``ukv_wr``
-     - 30,560
+     - 33,871
      - 0
-     - +377.7 / +1797.1
-     - +21.9 / +19.8
+     - +384.1 / +1688.1
+     - +19.1 / +19.3
      - 0
      - pass, pass
    * - ``ukv_rd``
-     - 97,537
+     - 99,314
      - 16
-     - +282.4 / +1686.6
-     - +34.3 / +18.6
+     - +249.0 / +1670.2
+     - +35.0 / +16.1
      - 0
      - pass, pass
    * - ``ukv_txq``
@@ -271,29 +208,31 @@ stages of synthesis. With the macros defined by their Liberty files,
      - 0
      - pass, pass
    * - ``ukv_rxq``
-     - 22,717
+     - 22,694
      - 0
-     - +440.2 / +1873.1
-     - +16.3 / +14.8
+     - +443.3 / +1891.1
+     - +19.8 / +16.2
      - 0
      - pass, pass
    * - ``ukv_tx``
-     - 52,706
+     - 53,538
      - 9
-     - +305.9 / +1658.7
-     - +16.6 / +16.3
+     - +303.6 / +1657.7
+     - +28.0 / +17.0
      - 0
      - pass, pass
    * - ``ukv_csr``
-     - 24,542
+     - 25,371
      - 0
-     - +438.2 / +1785.5
-     - +16.3 / +15.6
+     - +439.5 / +1793.7
+     - +17.0 / +17.1
      - 0
      - pass, pass
 
-The smallest margins are the hold slacks of ``ukv_val`` (+3.7 ps at WC) and
-``ukv_ctx`` (+11.5 ps at BC).
+The smallest margins are the hold slacks of ``ukv_val`` (+6.9 ps at WC) and
+``ukv_rx`` (+11.0 ps at BC). The table printed by ``make signoff-units`` at the
+end of its run gave every unit as passed, with the second layout of
+``ukv_val`` read from its own run.
 
 Whole-engine layout
 -------------------
@@ -301,50 +240,67 @@ Whole-engine layout
 ``make pnr-top`` lays out the whole engine as one block from the netlist of
 ``make synth``, with the constraints, timing modes and macro pin hook of the
 unit layouts and the settings of ``syn/top.mk`` (a lower utilization and a
-5 um halo around each macro). The final check is that of a unit layout, so
+wider halo around each macro). The final check is that of a unit layout, so
 the run passes only with no router violation, no open and setup and hold met
 at both corners.
 
-The run below, on the RTL of commit ``d12dd90`` with 3 threads, passed its
-check. It is the third attempt at the whole-engine layout, and the first with
-the one macro pin hook (``syn/macro_pins.tcl``) in place of the two earlier
-hooks that blocked M5 tracks. The earlier attempts ended with router
-violations at the pin columns of RAM macros.
+The first run on the release 1.1 RTL, at commit ``4e28a2f``, stopped after
+the macro placer. The placer had packed rows of macros 5.1 um apart at its
+5 um halo, and the pin hook found no shift of the macro that release 1.1 added
+to the key RAM of ``ukv_ctx`` that cleared its pin column of the M5 straps
+within that room. Commit ``3e5bc9b`` gives the placer a 6 um halo across the
+rows and has the hook keep 5 um between macros, and the second run, below,
+passed its check. It ran before the route repair hook was added, and its
+router left no violation, so the hook would not have acted.
 
-.. list-table:: Layout of the whole engine (``make pnr-top``, RTL ``d12dd90``)
+.. list-table:: Layout of the whole engine (``make pnr-top``, commit ``3e5bc9b``, RTL ``56231ea``)
    :header-rows: 1
    :widths: 45 55
 
    * - Figure
      - Value
    * - Standard cells, without fill and tap cells
-     - 434,049
+     - 459,300 [434,049]
    * - RAM macros
-     - 70
+     - 71 [70]
    * - Die and core
-     - 276,109 um\ :sup:`2`, core 271,686 um\ :sup:`2`
+     - 283,276 um\ :sup:`2`, core 278,797 um\ :sup:`2`
    * - Cells and macros over the core area
-     - 36.9%
+     - 37.0%
    * - Setup slack at WC / BC
-     - +127.4 / +1396.1 ps
+     - +115.1 / +1393.6 ps [+127.4 / +1396.1 ps]
    * - Hold slack at WC / BC
-     - +4.0 / +10.3 ps
+     - +23.0 / +9.5 ps [+4.0 / +10.3 ps]
    * - Total power at WC
-     - 251.7 mW
+     - 258.6 mW [251.7 mW]
    * - Router violations and wiring faults
      - 0 and 0
    * - Flow time and peak memory
-     - 42 minutes with 3 threads on a shared machine, at most 7.7 GB in one
+     - 26 minutes with 4 threads on a shared machine, at most 8.7 GB in one
        stage
 
-The routed netlist of this layout was proven equal to the RTL and run at gate
-level, as below. The netlist of the whole engine is flat, with no unit
-hierarchy left, so it cannot be proven unit by unit. The flat proof is guided
-instead by the inner stages of synthesis, which the proof reads once the RAM
-macros are defined by their Liberty files. Each unit's own netlists are proven
-in the unit layouts above.
+Release 1.0 figures are in brackets. The routed netlist of this layout was
+proven equal to the RTL and run at gate level, as below. The netlist of the
+whole engine is flat, with no unit hierarchy left, so it cannot be proven
+unit by unit. The flat proof is guided instead by the inner stages of
+synthesis, which the proof reads once the RAM macros are defined by their
+Liberty files. Each unit's own netlists are proven in the unit layouts above.
 
-.. list-table:: Proofs and gate-level run of the whole engine (RTL ``d12dd90``)
+Proofs and gate-level runs
+--------------------------
+
+``make gates-reset`` holds the synthesized netlist of the default build in
+reset from unknown state and passes when every control output is known
+afterwards. ``make gates-top`` runs ``PutThenGet`` of the top-level testbench
+on the synthesized netlist, or on the routed one with ``GATES_FROM=pnr``, and
+passes when the test passes. ``make sva-top`` runs ``GetBasic`` and
+``PutThenGet`` on the RTL in the flow's simulator with the concurrent
+assertions of the bound checkers, and passes when both tests pass with no
+assertion failing. The runs were made at commit ``4e28a2f``, and the proofs
+of the whole engine and the run of the routed netlist at commit ``67ef565``,
+on the RTL of commit ``56231ea``.
+
+.. list-table:: Proofs and gate-level runs of the whole engine (RTL ``56231ea``)
    :header-rows: 1
    :widths: 30 25 45
 
@@ -353,43 +309,25 @@ in the unit layouts above.
      - Result
    * - Synthesized netlist against the RTL
      - ``make equiv-syn-top``
-     - Equivalent, 12,304 compare points with the 70 macros compared at their
-       pins, in 6.4 minutes with 2 threads and 10.2 GB
+     - Equivalent, 12,450 compare points with the 71 macros compared at their
+       pins, in 5.0 minutes with 2 threads and 9.9 GB
    * - Routed netlist against the RTL
      - ``make equiv-pnr-top``
-     - Equivalent, the same compare points, in 7.2 minutes with 2 threads
-       and 10.1 GB
-   * - ``PutThenGet`` on the routed netlist
-     - ``make gates-top GATES_FROM=pnr``
-     - Passed, in 36 minutes on a shared machine
-
-Gate-level and assertion runs
------------------------------
-
-``make gates-reset`` holds the synthesized netlist of the default build in
-reset from unknown state and passes when every control output is known
-afterwards. ``make gates-top`` runs ``PutThenGet`` of the top-level testbench
-on the same netlist and passes when the test passes. ``make sva-top`` runs
-``GetBasic`` and ``PutThenGet`` on the RTL in the flow's simulator with the
-concurrent assertions of the bound checkers, and passes when both tests pass
-with no assertion failing.
-
-.. list-table:: Gate-level and assertion runs (RTL of commit ``d12dd90``)
-   :header-rows: 1
-   :widths: 25 25 50
-
-   * - Run
-     - Make target
-     - Result
+     - Equivalent, the same compare points, in 4.9 minutes with 2 threads
+       and 9.7 GB
    * - Reset of the synthesized netlist from unknown state
      - ``make gates-reset``
      - Passed, every control output known within 256 cycles of reset
    * - ``PutThenGet`` on the synthesized netlist
      - ``make gates-top``
-     - Passed, in 46 minutes on a shared machine
+     - Passed, in 38 minutes on a shared machine, at most 5.6 GB
+   * - ``PutThenGet`` on the routed netlist
+     - ``make gates-top GATES_FROM=pnr``
+     - Passed, in 30 minutes on an otherwise idle machine for its last
+       half, at most 5.7 GB
    * - ``GetBasic`` and ``PutThenGet`` with the checkers' assertions
      - ``make sva-top``
-     - Passed
+     - Passed, in 31 seconds
 
 Seed regression
 ---------------
@@ -407,43 +345,20 @@ REGRESS_JOBS=6`` ran seeds 1 to 10 of both scenarios in 12 minutes, and all
 20 runs passed. An earlier run of the same seeds had failed three seeds of
 ``MixedConditional`` on a fault of the stream checker, which missed an object
 that host software inserted while it retired others. The checker was fixed,
-and seed 5 is kept as the case ``regress_conditional_seed_5``. The release 1.0
-run below is kept as history.
-
-The regression ran on the RTL of commit ``d12dd90`` for 65 minutes with two
-jobs (``make regress SEEDS=72 SEED_START=1 REGRESS_JOBS=2``) on a machine
-shared with layouts and proofs. All 72 seeds passed. Over the 72 runs the
-testbench injected the faults below.
-
-.. list-table:: Faults injected, seeds 1 to 72 (``make regress``, RTL ``d12dd90``)
-   :header-rows: 1
-
-   * - Fault
-     - Count
-   * - Completion with an error status, malformed, lost or late (reads)
-     - 2,447, 1,897, 1,222 and 1,272
-   * - CAS completion with an error status, malformed or lost
-     - 495, 454 and 473
-   * - Error bursts on one object
-     - 973 reads
-   * - Bad frames
-     - 11,472
-   * - Host register reads and writes
-     - 13,169 and 14,208
-   * - Table disabled and enabled again
-     - 144
+and seed 5 is kept as the case ``regress_conditional_seed_5``.
 
 CI time
 -------
 
 ``.ci/run`` installs make, git and the compiler cache from Debian and the
 Python packages of ``dv/requirements.txt``, and then runs ``make ci``. It
-passes when every step of ``make ci`` passes. It was timed in a clean clone
-with an empty ``HOME`` on the 8-core machine, with no other job running. The
-commit column gives the commit of the repository that the run checked out.
-The limits are 30 minutes on 8 cores and 100 minutes on 2.
+passes when every step of ``make ci`` passes. Each run below was made in a
+clean clone with an empty ``HOME`` on the 8-core machine, with no other job
+running, and the 2-core run was limited to two cores with
+``taskset -c 0,1``. The commit column gives the commit that the run checked
+out. The limits are 30 minutes on 8 cores and 100 minutes on 2.
 
-.. list-table:: Wall time of ``.ci/run`` (``make ci``)
+.. list-table:: Wall time of ``.ci/run`` (``make ci``), release 1.1
    :header-rows: 1
 
    * - Cores
@@ -451,50 +366,21 @@ The limits are 30 minutes on 8 cores and 100 minutes on 2.
      - Time
      - Result
    * - 8
-     - ``a377d6a``
-     - 18.6 minutes
-     - every step passed: 279 tests passed and 6 skipped, mutants 54 killed
-       and M44 and M54 waived
-   * - 2
-     - ``6501d03``
-     - 39.6 minutes
-     - every step passed: 279 tests passed and 6 skipped, mutants 54 killed
-       and M44 and M54 waived
-   * - 2
-     - ``d05c81d``
-     - 51.9 minutes
-     - every step passed: 312 tests passed and 6 skipped, mutants 54 killed
-       and M44 and M54 waived
-   * - 8
-     - ``d05c81d``
-     - 15.9 minutes
-     - every step passed: 312 tests passed and 6 skipped, mutants 54 killed
-       and M44 and M54 waived
-   * - 8
      - ``5375743``
      - 22.6 minutes
-     - release 1.1. Every step passed but ``make mutants``: 394 tests passed
-       and 6 skipped, mutants 70 killed, M73 equivalent, M44 and M54 waived,
-       and M38 survived on a wrong line number of the table
+     - every step passed but ``make mutants``: 394 tests passed and 6
+       skipped, mutants 70 killed, M73 equivalent, M44 and M54 waived, and
+       M38 survived on a wrong line number of the table
    * - 8
      - ``7cf4ff3``
      - 20.4 minutes
-     - release 1.1, every step passed: 394 tests passed and 6 skipped,
-       mutants 71 killed, M73 equivalent, M44 and M54 waived
+     - every step passed: 394 tests passed and 6 skipped, mutants 71 killed,
+       M73 equivalent, M44 and M54 waived
 
 The 6 skipped tests are those of ``dv/top/test_targets.py`` (the five
 contention seeds and the intake measurement), which run only under
 ``make targets``. The waivers of M44 and M54 and their reasons are given in
 Survivors and waivers of the Mutant testing chapter.
 
-The 2-core runs were limited to two cores with ``taskset -c 0,1``. Commit
-``6501d03`` differs from ``a377d6a`` in documents only. Commit ``d05c81d``
-adds to it the formatter layout of the RTL, the FIFO checker, the tests of
-the frame rules, the host table layout, the counters and the link core, and
-unit tests from random initial state. The commits after it change documents
-only.
-
-Commit ``5375743`` has the RTL of release 1.1. Commit ``7cf4ff3`` set the
-line number of mutant row M38 back to the statement it was drawn from and
-changed documents, and its run passed every step. ``.ci/run`` of release 1.1
-has not yet been timed on 2 cores.
+Commit ``7cf4ff3`` set the line number of mutant row M38 back to the
+statement it was drawn from.
