@@ -327,7 +327,10 @@ RTL, the run of ``.ci/run`` on commit ``5375743`` ran all 74 rows: 70 were
 killed, M73 was proved equivalent, M44 and M54 survived with their waivers,
 and M38 survived on a wrong line number, as described below. With its line
 set right, the run of ``.ci/run`` on commit ``7cf4ff3`` killed 71 rows, M73
-was proved equivalent, and M44 and M54 survived with their waivers.
+was proved equivalent, and M44 and M54 survived with their waivers. With the
+six planted rows added, the run of ``.ci/run`` on commit ``79bcb9b`` ran all
+80 rows: 77 were killed, M73 was proved equivalent, and M44 and M54 survived
+with their waivers.
 
 Rows M62 to M80 were drawn by ``scripts/mutants.py draw --since e8830c5``
 from the lines added since release 1.0 (conditional PUT and DELETE), and the
