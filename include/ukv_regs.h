@@ -76,7 +76,7 @@
 
 /* Engine limits */
 #define UKV_NUM_TABLES 8
-#define UKV_NUM_STATS  43
+#define UKV_NUM_STATS  46
 #define UKV_STAT_W     48
 #define UKV_GEOM_MAX   24
 
@@ -134,6 +134,9 @@
 #define UKV_STAT_READ_REFUSED     40
 #define UKV_STAT_DELETE_REQUESTS  41
 #define UKV_STAT_RESP_MISMATCH    42
+#define UKV_STAT_MGET_FRAMES      43
+#define UKV_STAT_MGET_KEYS        44
+#define UKV_STAT_BUCKET_SHARED    45
 
 /* Statistics counter offsets, LO word */
 #define UKV_REG_STAT_RX_FRAMES_LO        0x0400u
@@ -179,6 +182,9 @@
 #define UKV_REG_STAT_READ_REFUSED_LO     0x0540u
 #define UKV_REG_STAT_DELETE_REQUESTS_LO  0x0548u
 #define UKV_REG_STAT_RESP_MISMATCH_LO    0x0550u
+#define UKV_REG_STAT_MGET_FRAMES_LO      0x0558u
+#define UKV_REG_STAT_MGET_KEYS_LO        0x0560u
+#define UKV_REG_STAT_BUCKET_SHARED_LO    0x0568u
 
 /* Error codes */
 #define UKV_ERR_NONE          0

@@ -13,6 +13,7 @@ rtl/if/ukv_mmio_if.sv
 rtl/if/ukv_msi_if.sv
 rtl/if/ukv_rdcmd_if.sv
 rtl/if/ukv_rdval_if.sv
+rtl/if/ukv_replay_if.sv
 rtl/if/ukv_resp_if.sv
 rtl/if/ukv_sent_if.sv
 rtl/if/ukv_txreq_if.sv

@@ -86,9 +86,16 @@ package ukv_pkg;
   localparam logic [7:0] OP_GET = 8'h01;
   localparam logic [7:0] OP_PUT = 8'h02;
   localparam logic [7:0] OP_DELETE = 8'h03;
+  localparam logic [7:0] OP_MULTI_GET = 8'h04;
   localparam logic [7:0] OP_RESPONSE = 8'h80;
   localparam logic [7:0] RESP_IP_TTL = 8'd64;
   localparam int unsigned REQ_FLAG_IF_VERSION = 0;
+
+  // Multi-GET batches
+  localparam int unsigned BATCH_MAX = 8;
+  localparam int unsigned BATCH_IDX_W = 3;
+  localparam int unsigned BATCH_CNT_W = 4;
+  localparam int unsigned BATCH_KEY_STRIDE = KEY_BYTES;
 
   // Response status
   typedef enum logic [2:0] {
@@ -108,8 +115,9 @@ package ukv_pkg;
     logic [31:0] ip;
     logic [15:0] port;
     logic [31:0] request_id;
-    logic [7:0]  opcode;
-    logic [7:0]  table_id;
+    logic [7:0] opcode;
+    logic [7:0] table_id;
+    logic [BATCH_IDX_W-1:0] index;
   } reply_t;
 
   localparam int unsigned REPLY_W = $bits(reply_t);
@@ -374,6 +382,15 @@ package ukv_pkg;
 
   localparam int unsigned COND_W = $bits(cond_t);
 
+  // Place of an admitted key in its batch. group is the index of the batch's
+  // first key with the same bucket under the batch's descriptor snapshot.
+  typedef struct packed {
+    logic                   multi;
+    logic                   last;
+    logic [BATCH_IDX_W-1:0] index;
+    logic [BATCH_IDX_W-1:0] group;
+  } batch_t;
+
   // Admission
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
@@ -383,6 +400,7 @@ package ukv_pkg;
     logic [HASH_W-1:0]      hash;
     logic [OBJ_LINES_W-1:0] new_lines;
     status_e                status;
+    batch_t                 batch;
   } admit_t;
 
   // Responses
@@ -465,10 +483,13 @@ package ukv_pkg;
     STAT_LIFETIME_EXPIRED = 39,
     STAT_READ_REFUSED     = 40,
     STAT_DELETE_REQUESTS  = 41,
-    STAT_RESP_MISMATCH    = 42
+    STAT_RESP_MISMATCH    = 42,
+    STAT_MGET_FRAMES      = 43,
+    STAT_MGET_KEYS        = 44,
+    STAT_BUCKET_SHARED    = 45
   } stat_e;
 
-  localparam int unsigned NUM_STATS = 43;
+  localparam int unsigned NUM_STATS = 46;
   localparam int unsigned STAT_W = 48;
 
   // Error log

@@ -134,6 +134,10 @@ module ukv_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  ukv_replay_if replay_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   ukv_lock_if lock_bus (
       .clk  (clk),
       .rst_n(rst_n)
@@ -252,6 +256,7 @@ module ukv_top
       .reply_rd(reply_rd_bus.dst),
       .rdcmd   (rdcmd_bus.src),
       .verdict (verdict_bus.dst),
+      .replay  (replay_bus.ctx),
       .lock    (lock_bus.ctx),
       .resp    (resp_bus.ctx),
       .evt     (ctx_evt_bus.src)
@@ -265,6 +270,7 @@ module ukv_top
       .rst_n  (rst_n),
       .cfg    (cfg_bus.unit),
       .rdval  (rdval_bus.dst),
+      .replay (replay_bus.val),
       .key_rd (key_rd_bus.src),
       .lockrec(lockrec_bus.val),
       .verdict(verdict_bus.src),

@@ -14,6 +14,8 @@ RESP_HDR = struct.Struct(">HBBIHBBI")
 OP_GET = 0x01
 OP_PUT = 0x02
 OP_DELETE = 0x03
+OP_MULTI_GET = 0x04
+BATCH_MAX = 8
 FLAG_IF_VERSION = 0x01
 MAGIC = 0x554B
 
@@ -56,6 +58,27 @@ class Request:
                               self.flags, value_len, struct.pack(">I", self.expected & 0xFFFFFFFF))
         keyf = self.key_field_bytes if self.key_field_bytes is not None else key_field(self.key)
         return header + keyf + bytes(self.value)
+
+
+@dataclass
+class MultiGet:
+    """A MULTI_GET of up to eight keys of one table. key_lengths, when given, replaces the eight
+    key length bytes of the header, and key_fields the 32-byte key fields."""
+    table: int
+    request_id: int
+    keys: list
+    key_lengths: list = None
+    key_fields: list = None
+    client: Endpoint = None
+    opcode: int = OP_MULTI_GET
+
+    def udp_payload(self):
+        lengths = self.key_lengths
+        if lengths is None:
+            lengths = [len(key) for key in self.keys] + [0] * (BATCH_MAX - len(self.keys))
+        header = struct.pack(">HBBI", MAGIC, self.opcode, self.table, self.request_id) + bytes(lengths)
+        fields = self.key_fields if self.key_fields is not None else [key_field(key) for key in self.keys]
+        return header + b"".join(fields)
 
 
 def build_frame(request, engine, client, **faults):
@@ -149,6 +172,7 @@ class Response:
     dst_ip: str
     dst_port: int
     problems: list = field(default_factory=list)
+    index: int = 0
 
 
 def parse_response(data, engine):
@@ -189,16 +213,20 @@ def parse_response(data, engine):
     elif raw_csum != udp_checksum(data[26:30], data[30:34], data[34:34 + udp.len]):
         problems.append(f"UDP checksum {raw_csum:#06x}")
     payload = data[42:34 + udp.len]
-    magic, opcode, status, request_id, value_len, table, reserved, version = RESP_HDR.unpack(payload[:16])
+    magic, opcode, status, request_id, value_len, table, index, version = RESP_HDR.unpack(payload[:16])
     if magic != MAGIC:
         problems.append(f"magic {magic:#x}")
-    if reserved != 0:
+    if opcode == (OP_MULTI_GET | 0x80):
+        if index >= BATCH_MAX:
+            problems.append(f"key index {index}")
+    elif index != 0:
         problems.append("reserved byte 11 not zero")
     value = payload[16:]
-    if len(value) != (value_len if status == k.ST_OK and opcode == (OP_GET | 0x80) else 0):
+    with_value = status == k.ST_OK and opcode in (OP_GET | 0x80, OP_MULTI_GET | 0x80)
+    if len(value) != (value_len if with_value else 0):
         problems.append(f"{len(value)} value bytes for value length {value_len} status {status}")
     return Response(opcode, status, request_id, value_len, table, version, bytes(value),
-                    frame.dst.lower(), ip.dst, udp.dport, problems)
+                    frame.dst.lower(), ip.dst, udp.dport, problems, index)
 
 
 def frame_to_beats(data, beat_bytes=64):

@@ -335,7 +335,7 @@ GLOBAL_RESETS = ((0x000, "ID", 0x554B0101), (0x004, "CTRL", 0), (0x008, "BUILD",
                  (0x064, "ERR_COUNT", 0))
 DESCRIPTOR_FIELDS = (("BASE_LO", 0x00), ("BASE_HI", 0x04), ("GEOMETRY", 0x08), ("REQ_ID", 0x0C), ("CTRL", 0x10),
                      ("INFLIGHT", 0x14))
-COUNTERS = 43
+COUNTERS = 46
 MINIMUM_RESET = 2
 
 

@@ -19,6 +19,7 @@ module ukv_ctx
     ukv_ctxrd_if.dst   reply_rd,
     ukv_rdcmd_if.src   rdcmd,
     ukv_verdict_if.dst verdict,
+    ukv_replay_if.ctx  replay,
     ukv_lock_if.ctx    lock,
     ukv_resp_if.ctx    resp,
     ukv_event_if.src   evt
@@ -243,7 +244,8 @@ module ukv_ctx
       .drop_ctx   (admit.admit.ctx),
       .done_valid (s3_valid && s3_update.free),
       .done_ctx   (s3_ctx),
-      .free_map   (free_map)
+      .free_map   (free_map),
+      .free_count (admit.free_count)
   );
 
   // Keep key and reply records
@@ -664,5 +666,15 @@ module ukv_ctx
 
   assign evt.inflight_dec = s3_valid && s3_update.resp_valid;
   assign evt.inflight_dec_table = s3_table;
+
+  // No replays yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_replay_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_replay_ready = replay.ready;
+  assign replay.valid = 1'b0;
+  assign replay.follower = '0;
+  assign replay.leader = '0;
+  assign replay.meta = '0;
 
 endmodule

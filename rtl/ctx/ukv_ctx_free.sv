@@ -17,7 +17,8 @@ module ukv_ctx_free
     input logic             done_valid,
     input logic [CTX_W-1:0] done_ctx,
 
-    output logic [NUM_CTX-1:0] free_map
+    output logic [NUM_CTX-1:0] free_map,
+    output logic [    CTX_W:0] free_count
 );
 
   logic               pick_valid;
@@ -65,6 +66,16 @@ module ukv_ctx_free
         offer_valid <= pick_valid;
         offer_ctx   <= pick_ctx;
       end
+    end
+  end
+
+  // Count the free contexts with the offered one, as of the last cycle's claims and returns
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count <= (CTX_W + 1)'(NUM_CTX);
+    end else begin
+      free_count <= free_count - (CTX_W + 1)'(claim && offer_valid) + (CTX_W + 1)'(drop_valid) +
+          (CTX_W + 1)'(done_valid);
     end
   end
 

@@ -10,9 +10,10 @@ interface ukv_admit_if
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Free context offered by the context table
+  // Free context offered by the context table, and the free contexts counted with it
   logic                   free_valid;
   logic   [    CTX_W-1:0] free_ctx;
+  logic   [      CTX_W:0] free_count;
   logic                   claim;
 
   // Request handed over once its frame is checked
@@ -25,6 +26,7 @@ interface ukv_admit_if
   modport rx(
       input free_valid,
       input free_ctx,
+      input free_count,
       output claim,
       output admit_valid,
       output admit,
@@ -36,6 +38,7 @@ interface ukv_admit_if
   modport ctx(
       output free_valid,
       output free_ctx,
+      output free_count,
       input claim,
       input admit_valid,
       input admit,
@@ -47,6 +50,7 @@ interface ukv_admit_if
   modport mon(
       input free_valid,
       input free_ctx,
+      input free_count,
       input claim,
       input admit_valid,
       input admit,

@@ -230,4 +230,10 @@ module ukv_rx
       .evt          (evt)
   );
 
+  // No batches yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_free_count = ^admit.free_count;
+
 endmodule

@@ -304,7 +304,8 @@ module ukv_rx_check
         port: field16(d3_beat0, UDP_START),
         request_id: field32(d3_beat0, KV_START + 4),
         opcode: opcode,
-        table_id: table_byte
+        table_id: table_byte,
+        index: '0
     };
     d4.key_rec <= {key_len, key_masked};
     d4.is_get <= is_get;
@@ -427,7 +428,8 @@ module ukv_rx_check
         table_id: d8.table_id,
         hash: d8_hash,
         new_lines: d8.new_lines,
-        status: d8.status
+        status: d8.status,
+        batch: '0
     };
     entry.key_rec = d8.key_rec;
     entry.reply = d8.reply;

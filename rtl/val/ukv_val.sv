@@ -10,6 +10,7 @@ module ukv_val
     input logic              rst_n,
           ukv_cfg_if.unit    cfg,
           ukv_rdval_if.dst   rdval,
+          ukv_replay_if.val  replay,
           ukv_ctxrd_if.src   key_rd,
           ukv_lockrec_if.val lockrec,
           ukv_verdict_if.src verdict,
@@ -647,5 +648,12 @@ module ukv_val
   assign evt.inflight_inc_table = '0;
   assign evt.inflight_dec = 1'b0;
   assign evt.inflight_dec_table = '0;
+
+  // No replays yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_replay;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_replay = ^{replay.valid, replay.follower, replay.leader, replay.meta};
+  assign replay.ready  = 1'b0;
 
 endmodule

@@ -160,6 +160,10 @@ module ukv_ctx_tb
       .clk  (core_clk),
       .rst_n(rst_n)
   );
+  ukv_replay_if replay_bus (
+      .clk  (core_clk),
+      .rst_n(rst_n)
+  );
   ukv_lock_if lock_bus (
       .clk  (core_clk),
       .rst_n(rst_n)
@@ -209,7 +213,8 @@ module ukv_ctx_tb
           table_id: admit_table,
           hash: admit_hash,
           new_lines: admit_new_lines,
-          status: status_e'(admit_status)
+          status: status_e'(admit_status),
+          batch: '0
       };
   assign admit_bus.key_rec = admit_key_rec;
   assign admit_bus.cond = '{
@@ -295,6 +300,8 @@ module ukv_ctx_tb
   assign trace_ctx = u_ctx.s2_ctx;
   assign trace_source = u_ctx.s2_source;
 
+  assign replay_bus.ready = 1'b1;
+
   ukv_ctx u_ctx (
       .clk     (core_clk),
       .rst_n   (rst_n),
@@ -305,6 +312,7 @@ module ukv_ctx_tb
       .reply_rd(reply_rd_bus.dst),
       .rdcmd   (rdcmd_bus.src),
       .verdict (verdict_bus.dst),
+      .replay  (replay_bus.ctx),
       .lock    (lock_bus.ctx),
       .resp    (resp_bus.ctx),
       .evt     (evt_bus.src)

@@ -91,6 +91,10 @@ module ukv_val_tb
       .clk  (core_clk),
       .rst_n(rst_n)
   );
+  ukv_replay_if replay_bus (
+      .clk  (core_clk),
+      .rst_n(rst_n)
+  );
   ukv_event_if evt_bus (
       .clk  (core_clk),
       .rst_n(rst_n)
@@ -158,6 +162,11 @@ module ukv_val_tb
   assign stat_attempt_fail = evt_bus.stat_inc[STAT_ATTEMPT_FAIL];
   assign stat_key_mismatch = evt_bus.stat_inc[STAT_KEY_MISMATCH];
 
+  assign replay_bus.valid = 1'b0;
+  assign replay_bus.follower = '0;
+  assign replay_bus.leader = '0;
+  assign replay_bus.meta = '0;
+
   ukv_val #(
       .PUT_EN(PUT_EN)
   ) u_val (
@@ -165,6 +174,7 @@ module ukv_val_tb
       .rst_n  (rst_n),
       .cfg    (cfg_bus.unit),
       .rdval  (rdval_bus.dst),
+      .replay (replay_bus.val),
       .key_rd (key_bus.src),
       .lockrec(lockrec_bus.val),
       .verdict(verdict_bus.src),
