@@ -7,7 +7,9 @@ software. The engine reads it over PCIe through its own transaction layer,
 validates every GET against the object's seqlock version, and takes the
 object's lock with a PCIe AtomicOp compare-and-swap (CAS) for PUTs, for
 DELETEs and for GETs that keep losing the race against host writers. A PUT or
-DELETE can be made conditional on the version that the client last saw.
+DELETE can be made conditional on the version that the client last saw. A
+MULTI_GET asks for up to eight keys of one table in one frame, and the keys
+that share a bucket share one bucket read.
 
 This document states what is seen at the ports and registers of ``ukv_top``.
 It is written so that a testbench can be built from it alone. Internal unit
@@ -213,8 +215,9 @@ transmit frame shorter than 60 bytes.
 Request frame
 ~~~~~~~~~~~~~
 
-The UDP payload of a request is a 16-byte request header, a 32-byte key field
-and, for a PUT, the value. A GET or DELETE frame is 90 bytes (two beats).
+The UDP payload of a GET, PUT or DELETE is a 16-byte request header, a
+32-byte key field and, for a PUT, the value. A GET or DELETE frame is 90
+bytes (two beats). A MULTI_GET has a header of its own, described below.
 
 .. list-table:: Request header
    :header-rows: 1
@@ -228,7 +231,7 @@ and, for a PUT, the value. A GET or DELETE frame is 90 bytes (two beats).
      - 0x554B
    * - 2
      - opcode
-     - 0x01 GET, 0x02 PUT, 0x03 DELETE
+     - 0x01 GET, 0x02 PUT, 0x03 DELETE, 0x04 MULTI_GET
    * - 3
      - table
      - Table number, 0 to 7
@@ -255,6 +258,37 @@ it, whatever the frame carries.
 
 A PUT or DELETE with IF_VERSION set is conditional (see `Conditional
 requests`_). On a GET, IF_VERSION and the expected version are ignored.
+
+A MULTI_GET carries K keys of one table, K from 1 to 8. Its UDP payload is
+the 16-byte header below followed by K key fields of 32 bytes, so its UDP
+length is 24 + 32K and the frame is 58 + 32K bytes. A batch of one key has
+the size of a GET frame, and a batch of eight is 314 bytes (five beats). Key
+i starts at frame byte 58 + 32i. Each key field holds its key in its first
+bytes, and the engine forces the rest of the field to zero, as for a GET.
+
+.. list-table:: MULTI_GET header
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bytes
+     - Field
+     - Content
+   * - 0-1
+     - magic
+     - 0x554B
+   * - 2
+     - opcode
+     - 0x04
+   * - 3
+     - table
+     - Table number, 0 to 7
+   * - 4-7
+     - request ID
+     - Returned in every answer of the batch
+   * - 8-15
+     - key lengths
+     - Byte 8 + i is the length of key i, 1 to 32 for a key that is present
+       and 0 for keys K to 7
 
 A frame is dropped without a response, and counted under its drop reason,
 when any check below fails. Only the first failing reason in this order is
@@ -294,15 +328,18 @@ counted.
    * - ``DROP_LENGTH``
      - the frame is longer than 14 bytes plus the IPv4 total length, the UDP
        length is not the IPv4 total length less 20, or is not 56 for a GET or
-       a DELETE, or is not 56 plus the value length for a PUT
+       a DELETE, or is not 56 plus the value length for a PUT, or is not
+       24 + 32K with K from 1 to 8 for a MULTI_GET
    * - ``DROP_MAGIC``
      - the magic is not 0x554B
    * - ``DROP_KEY_LEN``
-     - the key length is 0 or more than 32
+     - the key length is 0 or more than 32. For a MULTI_GET, a present key
+       has a length of 0 or more than 32, or an absent key has a length
+       other than 0
 
 The frame checks are the same in every build. A frame that passes every
-check is a request and gets exactly one response. Some requests are answered
-at once without touching host memory.
+check is a request. It gets exactly one response, or one per key for a
+MULTI_GET. Some requests are answered at once without touching host memory.
 
 The conditions below are checked in this order, and the first that holds
 gives the status.
@@ -313,7 +350,7 @@ gives the status.
 
    * - Condition
      - Status
-   * - Opcode is not GET, PUT or DELETE
+   * - Opcode is not GET, PUT, DELETE or MULTI_GET
      - UNSUPPORTED
    * - PUT in a build without the PUT path, or to a table whose PUT enable is
        clear. A table number that is not built has its PUT enable clear
@@ -330,7 +367,9 @@ gives the status.
      - BAD_TABLE
 
 A conditional PUT needs only the PUT enable. An odd expected version is
-answered at once because no committed version is odd.
+answered at once because no committed version is odd. A MULTI_GET is part
+of every build and needs only the table's ENABLE. When its table is not
+built or is disabled, each of its K keys is answered BAD_TABLE.
 
 While ``CTRL.ENABLE`` is clear the engine accepts no frame, so
 ``mac_rx_tready`` stays low.
@@ -345,8 +384,8 @@ DF (0x4000), TTL 64 and protocol 17, the engine's IP address as source and the
 request's source address as destination. UDP goes from the engine's port to
 the request's source port, and its checksum is always computed (a computed
 value of zero is sent as 0xFFFF). The UDP payload is a 16-byte response
-header, followed by the value for a GET answered OK. A GET of a 64-byte value
-gives a 122-byte frame (two beats).
+header, followed by the value for a GET or a MULTI_GET key answered OK. A GET
+of a 64-byte value gives a 122-byte frame (two beats).
 
 .. list-table:: Response header
    :header-rows: 1
@@ -360,7 +399,8 @@ gives a 122-byte frame (two beats).
      - 0x554B
    * - 2
      - opcode
-     - Request opcode with bit 7 set (0x81 GET, 0x82 PUT, 0x83 DELETE)
+     - Request opcode with bit 7 set (0x81 GET, 0x82 PUT, 0x83 DELETE, 0x84
+       MULTI_GET)
    * - 3
      - status
      - See the status table
@@ -369,13 +409,14 @@ gives a 122-byte frame (two beats).
      - Copied from the request
    * - 8-9
      - value length
-     - GET answered OK: the value length. Otherwise 0
+     - GET or MULTI_GET key answered OK: the value length. Otherwise 0
    * - 10
      - table
      - Copied from the request
    * - 11
-     - reserved
-     - 0
+     - key index
+     - Index of the key within its MULTI_GET, 0 to 7. 0 in every other
+       response
    * - 12-15
      - version
      - GET answered OK: the even version whose value was returned, as
@@ -738,6 +779,57 @@ conditional request still in flight applies to the new object if its version
 equals e. To avoid this, give a new object of a key a version that no client
 can hold, for example one above every version the key had before.
 
+MULTI_GET
+~~~~~~~~~
+
+Each key of a MULTI_GET is answered as a GET of that key would be, with
+opcode 0x84 and the key's index in header byte 11. The answers of one batch
+leave in any order and can interleave with other answers, so you match them
+by request ID and index. Every counter that counts a GET counts each key.
+
+Each key is linearizable on its own. It returns a value that its key held,
+or its absence, at one instant between the arrival of the batch's last beat
+and the key's own answer. The batch as a whole is not atomic, so two keys of
+one batch can be answered from different instants.
+
+The engine takes one snapshot of the table's descriptor (its presence,
+ENABLE and GEOMETRY) for the whole batch when it checks the frame. The
+answer at once, every key's bucket and the grouping of the keys all use it,
+so a later enable write or reconfiguration never splits a batch. The batch
+counts in INFLIGHT from the snapshot, key by key, until each key is answered.
+
+A batch is admitted only when K contexts are free, and its keys are then
+admitted in index order on consecutive cycles. While the engine hashes the
+keys of a batch, one per cycle, and while the batch waits for contexts,
+``mac_rx_tready`` is low. A frame behind a batch waits only for the batch's
+admission.
+
+The keys of one batch whose bucket is the same form a group. The first key
+of a group that does not wait behind a conflict owner (see `Requests on one
+key`_) is its leader and reads the bucket. The group's other keys that do
+not wait are its followers and take the leader's bucket line instead of
+reading it again, which ``BUCKET_SHARED`` counts. A key that waits behind a
+conflict owner reads its own bucket when it is served.
+
+1. The leader's bucket read is sent only after the batch's last key has been
+   admitted. The shared line is therefore sampled after every key of the
+   batch arrived, and it linearizes each follower that answers NOT_FOUND
+   from it.
+2. When the leader's bucket read completes without error, each follower
+   decides that line with its own signature and goes on from its candidates
+   as a GET does.
+3. Only this first bucket line is shared. A follower's failed attempt, its
+   locked path and its retries read its own bucket.
+4. When the leader's bucket read fails, or the leader answers without a good
+   bucket line (for example at its lifetime limit), every follower that is
+   still waiting is released. Each is charged one error restart, as if its
+   own bucket read had failed, and reads its own bucket. A follower with no
+   error restart left answers ERROR.
+
+A follower therefore waits for at most one read of its leader, and every key
+keeps the lifetime limit of a single request, counted from its own
+admission.
+
 Completion-error recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -811,7 +903,8 @@ host rule 5. The limit applies at these points:
   image of a PUT, so past the limit only the release is sent and the DELETE
   answers ERROR.
 * At every other step (a verdict, a lock event, the end of a backoff, a
-  wake-up in a conflict chain) a request past its limit answers ERROR, after
+  wake-up in a conflict chain, a bucket line shared by its leader) a request
+  past its limit answers ERROR, after
   releasing the lock when it holds one. The one exception is the end of a
   final release that was requested before the limit. The request then
   answers the result it had reached (OK for a PUT whose image was written or
@@ -1078,9 +1171,9 @@ after every earlier write.
    * - 0x000
      - ID
      - RO
-     - 0x554B0101
+     - 0x554B0102
      - Engine identifier. Bits 31:16 hold the magic 0x554B, bits 15:8 the
-       major and bits 7:0 the minor release number (1 and 1 for release 1.1)
+       major and bits 7:0 the minor release number (1 and 2 for release 1.2)
    * - 0x004
      - CTRL
      - RW
@@ -1253,7 +1346,8 @@ writes.
      - INFLIGHT
      - RO
      - 0
-     - Requests admitted and not yet answered
+     - Requests admitted and not yet answered. Each key of a MULTI_GET
+       counts from the batch's descriptor snapshot
 
 Statistics
 ~~~~~~~~~~
@@ -1272,7 +1366,7 @@ the counter increments. Counters wrap and are cleared only by reset.
      - Counts
    * - 0
      - RX_FRAMES
-     - Frames received
+     - Frames received, a MULTI_GET once
    * - 1-14
      - DROP_*
      - Dropped frames by reason, in the order of the frame checks table
@@ -1280,7 +1374,8 @@ the counter increments. Counters wrap and are cleared only by reset.
        PROTOCOL, UDP_PORT, IP_CSUM, UDP_CSUM, LENGTH, MAGIC, KEY_LEN)
    * - 15
      - GET_REQUESTS
-     - GET requests that passed the frame checks, also those answered at once
+     - GET requests that passed the frame checks, also those answered at
+       once, and each key of such a MULTI_GET
    * - 16
      - PUT_REQUESTS
      - PUT requests that passed the frame checks, also those answered at once
@@ -1348,6 +1443,19 @@ the counter increments. Counters wrap and are cleared only by reset.
    * - 42
      - RESP_MISMATCH
      - VERSION_MISMATCH responses
+   * - 43
+     - MGET_FRAMES
+     - MULTI_GET requests that passed the frame checks, also those answered
+       at once
+   * - 44
+     - MGET_KEYS
+     - Keys of those MULTI_GET requests
+   * - 45
+     - BUCKET_SHARED
+     - Bucket lines that a follower took from its leader, each a bucket read
+       saved
+
+Counters other than these three count each key of a MULTI_GET as a GET.
 
 Error log
 ~~~~~~~~~
@@ -1448,6 +1556,19 @@ Where requests meet
    * - Two GETs on one key
      - Free order. Each returns a value the key held at one instant within its
        own lifetime
+   * - Keys of one MULTI_GET
+     - Each key on its own, as a GET of it. Each returns a value its key held,
+       or its absence, at one instant between the batch's arrival and the
+       key's answer. The batch is not atomic, and a key that appears twice
+       can be answered from two instants
+   * - MULTI_GET and a PUT or DELETE on one of its keys, engine requests
+     - As a GET and that PUT or DELETE. A key that waits behind the writer
+       reads its own bucket when served, and no other key of the batch waits
+       for it
+   * - MMIO write to a table's descriptor while a MULTI_GET waits for
+       contexts
+     - The batch uses the descriptor of its snapshot and already counts in
+       INFLIGHT, so the reconfiguration procedure below waits for it
    * - GET and PUT on one key, engine requests
      - Ordered by arrival at the conflict entry when the GET waits behind the
        PUT (same full hash) and the GET then returns the PUT's value when the
@@ -1527,7 +1648,8 @@ least two cycles. No RAM content is relied on after reset, because every RAM
 word is written before it is read. While
 ``rst_n`` is low, and in the first cycle after it rises, the engine holds every
 ready and every valid low and releases no credit. Requests in flight are
-dropped without a response.
+dropped without a response. Keys of a MULTI_GET that were answered before the
+reset keep their answers, and the others get none.
 
 The reset is a transaction-layer reset. The link core follows PCIe's behaviour
 on link down. It delivers no completion for a request sent before the reset,
@@ -1577,6 +1699,8 @@ Build options
      - 1: tables 1 to 7 are absent and their requests answer BAD_TABLE
 
 The default build has every feature. The builds with one table or without
-IDO keep DELETE and conditional requests. A GET reports its version as `GET`_
+IDO keep DELETE and conditional requests. MULTI_GET is in every build, and in
+the build with one table a batch to tables 1 to 7 answers BAD_TABLE for each
+key. A GET reports its version as `GET`_
 says in every build, so after the engine's own read-only lock on v it reports
 v+2 in the build without the PUT path as well.
