@@ -22,7 +22,7 @@ REGRESS_BUILD ?= yes
 CASES ?=
 SET ?=
 
-.PHONY: mutants mutants-draw mutants-check coverage coverage-report regress
+.PHONY: mutants mutants-draw mutants-check coverage coverage-report coverage-check regress
 
 # Add rows for units that have fewer than their share of the table
 mutants-draw:
@@ -44,6 +44,10 @@ coverage:
 # Report the last coverage run again without running the tests
 coverage-report:
 	$(PYTHON) scripts/coverage.py --report-only --missed 20
+
+# Place each coverage exclusion on its statement, without running the tests
+coverage-check:
+	$(PYTHON) scripts/coverage.py --check-exclusions
 
 # Run the mixed-traffic scenario on many seeds with one build
 regress:

@@ -26,6 +26,7 @@ CELL_PATTERN = re.compile(r"^c_(pass|pass_ro|pass_ido|blocked)_(p|np|cpl)_(p|np|
 # for the Python coverage package
 if str(SCRIPTS) not in sys.path:
     sys.path.insert(0, str(SCRIPTS))
+from exclusions import ExclusionError, load  # noqa: E402
 from mutants import copy_tree  # noqa: E402
 
 sys.path.remove(str(SCRIPTS))
@@ -113,21 +114,12 @@ def read_points(path):
     return points, covers
 
 
-def read_exclusions():
-    """Read 'file:first[-last] reason' entries; a missing reason is an error."""
-    entries = []
-    if not EXCLUSIONS.exists():
-        raise SystemExit(f"coverage: {EXCLUSIONS.relative_to(ROOT)} is missing")
-    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), start=1):
-        if not line.strip() or line.startswith("#"):
-            continue
-        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", line)
-        if not match:
-            raise SystemExit(f"coverage: {EXCLUSIONS.name}:{number}: expected 'file:line[-line] reason'")
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
-        entries.append((match.group(1), first, last, match.group(4)))
-    return entries
+def read_exclusions(sources):
+    """Place every exclusion on its statement in the sources, and list those that cannot be placed."""
+    try:
+        return load(EXCLUSIONS, sources)
+    except ExclusionError as error:
+        return [], [str(error)]
 
 
 def unit_of(name):
@@ -142,17 +134,18 @@ def unit_of(name):
 
 
 def report(points, exclusions):
-    """Print line and branch figures per unit and return the units below target."""
+    """Print line and branch figures per unit, and return the units below target and the unused exclusions."""
     lines = {}
     branches = {}
-    used = set()
+    used = {}
     for (name, number, kind, comment, column), count in points.items():
         unit = unit_of(name)
         if unit is None:
             continue
-        excluded = [entry for entry in exclusions if entry[0] == name and entry[1] <= number <= entry[2]]
+        excluded = [entry for entry in exclusions if entry.file == name and entry.first <= number <= entry.last]
         if excluded:
-            used.update(excluded)
+            for entry in excluded:
+                used[entry] = used.get(entry, 0) + 1
             continue
         hit = count > 0
         line_key = (name, number)
@@ -190,11 +183,18 @@ def report(points, exclusions):
         print(f"{unit:8} {line_hit:>6}/{line_total:<7} {line_pct:6.1f}% {branch_hit:>6}/{branch_total:<7} "
               f"{branch_pct:7.1f}%  {'met' if ok else 'below ' + str(TARGET) + '%'}")
 
+    # An exclusion that takes no point cannot be checked, so it fails the run
     print()
+    unused = []
     for entry in exclusions:
-        state = "applied" if entry in used else "matched no coverage point"
-        print(f"coverage: excluded {entry[0]}:{entry[1]}-{entry[2]} ({state}): {entry[3]}")
-    return below
+        if entry in used:
+            count = used[entry]
+            print(f"coverage: excluded {entry.place()} ({count} point{'' if count == 1 else 's'}): {entry.reason}")
+        else:
+            print(f"coverage: exclusion of {EXCLUSIONS.name}:{entry.number} at {entry.place()} "
+                  f"matched no coverage point: {entry.reason}")
+            unused.append(f"{EXCLUSIONS.name}:{entry.number}")
+    return below, unused
 
 
 def missed(points, unit, limit):
@@ -281,9 +281,23 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="parallel test processes")
     parser.add_argument("--marks", default="", help="pytest mark expression of the tests to run")
     parser.add_argument("tests", nargs="*", default=["dv/unit", "dv/top"])
+    parser.add_argument("--check-exclusions", action="store_true",
+                        help="place the exclusions on the sources and print them, without data")
     args = parser.parse_args()
 
-    exclusions = read_exclusions()
+    # Place the exclusions on the sources that the data will be read against
+    sources = TREE if args.report_only and TREE.exists() else ROOT
+    exclusions, errors = read_exclusions(sources)
+    for error in errors:
+        print(f"coverage: exclusion cannot be placed: {error}")
+    if errors:
+        print(f"coverage: {len(errors)} exclusions cannot be placed, so the run stops")
+        return 1
+    if args.check_exclusions:
+        for entry in exclusions:
+            print(f"coverage: exclusion {EXCLUSIONS.name}:{entry.number} at {entry.place()}: {entry.anchor()}")
+        return 0
+
     status = 0
     if not args.report_only:
         status = run_tests(args.tests, args.jobs, args.marks)
@@ -305,7 +319,7 @@ def main():
         print(f"coverage: verilator_coverage wrote no {MERGED.relative_to(ROOT)}")
         return 1
     points, covers = read_points(MERGED)
-    below = report(points, exclusions)
+    below, unused = report(points, exclusions)
     if args.missed:
         for unit in below:
             missed(points, unit, args.missed)
@@ -320,7 +334,9 @@ def main():
         print(f"coverage: cover points never hit: {' '.join(others)}")
     if missing:
         print(f"coverage: runs that wrote no coverage file: {'; '.join(missing)}")
-    return 1 if below or cells or others or missing or status else 0
+    if unused:
+        print(f"coverage: exclusions that matched no coverage point: {' '.join(unused)}")
+    return 1 if below or cells or others or missing or unused or status else 0
 
 
 if __name__ == "__main__":
