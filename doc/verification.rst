@@ -69,11 +69,71 @@ any of them is short:
      - A cover point of another checker was never hit
 
 The run also fails when a test fails, when a passing run wrote no coverage
-file, or when a line of the coverage data cannot be parsed. Exclusions are
-listed in ``dv/coverage_exclusions.txt``, one range per line with its
-reason, and every exclusion is printed with whether it matched a point.
-``make coverage-report`` prints the reports of the last run again, with the
-first missed lines of each unit below target.
+file, when a line of the coverage data cannot be parsed, or when a coverage
+exclusion cannot be applied. ``make coverage-report`` prints the reports of
+the last run again, with the first missed lines of each unit below target.
+
+Coverage exclusions
+~~~~~~~~~~~~~~~~~~~
+
+A statement that no test can reach is left out of the line and branch
+figures by an entry in ``dv/coverage_exclusions.txt``. The entry names the
+statement by its text, not by line numbers, so it follows the statement when
+lines above it are added or removed. An entry starts with a ``file:`` line,
+entries are separated by blank lines, and each field is a line of its own:
+
+.. list-table:: Fields of an exclusion
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Field
+     - Lines
+     - Content
+   * - ``file``
+     - 1
+     - Source file, from the repository root
+   * - ``within``
+     - 0 or more
+     - First line of an enclosing statement. Each one narrows the search to
+       the lines of the statement it names, outermost first
+   * - ``at``
+     - 1 or more
+     - First lines of the excluded statement, in source order
+   * - ``reason``
+     - 1
+     - Why no test reaches the statement. Indented lines continue it
+
+For example, FINISH for a held lock slot is excluded by::
+
+    file: rtl/lock/ukv_lock_slot.sv
+    within: SLOT_HELD: begin
+    at: LK_FINISH: begin
+    reason: FINISH for a slot whose lock is held: ukv_ctx never sends it ...
+
+Text is compared with comments removed and runs of spaces taken as one, so a
+layout change by the formatter keeps the anchor, while any other edit of the
+line breaks it. Blank and comment-only lines between the ``at`` lines are
+skipped. The excluded lines run from the first ``at`` line to the end of the
+statement, which is the matching ``end``, ``endcase`` or ``endfunction`` of
+its block, or its first semicolon when it has no block. When code follows the
+closing word on the last line (``end else begin``), that line is not
+excluded, because its points belong to the next branch.
+
+The coverage step fails in each of these cases, and in the first three it
+stops before any test runs:
+
+- An entry is malformed or names a file that does not exist
+- A ``within`` or ``at`` anchor matches no line in its search range
+- An anchor matches more than one place in its search range, where it must
+  be unique
+- An excluded statement holds no point of the merged coverage data
+
+When you change an anchored line, you update its entry in the same commit.
+``make coverage-check`` places every entry on the current
+sources and prints its lines without running a test, and the tests in
+``dv/unit/scripts`` check the placement rules. Note that a coverage run of
+part of the tests (``scripts/coverage.py dv/unit/lock``) also fails on the
+exclusions of files that those tests do not build.
 
 Ordering cells
 ~~~~~~~~~~~~~~
