@@ -291,7 +291,7 @@ def main():
     for error in errors:
         print(f"coverage: exclusion cannot be placed: {error}")
     if errors:
-        print(f"coverage: {len(errors)} exclusions cannot be placed, so the run stops")
+        print(f"coverage: {len(errors)} exclusion{'' if len(errors) == 1 else 's'} cannot be placed, so the run stops")
         return 1
     if args.check_exclusions:
         for entry in exclusions:
