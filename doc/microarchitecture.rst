@@ -82,14 +82,16 @@ in request order, and the response is always taken.
      - rx
      - valid, claim
      - A free context number. ``ukv_rx`` claims it on the first beat of a
-       frame
+       frame, and the further contexts of a batch after the frame. The count
+       of free contexts, the offered one included, goes with it
    * - ``admit_bus`` admission
      - rx
      - ctx
      - valid only
      - ``admit_t`` (context, drop, PUT, table, hash, key length, value length,
-       new object lines, early status), the 264-bit key record, ``cond_t``
-       (DELETE, conditional, expected version) and ``reply_t``
+       new object lines, early status, and ``batch_t``: key of a batch, last
+       key, index and group), the 264-bit key record, ``cond_t`` (DELETE,
+       conditional, expected version) and ``reply_t`` with the key index
    * - ``stage_bus`` (``ukv_bufwr_if``)
      - rx
      - rd
@@ -127,6 +129,13 @@ in request order, and the response is always taken.
      - ``verdict_t``: a ``VD_*`` code, candidate line address and size,
        version, value length, attempt count, and the slot of a DELETE's
        search under the lock
+   * - ``replay_bus`` (``ukv_replay_if``)
+     - ctx
+     - val
+     - valid/ready
+     - A follower's context, its leader's context and the follower's
+       validator metadata. The validator decides the leader's stored bucket
+       line for the follower and answers on ``verdict_bus``
    * - ``lock_bus`` commands (``ukv_lock_if``)
      - ctx
      - lock
