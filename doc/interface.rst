@@ -824,7 +824,10 @@ conflict owner reads its own bucket when it is served.
    bucket line (for example at its lifetime limit), every follower that is
    still waiting is released. Each is charged one error restart, as if its
    own bucket read had failed, and reads its own bucket. A follower with no
-   error restart left answers ERROR.
+   error restart left answers ERROR. The failed read itself is counted and
+   logged once, for the leader. A released follower counts in
+   ``ERR_RECOVERED`` when it answers other than ERROR, and in ``ERR_FAILED``
+   when it answers ERROR for want of an error restart.
 
 A follower therefore waits for at most one read of its leader, and every key
 keeps the lifetime limit of a single request, counted from its own
