@@ -6,13 +6,16 @@ from dataclasses import dataclass, field
 
 from dv.common import pkg
 from dv.common.crc32c import key_hash
-from dv.common.frames import FLAG_IF_VERSION, OP_DELETE, OP_GET, OP_PUT, ip_to_int, mac_to_bytes
+from dv.common.frames import (BATCH_MAX, FLAG_IF_VERSION, OP_DELETE, OP_GET, OP_MULTI_GET, OP_PUT, ip_to_int,
+                              mac_to_bytes)
 from dv.common.hostmem import FLAG_DELETED, LINE, OBJ_HEADER, decode_object, lines_for, put_image
 
 MIN_REQUEST = 90
 VALUE_MAX = 472
 MASK = 0xFFFFFFFF
-OP_NAMES = {OP_GET: "GET", OP_PUT: "PUT", OP_DELETE: "DELETE"}
+OP_NAMES = {OP_GET: "GET", OP_PUT: "PUT", OP_DELETE: "DELETE", OP_MULTI_GET: "MULTI_GET"}
+BATCH_HEADER = 16
+BATCH_KEY_FIELD = 32
 
 
 @dataclass
@@ -82,17 +85,23 @@ def classify(frame, tuser, cfg):
         return "drop", k.STAT_DROP_LENGTH
     if opcode == OP_PUT and udp_length != 56 + value_len:
         return "drop", k.STAT_DROP_LENGTH
+    if opcode == OP_MULTI_GET and batch_size(udp_length) is None:
+        return "drop", k.STAT_DROP_LENGTH
     if udp_length < 56:
         return "drop", k.STAT_DROP_LENGTH
     if frame[42:44] != b"\x55\x4b":
         return "drop", k.STAT_DROP_MAGIC
-    key_len = frame[50]
-    if key_len == 0 or key_len > 32:
+    if opcode == OP_MULTI_GET:
+        count = batch_size(udp_length)
+        lengths = frame[50:50 + BATCH_MAX]
+        if any(not 1 <= length <= 32 for length in lengths[:count]) or any(lengths[count:]):
+            return "drop", k.STAT_DROP_KEY_LEN
+    elif frame[50] == 0 or frame[50] > 32:
         return "drop", k.STAT_DROP_KEY_LEN
 
     table = frame[45]
     table_cfg = cfg.table(table) if table < cfg.tables_built else TableConfig()
-    if opcode not in (OP_GET, OP_PUT, OP_DELETE):
+    if opcode not in (OP_GET, OP_PUT, OP_DELETE, OP_MULTI_GET):
         return "answer", k.ST_UNSUPPORTED
     if opcode == OP_PUT and (not cfg.put_built or not table_cfg.put):
         return "answer", k.ST_UNSUPPORTED
@@ -106,6 +115,22 @@ def classify(frame, tuser, cfg):
     if table >= cfg.tables_built or not table_cfg.enable:
         return "answer", k.ST_BAD_TABLE
     return "serve", None
+
+
+def batch_size(udp_length):
+    """Keys of a MULTI_GET with this UDP length, or None when no K from 1 to 8 fits."""
+    count, rest = divmod(udp_length - 8 - BATCH_HEADER, BATCH_KEY_FIELD)
+    return count if rest == 0 and 1 <= count <= BATCH_MAX else None
+
+
+def batch_keys(frame):
+    """Keys of a MULTI_GET frame as the engine sees them: each field cut to its length."""
+    count = batch_size(struct.unpack(">H", frame[38:40])[0])
+    keys = []
+    for index in range(count):
+        start = 42 + BATCH_HEADER + BATCH_KEY_FIELD * index
+        keys.append(bytes(frame[start:start + frame[50 + index]]))
+    return keys
 
 
 def frame_condition(frame):
@@ -127,6 +152,69 @@ def _ones_sum(data):
 
 
 @dataclass
+class BatchKey:
+    """One key of a MULTI_GET, served and judged as a GET."""
+
+    batch: object
+    index: int
+    key: bytes
+    opcode: int = OP_GET
+
+    @property
+    def table(self):
+        return self.batch.table
+
+    @property
+    def request_id(self):
+        return self.batch.request_id
+
+    @property
+    def client(self):
+        return self.batch.client
+
+
+class Batch(list):
+    """Key records of one MULTI_GET frame, in index order. Arrival times and the fate set on the batch reach
+    every key record, so the MAC driver treats it as one record."""
+
+    SHARED = ("accepted", "sent", "fate")
+
+    def __init__(self, request, frame, tuser, fate, detail, records, groups):
+        super().__init__(records)
+        self.request = request
+        self.frame = bytes(frame)
+        self.tuser = tuser
+        self.detail = detail
+        self.groups = groups
+        self.accepted = None
+        self.sent = None
+        self.fate = fate
+        for record in records:
+            record.batch = self
+
+    def __setattr__(self, name, value):
+        super().__setattr__(name, value)
+        if name in self.SHARED:
+            for record in self:
+                setattr(record, name, value)
+
+    def __hash__(self):
+        return id(self)
+
+    def __eq__(self, other):
+        return self is other
+
+    @property
+    def answered(self):
+        """Cycle of the last answer, or None while a key is open."""
+        times = [record.answered for record in self]
+        return None if None in times or not times else max(times)
+
+    def members(self, group):
+        return [index for index, each in enumerate(self.groups) if each == group]
+
+
+@dataclass
 class Record:
     """One request frame on its way through the engine."""
 
@@ -143,6 +231,16 @@ class Record:
     expect: dict = None
     verdict: str = None
     lifetime: object = False
+    index: int = None
+    batch: object = None
+
+    @property
+    def start(self):
+        """First cycle of the window a GET answer is judged in: the first beat of a request, the last beat of a
+        batch, because no key of a batch can be looked up before the whole frame is checked."""
+        if self.index is not None and self.sent is not None:
+            return self.sent
+        return self.accepted
 
     @property
     def opcode(self):
@@ -229,6 +327,8 @@ class KvsModel:
         self.verdict = None
         self.busy_after_restart = None
         self.locks = LockLog()
+        self.frames = []
+        self.batches = {}
 
     @staticmethod
     def ident(client_ip, client_port, request_id):
@@ -236,7 +336,12 @@ class KvsModel:
 
     def submit(self, request, frame, tuser=False, allowed=None):
         fate, detail = classify(frame, tuser, self.cfg)
+        if hasattr(request, "keys"):
+            batch = self._submit_batch(request, frame, tuser, fate, detail, allowed)
+            self.frames.append(batch)
+            return batch
         record = Record(request, bytes(frame), tuser, fate, detail, allowed=allowed)
+        self.frames.append(record)
         if fate != "drop":
             ident = self.ident(request.client.ip, request.client.port, request.request_id)
             if ident in self.records:
@@ -244,6 +349,71 @@ class KvsModel:
             self.records[ident] = record
             self.open[ident] = record
         return record
+
+    def _submit_batch(self, request, frame, tuser, fate, detail, allowed):
+        """One record per key of a MULTI_GET, matched to its answer by request ID and index."""
+        keys = list(request.keys) if fate == "drop" else batch_keys(frame)
+        records = []
+        for index, key in enumerate(keys):
+            each = allowed[index] if isinstance(allowed, (list, tuple)) else allowed
+            records.append(Record(BatchKey(request, index, bytes(key)), bytes(frame), tuser, fate, detail,
+                                  allowed=each, index=index))
+        batch = Batch(request, frame, tuser, fate, detail, records, self.groups(request.table, keys))
+        if fate == "drop":
+            return batch
+        ident = self.ident(request.client.ip, request.client.port, request.request_id)
+        if ident in self.records or ident in self.batches:
+            raise ValueError(f"request id {request.request_id} used twice")
+        self.batches[ident] = batch
+        for record in records:
+            self.records[ident + (record.index,)] = record
+            self.open[ident + (record.index,)] = record
+        return batch
+
+    def groups(self, table, keys):
+        """Group of each key of a batch: the first index whose key has the same bucket under the geometry
+        the model holds for the table."""
+        image = self.tables.get(table)
+        geom = image.geom if image is not None else self.cfg.table(table).geom
+        buckets = [key_hash(key) & ((1 << geom) - 1) for key in keys]
+        return [buckets.index(bucket) for bucket in buckets]
+
+    def predicted_counters(self, since=0, shared_exact=True):
+        """Counters the frames given to the model predict, for frames whose first beat came at or after since.
+
+        BUCKET_SHARED assumes that every follower takes its leader's line, which holds only when no key of a
+        batch waits in a conflict chain and no leader's bucket read fails. Without shared_exact it is None.
+        """
+        k = self.k
+        counts = {name: 0 for name in ("STAT_RX_FRAMES", "STAT_GET_REQUESTS", "STAT_PUT_REQUESTS",
+                                       "STAT_DELETE_REQUESTS", "STAT_MGET_FRAMES", "STAT_MGET_KEYS",
+                                       "STAT_BUCKET_SHARED", "STAT_TX_FRAMES")}
+        for reason in k.STAT_NAMES.values():
+            if reason.startswith("STAT_DROP_"):
+                counts[reason] = 0
+        for frame in self.frames:
+            if frame.accepted is None or frame.accepted < since or frame.fate == "lost":
+                continue
+            counts["STAT_RX_FRAMES"] += 1
+            if frame.fate == "drop":
+                counts[k.STAT_NAMES[frame.detail]] += 1
+                continue
+            if isinstance(frame, Batch):
+                counts["STAT_MGET_FRAMES"] += 1
+                counts["STAT_MGET_KEYS"] += len(frame)
+                counts["STAT_GET_REQUESTS"] += len(frame)
+                if frame.fate == "serve":
+                    counts["STAT_BUCKET_SHARED"] += len(frame) - len(set(frame.groups))
+                continue
+            name = {OP_GET: "STAT_GET_REQUESTS", OP_PUT: "STAT_PUT_REQUESTS",
+                    OP_DELETE: "STAT_DELETE_REQUESTS"}.get(frame.opcode)
+            if name is not None:
+                counts[name] += 1
+        counts["STAT_TX_FRAMES"] = sum(1 for record in self.records.values()
+                                       if record.answered is not None and record.accepted >= since)
+        if not shared_exact:
+            counts["STAT_BUCKET_SHARED"] = None
+        return counts
 
     def entry(self, table, key):
         image = self.tables.get(table)
@@ -268,6 +438,13 @@ class KvsModel:
         k = self.k
         self.responses += 1
         ident = self.ident(response.dst_ip, response.dst_port, response.request_id)
+        batch = self.batches.get(ident)
+        if batch is not None:
+            ident += (response.index,)
+            if response.index >= len(batch):
+                self.problems.append(f"{now}: answer with index {response.index} to MULTI_GET request "
+                                     f"{response.request_id} of {len(batch)} keys (status {response.status})")
+                return None
         record = self.records.get(ident)
         if record is None:
             if ident in self.lost:
@@ -279,7 +456,7 @@ class KvsModel:
                 self.problems.append(f"{now}: response to unknown request {ident} status {response.status}")
             return None
         if record.response is not None:
-            self.problems.append(f"{now}: second response to request {response.request_id}")
+            self.problems.append(f"{now}: second response to {self.where(record)}")
             return record
         record.response = response
         self.open.pop(ident, None)
@@ -300,7 +477,7 @@ class KvsModel:
         if response.dst_mac != request.client.mac.lower():
             problems.append(f"{where}: destination MAC {response.dst_mac}")
         status = response.status
-        if response.value_len and not (status == k.ST_OK and opcode == OP_GET):
+        if response.value_len and not (status == k.ST_OK and opcode in (OP_GET, OP_MULTI_GET)):
             problems.append(f"{where}: status {status} with value length {response.value_len}, expected 0")
         if status not in (k.ST_OK, k.ST_MISMATCH) and response.version:
             problems.append(f"{where}: status {status} with version {response.version}, expected 0")
@@ -322,7 +499,7 @@ class KvsModel:
                             f"expected ERROR because its lifetime limit had passed")
         elif record.verdict == "lifetime":
             pass
-        elif opcode == OP_GET:
+        elif opcode in (OP_GET, OP_MULTI_GET):
             problems += self._check_get(record, where)
         elif opcode == OP_DELETE:
             problems += self._check_delete(record, where)
@@ -337,6 +514,8 @@ class KvsModel:
         request = record.request
         conditional, expected = record.condition
         name = OP_NAMES.get(record.opcode, f"opcode {record.opcode:#x}")
+        if record.index is not None:
+            return f"request {request.request_id} key {record.index} (MULTI_GET key {request.key!r})"
         return (f"request {request.request_id} ({'conditional ' if conditional else ''}{name} key {request.key!r}"
                 f"{f' expected {expected}' if conditional else ''})")
 
@@ -386,7 +565,7 @@ class KvsModel:
                 obj = decode_object(state)
                 return (self._holds_key(obj, request.key) and self._sane(obj, entry)
                         and obj["value_len"] == response.value_len and obj["value"] == response.value)
-            for index in self._window(history, record.accepted, record.answered):
+            for index in self._window(history, record.start, record.answered):
                 state = history.states[index]
                 version = struct.unpack("<I", state[:4])[0]
                 if version == wanted and fits(state):
@@ -411,9 +590,9 @@ class KvsModel:
             history = self.mem.history.get(entry.addr)
             if history is not None:
                 states += [(decode_object(s)["version"], decode_object(s)["value"][:8].hex())
-                           for s in history.between(record.accepted, record.answered)]
+                           for s in history.between(record.start, record.answered)]
         return (f"{where}: value/version {response.version} ({response.value[:8].hex()}...) was never held "
-                f"in [{record.accepted}, {record.answered}], nor under a read-only lock of the engine on version "
+                f"in [{record.start}, {record.answered}], nor under a read-only lock of the engine on version "
                 f"{(response.version - 2) & MASK}; last states (version, value) {states[-6:]}")
 
     def bucket_history(self, bucket):
@@ -497,7 +676,7 @@ class KvsModel:
         for entry in self.objects_of(request.table, request.key):
             history = self.mem.history.get(entry.addr)
             if history is not None and any(not decode_object(s)["live"]
-                                           for s in history.between(record.accepted, record.answered)):
+                                           for s in history.between(record.start, record.answered)):
                 return True
         return False
 
@@ -541,7 +720,7 @@ class KvsModel:
         if status == k.ST_NOT_FOUND:
             if not self.objects_of(request.table, request.key):
                 return []
-            if self._not_live_within(record) or self.absent_within(request.table, request.key, record.accepted,
+            if self._not_live_within(record) or self.absent_within(request.table, request.key, record.start,
                                                                      record.answered):
                 return []
             return [f"{where}: NOT_FOUND for a key present throughout"]
@@ -733,7 +912,8 @@ class KvsModel:
                 problems.append(self._get_ok_problem(record, where))
         for record in self.records.values():
             if record.response is None and record.fate != "lost":
-                problems.append(f"request {record.request.request_id} ({record.fate}) got no response by cycle {now}")
+                name = self.where(record) if record.index is not None else f"request {record.request.request_id}"
+                problems.append(f"{name} ({record.fate}) got no response by cycle {now}")
         self.problems += problems
         return problems
 

@@ -14,7 +14,8 @@ from pyuvm import ConfigDB, uvm_analysis_port, uvm_component, uvm_env, uvm_subsc
 
 from dv.common import pkg
 from dv.common.fabric import Fabric, FabricConfig
-from dv.common.frames import Endpoint, Request, build_frame, frame_to_beats, ip_to_int, mac_to_int, parse_response
+from dv.common.frames import (OP_MULTI_GET, Endpoint, MultiGet, Request, build_frame, frame_to_beats, ip_to_int,
+                              mac_to_int, parse_response)
 from dv.common.hostmem import HostMemory, TableImage, run_now
 from dv.common.tlp import MRD, MWR, StreamTlp, expected_beats, from_rc, pack_beats, to_rc, unpack_payload
 from dv.common.writers import SeqlockStats, WriterPool
@@ -370,6 +371,8 @@ class PcieLink(uvm_component):
         if self.rx_index == len(self.rx_beats):
             tlp, read = self.rx_current
             self.tb.fabric.delivered(tlp, read, now)
+            for hook in self.tb.delivery_hooks:
+                hook(tlp, read, now)
             self.rx_current = None
 
     def drive(self, now, force=False):
@@ -459,11 +462,133 @@ class Scoreboard(uvm_subscriber):
         except Exception as error:
             tb.problem(last, f"undecodable response frame ({error}): {frame.hex()}")
             return
+        tb.batch_checker.on_response(response, last)
         record = tb.model.check_response(response, last)
         if record is not None:
             record.first_response_beat = first
             for listener in tb.response_listeners:
                 listener(record, response)
+
+
+class BatchChecker:
+    """Answers and bucket reads of every MULTI_GET, seen at the MAC and PCIe ports.
+
+    Each key of a batch that passed the frame checks gets exactly one answer with opcode 0x84 and its own
+    index. Its first-attempt bucket reads are counted per group: the 64-byte reads of the group's bucket sent
+    from the batch's last beat until a completion or a failure of a read of that bucket reaches the engine,
+    or a key of the group answers. No key of the group can fail an attempt before then, so the count is at
+    most the group's size. A group whose bucket another open request also reads is left out of the count.
+    With exact set, the test promises that no key waits in a conflict chain and no bucket read fails, and each
+    group must read its bucket exactly once over the whole batch.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.answers = {}
+        self.delivered = {}
+        self.exact = False
+        self.problems = []
+        self.groups_counted = 0
+        self.groups_left_out = 0
+        self.reads_saved = 0
+
+    def on_delivered(self, tlp, read, now):
+        if read is not None and read.tlp.ttype == MRD and read.tlp.len_dw == 16:
+            self.delivered.setdefault(read.tlp.addr, []).append(now)
+
+    def on_response(self, response, now):
+        model = self.tb.model
+        ident = model.ident(response.dst_ip, response.dst_port, response.request_id)
+        batch = model.batches.get(ident)
+        if batch is None:
+            if response.opcode == OP_MULTI_GET | 0x80:
+                self.problems.append(f"{now}: MULTI_GET answer to request {response.request_id}, which is no batch")
+            return
+        if response.opcode != OP_MULTI_GET | 0x80:
+            self.problems.append(f"{now}: opcode {response.opcode:#x} in an answer to MULTI_GET request "
+                                 f"{response.request_id}")
+        if response.index >= len(batch):
+            self.problems.append(f"{now}: index {response.index} in an answer to MULTI_GET request "
+                                 f"{response.request_id} of {len(batch)} keys")
+        seen = self.answers.setdefault(id(batch), {})
+        if response.index in seen:
+            self.problems.append(f"{now}: second answer to key {response.index} of MULTI_GET request "
+                                 f"{response.request_id} (first at {seen[response.index]})")
+        else:
+            seen[response.index] = now
+
+    def bucket_of(self, batch, key):
+        image = self.tb.tables.get(batch.request.table)
+        return image.bucket_addr(key) if image is not None else None
+
+    def _others(self, batch, bucket, start, end):
+        for record in self.tb.model.records.values():
+            if record.batch is batch or record.fate != "serve" or record.accepted is None:
+                continue
+            if record.accepted <= end and (record.answered is None or record.answered >= start):
+                image = self.tb.tables.get(record.request.table)
+                if image is not None and image.bucket_addr(record.request.key) == bucket:
+                    return True
+        return False
+
+    def _reads(self, bucket, start, end):
+        return [t for t in self.tb.fabric.sent
+                if t.ttype == MRD and t.len_dw == 16 and t.addr == bucket and start <= t.time <= end]
+
+    def check_reads(self, batch):
+        """Problems of one answered batch's first-attempt bucket reads."""
+        problems = []
+        start = batch.sent
+        failures = self.tb.fabric.failures
+        for group in sorted(set(batch.groups)):
+            members = batch.members(group)
+            bucket = self.bucket_of(batch, batch[group].request.key)
+            if bucket is None:
+                continue
+            answers = [batch[index].answered for index in members]
+            last = max(answers)
+            if self._others(batch, bucket, start, last):
+                self.groups_left_out += 1
+                if self.exact:
+                    problems.append(f"MULTI_GET request {batch.request.request_id} group {group}: another "
+                                    f"request read bucket {bucket:#x} too, so its reads cannot be counted exactly")
+                continue
+            self.groups_counted += 1
+            ends = [min(answers)]
+            ends += [time for time in self.delivered.get(bucket, []) if time >= start]
+            ends += [f.detected for f in failures if f.addr == bucket and f.detected >= start]
+            first = self._reads(bucket, start, min(ends))
+            where = (f"MULTI_GET request {batch.request.request_id} group {group} (keys {members}, bucket "
+                     f"{bucket:#x})")
+            if len(first) > len(members):
+                problems.append(f"{where}: {len(first)} first-attempt bucket reads at {[t.time for t in first]}, "
+                                f"more than its {len(members)} keys")
+            if self.exact:
+                every = self._reads(bucket, start, last)
+                if len(every) != 1:
+                    problems.append(f"{where}: {len(every)} bucket reads at {[t.time for t in every]} between "
+                                    f"the last beat at {start} and the last answer at {last}, expected one")
+                else:
+                    self.reads_saved += len(members) - 1
+        return problems
+
+    def final(self):
+        problems = list(self.problems)
+        for batch in self.tb.model.batches.values():
+            if batch.fate == "lost":
+                continue
+            seen = self.answers.get(id(batch), {})
+            missing = [index for index in range(len(batch)) if index not in seen]
+            if missing:
+                problems.append(f"MULTI_GET request {batch.request.request_id} of {len(batch)} keys: no answer "
+                                f"to keys {missing}")
+            elif batch.fate == "serve":
+                problems += self.check_reads(batch)
+        if self.tb.model.batches:
+            self.tb.log.info("batch bucket reads: %d groups counted, %d left out for other traffic%s",
+                             self.groups_counted, self.groups_left_out,
+                             f", {self.reads_saved} reads saved" if self.exact else "")
+        return problems
 
 
 class UkvEnv(uvm_env):
@@ -502,6 +627,8 @@ class Testbench:
         self.tables = {}
         self.model = KvsModel(cfg.engine, self.host.mem, self.tables)
         self.checker = StreamChecker(self)
+        self.batch_checker = BatchChecker(self)
+        self.delivery_hooks = [self.batch_checker.on_delivered]
         self.errors = ErrorModel(self)
         self.model.verdict = self.errors.verdict
         self.model.busy_after_restart = self.errors.busy_after_restart
@@ -664,6 +791,12 @@ class Testbench:
         return Request(opcode, table, request_id, bytes(key), bytes(value),
                        client or self.clients[request_id % len(self.clients)], **kwargs)
 
+    def multi_request(self, keys, table=0, client=None, **kwargs):
+        request_id = self.next_request_id
+        self.next_request_id += 1
+        return MultiGet(table, request_id, [bytes(key) for key in keys],
+                        client=client or self.clients[request_id % len(self.clients)], **kwargs)
+
     def send(self, request, faults=None, tuser=False, not_before=0, allowed=None):
         frame = build_frame(request, self.engine_endpoint, request.client, **(faults or {}))
         record = self.model.submit(request, frame, tuser, allowed=allowed)
@@ -822,6 +955,7 @@ class Testbench:
         problems += self.fabric.problems
         problems += self.errors.restart_problems()
         problems += self.checker.final()
+        problems += self.batch_checker.final()
         problems += self.model.final_checks(self.now)
         problems += [p for p in self.model.problems if p not in problems]
         if credits and not self.in_reset:

@@ -53,6 +53,15 @@ def get(tb, key, table=0, expect=None, allowed=None, not_before=0, client=None):
     return record
 
 
+def multi_get(tb, keys, table=0, expect=None, allowed=None, not_before=0, client=None):
+    """Send one MULTI_GET and return its key records in index order. expect and allowed are given per key as
+    a list, or once for every key."""
+    batch = tb.send(tb.multi_request(keys, table, client=client), allowed=allowed, not_before=not_before)
+    for index, record in enumerate(batch):
+        record.expect = expect[index] if isinstance(expect, (list, tuple)) else expect
+    return batch
+
+
 def put(tb, key, value, table=0, expect=None, allowed=None, not_before=0):
     record = tb.send(tb.request(OP_PUT, key, table, value), allowed=allowed, not_before=not_before)
     record.expect = expect

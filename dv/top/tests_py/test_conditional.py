@@ -108,7 +108,7 @@ def test_answered_at_once_order():
     cfg.put_built = False
     assert classify(frame(model, OP_DELETE, **odd), False, cfg) == ("answer", k.ST_UNSUPPORTED)
     assert classify(frame(model, OP_PUT, value=b"v", **odd), False, cfg) == ("answer", k.ST_UNSUPPORTED)
-    assert classify(frame(model, 0x04), False, cfg) == ("answer", k.ST_UNSUPPORTED)
+    assert classify(frame(model, 0x05), False, cfg) == ("answer", k.ST_UNSUPPORTED)
 
 
 def test_mismatch_at_once_carries_version_zero():

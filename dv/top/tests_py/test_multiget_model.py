@@ -1,0 +1,177 @@
+# Reference model of MULTI_GET
+
+import struct
+
+import pytest
+
+from dv.common import pkg
+from dv.common.crc32c import key_field, key_hash
+from dv.common.frames import OP_MULTI_GET, Endpoint, MultiGet, Response, build_frame, fix_checksums
+from dv.model.kvs import Batch, batch_size, classify
+from dv.top.tests_py.helpers import make_model
+
+CLIENT = Endpoint("02:00:00:00:01:05", "10.0.1.5", 40005)
+
+
+def engine(model):
+    return Endpoint(model.cfg.mac, model.cfg.ip, model.cfg.port)
+
+
+def batch_frame(model, keys, table=0, request_id=1, **faults):
+    return build_frame(MultiGet(table, request_id, list(keys), client=CLIENT), engine(model), CLIENT, **faults)
+
+
+def respond(model, record, clock, status, value=b"", version=0, at=None, index=None, opcode=OP_MULTI_GET | 0x80):
+    clock.now = at if at is not None else clock.now + 1
+    response = Response(opcode, status, record.request.request_id, len(value), record.request.table, version,
+                        value, CLIENT.mac, CLIENT.ip, CLIENT.port, index=record.index if index is None else index)
+    return model.check_response(response, clock.now)
+
+
+def padded_frame(model, keys, extra, request_id=1):
+    """A MULTI_GET whose UDP payload carries extra bytes after its key fields, with consistent lengths."""
+    fields = [key_field(key) for key in keys] + [bytes(extra)]
+    request = MultiGet(0, request_id, list(keys), key_fields=fields, client=CLIENT)
+    return build_frame(request, engine(model), CLIENT)
+
+
+def submit(model, keys, table=0, request_id=1, accepted=0, sent=4, allowed=None):
+    request = MultiGet(table, request_id, [bytes(key) for key in keys], client=CLIENT)
+    batch = model.submit(request, build_frame(request, engine(model), CLIENT), allowed=allowed)
+    batch.accepted = accepted
+    batch.sent = sent
+    return batch
+
+
+def test_batch_sizes_and_frame_lengths():
+    model, image, mem, clock = make_model()
+    for count in range(1, 9):
+        frame = batch_frame(model, [b"k%d" % i for i in range(count)])
+        assert len(frame) == 58 + 32 * count
+        assert classify(frame, False, model.cfg) == ("serve", None)
+    assert [batch_size(24 + 32 * count) for count in range(10)] == [None, 1, 2, 3, 4, 5, 6, 7, 8, None]
+    assert batch_size(57) is None
+
+
+def test_batch_frame_checks():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    cfg = model.cfg
+    keys = [b"a", b"bb", b"ccc"]
+    for extra in (16, 31, 33):
+        assert classify(padded_frame(model, keys, extra), False, cfg)[1] == k.STAT_DROP_LENGTH
+    assert classify(padded_frame(model, keys, 32), False, cfg)[1] == k.STAT_DROP_KEY_LEN
+    assert classify(padded_frame(model, [b"x"] * 8, 32), False, cfg)[1] == k.STAT_DROP_LENGTH
+    assert classify(batch_frame(model, keys, udp_len_delta=-32), False, cfg)[1] == k.STAT_DROP_LENGTH
+    for lengths in ([1, 0, 3] + [0] * 5, [1, 33, 3] + [0] * 5, [1, 2, 3, 4] + [0] * 4, [1, 2, 3] + [0] * 4 + [9]):
+        request = MultiGet(0, 1, keys, key_lengths=lengths, client=CLIENT)
+        frame = build_frame(request, engine(model), CLIENT)
+        assert classify(frame, False, cfg) == ("drop", k.STAT_DROP_KEY_LEN), lengths
+    assert classify(batch_frame(model, keys)[:80], False, cfg)[1] == k.STAT_DROP_RUNT
+    assert classify(batch_frame(model, [b"x"] * 8)[:300], False, cfg)[1] == k.STAT_DROP_RUNT
+    frame = bytearray(batch_frame(model, [b"x"] * 8))
+    frame[300] ^= 0x40
+    assert classify(bytes(frame), False, cfg)[1] == k.STAT_DROP_UDP_CSUM
+    fix_checksums(frame)
+    assert classify(bytes(frame), False, cfg) == ("serve", None)
+    assert classify(batch_frame(model, keys, magic=0x1234), False, cfg)[1] == k.STAT_DROP_MAGIC
+
+
+def test_batch_to_absent_or_disabled_table_answers_bad_table():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    assert classify(batch_frame(model, [b"a", b"b"], table=3), False, model.cfg) == ("answer", k.ST_BAD_TABLE)
+    model.cfg.tables[0].enable = False
+    batch = submit(model, [b"a", b"b", b"c"])
+    assert len(batch) == 3 and batch.fate == "answer"
+    for record in reversed(batch):
+        respond(model, record, clock, k.ST_BAD_TABLE)
+    assert model.problems == []
+    assert model.final_checks(clock.now) == []
+
+
+def test_batch_keys_judged_each_from_the_last_beat():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    alpha = image.insert(b"alpha", b"one", version=4)
+    image.insert(b"beta", b"two", version=8)
+    clock.now = 2
+    mem.store32(alpha.addr, 5)
+    mem.store(alpha.addr + 40, b"new")
+    mem.store32(alpha.addr, 6)
+    batch = submit(model, [b"alpha", b"beta", b"gamma"], accepted=0, sent=4)
+    assert all(record.accepted == 0 and record.sent == 4 for record in batch)
+    respond(model, batch[2], clock, k.ST_NOT_FOUND, at=10)
+    respond(model, batch[1], clock, k.ST_OK, b"two", 8, at=11)
+    assert model.problems == []
+    respond(model, batch[0], clock, k.ST_OK, b"one", 4, at=12)
+    assert model.problems and "never held" in model.problems[0] and "key 0" in model.problems[0]
+
+
+def test_batch_answers_matched_by_index():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    image.insert(b"alpha", b"one", version=4)
+    batch = submit(model, [b"alpha", b"alpha"])
+    respond(model, batch[1], clock, k.ST_OK, b"one", 4)
+    respond(model, batch[1], clock, k.ST_OK, b"one", 4)
+    respond(model, batch[0], clock, k.ST_OK, b"one", 4, index=5)
+    text = " ".join(model.problems)
+    assert "second response" in text and "index 5" in text
+    model.final_checks(clock.now)
+    assert any("key 0" in problem and "no response" in problem for problem in model.problems)
+
+
+def test_batch_answer_needs_its_opcode():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    batch = submit(model, [b"missing"])
+    respond(model, batch[0], clock, k.ST_NOT_FOUND, opcode=0x81)
+    assert model.problems and "opcode 0x81" in model.problems[0]
+
+
+def test_batch_allowed_per_key():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+    image.insert(b"alpha", b"one", version=4)
+    batch = submit(model, [b"alpha", b"alpha"], allowed=[{k.ST_BUSY}, None])
+    respond(model, batch[0], clock, k.ST_BUSY)
+    assert model.problems == []
+    respond(model, batch[1], clock, k.ST_BUSY)
+    assert model.problems and "not expected" in model.problems[0]
+
+
+def test_batch_groups_and_counters():
+    k = pkg.load()
+    model, image, mem, clock = make_model(geom=4)
+    keys = [b"key%d" % i for i in range(8)]
+    buckets = [key_hash(key) & 15 for key in keys]
+    batch = submit(model, keys)
+    assert batch.groups == [buckets.index(bucket) for bucket in buckets]
+    dropped = model.submit(MultiGet(0, 9, [b"a"], client=CLIENT), padded_frame(model, [b"a"], 8, request_id=9))
+    assert isinstance(dropped, Batch) and dropped.fate == "drop"
+    dropped.accepted = 5
+    counts = model.predicted_counters()
+    assert counts["STAT_RX_FRAMES"] == 2 and counts["STAT_DROP_LENGTH"] == 1
+    assert counts["STAT_MGET_FRAMES"] == 1 and counts["STAT_MGET_KEYS"] == 8 and counts["STAT_GET_REQUESTS"] == 8
+    assert counts["STAT_BUCKET_SHARED"] == 8 - len(set(buckets))
+    assert model.predicted_counters(shared_exact=False)["STAT_BUCKET_SHARED"] is None
+    assert model.predicted_counters(since=1)["STAT_MGET_FRAMES"] == 0
+
+
+def test_batch_key_fields_are_cut_to_their_lengths():
+    model, image, mem, clock = make_model()
+    fields = [b"alpha".ljust(32, b"z"), key_field(b"beta")]
+    request = MultiGet(0, 1, [b"alpha", b"beta"], key_fields=fields, client=CLIENT)
+    batch = model.submit(request, build_frame(request, engine(model), CLIENT))
+    assert [record.request.key for record in batch] == [b"alpha", b"beta"]
+
+
+@pytest.mark.parametrize("count", [1, 8])
+def test_batch_key_offsets(count):
+    model, image, mem, clock = make_model()
+    keys = [bytes([65 + i]) * (i + 1) for i in range(count)]
+    frame = batch_frame(model, keys)
+    assert struct.unpack(">H", frame[38:40])[0] == 24 + 32 * count
+    for index, key in enumerate(keys):
+        assert frame[58 + 32 * index:58 + 32 * index + len(key)] == key
