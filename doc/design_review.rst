@@ -452,3 +452,80 @@ them. Every fix is in the interface specification.
        half-done DELETE.
      - Top-level ``test_dr16_reset_mid_delete``, with the repair run by the
        testbench host
+
+Multi-GET batching
+------------------
+
+The design of MULTI_GET, whose keys of one bucket share one bucket read, was
+worked through across the whole engine before its RTL was written. Four cases
+were found. DR-20 is rated low because the followers still answer, but later
+than a single request may.
+
+.. list-table:: Cases of the multi-GET review
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - Eight keys of one batch share a bucket. Key 0 is admitted and sends
+       its bucket read while keys 1 to 7 are still held by same-entry events
+       in the context pipeline. The read is refused at the quarantine bound,
+       or its line is replayed to the followers admitted so far and key 0 is
+       freed. A key admitted afterwards waits for a line that never comes,
+       its context leaks, and once enough have leaked no batch of 8 is
+       admitted and the MAC stream stalls.
+     - High
+     - The leader's first bucket read is held until the last key of its
+       batch has been admitted, so the set of followers is final before any
+       line, refusal or error reaches the leader.
+     - Top-level ``test_dr17_admission_wakeups`` (a batch of 8 in one
+       bucket admitted among 40 wake-ups of its conflict entry, six offsets)
+       and ``test_dr17_refused_leader`` (the leader's read refused with no
+       error restart left). Both end by filling all 128 contexts at once.
+       ukv_ctx unit test, written with the design. Cycle-level ukv_ctx model
+   * - DR-18
+     - Keys A and B are grouped under geometry 4 while their batch waits
+       for contexts. Software disables the table, sees nothing in flight and
+       sets geometry 10. A reads its new bucket and B replays A's line, so B
+       answers NOT_FOUND for a key present throughout. An enable write
+       between two admissions of a batch splits its answers between
+       BAD_TABLE and normal ones.
+     - Medium
+     - One descriptor snapshot per batch, taken at the frame check. The
+       answers at once, every key's bucket and the groups use it, and
+       INFLIGHT counts the batch's keys from that snapshot.
+     - Top-level ``test_dr18_reconfigure_waiting`` (INFLIGHT while the
+       batch waits, the move of the table after INFLIGHT reaches zero) and
+       ``test_dr18_enable_during_admission`` (the disable write swept across
+       the arrival and admission of a batch)
+   * - DR-19
+     - Leader L and follower F share a bucket but not a conflict entry. L
+       answers NOT_FOUND while F takes its line. F's line-taken event and
+       L's exit read the follower count in adjacent cycles, neither frees
+       L, and L's context leaks.
+     - Medium
+     - Follower and leader events are interlocked by the leader's context,
+       and the cycle-level ukv_ctx model holds the follower bookkeeping.
+     - ukv_ctx unit test, written with the design, of a follower's replay
+       and the leader's exit in adjacent cycles. Top-level
+       ``test_dr19_leader_not_found_quick`` (16 batches whose leader answers
+       NOT_FOUND while three followers replay, then all 128 contexts filled).
+       Cycle-level ukv_ctx model
+   * - DR-20
+     - The leader's bucket read times out three times under the default
+       error budget while its followers wait, and the followers then start
+       with full budgets. They can pass the lifetime that the specification
+       gives a single request.
+     - Low
+     - Only a good first line is shared. The leader's first failed read, or
+       its exit without a line, releases every follower, charged one error
+       restart, to read its own bucket.
+     - Top-level ``test_dr20_leader_read_fails``: an error status and a
+       timeout of the leader's first read, each followed by one bucket read
+       per key after the backoff and every key answered within the bound of
+       a single request, and ``ERROR_BUDGET`` 0, where every key answers
+       ERROR
