@@ -648,54 +648,61 @@ class Dr20LeaderReadFails(ShareBase):
     """The leader's first bucket read of a batch of 4 keys of one bucket gets an error status, and in a second
     batch times out. Each follower is released at once, charged one error restart, reads its own bucket after
     the backoff, and answers within the bound of a single request, which LIFETIME is set to. With ERROR_BUDGET
-    0 the followers answer ERROR without a read."""
+    0 the followers answer ERROR without a read. With ERROR_BUDGET 1 the next read of the bucket fails too,
+    and the key that sent it answers ERROR whether it led or followed, because the release used a restart."""
 
     async def scenario(self, tb):
         k = tb.k
         timeout, lease, backoff = 1500, 8000, 256
         bound = lifetime_bound(lease, timeout, backoff, 2, k.RETRY_BUDGET_RESET, k.ERROR_BUDGET_RESET)
         image = tb.add_table(0, 8, 256)
-        groups = [insert_keys(tb, image, bucket_keys(8, 4, skip=index)) for index in range(3)]
+        groups = [insert_keys(tb, image, bucket_keys(8, 4, skip=index)) for index in range(4)]
         await tb.configure(**recovery_config(tb, timeout=timeout, lease=lease, backoff=backoff, LIFETIME=bound))
         state = {}
 
-        def fail_first(tlp, now):
-            if tlp.ttype == MRD and tlp.len_dw == 16 and tlp.addr == state.get("bucket") and "hit" not in state:
-                state["hit"] = now
+        # Fail the first reads of the phase's bucket
+        def fail_reads(tlp, now):
+            if tlp.ttype == MRD and tlp.len_dw == 16 and tlp.addr == state.get("bucket") and state["left"]:
+                state["left"] -= 1
+                state.setdefault("hits", []).append(now)
                 return {"drop": True} if state["fault"] == "timeout" else {"error_piece": 0, "status": CA}
             return None
-        tb.fabric.add_read_hook(fail_first)
+        tb.fabric.add_read_hook(fail_reads)
 
-        phases = (("error status", "status", 2, groups[0]), ("timeout", "timeout", 2, groups[1]),
-                  ("error status with ERROR_BUDGET 0", "status", 0, groups[2]))
-        for what, fault, budget, group in phases:
+        phases = (("error status", "status", 2, 1), ("timeout", "timeout", 2, 1),
+                  ("error status with ERROR_BUDGET 0", "status", 0, 1),
+                  ("error status with ERROR_BUDGET 1 and a second failed read", "status", 1, 2))
+        for (what, fault, budget, failing), group in zip(phases, groups):
             self.logger.info("leader's first bucket read fails: %s", what)
             await tb.write_reg(k.REG_ERROR_BUDGET, budget)
             state.clear()
-            state.update(bucket=group[0].bucket_addr, fault=fault)
+            state.update(bucket=group[0].bucket_addr, fault=fault, left=failing)
             before = await counters(tb, COUNTERS + ("CPL_STALE",))
             errors_before = await tb.read_reg(k.REG_ERR_COUNT)
             failures_before = len(tb.fabric.failures)
             mark = len(tb.fabric.sent)
             keys = [entry.key for entry in group]
-            if budget:
-                expect = [expect_current(tb, key) for key in keys]
+            if budget == 0:
+                records = multi_get(tb, keys, expect=[{"status": k.ST_ERROR}] * 4)
+            elif failing == 1:
+                records = multi_get(tb, keys, expect=[expect_current(tb, key) for key in keys])
             else:
-                expect = [{"status": k.ST_ERROR}] * 4
-            records = multi_get(tb, keys, expect=expect)
+                records = multi_get(tb, keys, allowed=[{k.ST_ERROR}] * 4)
             await answered(tb, records, bound + 2000, what)
             await tb.drain()
 
-            check("hit" in state, f"{what}: the leader's bucket read was never seen")
+            # Check the failed reads, the bound and the error log
+            hits = state.get("hits", [])
+            check(len(hits) == failing, f"{what}: {len(hits)} bucket reads failed, expected {failing}")
             failures = tb.fabric.failures[failures_before:]
-            check(len(failures) == 1, f"{what}: {len(failures)} failed reads, expected the leader's first")
+            check(len(failures) == failing, f"{what}: {len(failures)} failed reads seen, expected {failing}")
             failed = failures[0].detected
             reads = bucket_reads(tb, group[0].bucket_addr, mark)
             slow = [r.answered - r.accepted for r in records if r.answered - r.accepted > bound]
             check(not slow, f"{what}: keys answered {slow} cycles after their first beat, beyond the bound of "
                             f"{bound}")
             errors = await tb.read_reg(k.REG_ERR_COUNT) - errors_before
-            check(errors == 1, f"{what}: ERR_COUNT rose by {errors}, expected one for the leader's read")
+            check(errors == failing, f"{what}: ERR_COUNT rose by {errors}, expected {failing} for the failed reads")
             if budget == 0:
                 check_batch(tb, records, "ERROR", what)
                 check(len(reads) == 1, f"{what}: {len(reads)} bucket reads, expected only the leader's")
@@ -703,8 +710,7 @@ class Dr20LeaderReadFails(ShareBase):
                                                   "BUCKET_SHARED": 0, "CPL_ERROR": 1}, what)
                 continue
 
-            # Every key reads the bucket again once, no sooner than the backoff after the failure
-            check_batch(tb, records, "OK", what)
+            # Check that every key reads the bucket again once, no sooner than the backoff after the failure
             check(len(reads) == 5, f"{what}: {len(reads)} bucket reads, expected the leader's failed one and one "
                                    f"by each key after it")
             slack = 64 if fault == "status" else 600
@@ -712,6 +718,16 @@ class Dr20LeaderReadFails(ShareBase):
             check(all(backoff - 4 <= t <= 2 * backoff + slack for t in times),
                   f"{what}: bucket reads {times} cycles after the failure at {failed}, expected each within "
                   f"{backoff} to {2 * backoff + slack}")
+            if failing == 2:
+                seen = statuses(tb, records)
+                check(seen.count("ERROR") == 1 and seen.count("OK") == 3,
+                      f"{what}: keys answered {seen}, expected ERROR for the key whose own read failed and OK "
+                      f"for the other three")
+                check_batch(tb, records, seen, what)
+                await check_counters(tb, before, {"RESP_OK": 3, "RESP_ERROR": 1, "ERR_RECOVERED": 3,
+                                                  "ERR_FAILED": 1, "BUCKET_SHARED": 0, "CPL_ERROR": 2}, what)
+                continue
+            check_batch(tb, records, "OK", what)
             wanted = {"RESP_OK": 4, "ERR_RECOVERED": 4, "ERR_FAILED": 0, "BUCKET_SHARED": 0,
                       "CPL_ERROR": int(fault == "status"), "CPL_TIMEOUT": int(fault == "timeout"),
                       "CPL_STALE": 0}
