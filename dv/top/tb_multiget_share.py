@@ -341,7 +341,7 @@ class Dr17AdmissionWakeups(ShareBase):
     context is left behind."""
 
     waiters = 40
-    offsets = (-12, -4, 4, 12, 20, 28)
+    offsets = (16, 40, 64, 96, 128, 160)
 
     async def scenario(self, tb):
         k = tb.k
@@ -352,6 +352,7 @@ class Dr17AdmissionWakeups(ShareBase):
         bucket = batch[0].bucket_addr
         taken = set(keys)
         state = {}
+        overlapped = 0
 
         # Serve the owner's bucket read at a known cycle
         def owner_read(tlp, now):
@@ -362,7 +363,7 @@ class Dr17AdmissionWakeups(ShareBase):
         tb.fabric.add_read_hook(owner_read)
 
         for round_index, offset in enumerate(self.offsets):
-            what = f"batch of 8 at offset {offset} from the wake-ups"
+            what = f"batch of 8 sent {offset} cycles after the owner's bucket read is served"
             mate = entry_mate(keys[0], 10, 2000 + 500 * round_index, taken)
             taken.add(mate)
             state.clear()
@@ -382,14 +383,22 @@ class Dr17AdmissionWakeups(ShareBase):
                                 not_before=state["serve"] + offset)
             await answered(tb, records + chain + [owner], 10000, what)
             await tb.drain()
-            self.logger.info("%s: batch received at %d, owner's read served at %d", what, records[0].sent,
-                             state["serve"])
+            # Each woken waiter sends its bucket read a few cycles after its wake-up
+            woken = [t.time for t in bucket_reads(tb, state["owner_bucket"], mark)[1:]]
+            arrival = records[0].sent
+            if woken and woken[0] - 10 <= arrival <= woken[-1] + 10:
+                overlapped += 1
+            self.logger.info("%s: batch received at %d, owner's read served at %d, waiters' reads from %s to %s",
+                             what, arrival, state["serve"], woken[:1], woken[-1:])
             check_batch(tb, records, "OK", what)
             reads = bucket_reads(tb, bucket, mark)
             check(len(reads) == 1, f"{what}: {len(reads)} reads of the batch's bucket, expected one by the leader")
             await check_counters(tb, before, {"BUCKET_SHARED": 7, "RESP_OK": 8, "RESP_NOT_FOUND": self.waiters + 1,
                                               "CONFLICT_WAIT": self.waiters}, what)
 
+        check(overlapped >= len(self.offsets) // 2,
+              f"the batch's last beat fell among the waiters' wake-ups in {overlapped} of {len(self.offsets)} "
+              f"rounds, too few to test admission beside wake-ups")
         inflight = await read_inflight(tb, 0)
         check(inflight == 0, f"INFLIGHT {inflight} after every batch was answered")
         await check_contexts_free(tb, keys, self.logger)
