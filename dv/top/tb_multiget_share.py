@@ -604,10 +604,12 @@ class Dr18EnableDuringAdmission(ShareBase):
 @pyuvm.test()
 class Dr19LeaderNotFoundQuick(ShareBase):
     """Key 0 of a batch is absent from its bucket and answers NOT_FOUND from the shared read while its three
-    followers, present in that bucket but on other conflict entries, take the line. Half of the rounds keep
-    the validator busy with other GETs. No context is left behind."""
+    followers, present in that bucket but on other conflict entries, take the line. The rounds send 0 to 24
+    other GETs right behind the batch, so their lines compete with the replays for the validator, and change
+    the transmit readiness that paces the leader's answer. No context is left behind."""
 
     rounds = 16
+    background_sizes = (0, 8, 16, 24)
 
     async def scenario(self, tb):
         k = tb.k
@@ -615,24 +617,29 @@ class Dr19LeaderNotFoundQuick(ShareBase):
         group = bucket_keys(4, 4, distinct_entries=True)
         absent, present = group[0], group[1:]
         insert_keys(tb, image, present)
-        others = [make_key(5000 + i) for i in range(40)]
-        others = [key for key in others if image.bucket_addr(key) != image.bucket_addr(absent)][:12]
+        others = [make_key(5000 + i) for i in range(80)]
+        others = [key for key in others if image.bucket_addr(key) != image.bucket_addr(absent)]
+        others = others[:max(self.background_sizes)]
         insert_keys(tb, image, others)
         await tb.configure()
         bucket = image.bucket_addr(absent)
         before = await counters(tb, COUNTERS)
 
         for index in range(self.rounds):
-            what = f"round {index}"
+            size = self.background_sizes[index % len(self.background_sizes)]
+            what = f"round {index} with {size} other GETs"
             mark = len(tb.fabric.sent)
-            background = []
-            if index % 2:
-                background = [get(tb, key, expect=expect_current(tb, key)) for key in others]
-            tb.env.mac_tx.ready_override = 1 if index % 4 < 2 else None
+            tb.env.mac_tx.ready_override = 1 if index < self.rounds // 2 else None
             expect = [{"status": k.ST_NOT_FOUND}] + [expect_current(tb, key) for key in present]
             records = multi_get(tb, group, expect=expect)
+
+            # Send the other GETs right behind the batch, so their bucket lines return around the leader's
+            background = [get(tb, key, expect=expect_current(tb, key)) for key in others[:size]]
             await answered(tb, records + background, 6000, what)
             check_batch(tb, records, ["NOT_FOUND", "OK", "OK", "OK"], what)
+            followers = min(r.answered for r in records[1:])
+            check(records[0].answered < followers, f"{what}: leader answered at {records[0].answered}, after a "
+                                                   f"follower at {followers}")
             reads = bucket_reads(tb, bucket, mark)
             check(len(reads) == 1, f"{what}: {len(reads)} reads of the bucket, expected one by the leader")
         tb.env.mac_tx.ready_override = None
