@@ -76,9 +76,19 @@ CONDITIONAL_SETTINGS.pop("put_share")
 CONDITIONAL_SETTINGS.pop("miss_share")
 CONDITIONAL_SETTINGS.pop("bad_frame_share")
 
+# The batch traffic adds MULTI_GET batches of 1 to 8 keys, half of each batch's keys drawn from buckets it
+# already reads, to the conditional traffic
+BATCH_SETTINGS = dict(
+    CONDITIONAL_SETTINGS,
+    mix={"get": 0.2, "batch": 0.3, "put": 0.1, "delete": 0.08, "if_put": 0.17, "if_delete": 0.15},
+    batch_keys=[1, 8],
+    same_bucket=0.5,
+)
+
 # Scenarios of the regression, with their settings and the prefix of their failing cases
 SCENARIOS = {"MixedTraffic": (SETTINGS, "regress_seed_"),
-             "MixedConditional": (CONDITIONAL_SETTINGS, "regress_conditional_seed_")}
+             "MixedConditional": (CONDITIONAL_SETTINGS, "regress_conditional_seed_"),
+             "MixedBatches": (BATCH_SETTINGS, "regress_batches_seed_")}
 
 
 def log(text):

@@ -10,15 +10,15 @@ import pyuvm
 from cocotb.triggers import NullTrigger, RisingEdge
 
 from dv.common.fabric import CAS_MALFORMED, MALFORMED, ReadFault
-from dv.common.frames import FLAG_IF_VERSION, OP_DELETE, OP_GET, OP_PUT
+from dv.common.frames import FLAG_IF_VERSION, OP_DELETE, OP_GET, OP_MULTI_GET, OP_PUT
 from dv.common.hostmem import decode_object
 from dv.common.tlp import CA, CAS, MRD, UR
 from dv.common.writers import (host_delete, host_insert, host_move, host_update, reclaim_deleted,
                                seqlock_update)
 from dv.top.env import TestbenchError
-from dv.top.regress import CONDITIONAL_SETTINGS, SETTINGS
-from dv.top.tb_base import (UkvBase, build_options, check, get, inflight_bound, make_key, object_range, populate,
-                            put, random_bytes, recovery_config, table_register)
+from dv.top.regress import BATCH_SETTINGS, CONDITIONAL_SETTINGS, SETTINGS
+from dv.top.tb_base import (UkvBase, build_options, check, get, inflight_bound, make_key, multi_get, object_range,
+                            populate, put, random_bytes, recovery_config, table_register)
 
 VALUE_LENGTHS = [0, 8, 24, 64, 120, 200, 216, 300, 472]
 BAD_FRAMES = [{"truncate": 70}, "tuser", {"ethertype": 0x86DD}, {"ip_version_ihl": 0x46}, {"ip_flags": 1},
@@ -259,7 +259,8 @@ class MixedTraffic(UkvBase):
     @staticmethod
     def kind_of(record):
         conditional, _ = record.condition
-        name = {OP_GET: "GET", OP_PUT: "PUT", OP_DELETE: "DELETE"}.get(record.opcode, "other")
+        name = {OP_GET: "GET", OP_PUT: "PUT", OP_DELETE: "DELETE", OP_MULTI_GET: "MULTI_GET"}.get(record.opcode,
+                                                                                                "other")
         return ("IF " if conditional else "") + name
 
     def trace_stream(self, tb):
@@ -680,13 +681,17 @@ class MixedConditional(MixedTraffic):
                 if rng.random() < s["oversize_share"]:
                     size = rng.randint(room + 1, 480)
                 self.send_request(tb, OP_PUT, key, table, random_bytes(rng, size), kind == "if_put", rng, allowed)
-            elif kind in ("delete", "if_delete"):
-                self.send_request(tb, OP_DELETE, key, table, b"", kind == "if_delete", rng, allowed)
+            else:
+                self.other_request(tb, rng, kind, table, key, allowed)
             if index % 100 == 99:
                 self.logger.info("%d frames sent by cycle %d, %d answered, %d open", index + 1, tb.now,
                                  tb.model.responses, len(tb.model.outstanding()))
                 self.stop_on_problem(tb)
             await tb.cycles(rng.randint(*s["request_gap"]))
+
+    def other_request(self, tb, rng, kind, table, key, allowed):
+        if kind in ("delete", "if_delete"):
+            self.send_request(tb, OP_DELETE, key, table, b"", kind == "if_delete", rng, allowed)
 
     def send_request(self, tb, opcode, key, table, value, conditional, rng, allowed):
         options = {}
@@ -741,3 +746,65 @@ class MixedConditionalShort(MixedConditional):
     """A short fixed-seed run of the conditional traffic for the regular test suite."""
 
     defaults = dict(CONDITIONAL_SETTINGS, requests=500, seed=7)
+
+
+@pyuvm.test()
+class MixedBatches(MixedConditional):
+    """The conditional traffic with MULTI_GET batches of 1 to 8 keys that share buckets and repeat keys, beside
+    single GETs, under host inserts, deletes and moves, every fabric freedom and credit starvation."""
+
+    defaults = BATCH_SETTINGS
+
+    async def scenario(self, tb):
+        self.batches = []
+        await super().scenario(tb)
+        self.logger.info("%d batches, %d keys, sizes %s", len(self.batches), sum(len(b) for b in self.batches),
+                         dict(sorted(Counter(len(b) for b in self.batches).items())))
+
+    def batch_keys(self, tb, rng, table, first):
+        """Keys of one batch after the first: each from a bucket the batch already holds or from the pool."""
+        s = self.settings
+        image = tb.tables[table]
+        pool = self.pool[table]
+        keys = [first]
+        for _ in range(rng.randint(*s["batch_keys"]) - 1):
+            if rng.random() < s["same_bucket"]:
+                buckets = {image.bucket_addr(key) for key in keys}
+                keys.append(rng.choice([key for key in pool if image.bucket_addr(key) in buckets]))
+            elif rng.random() < s["hot_share"]:
+                keys.append(rng.choice(pool[:s["hot_keys"]]))
+            else:
+                keys.append(rng.choice(pool))
+        return keys
+
+    def other_request(self, tb, rng, kind, table, key, allowed):
+        if kind != "batch":
+            return super().other_request(tb, rng, kind, table, key, allowed)
+        batch = multi_get(tb, self.batch_keys(tb, rng, table, key), table=table, allowed=allowed)
+        self.batches.append(batch)
+        for record in batch:
+            self.submit(record)
+
+    async def check_accounts(self, tb):
+        await super().check_accounts(tb)
+        k = tb.k
+        predicted = tb.model.predicted_counters()
+        names = ["STAT_MGET_FRAMES", "STAT_MGET_KEYS", "STAT_BUCKET_SHARED"]
+        counted = await tb.read_stats(names)
+        wanted = {name: predicted[name] for name in names[:2]}
+        check({name: counted[name] for name in names[:2]} == wanted,
+              f"batch counters {counted}, expected {wanted}")
+
+        # Keys that wait in a chain or follow a failed read take no line, so the model gives only a bound
+        check(counted["STAT_BUCKET_SHARED"] <= predicted["STAT_BUCKET_SHARED"],
+              f"BUCKET_SHARED {counted['STAT_BUCKET_SHARED']}, more than the {predicted['STAT_BUCKET_SHARED']} "
+              f"followers of every batch")
+        self.logger.info("batch counters %s, at most %d bucket lines shared", counted,
+                         predicted["STAT_BUCKET_SHARED"])
+
+
+@pyuvm.test()
+class MixedBatchesShort(MixedBatches):
+    """A short fixed-seed run of the batch traffic for the regular test suite."""
+
+    defaults = dict(BATCH_SETTINGS, requests=400, seed=9)
