@@ -7,11 +7,12 @@ import cocotb
 import pyuvm
 
 from dv.common import pkg
+from dv.common.frames import BATCH_MAX
 from dv.common.tlp import CAS, MRD, MWR
 from dv.common.writers import Zipf, poisson_writers
 from dv.model.attempts import (AttemptTracer, failure_bound, judge_gets, locked_sessions, match_sessions,
                                odd_intervals, read_context_records)
-from dv.top.tb_base import UkvBase, check, expect_current, get, populate, random_bytes
+from dv.top.tb_base import UkvBase, check, expect_current, get, multi_get, populate, random_bytes
 
 
 def half_load_latencies(tb, records):
@@ -364,3 +365,107 @@ class TargetContentionPerGetSeed3(TargetContentionPerGet):
 class TargetContentionPerGetShort(TargetContentionPerGet):
     seed = 63
     count = 1500
+
+
+# MULTI_GET
+
+def batch_latencies(tb, batches):
+    """Latency of each key from its batch's first beat to its first response beat, in total and beyond the
+    round trips of its group's bucket read and its own object and version reads, and the keys not matched
+    to exactly those three reads."""
+    sent = {}
+    for tlp in tb.fabric.sent:
+        if tlp.ttype == MRD:
+            sent.setdefault(tlp.addr, []).append(tlp)
+    beyond, total, unmatched = [], [], []
+    for batch in batches:
+        for record in batch:
+            response = record.response
+            if response is None or response.status != tb.k.ST_OK:
+                unmatched.append((record.request.request_id, record.index, "not answered OK"))
+                continue
+            entry = tb.tables[0].entries[record.request.key]
+            start, end = batch.accepted, record.first_response_beat
+            bucket = [t for t in sent.get(entry.bucket_addr, []) if start <= t.time <= end]
+            own = [t for t in sent.get(entry.addr, []) if start <= t.time <= end]
+            reads = bucket + own
+            if len(bucket) != 1 or len(own) != 2 or not all(getattr(t, "delivered", None) for t in reads):
+                unmatched.append((record.request.request_id, record.index,
+                                  f"{len(bucket)} bucket and {len(own)} object reads in its window"))
+                continue
+            total.append(end - start)
+            beyond.append(end - start - sum(t.delivered - t.time for t in reads))
+    return beyond, total, unmatched
+
+
+@pyuvm.test()
+class TargetBatchThroughput(TargetBase):
+    """Throughput with batches of eight uniform keys: one key per 13 cycles, 16-byte keys, 64-byte values,
+    400-cycle host latency, no writers."""
+
+    count = 120
+
+    async def scenario(self, tb):
+        image = tb.add_table(0, 12, 4096)
+        entries = populate(tb, image, 2048)
+        await tb.configure()
+
+        # Offer every batch at once, so the MAC sends them back to back as fast as the engine takes them
+        start = tb.now + 20
+        batches = []
+        for _ in range(self.count):
+            keys = [tb.rng.choice(entries).key for _ in range(BATCH_MAX)]
+            batches.append(multi_get(tb, keys, expect=[expect_current(tb, key) for key in keys], not_before=start))
+        await tb.drain(40000)
+        skip = 20
+        accepted = sorted(batch.accepted for batch in batches)
+        answered = sorted(record.answered for batch in batches for record in batch)
+        intervals = BATCH_MAX * (len(batches) - 1 - skip)
+        inject = (accepted[-1] - accepted[skip]) / intervals
+        respond = (answered[-1] - answered[BATCH_MAX * skip]) / intervals
+        achieved = max(inject, respond)
+        resolution = 1 / intervals
+        self.logger.info("TARGET batch throughput (TargetBatchThroughput): %.3f cycles per key accepted, %.3f "
+                         "answered, target 13.0 with a resolution of %.4f, %d batches of %d keys offered back to "
+                         "back", inject, respond, resolution, len(batches), BATCH_MAX)
+        check(achieved <= 13.0 + resolution,
+              f"batch throughput {achieved:.3f} cycles per key misses the target of 13")
+
+
+@pyuvm.test()
+class TargetBatchLatency(TargetBase):
+    """Uncontended latency of a key of a batch of eight at half load, one key per 26 cycles, distinct keys.
+    Measured and printed, with no target."""
+
+    count = 50
+
+    async def scenario(self, tb):
+        image = tb.add_table(0, 12, 4096)
+        entries = populate(tb, image, 1024, value_len=64)
+        original = tb.fabric.delivered
+
+        def delivered(tlp, read, now):
+            if read is not None:
+                read.tlp.delivered = now
+            original(tlp, read, now)
+        tb.fabric.delivered = delivered
+        tb.batch_checker.exact = True
+        await tb.configure()
+        start = tb.now + 20
+        chosen = tb.rng.sample(entries, BATCH_MAX * self.count)
+        batches = []
+        for index in range(self.count):
+            keys = [entry.key for entry in chosen[BATCH_MAX * index:BATCH_MAX * (index + 1)]]
+            batches.append(multi_get(tb, keys, expect=[expect_current(tb, key) for key in keys],
+                                     not_before=start + 26 * BATCH_MAX * index))
+        await tb.drain(40000)
+        beyond, total, unmatched = batch_latencies(tb, batches)
+        check(not unmatched, f"{len(unmatched)} keys not matched to their three reads (request, index, reason): "
+                             f"{unmatched[:8]}")
+        beyond.sort()
+        total.sort()
+        self.logger.info("TARGET batch latency (TargetBatchLatency): median %.1f, 99th percentile %d cycles beyond "
+                         "three round trips; first beat to answer median %.1f, 99th percentile %d; %d keys in %d "
+                         "batches of %d, no target", statistics.median(beyond), beyond[int(0.99 * (len(beyond) - 1))],
+                         statistics.median(total), total[int(0.99 * (len(total) - 1))], len(beyond), len(batches),
+                         BATCH_MAX)

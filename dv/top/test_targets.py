@@ -11,6 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.top import test_top as runner  # noqa: E402
 
 FEATURES = "dv.top.tb_features"
+TARGETS = "dv.top.tb_targets"
 BUILD = "sim_targets"
 
 pytestmark = pytest.mark.skipif(not os.environ.get("UKV_TARGETS"), reason="long runs, started by make targets")
@@ -26,3 +27,8 @@ def test_contention_seed(name, seed):
 
 def test_contention_intake():
     runner.run_cocotb("ContentionIntake", seed=63, build=BUILD, module=FEATURES)
+
+
+@pytest.mark.xfail(strict=True, reason="MULTI_GET batching of release 1.2 not yet in the RTL")
+def test_batch_latency():
+    runner.run_cocotb("TargetBatchLatency", seed=1217, build=BUILD, module=TARGETS)
