@@ -521,19 +521,27 @@ class BatchChecker:
         image = self.tb.tables.get(batch.request.table)
         return image.bucket_addr(key) if image is not None else None
 
-    def _others(self, batch, bucket, start, end):
+    def _index(self):
+        """Served requests by bucket, and the engine's 64-byte reads by address."""
+        self.by_bucket = {}
         for record in self.tb.model.records.values():
-            if record.batch is batch or record.fate != "serve" or record.accepted is None:
+            if record.fate != "serve" or record.accepted is None:
                 continue
-            if record.accepted <= end and (record.answered is None or record.answered >= start):
-                image = self.tb.tables.get(record.request.table)
-                if image is not None and image.bucket_addr(record.request.key) == bucket:
-                    return True
-        return False
+            image = self.tb.tables.get(record.request.table)
+            if image is not None:
+                self.by_bucket.setdefault(image.bucket_addr(record.request.key), []).append(record)
+        self.line_reads = {}
+        for tlp in self.tb.fabric.sent:
+            if tlp.ttype == MRD and tlp.len_dw == 16:
+                self.line_reads.setdefault(tlp.addr, []).append(tlp)
+
+    def _others(self, batch, bucket, start, end):
+        return any(record.batch is not batch and record.accepted <= end
+                   and (record.answered is None or record.answered >= start)
+                   for record in self.by_bucket.get(bucket, []))
 
     def _reads(self, bucket, start, end):
-        return [t for t in self.tb.fabric.sent
-                if t.ttype == MRD and t.len_dw == 16 and t.addr == bucket and start <= t.time <= end]
+        return [t for t in self.line_reads.get(bucket, []) if start <= t.time <= end]
 
     def check_reads(self, batch):
         """Problems of one answered batch's first-attempt bucket reads."""
@@ -574,15 +582,16 @@ class BatchChecker:
 
     def final(self):
         problems = list(self.problems)
+        self._index()
         for batch in self.tb.model.batches.values():
             if batch.fate == "lost":
                 continue
             seen = self.answers.get(id(batch), {})
-            missing = [index for index in range(len(batch)) if index not in seen]
+            missing = [index for index in range(len(batch)) if index not in seen and batch[index].fate != "lost"]
             if missing:
                 problems.append(f"MULTI_GET request {batch.request.request_id} of {len(batch)} keys: no answer "
                                 f"to keys {missing}")
-            elif batch.fate == "serve":
+            elif batch.fate == "serve" and all(record.fate == "serve" for record in batch):
                 problems += self.check_reads(batch)
         if self.tb.model.batches:
             self.tb.log.info("batch bucket reads: %d groups counted, %d left out for other traffic%s",

@@ -123,6 +123,7 @@ FRAMES = "dv.top.tb_frames"
 TABLE = "dv.top.tb_table"
 COUNTERS = "dv.top.tb_counters"
 LINK = "dv.top.tb_link"
+MULTIGET = "dv.top.tb_multiget"
 
 
 def run_cocotb(test_name, seed=1, build="sim", *, module):
@@ -583,6 +584,11 @@ def test_mixed_conditional_short():
     run_cocotb("MixedConditionalShort", seed=7, module="dv.top.tb_regress")
 
 
+@pytest.mark.xfail(strict=True, reason="MULTI_GET batching of release 1.2 not yet in the RTL")
+def test_mixed_batches_short():
+    run_cocotb("MixedBatchesShort", seed=9, module="dv.top.tb_regress")
+
+
 CONDITIONAL = "dv.top.tb_conditional"
 CONDITIONAL_RACES = "dv.top.tb_conditional_races"
 CONDITIONAL_CASES = "dv.top.tb_conditional_cases"
@@ -667,3 +673,92 @@ def test_case_cas_even_mismatch():
 
 def test_case_search_stored_line():
     run_cocotb("CaseSearchStoredLine", seed=520, module=CONDITIONAL_CASES)
+
+
+# MULTI_GET
+# The RTL of this tree admits a MULTI_GET frame as one plain request, with no batching, so these fail until
+# the batching of release 1.2 is in
+BATCHING_PENDING = pytest.mark.xfail(strict=True, reason="MULTI_GET batching of release 1.2 not yet in the RTL")
+
+
+@BATCHING_PENDING
+def test_target_batch_throughput():
+    run_cocotb("TargetBatchThroughput", seed=1216, module=TARGETS)
+
+
+@BATCHING_PENDING
+def test_batch_one_and_eight():
+    run_cocotb("BatchOneAndEight", seed=1201, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_one_bucket():
+    run_cocotb("BatchOneBucket", seed=1202, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_duplicate_keys():
+    run_cocotb("BatchDuplicateKeys", seed=1203, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_found_and_missing():
+    run_cocotb("BatchFoundAndMissing", seed=1204, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_frame_checks():
+    run_cocotb("BatchFrameChecks", seed=1205, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_bad_table():
+    run_cocotb("BatchBadTable", seed=1206, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_counters():
+    run_cocotb("BatchCounters", seed=1207, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_contexts_busy():
+    run_cocotb("BatchContextsBusy", seed=1208, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_lifetime_limit():
+    run_cocotb("BatchLifetimeLimit", seed=1209, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_leader_timeout():
+    run_cocotb("BatchLeaderTimeout", seed=1210, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_reset_mid_batch():
+    run_cocotb("BatchResetMidBatch", seed=1211, module=MULTIGET)
+
+
+@BATCHING_PENDING
+def test_batch_in_build():
+    run_cocotb("BatchInBuild", seed=1212, module=MULTIGET)
+
+
+@BATCHING_PENDING
+@in_build("sim_noput")
+def test_noput_batch():
+    run_cocotb("BatchInBuild", seed=1213, build="sim_noput", module=MULTIGET)
+
+
+@BATCHING_PENDING
+@in_build("sim_noido")
+def test_noido_batch():
+    run_cocotb("BatchInBuild", seed=1214, build="sim_noido", module=MULTIGET)
+
+
+@BATCHING_PENDING
+@in_build("sim_onetable")
+def test_onetable_batch():
+    run_cocotb("BatchInBuild", seed=1215, build="sim_onetable", module=MULTIGET)
