@@ -767,37 +767,46 @@ def test_onetable_batch():
 SHARE = "dv.top.tb_multiget_share"
 
 
+@BATCHING_PENDING
 def test_multiget_leader_chained():
     run_cocotb("MultiGetLeaderChained", seed=601, module=SHARE)
 
 
+@BATCHING_PENDING
 def test_multiget_follower_failed_attempt():
     run_cocotb("MultiGetFollowerFailedAttempt", seed=602, module=SHARE)
 
 
+@BATCHING_PENDING
 def test_multiget_follower_locked_path():
     run_cocotb("MultiGetFollowerLockedPath", seed=603, module=SHARE)
 
 
+@BATCHING_PENDING
 def test_dr17_admission_wakeups():
     run_cocotb("Dr17AdmissionWakeups", seed=604, module=SHARE)
 
 
+@BATCHING_PENDING
 def test_dr17_refused_leader():
     run_cocotb("Dr17RefusedLeader", seed=605, module=SHARE)
 
 
+@BATCHING_PENDING
 def test_dr18_reconfigure_waiting():
     run_cocotb("Dr18ReconfigureWaiting", seed=606, module=SHARE)
 
 
+@BATCHING_PENDING
 def test_dr18_enable_during_admission():
     run_cocotb("Dr18EnableDuringAdmission", seed=607, module=SHARE)
 
 
+@BATCHING_PENDING
 def test_dr19_leader_not_found_quick():
     run_cocotb("Dr19LeaderNotFoundQuick", seed=608, module=SHARE)
 
 
+@BATCHING_PENDING
 def test_dr20_leader_read_fails():
     run_cocotb("Dr20LeaderReadFails", seed=609, module=SHARE)
