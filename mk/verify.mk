@@ -45,7 +45,7 @@ coverage:
 coverage-report:
 	$(PYTHON) scripts/coverage.py --report-only --missed 20
 
-# Run the mixed-traffic scenario on many seeds with one build
+# Run the mixed-traffic scenarios (single requests, conditional requests, batches) on many seeds with one build
 regress:
 	$(PYTHON) dv/top/regress.py --seeds $(SEEDS) --seed-start $(SEED_START) $(if $(REGRESS_JOBS),--jobs $(REGRESS_JOBS)) \
 	  $(if $(filter no,$(REGRESS_BUILD)),--no-build) $(if $(CASES),--cases $(CASES)) $(foreach item,$(SET),--set '$(item)')

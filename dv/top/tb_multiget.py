@@ -32,13 +32,13 @@ class BatchBase(UkvBase):
         await super().run_phase()
 
 
-def bucket_sets(image, sizes, start=0, avoid=()):
-    """Key lists of the given sizes, each list in a bucket of its own and no two lists in one bucket. Keys come
-    from make_key in order from start, and no list uses a bucket in avoid."""
+def bucket_sets(image, sizes):
+    """Key lists of the given sizes from make_key, all keys of a list in one bucket and no two lists in one
+    bucket."""
     found = {}
     chosen = [None] * len(sizes)
-    used = set(avoid)
-    index = start
+    used = set()
+    index = 0
     while None in chosen:
         key = make_key(index)
         index += 1
@@ -216,7 +216,8 @@ class BatchFoundAndMissing(BatchBase):
             reads = bucket_reads(tb, image.bucket_addr(key))
             check(len(reads) == 1, f"bucket of {key!r}: {len(reads)} reads, expected one")
         report_model(tb)
-        await check_counters(tb, {"STAT_MGET_KEYS": 8, "STAT_BUCKET_SHARED": 5, "STAT_TX_FRAMES": 8},
+        await check_counters(tb, {"STAT_MGET_KEYS": 8, "STAT_BUCKET_SHARED": 5, "STAT_TX_FRAMES": 8,
+                                  "STAT_RESP_OK": 4, "STAT_RESP_NOT_FOUND": 4},
                              names=BATCH_STATS + ["STAT_RESP_OK", "STAT_RESP_NOT_FOUND"])
 
 
@@ -346,12 +347,13 @@ class BatchCounters(BatchBase):
         await settle(tb)
         tb.fabric.read_hooks.clear()
 
-        # Send a batch with a repeated key, a GET, a dropped batch and a BAD_TABLE batch
+        # Send a batch with repeated keys, a dropped batch and a BAD_TABLE batch, then a GET
         second_keys = [pair[0], pair[1], single[0], pair[0], single[0]]
         second = multi_get(tb, second_keys, expect=[wanted[key] for key in second_keys])
-        get(tb, single[0], expect=wanted[single[0]])
         bad = tb.send(tb.multi_request(second_keys[:2], key_lengths=[16, 16, 16] + [0] * 5))
         refused = multi_get(tb, second_keys[:2], table=5, expect={"status": k.ST_BAD_TABLE})
+        await settle(tb)
+        get(tb, single[0], expect=wanted[single[0]])
         await settle(tb)
         check(first.groups == [0, 1, 0, 3, 1, 0, 1, 0] and second.groups == [0, 0, 2, 0, 2],
               f"model groups {first.groups} and {second.groups}")
@@ -375,7 +377,7 @@ class BatchCounters(BatchBase):
 @pyuvm.test()
 class BatchContextsBusy(BatchBase):
     """A batch of eight arrives while only four contexts are free: the MAC stream stalls until eight are free,
-    then the batch and the GET behind it are served and nothing is lost."""
+    then the batch and the GETs behind it are served and nothing is lost."""
 
     seed = 1208
 
@@ -386,8 +388,8 @@ class BatchContextsBusy(BatchBase):
 
         # Draw random keys, because keys of make_key that differ in their first two bytes reach few buckets
         keys = list({random_bytes(tb.rng, 16) for _ in range(400)})
-        entries = distinct_buckets(insert_all(tb, image, keys), k.NUM_CTX - free + 9)
-        fillers, batch_entries, behind = entries[:k.NUM_CTX - free], entries[-9:-1], entries[-1]
+        entries = distinct_buckets(insert_all(tb, image, keys), k.NUM_CTX - free + 12)
+        fillers, batch_entries, behind = entries[:k.NUM_CTX - free], entries[-12:-4], entries[-4:]
         await tb.configure()
 
         # Hold the bucket reads of the fillers, each a little longer than the one before
@@ -399,25 +401,28 @@ class BatchContextsBusy(BatchBase):
         await tb.cycles(100)
         check(not any(record.answered for record in filling), "a filler answered before the batch was sent")
 
-        # Send the batch and a GET behind it, and count the cycles the MAC stream is held
+        # Send the batch and four GETs behind it, and note the cycles the MAC stream is held
         stalled = []
         tb.cycle_hooks.append(lambda now: stalled.append(now) if tb.env.mac_rx.holding else None)
         keys = [entry.key for entry in batch_entries]
+        queued = tb.now
         batch = multi_get(tb, keys, expect=[expect_current(tb, key) for key in keys])
-        after = get(tb, behind.key, expect=expect_current(tb, behind.key))
+        after = [get(tb, entry.key, expect=expect_current(tb, entry.key)) for entry in behind]
         await settle(tb)
         answered_per_key(tb, batch, "batch behind busy contexts")
 
-        # Check the batch started only after four fillers had answered
+        # Check the batch started only after four fillers had answered, and the MAC stream waited meanwhile
         freed = sorted(record.answered for record in filling)[free - 1]
         first_read = min(t.time for entry in batch_entries for t in bucket_reads(tb, entry.bucket_addr))
-        self.logger.info("batch last beat at %d, fourth filler answered at %d, first batch bucket read at %d, GET "
-                         "behind it received at %d, MAC stream held for %d cycles", batch.sent, freed, first_read,
-                         after.sent, len(stalled))
+        waiting = [now for now in stalled if queued <= now <= first_read]
+        self.logger.info("batch first beat at %d, last at %d, fourth filler answered at %d, first batch bucket read "
+                         "at %d, GETs behind it received at %s, MAC stream held for %d cycles meanwhile",
+                         batch.accepted, batch.sent, freed, first_read, [record.sent for record in after],
+                         len(waiting))
         check(first_read > freed, f"first bucket read of the batch at {first_read}, before the fourth filler's answer "
                                   f"at {freed} gave it eight free contexts")
-        check(len(stalled) > 0 and max(stalled) > batch.sent,
-              "the MAC stream was not held while the batch waited for contexts")
+        check(waiting, f"the MAC stream was never held between the batch's send at {queued} and its first bucket "
+                       f"read at {first_read}")
         report_model(tb)
 
 
@@ -451,9 +456,11 @@ class BatchLifetimeLimit(BatchBase):
         answered_per_key(tb, batch, "batch past its lifetime limit")
         reads = bucket_reads(tb, bucket)
         check(len(reads) == 1, f"{len(reads)} bucket reads, expected the leader's alone")
+        # A follower released rather than given the line waits one backoff before it answers
         returned = min(tb.batch_checker.delivered.get(bucket, [tb.now]))
+        slack = 2 * tb.errors.regs.at(k.REG_BACKOFF_BASE, tb.now) + 200
         for record in batch:
-            within_bound(tb, record, returned - record.accepted + 200, "line returned past the limit")
+            within_bound(tb, record, returned - record.accepted + slack, "line returned past the limit")
         expect_model(tb, LIFETIME_EXPIRED=8)
         counted = await tb.read_stats(["STAT_LIFETIME_EXPIRED", "STAT_RESP_ERROR", "STAT_BUCKET_SHARED"])
         check(counted["STAT_LIFETIME_EXPIRED"] == 8 and counted["STAT_RESP_ERROR"] == 8,

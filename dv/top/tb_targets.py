@@ -12,7 +12,8 @@ from dv.common.tlp import CAS, MRD, MWR
 from dv.common.writers import Zipf, poisson_writers
 from dv.model.attempts import (AttemptTracer, failure_bound, judge_gets, locked_sessions, match_sessions,
                                odd_intervals, read_context_records)
-from dv.top.tb_base import UkvBase, check, expect_current, get, multi_get, populate, random_bytes
+from dv.top.tb_base import (UkvBase, check, distinct_buckets, expect_current, get, multi_get, populate,
+                            random_bytes)
 
 
 def half_load_latencies(tb, records):
@@ -434,8 +435,8 @@ class TargetBatchThroughput(TargetBase):
 
 @pyuvm.test()
 class TargetBatchLatency(TargetBase):
-    """Uncontended latency of a key of a batch of eight at half load, one key per 26 cycles, distinct keys.
-    Measured and printed, with no target."""
+    """Uncontended latency of a key of a batch of eight at half load, one key per 26 cycles, every key in a
+    bucket of its own. Measured and printed, with no target."""
 
     count = 50
 
@@ -452,7 +453,7 @@ class TargetBatchLatency(TargetBase):
         tb.batch_checker.exact = True
         await tb.configure()
         start = tb.now + 20
-        chosen = tb.rng.sample(entries, BATCH_MAX * self.count)
+        chosen = distinct_buckets(tb.rng.sample(entries, len(entries)), BATCH_MAX * self.count)
         batches = []
         for index in range(self.count):
             keys = [entry.key for entry in chosen[BATCH_MAX * index:BATCH_MAX * (index + 1)]]
