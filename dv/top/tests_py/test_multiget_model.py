@@ -6,7 +6,7 @@ import pytest
 
 from dv.common import pkg
 from dv.common.crc32c import key_field, key_hash
-from dv.common.frames import OP_MULTI_GET, Endpoint, MultiGet, Response, build_frame, fix_checksums
+from dv.common.frames import OP_MULTI_GET, Endpoint, MultiGet, Request, Response, build_frame, fix_checksums
 from dv.model.kvs import Batch, batch_size, classify
 from dv.top.tests_py.helpers import make_model
 
@@ -175,3 +175,85 @@ def test_batch_key_offsets(count):
     assert struct.unpack(">H", frame[38:40])[0] == 24 + 32 * count
     for index, key in enumerate(keys):
         assert frame[58 + 32 * index:58 + 32 * index + len(key)] == key
+
+
+def checker_for(model, image, reads=(), failures=()):
+    """A batch checker over the model, with the engine's 64-byte reads given as (cycle, address)."""
+    from types import SimpleNamespace
+
+    from dv.common.tlp import MRD, StreamTlp
+    from dv.top.env import BatchChecker
+
+    sent = [StreamTlp(MRD, addr=addr, len_dw=16, time=time) for time, addr in reads]
+    log = SimpleNamespace(info=lambda *args: None)
+    tb = SimpleNamespace(model=model, tables={0: image}, fabric=SimpleNamespace(sent=sent, failures=list(failures)),
+                         log=log)
+    return BatchChecker(tb)
+
+
+def same_bucket_keys(image, count):
+    found = {}
+    index = 0
+    while True:
+        key = b"key%d" % index
+        index += 1
+        found.setdefault(image.bucket_addr(key), []).append(key)
+        if len(found[image.bucket_addr(key)]) == count:
+            return found[image.bucket_addr(key)]
+
+
+def answer_all(model, batch, clock, checker, start=20):
+    k = pkg.load()
+    for record in batch:
+        response = Response(OP_MULTI_GET | 0x80, k.ST_NOT_FOUND, record.request.request_id, 0, 0, 0, b"",
+                            CLIENT.mac, CLIENT.ip, CLIENT.port, index=record.index)
+        clock.now = start + record.index
+        checker.on_response(response, clock.now)
+        model.check_response(response, clock.now)
+
+
+def group_reads(reads, exact, other=False):
+    """Problems of a batch of three keys of one bucket whose bucket is read at the given cycles, with a GET of
+    the bucket open beside it when other is set."""
+    model, image, mem, clock = make_model(geom=4)
+    keys = same_bucket_keys(image, 4)
+    bucket = image.bucket_addr(keys[0])
+    batch = submit(model, keys[:3], accepted=0, sent=4)
+    if other:
+        request = Request(1, 0, 99, keys[3], client=CLIENT)
+        model.submit(request, build_frame(request, engine(model), CLIENT)).accepted = 1
+    checker = checker_for(model, image, reads=[(time, bucket) for time in reads])
+    checker.exact = exact
+    answer_all(model, batch, clock, checker)
+    return checker.final()
+
+
+def test_batch_checker_counts_group_reads():
+    assert group_reads([6], exact=True) == []
+    assert group_reads([6, 7], exact=False) == []
+    assert any("expected one" in problem for problem in group_reads([6, 7], exact=True))
+    assert any("more than its 3 keys" in problem for problem in group_reads([6, 7, 8, 9], exact=False))
+
+    # Reads before the last beat or after the first answer are no first attempts
+    assert group_reads([2, 6, 40, 41, 42], exact=False) == []
+
+    # Another request of the bucket leaves the group out, which exact mode refuses
+    assert group_reads([6, 7, 8, 9], exact=False, other=True) == []
+    assert any("cannot be counted" in problem for problem in group_reads([6], exact=True, other=True))
+
+
+def test_batch_checker_answers():
+    k = pkg.load()
+    model, image, mem, clock = make_model(geom=4)
+    batch = submit(model, [b"a", b"b"])
+    checker = checker_for(model, image, reads=[(6, image.bucket_addr(b"a")), (6, image.bucket_addr(b"b"))])
+    response = Response(OP_MULTI_GET | 0x80, k.ST_NOT_FOUND, 1, 0, 0, 0, b"", CLIENT.mac, CLIENT.ip, CLIENT.port,
+                        index=0)
+    checker.on_response(response, 10)
+    checker.on_response(response, 11)
+    checker.on_response(Response(0x81, k.ST_NOT_FOUND, 1, 0, 0, 0, b"", CLIENT.mac, CLIENT.ip, CLIENT.port,
+                                 index=3), 12)
+    problems = " ".join(checker.final())
+    assert "second answer to key 0" in problems and "opcode 0x81" in problems and "index 3" in problems
+    assert "no answer to keys [1]" in problems
+    assert len(batch) == 2
