@@ -527,5 +527,6 @@ than a single request may.
      - Top-level ``test_dr20_leader_read_fails``: an error status and a
        timeout of the leader's first read, each followed by one bucket read
        per key after the backoff and every key answered within the bound of
-       a single request, and ``ERROR_BUDGET`` 0, where every key answers
-       ERROR
+       a single request. With ``ERROR_BUDGET`` 0 every key answers ERROR,
+       and with ``ERROR_BUDGET`` 1 a second failed read answers ERROR for
+       the key that sent it, leader or follower
