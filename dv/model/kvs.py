@@ -198,17 +198,12 @@ class Batch(list):
             for record in self:
                 setattr(record, name, value)
 
-    def __hash__(self):
-        return id(self)
-
+    # Compare by identity. Records compare their fields, batch among them, so list equality would recurse.
     def __eq__(self, other):
         return self is other
 
-    @property
-    def answered(self):
-        """Cycle of the last answer, or None while a key is open."""
-        times = [record.answered for record in self]
-        return None if None in times or not times else max(times)
+    def __hash__(self):
+        return id(self)
 
     def members(self, group):
         return [index for index, each in enumerate(self.groups) if each == group]

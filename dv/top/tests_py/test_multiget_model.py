@@ -148,6 +148,7 @@ def test_batch_groups_and_counters():
     buckets = [key_hash(key) & 15 for key in keys]
     batch = submit(model, keys)
     assert batch.groups == [buckets.index(bucket) for bucket in buckets]
+    assert batch[0] != batch[1] and batch[3] in list(batch)
     dropped = model.submit(MultiGet(0, 9, [b"a"], client=CLIENT), padded_frame(model, [b"a"], 8, request_id=9))
     assert isinstance(dropped, Batch) and dropped.fate == "drop"
     dropped.accepted = 5
