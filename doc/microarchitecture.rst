@@ -1940,7 +1940,7 @@ write above 24 is stored as 24, so that ``cfg_t`` is plain registers.
 ``ERROR_BUDGET`` is stored as written, 0 included. In the one-table build the
 descriptors of tables 1 to 7 are not built. The PUT enable (bit 1) and the
 DELETE enable (bit 3) of ``TBL_CTRL`` are stored only in a build with the PUT
-path, so they read as zero without it, and ``ID`` reads 0x554B0101 from the
+path, so they read as zero without it, and ``ID`` reads 0x554B0102 from the
 release number in ``ukv_pkg``.
 
 The registers of ``ukv_csr`` are reset from a registered copy of ``rst_n``,

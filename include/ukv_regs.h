@@ -44,8 +44,8 @@
 #define UKV_BAR_OFFSET_W        16
 #define UKV_ID_MAGIC            0x554Bu
 #define UKV_RELEASE_MAJOR       1
-#define UKV_RELEASE_MINOR       1
-#define UKV_ID_VALUE            0x554B0101u
+#define UKV_RELEASE_MINOR       2
+#define UKV_ID_VALUE            0x554B0102u
 #define UKV_CTRL_ENABLE         0
 #define UKV_BUILD_PUT           0
 #define UKV_BUILD_IDO           1

@@ -551,7 +551,7 @@ package ukv_pkg;
   // Identity register fields
   localparam logic [15:0] ID_MAGIC = 16'h554B;
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd1;
+  localparam logic [7:0] RELEASE_MINOR = 8'd2;
   localparam logic [31:0] ID_VALUE = {ID_MAGIC, RELEASE_MAJOR, RELEASE_MINOR};
 
   // Register fields and reset values

@@ -325,7 +325,7 @@ class MmioErrorLog(UkvBase):
 # reset of minimum length
 
 # Offset, name and reset value of each global register in the specification's table
-GLOBAL_RESETS = ((0x000, "ID", 0x554B0101), (0x004, "CTRL", 0), (0x008, "BUILD", None), (0x010, "MAC_LO", 0),
+GLOBAL_RESETS = ((0x000, "ID", 0x554B0102), (0x004, "CTRL", 0), (0x008, "BUILD", None), (0x010, "MAC_LO", 0),
                  (0x014, "MAC_HI", 0), (0x018, "IP_ADDR", 0), (0x01C, "UDP_PORT", 7000),
                  (0x020, "CPL_TIMEOUT", 262144), (0x024, "LEASE", 16384), (0x028, "BACKOFF_BASE", 32),
                  (0x02C, "BACKOFF_MAX", 4), (0x030, "RETRY_BUDGET", 4), (0x034, "ERROR_BUDGET", 2),

@@ -417,7 +417,7 @@ async def identity_and_table_control(dut):
     put_built = int(os.environ.get("CSR_PUT", "1"))
     ident = await bench.access(k.REG_ID)
     expect(ident == k.ID_VALUE, f"ID reads {ident:#010x}, expected {k.ID_VALUE:#010x}")
-    expect(ident == 0x554B0101, f"ID reads {ident:#010x}, expected release 1.1")
+    expect(ident == 0x554B0102, f"ID reads {ident:#010x}, expected release 1.2")
     build = await bench.access(k.REG_BUILD)
     expect((build >> k.BUILD_PUT) & 1 == put_built, f"BUILD {build:#x}, PUT built expected {put_built}")
 
