@@ -39,8 +39,9 @@ again. A top-level test uses its own seed for this.
 ``make targets`` runs the per-GET contention tests of 5,000 GETs on seeds
 61, 62 and 63 (``test_target_contention_per_get_seed1`` to ``_seed3``), the
 contention load of ``test_target_contention_dr8`` on five seeds of 2,000 GETs
-each, with the per-GET retry bound, and the intake measurement
-``ContentionIntake``. The runner of the five seeds and the intake is
+each, with the per-GET retry bound, the intake measurement
+``ContentionIntake`` and the batch latency ``TargetBatchLatency``. The runner
+of the five seeds, the intake and the batch latency is
 ``dv/top/test_targets.py``, which builds its own copy of the default
 configuration in ``build/top/sim_targets``, so you can run it beside the
 suite. It stays outside ``make ci`` because of its run time.
@@ -244,21 +245,133 @@ the property that no two contexts own one entry is checked only by
 only when every proof reports a counterexample. It stays outside ``make ci``
 because the lock rows take several minutes.
 
+Reference model and checkers
+----------------------------
+
+The top-level testbench judges every answer with the reference model of
+``dv/model/kvs.py`` and watches the ports with the stream checker and the
+error model, as the Top-level testbench document describes. For MULTI_GET
+the model keeps one record per key, and a batch checker watches the answers
+and bucket reads of every batch.
+
+MULTI_GET in the model
+~~~~~~~~~~~~~~~~~~~~~~
+
+The model classifies a MULTI_GET frame as dropped by the length and key length
+rules of the interface specification, and answers a batch to a table that is
+not built or is disabled with BAD_TABLE for each key. A batch that passes the
+frame checks becomes one record per key, in index order, with each key cut to
+its length. An answer is matched to its record by request ID and key index,
+and an index at or above the batch's key count or a second answer to a key is
+a problem.
+
+Each key is judged as a GET of that key, on its own. Its window starts at the
+last beat of the batch, because no key can be looked up before the whole
+frame has been checked, and ends at the last beat of the key's answer. An OK
+answer must return a state that an object of the key held in the window, and
+NOT_FOUND needs a cycle of the window at which the key was absent or not
+live. Every key is judged at an instant of its own, so two keys of one batch,
+or two copies of one key, may be answered from different instants and the
+check never needs the batch to be atomic.
+
+The model groups the keys of a batch as the engine does. The group of key i
+is the smallest index whose key falls in the same bucket. From the frames it
+was given, ``KvsModel.predicted_counters`` predicts these counters:
+
+.. list-table:: Counters predicted for MULTI_GET
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Prediction
+   * - ``RX_FRAMES``
+     - One per batch frame
+   * - ``DROP_*``
+     - One per dropped batch frame, under its reason
+   * - ``MGET_FRAMES``
+     - One per batch frame that passed the frame checks
+   * - ``GET_REQUESTS``, ``MGET_KEYS``
+     - One per key of a batch that passed the frame checks
+   * - ``TX_FRAMES``
+     - One per answer
+   * - ``BUCKET_SHARED``
+     - The keys of each served batch less its groups
+
+The ``BUCKET_SHARED`` figure holds only when no key waits in a conflict chain
+and no leader's first bucket read fails, so a test asks for it only when it
+makes sure of both.
+
+Batch checker
+~~~~~~~~~~~~~
+
+The batch checker (``BatchChecker`` in ``dv/top/env.py``) sees every answer
+at the MAC transmit port and every 64-byte read at the PCIe port. By the end
+of the test each key of a batch that passed the frame checks must have one
+answer, with opcode 0x84 and an index below the batch's key count. An
+answer with opcode 0x84 to a request that is no batch also fails the test.
+Keys in flight at a reset are left out.
+
+At the end of the test the checker counts the bucket reads of each group of
+every batch whose keys were all served, at the bucket of the group's first
+key. By default it counts the first-attempt reads, which are the reads of
+the group's bucket sent from the batch's last beat until a completion or
+failure of a read of that bucket reaches the engine or a key of the group
+answers. No key can fail an attempt before then, so these reads
+must not outnumber the group's keys. A group whose bucket another open
+request also reads cannot be counted and is left out. The log gives the
+number of groups counted and left out.
+
+A test that sets ``tb.batch_checker.exact`` promises that no key waits in a
+conflict chain and no bucket read fails. Each group must then read its bucket
+once between the batch's last beat and its last answer, no group may be left
+out, and the log also gives the bucket reads saved. Every test of
+``dv/top/tb_multiget.py`` sets it except ``test_batch_lifetime_limit``,
+``test_batch_leader_timeout`` and ``test_batch_reset_mid_batch``, and so
+does the batch latency run of ``make targets``.
+
+Limits of the batch checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checks above leave these gaps, which the directed tests close where the
+list says so:
+
+* The model and the checker take groups and buckets from the geometry that
+  the testbench holds for the table, not from the engine's descriptor
+  snapshot. The checker looks the buckets up at the end of the test, so for
+  a batch whose table was moved while it was open it counts the reads of the
+  new bucket. ``test_dr18_reconfigure_waiting`` checks the reads of its
+  waiting batch itself for this reason.
+* ``BUCKET_SHARED`` is predicted exactly only in the directed tests. The seed
+  regression checks only that it does not exceed the followers of every
+  batch, because a key that waits in a chain or follows a failed read takes
+  no line. A run in which no follower took a line would pass that check.
+* The default first-attempt bound allows one bucket read per key, which an
+  engine that shares no read also meets. It finds extra reads, not
+  missing sharing. Sharing itself is shown by the directed tests that count
+  one read per group.
+* The default check skips every group whose bucket another open request reads,
+  and no minimum number of counted groups is required.
+* ``MixedBatches`` runs without completion faults, error bursts or table
+  changes, so followers released by a failed or refused leader read are
+  exercised only by ``test_batch_leader_timeout``,
+  ``test_batch_lifetime_limit``, ``test_dr17_refused_leader`` and
+  ``test_dr20_leader_read_fails``.
+
 Seed regression
 ---------------
 
 Every top-level test of ``make test`` runs on a fixed seed. ``make regress``
-runs one more scenario, ``MixedTraffic`` in ``dv/top/tb_regress.py``, on as
-many seeds as you ask for, and stays outside ``make ci`` because each seed
-runs for minutes. The seed drives every random choice of a run, so a seed
-replays its run exactly.
+runs three more scenarios of ``dv/top/tb_regress.py`` on as many seeds as
+you ask for (``MixedTraffic``, ``MixedConditional`` and ``MixedBatches``),
+and stays outside ``make ci`` because each seed runs for minutes. The seed
+drives every random choice of a run, so a seed replays its run exactly.
 
-A run places all eight tables, each with its own base, geometry (8 to 1,024
-buckets), requester ID, IDO and PUT enables and 16 objects with keys of 1 to
-32 bytes and values of 0 to 472 bytes. It then offers 4,000 frames at random
-gaps of 0 to 40 cycles, which keeps the engine near its throughput limit with
-about 60 requests open on average and over 100 at times. The rest of the
-traffic runs beside the frames:
+A run of ``MixedTraffic`` places all eight tables, each with its own base,
+geometry (8 to 1,024 buckets), requester ID, IDO and PUT enables and 16
+objects with keys of 1 to 32 bytes and values of 0 to 472 bytes. It then
+offers 4,000 frames at random gaps of 0 to 40 cycles, which keeps the engine
+near its throughput limit with about 60 requests open on average and over 100
+at times. The rest of the traffic runs beside the frames:
 
 .. list-table:: Contents of a run
    :header-rows: 1
@@ -320,8 +433,31 @@ checker reports. A cycle watchdog fails the run when it passes 100 cycles per
 frame plus 100,000 cycles. A run that takes more than 1,200 s of wall time is
 killed and counts as a failure.
 
-The wall time of the regression on the release RTL is given in the Sign-off
-chapter.
+``MixedConditional`` offers GET, PUT, DELETE and conditional PUT and DELETE
+on the eight tables, over a pool of 24 keys per table of which 16 are present
+at the start, while three host threads update, insert, delete and move
+objects. It runs 3,000 frames without completion faults, error bursts or
+table changes, and ends with the checks above.
+
+``MixedBatches`` is the conditional traffic with MULTI_GET batches. Three
+frames in ten are a batch of 1 to 8 keys of one table, two in ten a GET, and
+the rest PUT, DELETE and conditional requests. The first key of a batch is
+drawn as for any request. Each further key is taken, half of the time, from
+the pool keys whose bucket the batch already reads, so groups of several keys
+and repeated keys are common. Otherwise it is a hot key or any key of the
+pool. Because the host threads insert, delete and move keys while batches
+are open, a group can hold present, absent and moving keys at once. Its
+settings are ``BATCH_SETTINGS`` in ``dv/top/regress.py``.
+
+Beside the checks above, a run of ``MixedBatches`` checks every key of every
+batch with the model and the batch checker in its default mode (see Reference
+model and checkers). At the end ``MGET_FRAMES`` and ``MGET_KEYS`` must equal
+the model's figures, and ``BUCKET_SHARED`` must not exceed the followers of
+every served batch. ``make test`` runs ``MixedBatchesShort``, 400 frames of
+this traffic on seed 9.
+
+The wall time of the regression of release 1.1, which ran ``MixedTraffic``
+and ``MixedConditional``, is given in the Sign-off chapter.
 
 Running the regression
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -331,8 +467,10 @@ You start it from the repository root, for example::
     make regress SEEDS=40 SEED_START=1
 
 The runner (``dv/top/regress.py``) builds the default configuration once in
-``build/regress/sim`` and runs the seeds in parallel, each in its own
-simulator process with its log in ``build/regress/sim/seed_<n>.log``.
+``build/regress/sim`` and runs every scenario on every seed, in parallel,
+each run in its own simulator process. The log of a run is
+``build/regress/sim/seed_<n>.log`` for ``MixedTraffic`` and
+``<scenario>_seed_<n>.log`` for the other two.
 
 .. list-table:: Variables of ``make regress``
    :header-rows: 1
@@ -343,7 +481,7 @@ simulator process with its log in ``build/regress/sim/seed_<n>.log``.
      - Meaning
    * - ``SEEDS``
      - 10
-     - Number of seeds
+     - Number of seeds, each run once per scenario
    * - ``SEED_START``
      - 1
      - First seed. Seeds start at 1, because the simulator takes 0 as a
@@ -360,8 +498,8 @@ simulator process with its log in ``build/regress/sim/seed_<n>.log``.
        seeds
    * - ``SET``
      - Empty
-     - Changes to the scenario's settings as ``name=value`` in JSON,
-       separated by spaces, for example
+     - Changes to the settings of the scenarios that have them, as
+       ``name=value`` in JSON, separated by spaces, for example
        ``SET='requests=1000 cas_faults=["status","malformed"]'``
 
 The runner prints one line per run as it ends, with the seed, PASS or FAIL,
@@ -371,12 +509,14 @@ closing line such as ``38 passed, 2 failed``, and exits with a non-zero status
 when any run failed. An assertion of a bound checker that stops the simulator
 is reported as the failure of its run.
 
-A failing seed is kept as a case in ``dv/tests/cases/regress_seed_<n>.yaml``,
-which records the seed, the full settings and the first failure. You replay it
-with ``make regress CASES=regress_seed_<n>``. A case replays its run exactly
-while the scenario's code is unchanged, and after a change it is run again
-under its name. A case stays in the tree while it fails and is listed as a
-known issue below.
+A failing seed is kept as a case in ``dv/tests/cases``, which records the
+seed, the full settings and the first failure. The case is named
+``regress_seed_<n>``, ``regress_conditional_seed_<n>`` or
+``regress_batches_seed_<n>`` after its scenario, and you replay it with
+``make regress CASES=<name>``. A case replays its run exactly while the
+scenario's code is unchanged, and after a change it is run again under its
+name. A case stays in the tree while it fails and is listed as a known issue
+below.
 
 Recorded seeds
 ~~~~~~~~~~~~~~
@@ -607,6 +747,11 @@ Corner cases and targets
      - Test
    * - GET throughput
      - ``test_target_throughput``
+   * - GET throughput with batches of eight keys
+     - ``test_target_batch_throughput``, which offers 120 batches of eight
+       keys drawn uniformly from 2,048 keys back to back, and takes the
+       slower of the accept and answer rates per key after the first 20
+       batches against the GET throughput target
    * - Latency of an uncontended GET at half load
      - ``test_target_latency_dr9``
    * - Locked-path share and retry bound under host writes
@@ -620,6 +765,16 @@ Corner cases and targets
        seeds of 2,000 GETs. Each of these GETs is checked on the context
        checker's record and at the PCIe ports, as the Top-level testbench
        document describes
+   * - Latency of a key of a batch of eight at half load, which has no
+       target
+     - ``test_batch_latency`` of ``make targets``, which offers 50 batches
+       of eight keys, each key in a bucket of its own, at one key per 26
+       cycles. It prints the median and 99th percentile of each key's time
+       from the batch's first beat to its first answer beat, in total and
+       less the round trips of its group's bucket read and its own object
+       and version reads. It fails when a key is not answered OK, is not
+       matched to exactly those three reads, or its group reads the bucket
+       more than once
 
 Deposited state
 ~~~~~~~~~~~~~~~
@@ -686,6 +841,11 @@ Frame rules
    * - The order of the requests answered at once, a PUT value over 472
        bytes, and table numbers 8 to 255
      - ``test_frame_checks``, ``test_oversize_put_and_table_numbers``
+   * - The length, key length and runt rules on MULTI_GET frames and a
+       checksum error in the fifth beat, each counted once under its reason
+       with no answer, and the key index in header byte 11 of every answer
+     - ``test_batch_frame_checks``, and the batch checker in every test
+       that sends a batch
 
 Link core, host access errors and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -812,6 +972,139 @@ expectations. Each test logs which of the two applies.
        clears the slot, writes B's flags as 0x02 and answers OK with version 2
      - ``test_case_search_stored_line``
 
+MULTI_GET
+~~~~~~~~~
+
+The directed tests of release 1.2 live in ``dv/top/tb_multiget.py`` and
+``dv/top/tb_multiget_share.py``. Each derives its expected statuses, bucket
+reads and counter figures from the interface specification, and every key is
+also judged by the reference model and the batch checker.
+
+.. list-table:: MULTI_GET cases
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Test
+   * - A batch of one present key, then eight present keys in eight
+       buckets. Each key is answered with its index, each bucket is read
+       once, ``BUCKET_SHARED`` stays 0, and ``RX_FRAMES``, ``GET_REQUESTS``,
+       ``MGET_FRAMES``, ``MGET_KEYS`` and ``TX_FRAMES`` count 2, 9, 2, 9 and 9
+     - ``test_batch_one_and_eight``
+   * - Eight present keys of one bucket: one bucket read at the port, eight
+       answers and ``BUCKET_SHARED`` 7
+     - ``test_batch_one_bucket``
+   * - Three present keys and an absent one repeated in one batch, in groups
+       0, 1, 4 and 6: every copy answered, each bucket read once and
+       ``BUCKET_SHARED`` 4
+     - ``test_batch_duplicate_keys``
+   * - An absent key leads a group of three present keys, a present key
+       leads two absent ones, and an absent key is alone in its bucket: the
+       status of each key, one read per bucket, ``BUCKET_SHARED`` 5 and four
+       OK and four NOT_FOUND answers
+     - ``test_batch_found_and_missing``
+   * - Extra payload bytes and nine key fields (``DROP_LENGTH``), a present
+       key of length 0 or 33 and an absent key of length 4
+       (``DROP_KEY_LEN``), an eight-key frame cut to 300 bytes and a one-key
+       frame cut to 80 (``DROP_RUNT``), and the last byte of an eight-key
+       frame changed (``DROP_UDP_CSUM``). No frame is answered, each is
+       counted once under its reason, no other drop counter moves, and a
+       good batch behind them is answered
+     - ``test_batch_frame_checks``
+   * - Batches to a disabled table and to a table never enabled: BAD_TABLE
+       with its index and table byte for every key, and no read of the
+       disabled table
+     - ``test_batch_bad_table``
+   * - Batches with groups of 4, 3 and 1 keys and of 3 and 2 keys, a GET, a
+       batch dropped for a key length and a BAD_TABLE batch. Every counter of
+       release 1.2 and the OK, NOT_FOUND and BAD_TABLE answers are exact,
+       ``INFLIGHT`` reads 8 while the first batch's bucket reads are held and
+       0 after, and the identity register reads 0x554B0102
+     - ``test_batch_counters``
+   * - 124 GETs whose bucket reads are held leave four contexts free when a
+       batch of eight arrives. The MAC stream is held, the batch's first
+       bucket read leaves only after the fourth GET has answered, and the
+       batch and four GETs behind it are answered
+     - ``test_batch_contexts_busy``
+   * - Eight keys of one bucket whose bucket line returns 4,000 cycles after
+       its read left, with ``LIFETIME`` 2,000. The bucket is read once,
+       every key answers ERROR within twice ``BACKOFF_BASE`` plus 200 cycles
+       of the line's arrival, and ``LIFETIME_EXPIRED`` and ``RESP_ERROR``
+       count 8
+     - ``test_batch_lifetime_limit``
+   * - The leader's bucket read of eight keys of one bucket times out, with
+       ``RETRY_BUDGET`` 1. After the timeout each key reads the bucket once
+       (nine reads in all), every key answers OK within the bound of a
+       single request, LEASE + 2T + (R + E)(4T + B), and ``ERR_RECOVERED``
+       counts 8, ``CPL_TIMEOUT`` 1 and ``BUCKET_SHARED`` 0
+     - ``test_batch_leader_timeout``
+   * - A reset while batches are partly answered, then a batch in the first
+       cycle after it. No key in flight at the reset is answered after it,
+       and every key of the new batch and of a later one is answered
+     - ``test_batch_reset_mid_batch``
+   * - Batches with shared buckets and repeated keys in each build, with
+       exact batch counters. In the build with one table a batch to each of
+       tables 1 to 7 answers BAD_TABLE for every key
+     - ``test_batch_in_build``, ``test_noput_batch``, ``test_noido_batch``,
+       ``test_onetable_batch``
+   * - Key 0 of a group of four waits in a conflict chain behind a PUT, a
+       DELETE and a locked GET of its key, one owner per round. Key 1 leads
+       with one bucket read and keys 1 to 3 answer while the owner waits.
+       Key 0 answers after its owner and reads the bucket itself, and
+       ``BUCKET_SHARED`` rises by 2 and ``CONFLICT_WAIT`` by 1
+     - ``test_multiget_leader_chained``
+   * - A follower reads its object under a host lock after taking the
+       leader's line. Its failed attempt reads its own bucket after that
+       object read, it returns the writer's value, and ``ATTEMPT_FAIL`` rises
+       by 1
+     - ``test_multiget_follower_failed_attempt``
+   * - A follower reaches the locked path with ``RETRY_BUDGET`` 1 and 2. The
+       bucket is read once per optimistic attempt, the first time by the
+       leader for the group, the only CAS are on the follower's own object,
+       it answers the version of its own release, and ``LOCKED_PATH`` rises
+       by 1
+     - ``test_multiget_follower_locked_path``
+   * - DR-17: a batch of 8 keys of one bucket arrives among the wake-ups of
+       40 GETs chained on their conflict entry behind a PUT of another key,
+       at six offsets. Each batch reads its bucket once and shares seven
+       lines, and the test fails when fewer than half of the rounds land the
+       batch among the wake-ups. It ends by filling all 128 contexts at once
+     - ``test_dr17_admission_wakeups``
+   * - DR-17: with ``QUARANTINE_MAX`` 1 and ``ERROR_BUDGET`` 0 and one slot
+       quarantined, the leader's read of a batch of 8 is refused. All 8 keys
+       answer ERROR with no bucket read sent and ``READ_REFUSED`` 1. After
+       the quarantine the same batch shares one read, then all 128 contexts
+       fill
+     - ``test_dr17_refused_leader``
+   * - DR-18: a batch of 4 keys of one bucket under geometry 4 waits for
+       contexts beside 125 held GETs of another table. ``INFLIGHT`` reads 4
+       while it waits, and after a disable it reaches zero only once every
+       key is answered. The batch answers OK from its snapshot with one read
+       of its old bucket. The table is then moved to geometry 10, where a
+       second batch reads its four new buckets
+     - ``test_dr18_reconfigure_waiting``
+   * - DR-18: a disable written at 18 offsets, from 12 cycles before to 39
+       cycles after a batch may start. Each batch answers all OK or all
+       BAD_TABLE, never NOT_FOUND, and both outcomes occur
+     - ``test_dr18_enable_during_admission``
+   * - DR-19: in 16 rounds an absent key leads three present followers on
+       other conflict entries, with 0 to 24 GETs sent right behind the
+       batch. The leader answers NOT_FOUND before every follower, the bucket
+       is read once per round, ``INFLIGHT`` ends at zero and all 128 contexts
+       then fill. The load varies the timing of the follower's line and the
+       leader's exit, but the test cannot force the two into adjacent cycles
+     - ``test_dr19_leader_not_found_quick``
+   * - DR-20: the leader's first bucket read of 4 keys fails with an error
+       status, and in a second batch times out, with ``LIFETIME`` set to the
+       bound of a single request. Each key reads the bucket once after the
+       failure, between ``BACKOFF_BASE`` and twice that plus a margin, every
+       key answers OK within the bound, ``ERR_RECOVERED`` counts 4 and the
+       error log counts one error per failed read. With ``ERROR_BUDGET`` 0
+       every key answers ERROR with no further read. With ``ERROR_BUDGET`` 1
+       and a second failed read, the key that sent it answers ERROR and the
+       other three OK
+     - ``test_dr20_leader_read_fails``
+
 Invariants
 ~~~~~~~~~~
 
@@ -825,6 +1118,11 @@ Invariants
        lifetime, never a mix
      - Linearizability check of the top-level reference model in every
        top-level test, and the message model of ``make model``
+   * - Each key of a MULTI_GET returns a value its key held, or its
+       absence, at one instant between the batch's last beat and its own
+       answer
+     - Linearizability check of the reference model, with a window of the
+       key's own, in every top-level test that sends a batch
    * - No TLP leaves in an order the table forbids, and no release is
        visible before its data
      - Ordering assertions of the ``ukv_txq`` checker in every test, the
@@ -836,6 +1134,11 @@ Invariants
        of the top-level link core and fabric, the credit model of the
        ``ukv_txq`` checker, and the free-list check at the end of every
        ``ukv_ctx`` unit test
+   * - Every key of a MULTI_GET gets exactly one answer with its index,
+       and a batch leaves no context behind
+     - The batch checker in every top-level test that sends a batch, and
+       the tests of DR-17 and DR-19, which end by filling all 128 contexts
+       at once
 
 Design review findings
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -879,6 +1182,16 @@ simulation tests named there are part of ``make test``, except the runs of
    * - DR-10
      - Tag assertion of the ``ukv_txq`` checker, ``test_dr10_tag_values``,
        ``test_dr10_both_generations``
+   * - DR-17
+     - ``test_dr17_admission_wakeups``, ``test_dr17_refused_leader``
+   * - DR-18
+     - ``test_dr18_reconfigure_waiting``,
+       ``test_dr18_enable_during_admission``
+   * - DR-19
+     - ``test_dr19_leader_not_found_quick``
+   * - DR-20
+     - ``test_dr20_leader_read_fails``, and the released followers of
+       ``test_batch_leader_timeout``
    * - SR-1
      - Protocol model runs only, because the rule binds host software
    * - SR-2
@@ -908,6 +1221,11 @@ simulation tests named there are part of ``make test``, except the runs of
      - ``test_locked_restart_bucket_error``,
        ``test_locked_restart_line_error``,
        ``test_odd_first_version_no_reread``
+
+The design review also names a ``ukv_ctx`` unit test and the cycle-level
+model of the ``ukv_ctx`` pipeline for DR-17 and DR-19. Neither is in this
+tree, so these two findings are covered only by the top-level tests in the
+table.
 
 Protocol model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
