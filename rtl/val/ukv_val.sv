@@ -48,6 +48,17 @@ module ukv_val
         (base[VERSION_W-1:2] == window.upper));
   endfunction
 
+  // Slots that link an object under the signature
+  function automatic logic [SLOTS_PER_BUCKET-1:0] slot_mask(
+      input slot_t [SLOTS_PER_BUCKET-1:0] slots, input logic [SIG_W-1:0] sig);
+    logic [SLOTS_PER_BUCKET-1:0] mask;
+    for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
+      mask[slot] = (slots[slot].sig == sig) && (slots[slot].lines != '0) &&
+          (slots[slot].lines <= OBJ_LINES_W'(OBJ_MAX_LINES));
+    end
+    return mask;
+  endfunction
+
   // Per-context decision state
   logic [SLOTS_PER_BUCKET-1:0] remaining_q[NUM_CTX];
   logic [      SLOT_IDX_W-1:0] cur_idx_q  [NUM_CTX];
@@ -60,18 +71,47 @@ module ukv_val
       (rdval.msg.kind != RD_VERSION);
   assign key_rd.req_ctx = rdval.msg.ctx;
 
+  // Take replays on the input cycles the read engine leaves free
+  // The replay enters as a bucket line of the follower whose data is still in the candidate RAM,
+  // so the read engine never waits for it.
+  // The port opens from a register a cycle after reset, which keeps the reset tree off the
+  // combinational path from rdval.valid to replay.ready.
+  logic replay_open_q;
+  logic replay_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_open_q <= 1'b0;
+    end else begin
+      replay_open_q <= 1'b1;
+    end
+  end
+
+  assign replay.ready = replay_open_q && !rdval.valid;
+  assign replay_take  = replay.valid && replay.ready;
+
   // Keep the bucket line as the candidate list
   // Lines of a failed read are kept out of the candidate RAM and the line results, so that
   // nothing of a failed read is ever decided on. A DELETE's bucket read under the lock is kept out
   // as well, because a restart after it must go on from the candidates found before the lock.
+  // Every message writes in its own P5 cycle and reads in its own P4 cycle, so a replay, which
+  // reads the leader's entry and writes the follower's, never meets a line on either port.
   logic    [DATA_W-1:0] cand_rdata;
   logic                 cand_we;
+  logic    [ CTX_W-1:0] cand_raddr;
+  logic    [DATA_W-1:0] cand_wdata;
   logic                 p4_valid;
   rd_val_t              p4_msg;
+  logic                 p4_replay;
+  logic    [ CTX_W-1:0] p4_leader;
+  logic                 p5_valid;
+  rd_val_t              p5_msg;
+  logic                 p5_replay;
+  logic                 p5_bucket_ok;
 
-  assign cand_we = rst_n && rdval.valid && rdval.msg.line_valid &&
-      (rdval.msg.status == RS_OK) && (rdval.msg.kind == RD_BUCKET) &&
-      !(PUT_EN && rdval.msg.meta.locked);
+  assign cand_we = p5_valid && p5_bucket_ok;
+  assign cand_raddr = p4_replay ? p4_leader : p4_msg.ctx;
+  assign cand_wdata = p5_replay ? cand_rdata : p5_msg.data;
 
   ukv_ram_1r1w #(
       .DEPTH(NUM_CTX),
@@ -79,30 +119,54 @@ module ukv_val
   ) u_cand_ram (
       .clk  (clk),
       .we   (cand_we),
-      .waddr(rdval.msg.ctx),
-      .wdata(rdval.msg.data),
+      .waddr(p5_msg.ctx),
+      .wdata(cand_wdata),
       .re   (p4_valid && p4_msg.done),
-      .raddr(p4_msg.ctx),
+      .raddr(cand_raddr),
       .rdata(cand_rdata)
   );
 
   // Input register, key compare on the key record as it leaves the RAM
-  logic                    p3_valid;
-  rd_val_t                 p3_msg;
-  logic    [  STAMP_W-1:0] p3_stamp;
-  logic    [KEY_REC_W-1:0] p3_key;
+  logic                      p3_valid;
+  rd_val_t                   p3_msg;
+  rd_val_t                   p3_rd_msg;
+  logic                      p3_replay;
+  logic      [    CTX_W-1:0] p3_follower;
+  logic      [    CTX_W-1:0] p3_leader;
+  val_meta_t                 p3_replay_meta;
+  logic      [  STAMP_W-1:0] p3_stamp;
+  logic      [KEY_REC_W-1:0] p3_key;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p3_valid <= 1'b0;
+      p3_valid  <= 1'b0;
+      p3_replay <= 1'b0;
     end else begin
-      p3_valid <= rdval.valid;
+      p3_valid  <= rdval.valid || replay_take;
+      p3_replay <= replay_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    p3_msg   <= rdval.msg;
-    p3_stamp <= lockrec.stamp;
+    p3_rd_msg      <= rdval.msg;
+    p3_follower    <= replay.follower;
+    p3_leader      <= replay.leader;
+    p3_replay_meta <= replay.meta;
+    p3_stamp       <= lockrec.stamp;
+  end
+
+  // Turn a replay into a good bucket line of the follower after the input register
+  // The select stays off rdval.valid, which also drives replay.ready.
+  always_comb begin
+    p3_msg = p3_rd_msg;
+    if (p3_replay) begin
+      p3_msg.ctx        = p3_follower;
+      p3_msg.kind       = RD_BUCKET;
+      p3_msg.meta       = p3_replay_meta;
+      p3_msg.line_valid = 1'b1;
+      p3_msg.done       = 1'b1;
+      p3_msg.status     = RS_OK;
+    end
   end
 
   assign p3_key = key_rd.rsp_data[KEY_REC_W-1:0];
@@ -165,14 +229,17 @@ module ukv_val
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p4_valid <= 1'b0;
+      p4_valid  <= 1'b0;
+      p4_replay <= 1'b0;
     end else begin
-      p4_valid <= p3_valid;
+      p4_valid  <= p3_valid;
+      p4_replay <= p3_replay;
     end
   end
 
   always_ff @(posedge clk) begin
     p4_msg      <= p3_msg;
+    p4_leader   <= p3_leader;
     p4_stamp    <= p3_stamp;
     p4_sig      <= p3_sig;
     p4_chunk_eq <= p3_chunk_eq;
@@ -185,12 +252,7 @@ module ukv_val
 
   assign p4_slots = p4_msg.data;
 
-  always_comb begin
-    for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
-      p4_mask[slot] = (p4_slots[slot].sig == p4_sig) && (p4_slots[slot].lines != '0) &&
-          (p4_slots[slot].lines <= OBJ_LINES_W'(OBJ_MAX_LINES));
-    end
-  end
+  assign p4_mask  = slot_mask(p4_slots, p4_sig);
 
   // Line results kept per context
   logic                       res_we;
@@ -212,10 +274,11 @@ module ukv_val
   );
 
   // Line merge stage
-  logic                             p5_valid;
-  rd_val_t                          p5_msg;
   logic      [         STAMP_W-1:0] p5_stamp;
   logic      [SLOTS_PER_BUCKET-1:0] p5_mask;
+  logic      [SLOTS_PER_BUCKET-1:0] p5_replay_mask;
+  logic      [SLOTS_PER_BUCKET-1:0] p5_line_mask;
+  logic                             p5_line_direct;
   logic                             p5_key_match;
   logic                             p5_sane;
   logic                             p5_live;
@@ -235,7 +298,6 @@ module ukv_val
   line_res_t                        p5_res;
   logic                             p5_seen;
   logic                             p5_line_ok;
-  logic                             p5_bucket_ok;
   logic      [      SLOT_IDX_W-1:0] p5_cur_idx;
   logic                             p5_bucket_locked;
   logic      [       VERSION_W-1:0] p5_first_version;
@@ -250,25 +312,29 @@ module ukv_val
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p5_valid      <= 1'b0;
+      p5_replay     <= 1'b0;
       p5_bypass_hit <= 1'b0;
     end else begin
       p5_valid      <= p4_valid;
+      p5_replay     <= p4_replay;
       p5_bypass_hit <= res_we && (res_waddr == p4_msg.ctx);
     end
   end
 
   always_ff @(posedge clk) begin
-    p5_msg        <= p4_msg;
-    p5_stamp      <= p4_stamp;
-    p5_mask       <= p4_mask;
-    p5_key_match  <= (&p4_chunk_eq) && p4_len_eq;
-    p5_sane       <= p4_live && p4_len_eq && p4_vlen_ok && p4_size_ok;
-    p5_live       <= p4_live;
-    p5_vlen       <= p4_vlen;
-    p5_cur_idx    <= cur_idx_q[p4_msg.ctx];
-    p5_line_v1    <= p4_msg.line_valid && (p4_msg.kind == RD_OBJECT || p4_msg.kind == RD_LINE0);
-    p5_line_v2    <= p4_msg.line_valid && (p4_msg.kind == RD_VERSION);
+    p5_msg <= p4_msg;
+    p5_stamp <= p4_stamp;
+    p5_mask <= p4_mask;
+    p5_key_match <= (&p4_chunk_eq) && p4_len_eq;
+    p5_sane <= p4_live && p4_len_eq && p4_vlen_ok && p4_size_ok;
+    p5_live <= p4_live;
+    p5_vlen <= p4_vlen;
+    p5_cur_idx <= cur_idx_q[p4_msg.ctx];
+    p5_line_v1 <= p4_msg.line_valid && (p4_msg.kind == RD_OBJECT || p4_msg.kind == RD_LINE0);
+    p5_line_v2 <= p4_msg.line_valid && (p4_msg.kind == RD_VERSION);
     p5_is_version <= p4_msg.kind == RD_VERSION;
+    p5_line_direct <= p4_msg.line_valid && (p4_msg.status == RS_OK) &&
+        (p4_msg.kind == RD_BUCKET) && !(PUT_EN && p4_msg.meta.locked) && !p4_replay;
   end
 
   // Split the new versions ahead of the merge, with their own copies of the line selects
@@ -385,20 +451,29 @@ module ukv_val
   logic      [  NUM_LOCK_SLOTS-1:0] p6_rec_hit;
   logic      [                 1:0] p6_rec_step   [NUM_LOCK_SLOTS];
 
-  assign p5_cand_slots = cand_rdata;
+  // Take a bucket line's candidates from the line itself, which the RAM holds only from P5 on
+  assign p5_cand_slots  = p5_line_direct ? p5_msg.data : cand_rdata;
+
+  // Decide a replay on the leader's line as it leaves the RAM
+  assign p5_replay_mask = slot_mask(cand_rdata, p5_msg.meta.sig);
+  assign p5_line_mask   = p5_replay ? p5_replay_mask : p5_mask;
+
+  logic p6_replay;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p6_valid <= 1'b0;
+      p6_valid  <= 1'b0;
+      p6_replay <= 1'b0;
     end else begin
-      p6_valid <= p5_valid && p5_msg.done;
+      p6_valid  <= p5_valid && p5_msg.done;
+      p6_replay <= p5_replay;
     end
   end
 
   always_ff @(posedge clk) begin
     p6_msg <= '{ctx: p5_msg.ctx, kind: p5_msg.kind, meta: p5_msg.meta, status: p5_msg.status};
     // A bucket line writes the remaining mask in this same cycle
-    p6_remaining <= p5_bucket_ok ? p5_mask : remaining_q[p5_msg.ctx];
+    p6_remaining <= p5_bucket_ok ? p5_line_mask : remaining_q[p5_msg.ctx];
     p6_res <= p5_res;
     p6_seen <= p5_seen;
     p6_v1_window <= p5_v1_window;
@@ -506,11 +581,15 @@ module ukv_val
   logic                             p7_rec_step1;
   logic      [       VERSION_W-1:0] p7_rec_version;
 
+  logic                             p7_replay;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p7_valid <= 1'b0;
+      p7_valid  <= 1'b0;
+      p7_replay <= 1'b0;
     end else begin
-      p7_valid <= p6_valid;
+      p7_valid  <= p6_valid;
+      p7_replay <= p6_replay;
     end
   end
 
@@ -594,7 +673,7 @@ module ukv_val
       end
     end else begin
       if (p5_valid && p5_bucket_ok) begin
-        remaining_q[p5_msg.ctx] <= p5_mask;
+        remaining_q[p5_msg.ctx] <= p5_line_mask;
       end
       if (p7_valid) begin
         attempt_q[p7_msg.ctx] <= p7_verdict.attempt;
@@ -613,16 +692,19 @@ module ukv_val
   verdict_t verdict_q;
   logic     stat_fail_q;
   logic     stat_mismatch_q;
+  logic     stat_shared_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       verdict_valid_q <= 1'b0;
       stat_fail_q     <= 1'b0;
       stat_mismatch_q <= 1'b0;
+      stat_shared_q   <= 1'b0;
     end else begin
       verdict_valid_q <= p7_valid;
       stat_fail_q     <= p7_valid && (p7_action == ACT_FAIL);
       stat_mismatch_q <= p7_valid && p7_key_mismatch;
+      stat_shared_q   <= p7_valid && p7_replay;
     end
   end
 
@@ -640,6 +722,7 @@ module ukv_val
     evt.stat_inc = '0;
     evt.stat_inc[STAT_ATTEMPT_FAIL] = stat_fail_q;
     evt.stat_inc[STAT_KEY_MISMATCH] = stat_mismatch_q;
+    evt.stat_inc[STAT_BUCKET_SHARED] = stat_shared_q;
   end
 
   assign evt.err_valid = 1'b0;
@@ -648,12 +731,5 @@ module ukv_val
   assign evt.inflight_inc_table = '0;
   assign evt.inflight_dec = 1'b0;
   assign evt.inflight_dec_table = '0;
-
-  // No replays yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_replay;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_replay = ^{replay.valid, replay.follower, replay.leader, replay.meta};
-  assign replay.ready  = 1'b0;
 
 endmodule

@@ -2,6 +2,7 @@
 
 module ukv_val_chk
   import ukv_pkg::*;
+  import ukv_val_pkg::*;
 #(
     parameter int unsigned LATENCY = 6
 ) (
@@ -21,10 +22,43 @@ module ukv_val_chk
     input logic                            key_rsp_valid,
     input cond_t                           key_cond,
     input lock_hold_t [NUM_LOCK_SLOTS-1:0] hold,
+    input logic                            replay_valid,
+    input logic                            replay_ready,
+    input logic       [         CTX_W-1:0] replay_follower,
+    input logic       [         CTX_W-1:0] replay_leader,
+    input val_meta_t                       replay_meta,
     input logic                            cand_we,
+    input logic       [         CTX_W-1:0] cand_waddr,
+    input logic                            cand_re,
+    input logic       [         CTX_W-1:0] cand_raddr,
     input logic                            verdict_valid,
-    input verdict_t                        verdict
+    input verdict_t                        verdict,
+    input logic                            stat_shared
 );
+
+  // The candidate RAM is written at P5, three cycles after the input
+  localparam int unsigned CAND_WRITE_STAGE = 3;
+
+  logic             replay_take;
+  logic             in_done;
+  logic [CTX_W-1:0] in_ctx;
+
+  assign replay_take = replay_valid && replay_ready;
+  assign in_done = (rdval_valid && rdval_done) || replay_take;
+  assign in_ctx = rdval_valid ? rdval_ctx : replay_follower;
+
+  // Count cycles since reset so that history before it is ignored
+  localparam int unsigned COUNT_W = $clog2(LATENCY + 2);
+
+  logic [COUNT_W-1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= '0;
+    end else if (since_reset <= COUNT_W'(LATENCY)) begin
+      since_reset <= since_reset + 1'b1;
+    end
+  end
 
   // Track commands whose line has arrived
   logic [NUM_CTX-1:0] line_open;
@@ -51,9 +85,49 @@ module ukv_val_chk
   )));
 
   a_verdict_done :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> $past(
-      rdval_valid && rdval_done, LATENCY
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> $past(in_done, LATENCY));
+
+  // Replays take only the cycles that the read engine leaves free, and every free cycle is offered
+  a_replay_free :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_ready |-> !rdval_valid);
+  a_replay_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rdval_valid && (since_reset != '0) |-> replay_ready);
+
+  // A waiting replay holds its fields
+  a_replay_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid && !replay_ready |=> replay_valid && $stable(
+      replay_follower
+  ) && $stable(
+      replay_leader
+  ) && $stable(
+      replay_meta
   ));
+
+  // A replay stands for a GET's first bucket read, of another context
+  a_replay_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid |-> !replay_meta.locked && !replay_meta.is_put && !replay_meta.charge);
+  a_replay_other :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid |-> replay_follower != replay_leader);
+
+  // One verdict per accepted replay, under the follower's context, and one count
+  a_replay_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_take |-> ##LATENCY verdict_valid && (verdict.ctx == $past(
+      replay_follower, LATENCY
+  )));
+  a_shared_count :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_shared == (verdict_valid && $past(
+      replay_take, LATENCY
+  )));
+
+  // Never read and write one candidate entry in the same cycle
+  a_cand_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_we && cand_re |-> cand_waddr != cand_raddr);
 
   // A failed read ends in VD_ERROR and passes on nothing of its data
   a_failed_read :
@@ -68,19 +142,6 @@ module ukv_val_chk
   // The key read answers in the next cycle
   a_key_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) key_req_valid |=> key_rsp_valid);
-
-  // Count cycles since reset so that history before it is ignored
-  localparam int unsigned COUNT_W = $clog2(LATENCY + 2);
-
-  logic [COUNT_W-1:0] since_reset;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      since_reset <= '0;
-    end else if (since_reset <= COUNT_W'(LATENCY)) begin
-      since_reset <= since_reset + 1'b1;
-    end
-  end
 
   // Find the slots that link the object of the context's own lock
   logic  [  NUM_LOCK_SLOTS-1:0] hold_hit;
@@ -104,24 +165,89 @@ module ukv_val_chk
     end
   end
 
-  // Carry the kind of each done message to its verdict
-  rd_kind_e                        verdict_kind [LATENCY];
-  logic                            verdict_put  [LATENCY];
-  logic                            verdict_lock [LATENCY];
-  logic     [SLOTS_PER_BUCKET-1:0] verdict_match[LATENCY];
+  // Keep each context's candidate line as the validator should hold it
+  logic  [          DATA_W-1:0] line_store   [NUM_CTX];
+  logic  [         NUM_CTX-1:0] line_known;
+  slot_t [SLOTS_PER_BUCKET-1:0] leader_slots;
+  logic  [SLOTS_PER_BUCKET-1:0] leader_mask;
+  cand_t                        leader_first;
 
   always_ff @(posedge clk) begin
-    verdict_kind[0]  <= rdval_kind;
-    verdict_put[0]   <= rdval_is_put;
-    verdict_lock[0]  <= rdval_locked;
-    verdict_match[0] <= hold_match;
-    for (int stage = 1; stage < LATENCY; stage++) begin
-      verdict_kind[stage]  <= verdict_kind[stage-1];
-      verdict_put[stage]   <= verdict_put[stage-1];
-      verdict_lock[stage]  <= verdict_lock[stage-1];
-      verdict_match[stage] <= verdict_match[stage-1];
+    if (!rst_n) begin
+      line_known <= '0;
+    end else if (rdval_valid && rdval_line_valid && (rdval_status == RS_OK) &&
+                 (rdval_kind == RD_BUCKET) && !rdval_locked) begin
+      line_known[rdval_ctx] <= 1'b1;
+    end else if (replay_take) begin
+      line_known[replay_follower] <= line_known[replay_leader];
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (rdval_valid && rdval_line_valid && (rdval_status == RS_OK) &&
+        (rdval_kind == RD_BUCKET) && !rdval_locked) begin
+      line_store[rdval_ctx] <= rdval_data;
+    end else if (replay_take) begin
+      line_store[replay_follower] <= line_store[replay_leader];
+    end
+  end
+
+  // Decide the leader's line for the follower's signature
+  assign leader_slots = line_store[replay_leader];
+
+  always_comb begin
+    leader_first = '0;
+    for (int slot = SLOTS_PER_BUCKET - 1; slot >= 0; slot--) begin
+      leader_mask[slot] = (leader_slots[slot].sig == replay_meta.sig) &&
+          (leader_slots[slot].lines != '0) && (leader_slots[slot].lines <= OBJ_LINES_W'(OBJ_MAX_LINES));
+      if (leader_mask[slot]) begin
+        leader_first = '{
+            line_addr: leader_slots[slot].line_addr,
+            lines: leader_slots[slot].lines
+        };
+      end
+    end
+  end
+
+  a_replay_line_known :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_take |-> line_known[replay_leader]);
+
+  // Carry the kind of each done message to its verdict
+  rd_kind_e                        verdict_kind  [LATENCY];
+  logic                            verdict_put   [LATENCY];
+  logic                            verdict_lock  [LATENCY];
+  logic     [SLOTS_PER_BUCKET-1:0] verdict_match [LATENCY];
+  logic                            verdict_replay[LATENCY];
+  logic                            replay_found  [LATENCY];
+  cand_t                           replay_first  [LATENCY];
+
+  always_ff @(posedge clk) begin
+    verdict_kind[0]   <= rdval_valid ? rdval_kind : RD_BUCKET;
+    verdict_put[0]    <= rdval_valid ? rdval_is_put : replay_meta.is_put;
+    verdict_lock[0]   <= rdval_valid ? rdval_locked : replay_meta.locked;
+    verdict_match[0]  <= hold_match;
+    verdict_replay[0] <= replay_take;
+    replay_found[0]   <= |leader_mask;
+    replay_first[0]   <= leader_first;
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      verdict_kind[stage] <= verdict_kind[stage-1];
+      verdict_put[stage] <= verdict_put[stage-1];
+      verdict_lock[stage] <= verdict_lock[stage-1];
+      verdict_match[stage] <= verdict_match[stage-1];
+      verdict_replay[stage] <= verdict_replay[stage-1];
+      replay_found[stage] <= replay_found[stage-1];
+      replay_first[stage] <= replay_first[stage-1];
+    end
+  end
+
+  // A replay is decided as the follower's own bucket read of the leader's line would be
+  a_replay_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_replay[LATENCY-1] |->
+      (replay_found[LATENCY-1] ? (verdict.verdict == VD_CANDIDATE &&
+      verdict.line_addr == replay_first[LATENCY-1].line_addr &&
+      verdict.lines == replay_first[LATENCY-1].lines) :
+      verdict.verdict == VD_NOT_FOUND) && verdict.value_len == '0);
 
   logic                        put_line0;
   logic                        open_line0;
@@ -187,7 +313,7 @@ module ukv_val_chk
       rdval_valid && rdval_line_valid && rdval_kind == RD_BUCKET && rdval_locked |-> rdval_done);
   a_locked_bucket_no_cand :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdval_valid && rdval_kind == RD_BUCKET && rdval_locked |-> !cand_we);
+      rdval_valid && rdval_kind == RD_BUCKET && rdval_locked |-> ##CAND_WRITE_STAGE !cand_we);
   a_hold_one :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdval_valid && rdval_kind == RD_BUCKET && rdval_locked |-> $onehot0(
@@ -252,19 +378,30 @@ module ukv_val_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       verdict_valid && locked_bucket && verdict.verdict == VD_CHECK_FAIL);
 
+  // Replays found and not found, and a replay waiting behind a line
+  c_replay_found :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_replay[LATENCY-1] && verdict.verdict == VD_CANDIDATE);
+  c_replay_not_found :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_replay[LATENCY-1] && verdict.verdict == VD_NOT_FOUND);
+  c_replay_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_valid && rdval_valid);
+
   // Charged bucket read
   c_charge :
   cover property (@(posedge clk) disable iff (!rst_n)
       rdval_valid && rdval_done && rdval_kind == RD_BUCKET && rdval_charge);
 
   // Per-context state is written late, so a context sends nothing until its verdict is out
+  // A replay counts as the follower's message here.
   for (genvar gap = 1; gap <= LATENCY; gap++) begin : g_gap
     a_quiet_after_done :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rdval_valid && (since_reset >= COUNT_W'(gap)) && $past(
-        rdval_valid && rdval_done, gap
-    ) |-> rdval_ctx != $past(
-        rdval_ctx, gap
+        (rdval_valid || replay_take) && (since_reset >= COUNT_W'(gap)) && $past(
+        in_done, gap
+    ) |-> in_ctx != $past(
+        in_ctx, gap
     ));
   end
 
@@ -287,7 +424,16 @@ bind ukv_val ukv_val_chk u_val_chk (
     .key_rsp_valid   (key_rd.rsp_valid),
     .key_cond        (p3_cond),
     .hold            (lockrec.hold),
+    .replay_valid    (replay.valid),
+    .replay_ready    (replay.ready),
+    .replay_follower (replay.follower),
+    .replay_leader   (replay.leader),
+    .replay_meta     (replay.meta),
     .cand_we         (cand_we),
+    .cand_waddr      (p5_msg.ctx),
+    .cand_re         (p4_valid && p4_msg.done),
+    .cand_raddr      (cand_raddr),
     .verdict_valid   (verdict.valid),
-    .verdict         (verdict.verdict)
+    .verdict         (verdict.verdict),
+    .stat_shared     (evt.stat_inc[STAT_BUCKET_SHARED])
 );

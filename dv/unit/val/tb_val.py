@@ -1,6 +1,6 @@
 """Unit tests of the validator: PUTs that find their object not live, odd first versions, the lock
 record window, failed reads of every kind, the conditional check, DELETE's bucket read under the lock,
-the charged bucket read and the version a GET reports."""
+the charged bucket read, the version a GET reports and the replay of a leader's bucket line."""
 
 import os
 import random
@@ -30,8 +30,10 @@ RETRY_BUDGET_RESET = NAMES["RETRY_BUDGET_RESET"]
 MASK32 = (1 << 32) - 1
 # A verdict leaves this many cycles after its done message
 LATENCY = 6
+OBJ_MAX_LINES = NAMES["OBJ_MAX_LINES"]
 REC_W = 2 + LINE_ADDR_W + VERSION_W + STAMP_W
 HOLD_W = 1 + CTX_W + LINE_ADDR_W
+REPLAY_FIELDS = ("follower", "leader", "fresh", "locked", "is_put", "charge", "new_lines", "sig")
 
 
 def put_enabled():
@@ -86,6 +88,12 @@ class Bench:
         self.holds = [0] * NUM_LOCK_SLOTS
         self.verdicts = []
         self.done_cycles = {}
+        self.replays = []
+        self.replay_takes = []
+        self.rd_cycles = []
+        self.shared_cycles = []
+        self.busy_ready = []
+        self.idle_rng = random.Random(23)
         self.log = dut._log
 
     async def start(self, budget=RETRY_BUDGET_RESET):
@@ -95,7 +103,8 @@ class Bench:
         dut.retry_budget.value = budget
         for name in ("rd_valid", "rd_ctx", "rd_kind", "rd_fresh", "rd_locked", "rd_is_put", "rd_charge",
                      "rd_new_lines", "rd_sig", "rd_line_valid", "rd_done", "rd_status", "rd_data", "key_we", "key_ctx",
-                     "key_rec", "key_delete", "key_conditional", "key_expected", "records", "holds", "stamp"):
+                     "key_rec", "key_delete", "key_conditional", "key_expected", "records", "holds", "stamp",
+                     "replay_valid") + tuple("replay_" + field for field in REPLAY_FIELDS):
             getattr(dut, name).value = 0
         for _ in range(5):
             await RisingEdge(dut.clk)
@@ -126,11 +135,13 @@ class Bench:
             dut.key_expected.value = cond["expected"] & MASK32
         else:
             dut.key_we.value = 0
-        if not self.messages:
-            dut.rd_valid.value = 0
+        self.drive_replay()
+        message = self.messages.pop(0) if self.messages else None
+        if message is None:
+            self.drive_idle()
             return
-        message = self.messages.pop(0)
         dut.rd_valid.value = 1
+        self.rd_cycles.append(self.cycle)
         for name, value in message.items():
             if name != "tag":
                 getattr(dut, "rd_" + name).value = value
@@ -139,8 +150,39 @@ class Bench:
         if message["done"]:
             self.done_cycles[message["ctx"]] = self.cycle
 
+    def drive_idle(self):
+        """Leave the read path idle with junk on its fields, which the validator must not use."""
+        dut = self.dut
+        rng = self.idle_rng
+        dut.rd_valid.value = 0
+        dut.rd_ctx.value = rng.getrandbits(CTX_W)
+        dut.rd_kind.value = rng.getrandbits(2)
+        dut.rd_sig.value = rng.getrandbits(SIG_W)
+        dut.rd_status.value = rng.randrange(5)
+        dut.rd_data.value = rng.getrandbits(512)
+        for name in ("rd_fresh", "rd_locked", "rd_is_put", "rd_charge", "rd_line_valid", "rd_done"):
+            getattr(dut, name).value = rng.getrandbits(1)
+
+    def drive_replay(self):
+        dut = self.dut
+        if not self.replays:
+            dut.replay_valid.value = 0
+            return
+        dut.replay_valid.value = 1
+        for field in REPLAY_FIELDS:
+            getattr(dut, "replay_" + field).value = self.replays[0][field]
+
     def sample(self):
         dut = self.dut
+        rd_valid = int(dut.rd_valid.value)
+        ready = int(dut.replay_ready.value)
+        if ready and rd_valid:
+            self.busy_ready.append(self.cycle)
+        if self.replays and ready:
+            replay = self.replays.pop(0)
+            self.replay_takes.append({"cycle": self.cycle, "follower": replay["follower"]})
+        if int(dut.stat_bucket_shared.value):
+            self.shared_cycles.append(self.cycle)
         if int(dut.verdict_valid.value):
             self.verdicts.append({
                 "cycle": self.cycle,
@@ -188,6 +230,32 @@ class Bench:
                 await self.wait(2)
                 return verdict
         raise AssertionError(f"context {ctx}: no verdict for {kind}")
+
+    def queue_replay(self, follower, leader, sig, fresh=1):
+        """Offer a replay; it waits for a cycle without a read message."""
+        self.replays.append({"follower": follower, "leader": leader, "fresh": fresh, "locked": 0, "is_put": 0,
+                             "charge": 0, "new_lines": 0, "sig": sig})
+
+    def replay_verdict(self, follower, taken):
+        """The verdict of the replay for the follower taken at the given index of the takes."""
+        take = self.replay_takes[taken]
+        expect(take["follower"] == follower, f"replay take {take}, expected follower {follower}")
+        mine = [verdict for verdict in self.verdicts if verdict["cycle"] > take["cycle"] and verdict["ctx"] == follower]
+        expect(mine, f"context {follower}: no verdict for the replay taken in cycle {take['cycle']}")
+        delay = mine[0]["cycle"] - take["cycle"]
+        expect(delay == LATENCY, f"context {follower}: replay verdict {delay} cycles after the take, expected {LATENCY}")
+        return mine[0]
+
+    async def replay(self, follower, leader, sig, fresh=1):
+        """Offer one replay on an idle read path and return its verdict."""
+        taken = len(self.replay_takes)
+        self.queue_replay(follower, leader, sig, fresh)
+        for _ in range(40):
+            await RisingEdge(self.dut.clk)
+            if len(self.replay_takes) > taken and self.cycle >= self.replay_takes[taken]["cycle"] + LATENCY:
+                await self.wait(2)
+                return self.replay_verdict(follower, taken)
+        raise AssertionError(f"context {follower}: replay from {leader} never taken or never decided")
 
 
 def check_verdict(verdict, name, **fields):
@@ -635,3 +703,175 @@ async def get_version_report(dut):
     await attempt(MASK32 - 1, 0, "VD_HIT", 0)
     bench.records[15] = lock_record(line_addr, MASK32 - 3)
     await attempt(MASK32 - 1, MASK32 - 1, "VD_HIT", MASK32 - 1)
+
+
+async def lead(bench, leader, slots, sig, line_addr, lines):
+    """The leader's own bucket read, which leaves its line in the candidate RAM."""
+    verdict = await bench.read(leader, "RD_BUCKET", bucket_line(slots), fresh=1, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=line_addr, lines=lines, attempt=0)
+
+
+@cocotb.test()
+async def replay_found(dut):
+    """A replay decides the leader's line with the follower's signature: a candidate, an empty mask, and the
+    leader's own candidate for a follower with the leader's signature."""
+    bench = Bench(dut)
+    await bench.start()
+    leader, sig_leader = 20, 0x1111
+    sig_found, sig_absent, sig_bad = 0x2222, 0x3333, 0x4444
+    slots = {1: (0x1000, 1, sig_found), 3: (0x2000, 2, sig_leader), 6: (0x3000, 3, sig_found),
+             7: (0x4000, 0, sig_absent), 2: (0x5000, OBJ_MAX_LINES + 1, sig_bad)}
+    await lead(bench, leader, slots, sig_leader, 0x2000, 2)
+
+    # Lowest matching slot of the follower's signature
+    verdict = await bench.replay(21, leader, sig_found)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=0x1000, lines=1, version=0, value_len=0, attempt=0,
+                  attempt_fail=0, key_mismatch=0)
+    bench.log.info("follower 21: candidate %#x from the leader's line", verdict["line_addr"])
+
+    # No slot, an empty slot and an oversized slot with the signature all answer NOT_FOUND
+    for follower, sig in ((22, sig_absent), (23, sig_bad), (24, 0x0001)):
+        verdict = await bench.replay(follower, leader, sig)
+        check_verdict(verdict, "VD_NOT_FOUND", line_addr=0, lines=0, value_len=0, attempt=0, attempt_fail=0)
+        bench.log.info("follower %d with signature %#x: NOT_FOUND", follower, sig)
+
+    # The leader's signature gives the leader's candidate
+    verdict = await bench.replay(25, leader, sig_leader)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=0x2000, lines=2, attempt=0)
+    expect(not bench.busy_ready, f"replay ready while a read message came, cycles {bench.busy_ready}")
+
+
+@cocotb.test()
+async def replay_back_to_back(dut):
+    """Replays wait for cycles without read messages: bucket lines of other contexts back to back keep their
+    cycles and verdicts, the replays follow, and every stored line stays whole."""
+    bench = Bench(dut)
+    await bench.start()
+    leader, sig_leader = 30, 0x0a0a
+    followers = (31, 32, 33)
+    others = list(range(40, 48))
+    sig_follower = 0x0b0b
+    leader_slots = {0: (0x7000, 1, sig_leader), 2: (0x7100, 2, sig_follower), 5: (0x7200, 1, sig_follower)}
+    await lead(bench, leader, leader_slots, sig_leader, 0x7000, 1)
+    for ctx in others + list(followers):
+        await bench.set_key(ctx, b"key-%d" % ctx)
+
+    # One replay on the idle cycle right before eight lines, two more offered while the lines arrive
+    def other_line(ctx):
+        return bucket_line({1: (0x10000 + ctx, 1, 0x5000 + ctx), 4: (0x20000 + ctx, 2, 0x5000 + ctx)})
+
+    start = len(bench.verdicts)
+    bench.queue_replay(followers[0], leader, sig_follower)
+    await RisingEdge(dut.clk)
+    while len(bench.replay_takes) < 1:
+        await RisingEdge(dut.clk)
+    first_take = bench.replay_takes[0]["cycle"]
+    for ctx in others:
+        bench.messages.append({"ctx": ctx, "kind": KIND["RD_BUCKET"], "fresh": 1, "locked": 0, "is_put": 0,
+                               "charge": 0, "new_lines": 0, "sig": 0x5000 + ctx, "line_valid": 1, "done": 1,
+                               "status": STATUS["RS_OK"], "data": other_line(ctx), "tag": {}})
+    bench.queue_replay(followers[1], leader, sig_follower)
+    bench.queue_replay(followers[2], leader, sig_leader)
+    await bench.wait(len(others) + 3 * LATENCY)
+
+    # Every line kept its cycle and got its verdict at the fixed latency
+    line_cycles = bench.rd_cycles[-len(others):]
+    expect(line_cycles == list(range(line_cycles[0], line_cycles[0] + len(others))),
+           f"lines were not sent back to back: {line_cycles}")
+    expect(line_cycles[0] == first_take + 1, f"first line in cycle {line_cycles[0]}, replay taken in {first_take}")
+    for ctx, cycle in zip(others, line_cycles):
+        mine = [verdict for verdict in bench.verdicts[start:] if verdict["ctx"] == ctx]
+        expect(len(mine) == 1, f"context {ctx}: {len(mine)} verdicts")
+        expect(mine[0]["cycle"] == cycle + LATENCY, f"context {ctx}: verdict in {mine[0]['cycle']}, line in {cycle}")
+        check_verdict(mine[0], "VD_CANDIDATE", line_addr=0x10000 + ctx, lines=1)
+    takes = [take["cycle"] for take in bench.replay_takes]
+    expect(takes[1:] == [line_cycles[-1] + 1, line_cycles[-1] + 2],
+           f"replays taken in {takes}, last line in {line_cycles[-1]}")
+    expect(not bench.busy_ready, f"replay ready while a read message came, cycles {bench.busy_ready}")
+    for index, (follower, line_addr, lines) in enumerate(((31, 0x7100, 2), (32, 0x7100, 2), (33, 0x7000, 1))):
+        check_verdict(bench.replay_verdict(follower, index), "VD_CANDIDATE", line_addr=line_addr, lines=lines)
+    bench.log.info("replays taken in cycles %s around lines in cycles %d to %d", takes, line_cycles[0],
+                   line_cycles[-1])
+
+    # A key mismatch moves every context to its own next candidate, so no stored line was lost or mixed
+    for ctx in others:
+        verdict = await bench.read(ctx, "RD_OBJECT", object_line(8, b"stranger", 4), sig=0x5000 + ctx)
+        check_verdict(verdict, "VD_CANDIDATE", line_addr=0x20000 + ctx, lines=2, key_mismatch=1)
+    verdict = await bench.read(31, "RD_OBJECT", object_line(8, b"stranger", 4), sig=sig_follower)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=0x7200, lines=1, key_mismatch=1)
+    verdict = await bench.read(33, "RD_OBJECT", object_line(8, b"stranger", 4), sig=sig_leader)
+    check_verdict(verdict, "VD_NOT_FOUND", key_mismatch=1)
+    bench.log.info("%d stored lines intact after the replays", len(others) + 2)
+
+
+@cocotb.test()
+async def replay_next_candidate(dut):
+    """The follower keeps the replayed line as its own: after a key mismatch its next candidate comes from that
+    line even when the leader has read another bucket since, and it then runs as an ordinary GET."""
+    bench = Bench(dut)
+    await bench.start()
+    leader, follower = 60, 61
+    sig_leader, sig_follower = 0x6060, 0x6161
+    key = b"follower-key"
+    await bench.set_key(follower, key)
+
+    # An older request of the follower's context left a failed attempt behind
+    await find_candidate(bench, follower, 0x8888, 1, sig_follower, 0, fresh=1)
+    verdict = await bench.read(follower, "RD_OBJECT", object_line(3, key, 4), sig=sig_follower)
+    check_verdict(verdict, "VD_RETRY", attempt=1)
+
+    slots = {1: (0x100, 1, sig_follower), 2: (0x200, 1, sig_leader), 5: (0x500, 2, sig_follower)}
+    await lead(bench, leader, slots, sig_leader, 0x200, 1)
+    verdict = await bench.replay(follower, leader, sig_follower)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=0x100, lines=1, attempt=0)
+
+    # The leader's entry changes, the follower's does not
+    await lead(bench, leader, {0: (0x900, 1, sig_leader), 5: (0x950, 1, sig_follower)}, sig_leader, 0x900, 1)
+    verdict = await bench.read(follower, "RD_OBJECT", object_line(8, b"other-key", 4), sig=sig_follower)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=0x500, lines=2, attempt=0, key_mismatch=1, attempt_fail=0)
+    bench.log.info("follower's next candidate %#x from the replayed line", verdict["line_addr"])
+
+    # The follower's key is found in its second candidate and hits
+    verdict = await bench.read(follower, "RD_OBJECT", object_line(12, key, 24), split=True, sig=sig_follower)
+    check_verdict(verdict, "VD_OBJECT_OK", line_addr=0x500, lines=2, version=12, value_len=24, attempt=0)
+    verdict = await bench.read(follower, "RD_VERSION", 12, sig=sig_follower)
+    check_verdict(verdict, "VD_HIT", version=12, value_len=24)
+
+    # A second mismatch on the replayed line has nothing left
+    verdict = await bench.replay(follower, leader, sig_follower)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=0x950, lines=1)
+    verdict = await bench.read(follower, "RD_OBJECT", object_line(8, b"other-key", 4), sig=sig_follower)
+    check_verdict(verdict, "VD_NOT_FOUND", key_mismatch=1)
+
+
+@cocotb.test()
+async def replay_counter(dut):
+    """BUCKET_SHARED counts one per replay, in the cycle of its verdict, and never for a bucket read."""
+    bench = Bench(dut)
+    await bench.start()
+    leader, sig = 70, 0x7777
+    slots = {4: (0xabc, 1, sig)}
+    await lead(bench, leader, slots, sig, 0xabc, 1)
+    expect(not bench.shared_cycles, f"a bucket read counted as shared in cycles {bench.shared_cycles}")
+
+    # Replays between ordinary bucket reads, one of them failed
+    replay_verdicts = []
+    for round_index in range(5):
+        follower = 80 + round_index
+        replay_verdicts.append(await bench.replay(follower, leader, sig ^ (round_index & 1)))
+        other = 100 + round_index
+        status = "RS_TIMEOUT" if round_index == 2 else "RS_OK"
+        await bench.read(other, "RD_BUCKET", bucket_line(slots), status=status, fresh=1, sig=sig)
+
+    # Three replays offered together on an idle path
+    taken = len(bench.replay_takes)
+    for follower in (90, 91, 92):
+        bench.queue_replay(follower, leader, sig)
+    await bench.wait(3 + LATENCY + 2)
+    takes = [take["cycle"] for take in bench.replay_takes[taken:]]
+    expect(takes == [takes[0], takes[0] + 1, takes[0] + 2], f"idle-path replays taken in {takes}")
+    replay_verdicts += [bench.replay_verdict(follower, taken + index) for index, follower in enumerate((90, 91, 92))]
+
+    wanted = [verdict["cycle"] for verdict in replay_verdicts]
+    expect(bench.shared_cycles == wanted, f"BUCKET_SHARED in cycles {bench.shared_cycles}, replay verdicts in {wanted}")
+    bench.log.info("BUCKET_SHARED counted %d times for %d replays", len(bench.shared_cycles), len(wanted))

@@ -26,6 +26,18 @@ module ukv_val_tb
     input logic [            2:0] rd_status,
     input logic [     DATA_W-1:0] rd_data,
 
+    // Replays of a leader's stored bucket line for a follower
+    input  logic                   replay_valid,
+    output logic                   replay_ready,
+    input  logic [      CTX_W-1:0] replay_follower,
+    input  logic [      CTX_W-1:0] replay_leader,
+    input  logic                   replay_fresh,
+    input  logic                   replay_locked,
+    input  logic                   replay_is_put,
+    input  logic                   replay_charge,
+    input  logic [OBJ_LINES_W-1:0] replay_new_lines,
+    input  logic [      SIG_W-1:0] replay_sig,
+
     // Request keys and conditions, written by the test and read back as the context unit does
     input logic                 key_we,
     input logic [    CTX_W-1:0] key_ctx,
@@ -50,7 +62,8 @@ module ukv_val_tb
     output logic [  ATTEMPT_W-1:0] verdict_attempt,
     output logic [ SLOT_IDX_W-1:0] verdict_slot,
     output logic                   stat_attempt_fail,
-    output logic                   stat_key_mismatch
+    output logic                   stat_key_mismatch,
+    output logic                   stat_bucket_shared
 );
 
   // Hold the clock until the bench drives reset. The bench raises the clock at
@@ -125,10 +138,14 @@ module ukv_val_tb
   end
 
   // Answer key reads one cycle later, as the key RAM does
-  logic  [KEY_RD_W-1:0] key_mem [NUM_CTX];
+  logic  [KEY_RD_W-1:0] key_mem  [NUM_CTX];
   cond_t                key_cond;
 
-  assign key_cond = '{is_delete: key_delete, conditional: key_conditional, expected: key_expected};
+  assign key_cond = '{
+          is_delete: key_delete,
+          conditional: key_conditional,
+          expected: key_expected
+      };
 
   always_ff @(posedge core_clk) begin
     if (key_we) begin
@@ -145,27 +162,39 @@ module ukv_val_tb
     end
   end
 
-  assign lockrec_bus.rec   = records;
-  assign lockrec_bus.hold  = holds;
-  assign lockrec_bus.stamp = stamp;
+  assign lockrec_bus.rec    = records;
+  assign lockrec_bus.hold   = holds;
+  assign lockrec_bus.stamp  = stamp;
 
   // Pass the verdicts and counters out
-  assign verdict_valid     = verdict_bus.valid;
-  assign verdict_ctx       = verdict_bus.verdict.ctx;
-  assign verdict_code      = verdict_bus.verdict.verdict;
-  assign verdict_line_addr = verdict_bus.verdict.line_addr;
-  assign verdict_lines     = verdict_bus.verdict.lines;
-  assign verdict_version   = verdict_bus.verdict.version;
-  assign verdict_value_len = verdict_bus.verdict.value_len;
-  assign verdict_attempt   = verdict_bus.verdict.attempt;
-  assign verdict_slot      = verdict_bus.verdict.slot;
-  assign stat_attempt_fail = evt_bus.stat_inc[STAT_ATTEMPT_FAIL];
-  assign stat_key_mismatch = evt_bus.stat_inc[STAT_KEY_MISMATCH];
+  assign verdict_valid      = verdict_bus.valid;
+  assign verdict_ctx        = verdict_bus.verdict.ctx;
+  assign verdict_code       = verdict_bus.verdict.verdict;
+  assign verdict_line_addr  = verdict_bus.verdict.line_addr;
+  assign verdict_lines      = verdict_bus.verdict.lines;
+  assign verdict_version    = verdict_bus.verdict.version;
+  assign verdict_value_len  = verdict_bus.verdict.value_len;
+  assign verdict_attempt    = verdict_bus.verdict.attempt;
+  assign verdict_slot       = verdict_bus.verdict.slot;
+  assign stat_attempt_fail  = evt_bus.stat_inc[STAT_ATTEMPT_FAIL];
+  assign stat_key_mismatch  = evt_bus.stat_inc[STAT_KEY_MISMATCH];
+  assign stat_bucket_shared = evt_bus.stat_inc[STAT_BUCKET_SHARED];
 
-  assign replay_bus.valid = 1'b0;
-  assign replay_bus.follower = '0;
-  assign replay_bus.leader = '0;
-  assign replay_bus.meta = '0;
+  // Drive the replays
+  always_comb begin
+    replay_bus.valid          = replay_valid;
+    replay_bus.follower       = replay_follower;
+    replay_bus.leader         = replay_leader;
+    replay_bus.meta           = '0;
+    replay_bus.meta.fresh     = replay_fresh;
+    replay_bus.meta.locked    = replay_locked;
+    replay_bus.meta.is_put    = replay_is_put;
+    replay_bus.meta.charge    = replay_charge;
+    replay_bus.meta.new_lines = replay_new_lines;
+    replay_bus.meta.sig       = replay_sig;
+  end
+
+  assign replay_ready = replay_bus.ready;
 
   ukv_val #(
       .PUT_EN(PUT_EN)
