@@ -3,7 +3,7 @@ Verification
 
 Updraft-KVS is tested in simulation at two levels. The unit testbenches
 (``dv/unit``) of ``ukv_ctx``, ``ukv_rd``, ``ukv_txq``, ``ukv_rxq``,
-``ukv_val``, ``ukv_lock``, ``ukv_wr`` and ``ukv_csr`` drive one unit through
+``ukv_val``, ``ukv_lock``, ``ukv_wr``, ``ukv_tx`` and ``ukv_csr`` drive one unit through
 its interfaces, and those of ``ukv_ctx``, ``ukv_rd`` and ``ukv_txq`` compare
 it with a Python model of that unit. The top-level testbench (``dv/top``)
 drives ``ukv_top`` through its flat ports with a host, a fabric and a

@@ -35,6 +35,7 @@ module ukv_tx_chk
   localparam int unsigned OPCODE_BYTE = FRAME_KV_OFFSET + 2;
   localparam int unsigned STATUS_BYTE = FRAME_KV_OFFSET + 3;
   localparam int unsigned VALUE_LEN_BYTE = FRAME_KV_OFFSET + 8;
+  localparam int unsigned INDEX_BYTE = FRAME_KV_OFFSET + 11;
   localparam int unsigned VERSION_BYTE = FRAME_KV_OFFSET + 12;
 
   logic [NUM_CTX-1:0] pending;
@@ -42,6 +43,8 @@ module ukv_tx_chk
   logic [        7:0] out_opcode;
   logic [        7:0] out_status;
   logic [       15:0] out_value_len;
+  logic [        7:0] out_index;
+  logic               out_get;
   logic [       31:0] out_version;
 
   // Track one response per context until its release
@@ -81,6 +84,8 @@ module ukv_tx_chk
   assign out_opcode = mac_tx_tdata[8*OPCODE_BYTE+:8];
   assign out_status = mac_tx_tdata[8*STATUS_BYTE+:8];
   assign out_value_len = {mac_tx_tdata[8*VALUE_LEN_BYTE+:8], mac_tx_tdata[8*(VALUE_LEN_BYTE+1)+:8]};
+  assign out_index = mac_tx_tdata[8*INDEX_BYTE+:8];
+  assign out_get = out_opcode inside {OP_GET | OP_RESPONSE, OP_MULTI_GET | OP_RESPONSE};
   assign out_version = {
     mac_tx_tdata[8*VERSION_BYTE+:8],
     mac_tx_tdata[8*(VERSION_BYTE+1)+:8],
@@ -88,15 +93,21 @@ module ukv_tx_chk
     mac_tx_tdata[8*(VERSION_BYTE+3)+:8]
   };
 
-  // Answer with the request opcode, a value for GET OK only, a version for OK and
+  // Answer with the request opcode, a value for GET and MULTI_GET OK only, a version for OK and
   // VERSION_MISMATCH only
   a_out_opcode :
   assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid && first_beat |->
-      out_opcode[7] && (out_status == 8'(ST_UNSUPPORTED) ||
-      out_opcode inside {OP_GET | OP_RESPONSE, OP_PUT | OP_RESPONSE, OP_DELETE | OP_RESPONSE}));
+      out_opcode[7] && (out_status == 8'(ST_UNSUPPORTED) || out_opcode inside {
+      OP_GET | OP_RESPONSE, OP_PUT | OP_RESPONSE, OP_DELETE | OP_RESPONSE, OP_MULTI_GET | OP_RESPONSE
+  }));
   a_out_value :
   assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid && first_beat &&
-      !(out_opcode == (OP_GET | OP_RESPONSE) && out_status == 8'(ST_OK)) |-> out_value_len == '0);
+      !(out_get && out_status == 8'(ST_OK)) |-> out_value_len == '0);
+
+  // Only a MULTI_GET answer carries a key index, which is below the batch size limit
+  a_out_index :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid && first_beat |->
+      (out_opcode == (OP_MULTI_GET | OP_RESPONSE) ? out_index < 8'(BATCH_MAX) : out_index == '0));
   a_out_version :
   assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid && first_beat &&
       out_status != 8'(ST_OK) && out_status != 8'(ST_MISMATCH) |-> out_version == '0);

@@ -145,9 +145,9 @@ module ukv_tx_fetch
     end
   end
 
-  // Only a GET answered OK carries a value
-  assign has_value = (reply.opcode == OP_GET) && (reply_resp.status == ST_OK) &&
-      (reply_resp.value_len != '0);
+  // Only a GET or MULTI_GET key answered OK carries a value
+  assign has_value = ((reply.opcode == OP_GET) || (reply.opcode == OP_MULTI_GET)) &&
+      (reply_resp.status == ST_OK) && (reply_resp.value_len != '0);
   assign value_lines = OBJ_LINES_W'((16'(reply_resp.value_len) +
                                      16'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >> LINE_SHIFT);
 

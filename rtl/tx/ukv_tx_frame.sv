@@ -59,6 +59,7 @@ module ukv_tx_frame
     logic [31:0]            request_id;
     logic [VALUE_LEN_W-1:0] value_len;
     logic [7:0]             table_id;
+    logic [7:0]             index;
     logic [VERSION_W-1:0]   version;
     logic [15:0]            udp_len;
     logic [15:0]            total_len;
@@ -131,9 +132,9 @@ module ukv_tx_frame
 
   assign head = desc_t'(desc);
 
-  // Only a GET answered OK carries a value
-  assign has_value = (head.reply.opcode == OP_GET) && (head.resp.status == ST_OK) &&
-      (head.resp.value_len != '0);
+  // Only a GET or MULTI_GET key answered OK carries a value
+  assign has_value = ((head.reply.opcode == OP_GET) || (head.reply.opcode == OP_MULTI_GET)) &&
+      (head.resp.status == ST_OK) && (head.resp.value_len != '0);
 
   // Only OK and VERSION_MISMATCH carry a version
   assign has_version = (head.resp.status == ST_OK) || (head.resp.status == ST_MISMATCH);
@@ -158,6 +159,7 @@ module ukv_tx_frame
       f1.request_id <= head.reply.request_id;
       f1.value_len  <= has_value ? head.resp.value_len : '0;
       f1.table_id   <= head.reply.table_id;
+      f1.index      <= (head.reply.opcode == OP_MULTI_GET) ? 8'(head.reply.index) : '0;
       f1.version    <= has_version ? head.resp.version : '0;
       f1.udp_len    <= '0;
       f1.total_len  <= '0;
@@ -183,7 +185,7 @@ module ukv_tx_frame
     f1.request_id[31:16],
     f1.request_id[15:0],
     16'(f1.value_len),
-    {f1.table_id, 8'd0},
+    {f1.table_id, f1.index},
     f1.version[31:16],
     f1.version[15:0]
   };
@@ -301,7 +303,7 @@ module ukv_tx_frame
       cur.version[15:8],
       cur.version[23:16],
       cur.version[31:24],
-      8'd0,
+      cur.index,
       cur.table_id,
       8'(cur.value_len),
       7'd0,
