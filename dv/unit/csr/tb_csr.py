@@ -1,5 +1,5 @@
-"""Unit tests of the register block: new counters, counter wrap and snapshot, error log, MSI, error budget, table
-control, one-table and no-PUT builds."""
+"""Unit tests of the register block: new counters, the multi-GET counters, counter wrap and snapshot, error log,
+MSI, error budget, table control, one-table and no-PUT builds."""
 
 import os
 
@@ -169,6 +169,76 @@ async def new_counters(dut):
     got = await bench.read_stat(k.STAT_CPL_MALFORMED)
     want = expected[k.STAT_CPL_MALFORMED] + (1 << 16)
     expect(got == want, f"CPL_MALFORMED reads {got:#x} after the carry, expected {want:#x}")
+
+
+# Offsets of the multi-GET counters in the register map
+MGET_OFFSETS = {k.STAT_MGET_FRAMES: 0x558, k.STAT_MGET_KEYS: 0x560, k.STAT_BUCKET_SHARED: 0x568}
+
+
+@cocotb.test()
+async def multiget_counters(dut):
+    bench = Bench(dut)
+    await bench.start()
+    for index, offset in MGET_OFFSETS.items():
+        expect(k.REG_STAT_BASE + k.REG_STAT_STRIDE * index == offset, f"counter {index} is not at {offset:#x}")
+
+    dut._log.info("pulsing MGET_FRAMES, MGET_KEYS and BUCKET_SHARED")
+    expected = dict.fromkeys(MGET_OFFSETS, 0)
+    for keys in (1, 8, 3):
+        await bench.pulse([("rx", k.STAT_MGET_FRAMES), ("rx", k.STAT_MGET_KEYS)])
+        for _ in range(keys - 1):
+            await bench.pulse([("rx", k.STAT_MGET_KEYS)])
+        expected[k.STAT_MGET_FRAMES] += 1
+        expected[k.STAT_MGET_KEYS] += keys
+    for _ in range(5):
+        await bench.pulse([("val", k.STAT_BUCKET_SHARED)])
+        expected[k.STAT_BUCKET_SHARED] += 1
+    await bench.pulse([("val", k.STAT_BUCKET_SHARED), ("ctx", k.STAT_BUCKET_SHARED), ("rx", k.STAT_MGET_KEYS)])
+    expected[k.STAT_BUCKET_SHARED] += 2
+    expected[k.STAT_MGET_KEYS] += 1
+    await bench.cycles(5)
+
+    for index, offset in MGET_OFFSETS.items():
+        low = await bench.access(offset)
+        high = await bench.access(offset + 4)
+        got = (high << 32) | low
+        expect(got == expected[index], f"counter {index} at {offset:#x} reads {got}, expected {expected[index]}")
+        dut._log.info("counter %d at %#x reads %d", index, offset, got)
+    for index in (k.STAT_RESP_MISMATCH, k.STAT_GET_REQUESTS, k.STAT_RX_FRAMES):
+        got = await bench.read_stat(index)
+        expect(got == 0, f"counter {index} reads {got} after multi-GET pulses alone")
+    status = await bench.access(k.REG_ERR_STATUS)
+    expect(status == 0, f"reading the counters logged an error, ERR_STATUS {status:#x}")
+
+    dut._log.info("keeping one snapshot of bits 47:32 per multi-GET counter")
+    starts = {k.STAT_MGET_FRAMES: 0x0001_FFFF_FFFF, k.STAT_MGET_KEYS: 0x00AB_FFFF_FFFE,
+              k.STAT_BUCKET_SHARED: 0x7FFF_FFFF_FFFD}
+    set_counters(dut, starts)
+    await bench.cycles(2)
+    for index, offset in MGET_OFFSETS.items():
+        low = await bench.access(offset)
+        expect(low == starts[index] & 0xFFFF_FFFF, f"+0 of counter {index} reads {low:#x}")
+    for _ in range(4):
+        await bench.pulse([("rx", k.STAT_MGET_FRAMES), ("rx", k.STAT_MGET_KEYS), ("val", k.STAT_BUCKET_SHARED)])
+    await bench.cycles(5)
+    for index, offset in MGET_OFFSETS.items():
+        high = await bench.access(offset + 4)
+        want = starts[index] >> 32
+        expect(high == want, f"+4 of counter {index} returns {high:#x} after the carry, expected the snapshot "
+                             f"{want:#x}")
+    for index in MGET_OFFSETS:
+        got = await bench.read_stat(index)
+        expect(got == starts[index] + 4, f"counter {index} reads {got:#x}, expected {starts[index] + 4:#x}")
+
+    dut._log.info("reading past the last counter")
+    end = k.REG_STAT_BASE + k.REG_STAT_STRIDE * k.NUM_STATS
+    expect(end == 0x570, f"the counters end at {end:#x}")
+    got = await bench.access(end)
+    expect(got == 0, f"{end:#x} reads {got:#x}, expected zero")
+    status = await bench.access(k.REG_ERR_STATUS)
+    expect(status == 1 << k.ERR_STATUS_VALID, f"the read of {end:#x} left ERR_STATUS {status:#x}")
+    code = await bench.access(k.REG_ERR_CODE)
+    expect(code == k.ERR_MMIO, f"ERR_CODE {code} after the read of {end:#x}, expected {k.ERR_MMIO}")
 
 
 def set_counters(dut, values):

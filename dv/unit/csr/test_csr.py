@@ -6,7 +6,7 @@ import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
-TESTS = ("new_counters", "counter_wrap", "counter_snapshot", "malformed_error_log_and_msi", "error_budget",
+TESTS = ("new_counters", "multiget_counters", "counter_wrap", "counter_snapshot", "malformed_error_log_and_msi", "error_budget",
          "table_descriptors", "identity_and_table_control")
 
 
