@@ -971,7 +971,18 @@ ukv_val
 ``ukv_val`` receives line 0 of every read and one done message per command
 from ``ukv_rd``. It keeps the bucket line of each context as its candidate
 list and the results of line 0 until the command is done, and sends one
-verdict per done message.
+verdict per done message and one per replay.
+
+A replay on ``ukv_replay_if`` decides the stored bucket line of a leader
+context for a follower context with the follower's signature and meta. It is
+taken only in a cycle in which ``rdval.valid`` is low, so ``replay.ready`` is
+``!rdval.valid`` (low in reset and in the first cycle after it), and the read
+engine never waits for it. From P3 on it is a bucket line of the follower
+with status ``RS_OK`` and its done, except that P4 reads the leader's entry
+of the candidate RAM and P5 writes that line to the follower's entry and
+matches the follower's signature against it. Its verdict leaves six cycles
+after it was taken, like that of a done message, and ``BUCKET_SHARED`` is
+counted with it.
 
 .. list-table:: Validator pipeline
    :header-rows: 1
@@ -981,10 +992,11 @@ verdict per done message.
      - Work
    * - in
      - The message from ``ukv_rd``, not registered. Requests the key record
-       for line messages other than ``RD_VERSION`` and writes a bucket line
-       with status ``RS_OK`` to the candidate RAM
+       for line messages other than ``RD_VERSION``, and takes a replay when
+       no message is present
    * - P3
-     - Input register, samples the lock stamp. Splits the object header,
+     - Input register, samples the lock stamp, and turns a replay into a
+       bucket line of the follower. Splits the object header,
        compares the key field in eight 32-bit chunks and the key length as
        the key record leaves the RAM, checks value length at most 472, 40 plus
        value length within the slot size, and the new PUT object within the
@@ -995,15 +1007,19 @@ verdict per done message.
      - Slot match over the eight slots (signature equal, size 1 to 8), and
        the line address of each slot against the held line address. Reads
        the line results and the current candidate index, the candidate RAM
-       for a done message, and decodes the merge selects of P5. Picks the
-       version a conditional first line reports and its mismatch bit
+       for a done message (the leader's entry for a replay), and decodes the
+       merge selects of P5. Picks the version a conditional first line
+       reports and its mismatch bit
    * - P5
      - Merges the message into the line results with a one-cycle write
        bypass. Line 0 of an object or first line sets v1, stamp, value
        length, key match, sane, live, fits and mismatch. A version read sets
-       v2. Only a line with status ``RS_OK`` is written back. Selects the
-       current candidate and prepares v1 and the compared version for the
-       record match
+       v2. Only a line with status ``RS_OK`` is written back. Writes a bucket
+       line with status ``RS_OK`` to the candidate RAM (for a replay, the
+       leader's line to the follower's entry), takes the candidates of a
+       bucket line from the line itself and matches a replay's signature
+       against the leader's line. Selects the current candidate and prepares
+       v1 and the compared version for the record match
    * - P6
      - Picks the lowest remaining candidate and the lowest slot that links
        the held object, matches the 16 lock records and marks the read good
@@ -1012,7 +1028,8 @@ verdict per done message.
      - Decides the verdict in ``ukv_val_decide``, updates the attempt count,
        remaining mask and current candidate
    * - out
-     - Verdict register, ``ATTEMPT_FAIL`` and ``KEY_MISMATCH`` pulses
+     - Verdict register, ``ATTEMPT_FAIL``, ``KEY_MISMATCH`` and
+       ``BUCKET_SHARED`` pulses
 
 .. list-table:: Verdicts on a done message
    :header-rows: 1
@@ -1877,8 +1894,8 @@ ukv_tx
 
 ``ukv_tx`` builds one response frame per context. The response queue has a
 place per context. A response is popped when the 16-entry descriptor queue has
-room, and its reply record is read from ``ukv_ctx``. A GET answered OK with a
-non-zero value length also claims ring lines for the whole value and reads its
+room, and its reply record is read from ``ukv_ctx``. A GET or MULTI_GET key
+answered OK with a non-zero value length also claims ring lines for the whole value and reads its
 region lines, at most 16 in flight, into the 64-line value ring. Each line is
 masked to the value bytes and summed in a tree, and the value's sum waits in a
 16-entry queue.
@@ -1908,7 +1925,9 @@ masked to the value bytes and summed in a tree, and the value's sum waits in a
        across later beats, masks the last beat by ``tkeep``
 
 The response opcode is the request opcode with bit 7 set (0x83 for a
-DELETE). Only a GET answered OK carries a value. The version field is sent
+DELETE, 0x84 for a MULTI_GET key). Only a GET or a MULTI_GET key answered OK
+carries a value. Header byte 11 carries ``reply.index`` of a MULTI_GET key,
+zero-extended, and is zero for every other opcode. The version field is sent
 from ``resp.version`` for OK and VERSION_MISMATCH and as zero for every other
 status. ``ukv_ctx`` gives version 0 to a VERSION_MISMATCH answered at once.
 
