@@ -22,7 +22,10 @@ module ukv_ctx_decide_formal
     input logic                   past_deadline,
     input logic      [STAMP_W-1:0] deadline,
     input release_rec_t           release_rec,
-    input logic                   release_newer
+    input logic                   release_newer,
+    input logic                   group_valid,
+    input logic      [CTX_W-1:0]  group_leader,
+    input logic                   share_busy
 );
 
   update_t update;
@@ -49,6 +52,9 @@ module ukv_ctx_decide_formal
       .deadline     (deadline),
       .release_rec  (release_rec),
       .release_newer(release_newer),
+      .group_valid  (group_valid),
+      .group_leader (group_leader),
+      .share_busy   (share_busy),
       .update       (update)
   );
 
@@ -61,7 +67,7 @@ module ukv_ctx_decide_formal
   // under a held lock. The decision treats an undefined source code as a wake-up, so the
   // source is held to the defined codes.
   always_comb begin
-    assume (source <= SRC_WAKE);
+    assume (source <= SRC_SHARE);
     if (ctrl.owner) begin
       assume (entry_mine);
     end

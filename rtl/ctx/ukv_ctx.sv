@@ -43,9 +43,9 @@ module ukv_ctx
   // and the release record are in RAMs read in S0. The control state, which
   // reset clears, the chain links and the conflict index of each context,
   // which the event pick needs every cycle, are flops.
-  ctx_ctrl_t                            ctrl             [NUM_CTX];
-  logic         [            CTX_W-1:0] next_ctx         [NUM_CTX];
-  logic         [       CONFLICT_W-1:0] ctx_entry        [NUM_CTX];
+  ctx_ctrl_t                            ctrl              [  NUM_CTX];
+  logic         [            CTX_W-1:0] next_ctx          [  NUM_CTX];
+  logic         [       CONFLICT_W-1:0] ctx_entry         [  NUM_CTX];
 
   // Admission
   logic                                 admit_take;
@@ -89,7 +89,9 @@ module ukv_ctx
   entry_t                               s1_entry_data;
   logic                                 s1_release_newer;
   logic                                 s1_from_lock;
+  logic                                 s1_from_share;
   logic                                 s1_retry_spent;
+  logic                                 s1_share_busy;
 
   logic                                 s2_valid;
   logic         [            CTX_W-1:0] s2_ctx;
@@ -113,6 +115,9 @@ module ukv_ctx
   logic         [      BASE_HIGH_W-1:0] s2_base_high_inc;
   logic         [           SPAN_W-1:0] s2_span;
   logic         [           SPAN_W-1:0] s2_jitter_mask;
+  logic                                 s2_share_busy;
+  logic                                 s2_group_valid;
+  logic         [            CTX_W-1:0] s2_group_leader;
   update_t                              s2_update;
 
   logic                                 s3_valid;
@@ -130,8 +135,8 @@ module ukv_ctx
   logic         [     NUM_CONFLICT-1:0] entry_chain;
 
   // Configuration, registered at the unit's edge
-  logic         [ADDR_W-LINE_SHIFT-1:0] tbl_base_q       [ TABLES];
-  logic         [         GEOM_MAX-1:0] tbl_mask_q       [ TABLES];
+  logic         [ADDR_W-LINE_SHIFT-1:0] tbl_base_q        [   TABLES];
+  logic         [         GEOM_MAX-1:0] tbl_mask_q        [   TABLES];
   logic         [                 15:0] backoff_base_q;
   logic         [                  3:0] backoff_max_q;
   logic         [     ERR_BUDGET_W-1:0] error_budget_q;
@@ -143,6 +148,29 @@ module ukv_ctx
   // Release records of woken contexts
   release_rec_t                         s1_release_rec;
   release_rec_t                         s2_release_rec;
+
+  // Batch groups and followers
+  logic         [        BATCH_MAX-1:0] group_valid_q;
+  logic         [            CTX_W-1:0] group_leader_q    [BATCH_MAX];
+  logic         [          NUM_CTX-1:0] share_set;
+  logic                                 replay_load;
+  logic         [            CTX_W-1:0] replay_load_ctx;
+  logic         [            SIG_W-1:0] replay_sig;
+  logic                                 replay_valid;
+  logic         [            CTX_W-1:0] replay_follower;
+  logic         [            CTX_W-1:0] replay_leader;
+
+  // Follower state, read by the checker alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [          NUM_CTX-1:0] share_busy;
+  logic         [          NUM_CTX-1:0] pend_share;
+  logic         [          NUM_CTX-1:0] share_held;
+  logic         [          NUM_CTX-1:0] share_waiting;
+  logic         [          NUM_CTX-1:0] share_replay_pend;
+  logic         [          NUM_CTX-1:0] share_parked;
+  logic         [                  2:0] share_count       [  NUM_CTX];
+  logic         [            CTX_W-1:0] share_leader_of   [  NUM_CTX];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Take admitted requests
   assign admit_take = admit.admit_valid && !admit.admit.drop;
@@ -177,7 +205,10 @@ module ukv_ctx
 
   // Keep the admission fields, without the PUT and DELETE fields in a build
   // without PUT
-  localparam int unsigned INFO_W = PUT_EN ? $bits(ctx_info_t) : TABLE_W + HASH_W + $bits(status_e);
+  localparam int unsigned STATUS_W = $bits(status_e);
+  localparam int unsigned BATCH_W = $bits(batch_t);
+  localparam int unsigned INFO_FULL_W = $bits(ctx_info_t);
+  localparam int unsigned INFO_W = PUT_EN ? INFO_FULL_W : TABLE_W + HASH_W + STATUS_W + BATCH_W;
 
   logic [INFO_W-1:0] info_wdata;
   logic [INFO_W-1:0] info_rdata;
@@ -191,7 +222,8 @@ module ukv_ctx
             table_id: admit.admit.table_id,
             hash: admit.admit.hash,
             new_lines: admit.admit.new_lines,
-            status: admit.admit.status
+            status: admit.admit.status,
+            batch: admit.admit.batch
         };
     assign info_wdata = admit_info;
     assign s1_info = ctx_info_t'(info_rdata);
@@ -201,15 +233,18 @@ module ukv_ctx
     logic unused_put;
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_put = ^{admit.admit.is_put, admit.admit.new_lines, admit.cond};
-    assign info_wdata = {admit.admit.table_id, admit.admit.hash, admit.admit.status};
+    assign info_wdata = {
+      admit.admit.table_id, admit.admit.hash, admit.admit.status, admit.admit.batch
+    };
     assign s1_info = '{
             is_put: 1'b0,
             is_delete: 1'b0,
             conditional: 1'b0,
             table_id: info_rdata[INFO_W-1-:TABLE_W],
-            hash: info_rdata[HASH_W+$bits(status_e)-1-:HASH_W],
+            hash: info_rdata[HASH_W+STATUS_W+BATCH_W-1-:HASH_W],
             new_lines: '0,
-            status: status_e'(info_rdata[$bits(status_e)-1:0])
+            status: status_e'(info_rdata[STATUS_W+BATCH_W-1-:STATUS_W]),
+            batch: batch_t'(info_rdata[BATCH_W-1:0])
         };
   end
 
@@ -302,6 +337,7 @@ module ukv_ctx
       .expire_ctx   (expire_ctx),
       .wake_valid   (s3_valid && s3_update.wake),
       .wake_ctx     (s3_update.wake_ctx),
+      .share_set    (share_set),
       .ctx_entry    (ctx_entry),
       .admit_entry  (admit.admit.hash[CONFLICT_W-1:0]),
       .pick_valid   (pick_valid),
@@ -318,7 +354,8 @@ module ukv_ctx
       .pend_lock    (pend_lock),
       .pend_done    (pend_done),
       .pend_expire  (pend_expire),
-      .pend_wake    (pend_wake)
+      .pend_wake    (pend_wake),
+      .pend_share   (pend_share)
   );
 
   // Hold S0 while an older event on the same conflict entry is in S1 to S3.
@@ -401,10 +438,11 @@ module ukv_ctx
   end
 
   always_ff @(posedge clk) begin
-    s1_ctx       <= s0_ctx;
-    s1_source    <= s0_source;
-    s1_entry     <= s0_entry;
-    s1_from_lock <= s0_source == SRC_LOCK;
+    s1_ctx        <= s0_ctx;
+    s1_source     <= s0_source;
+    s1_entry      <= s0_entry;
+    s1_from_lock  <= s0_source == SRC_LOCK;
+    s1_from_share <= s0_source == SRC_SHARE;
   end
 
   // Select the table descriptor
@@ -441,7 +479,7 @@ module ukv_ctx
   logic [   SPAN_W-1:0] s1_jitter_mask;
 
   always_comb begin
-    s1_shift = verdict_data.attempt;
+    s1_shift = s1_from_share ? '0 : verdict_data.attempt;
     if (!s1_from_lock && s1_shift != '0) begin
       s1_shift = s1_shift - 1'b1;
     end
@@ -499,6 +537,30 @@ module ukv_ctx
     s2_base_high_inc <= s1_base_high_inc;
     s2_span          <= s1_span;
     s2_jitter_mask   <= s1_jitter_mask;
+    s2_share_busy    <= s1_share_busy;
+  end
+
+  // Find the leader of an admitted key's group among the keys of its batch decided so far. The
+  // batch's first key finds none, and no key of another batch is decided in between, because
+  // admissions are decided in arrival order.
+  assign s2_group_valid  = group_valid_q[s2_info.batch.group] && (s2_info.batch.index != '0);
+  assign s2_group_leader = group_leader_q[s2_info.batch.group];
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      group_valid_q <= '0;
+    end else if (s2_valid && s2_source == SRC_ADMIT && s2_info.batch.multi) begin
+      group_valid_q <= (s2_info.batch.index == '0) ? '0 : group_valid_q;
+      if (s2_update.share.lead) begin
+        group_valid_q[s2_info.batch.group] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid && s2_update.share.lead) begin
+      group_leader_q[s2_info.batch.group] <= s2_ctx;
+    end
   end
 
   // Bucket address, table base plus (hash AND (2^geometry - 1)) lines
@@ -540,6 +602,9 @@ module ukv_ctx
       .deadline     (s2_deadline),
       .release_rec  (s2_release_rec),
       .release_newer(s2_release_newer),
+      .group_valid  (s2_group_valid),
+      .group_leader (s2_group_leader),
+      .share_busy   (s2_share_busy),
       .update       (s2_update)
   );
 
@@ -653,13 +718,15 @@ module ukv_ctx
 
   // Track requests in flight per table. A request leaves the count with its
   // response, not at the free, because the done comes only after the frame
-  // has left and a host may read INFLIGHT as soon as it sees the frame.
+  // has left and a host may read INFLIGHT as soon as it sees the frame. The
+  // receive unit counts the keys of a batch from its descriptor snapshot, so
+  // their admissions raise no increment here.
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       evt.inflight_inc       <= 1'b0;
       evt.inflight_inc_table <= '0;
     end else begin
-      evt.inflight_inc       <= admit_take;
+      evt.inflight_inc       <= admit_take && !admit.admit.batch.multi;
       evt.inflight_inc_table <= admit.admit.table_id;
     end
   end
@@ -667,14 +734,71 @@ module ukv_ctx
   assign evt.inflight_dec = s3_valid && s3_update.resp_valid;
   assign evt.inflight_dec_table = s3_table;
 
-  // No replays yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_replay_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_replay_ready = replay.ready;
-  assign replay.valid = 1'b0;
-  assign replay.follower = '0;
-  assign replay.leader = '0;
-  assign replay.meta = '0;
+  // Keep the signature of each request for its replay
+  ukv_ram_1r1w #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(SIG_W)
+  ) u_sig_ram (
+      .clk  (clk),
+      .we   (admit_take),
+      .waddr(admit.admit.ctx),
+      .wdata(admit.admit.hash[HASH_W-1-:SIG_W]),
+      .re   (replay_load),
+      .raddr(replay_load_ctx),
+      .rdata(replay_sig)
+  );
+
+  // Keep the followers of batch leaders and send their replays
+  ukv_ctx_share #(
+      .CONTEXTS(NUM_CTX)
+  ) u_share (
+      .clk            (clk),
+      .rst_n          (unit_rst_n),
+      .follow_valid   (s3_valid && s3_update.share.follow),
+      .follow_ctx     (s3_ctx),
+      .follow_leader  (s3_update.share.leader),
+      .hold_valid     (s3_valid && s3_update.share.hold),
+      .hold_ctx       (s3_ctx),
+      .start_valid    (s3_valid && s3_update.share.start),
+      .first_valid    (s3_valid && s3_update.share.first),
+      .first_leader   (s3_ctx),
+      .first_good     (s3_update.share.good),
+      .taken_valid    (s3_valid && s3_update.share.taken),
+      .taken_ctx      (s3_ctx),
+      .park_valid     (s3_valid && s3_update.share.park),
+      .park_ctx       (s3_ctx),
+      .event_set      (share_set),
+      .busy           (share_busy),
+      .lookup_ctx     (s1_ctx),
+      .ahead_valid    (s2_valid && s2_source == SRC_VERDICT && s2_ctrl.phase == PH_SHARE),
+      .ahead_ctx      (s2_ctx),
+      .lookup_busy    (s1_share_busy),
+      .replay_load    (replay_load),
+      .replay_load_ctx(replay_load_ctx),
+      .replay_valid   (replay_valid),
+      .replay_follower(replay_follower),
+      .replay_leader  (replay_leader),
+      .replay_ready   (replay.ready),
+      .held           (share_held),
+      .waiting        (share_waiting),
+      .replay_pend    (share_replay_pend),
+      .parked         (share_parked),
+      .count          (share_count),
+      .leader_of      (share_leader_of)
+  );
+
+  assign replay.valid = rst_n && replay_valid;
+  assign replay.follower = replay_follower;
+  assign replay.leader = replay_leader;
+
+  // Replay the line as the follower's own first bucket read of a GET
+  assign replay.meta = '{
+          fresh: 1'b1,
+          locked: 1'b0,
+          is_put: 1'b0,
+          charge: 1'b0,
+          new_lines: '0,
+          sig: replay_sig
+      };
 
 endmodule

@@ -15,19 +15,23 @@ module ukv_ctx_chk
     input logic rst_n,
 
     // Admission
-    input logic                   free_valid,
-    input logic [      CTX_W-1:0] free_ctx,
-    input logic                   claim,
-    input logic                   admit_valid,
-    input logic                   admit_drop,
-    input logic [      CTX_W-1:0] admit_ctx,
-    input logic [    TABLE_W-1:0] admit_table,
-    input logic                   admit_is_put,
-    input logic                   admit_is_delete,
-    input logic                   admit_conditional,
-    input logic [OBJ_LINES_W-1:0] admit_new_lines,
-    input logic [           31:0] admit_request,
-    input logic [    NUM_CTX-1:0] free_map,
+    input logic                     free_valid,
+    input logic   [      CTX_W-1:0] free_ctx,
+    input logic                     claim,
+    input logic                     admit_valid,
+    input logic                     admit_drop,
+    input logic   [      CTX_W-1:0] admit_ctx,
+    input logic   [    TABLE_W-1:0] admit_table,
+    input logic                     admit_is_put,
+    input logic                     admit_is_delete,
+    input logic                     admit_conditional,
+    input logic   [OBJ_LINES_W-1:0] admit_new_lines,
+    input logic   [           31:0] admit_request,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input batch_t                   admit_batch,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic   [      SIG_W-1:0] admit_sig,
+    input logic   [    NUM_CTX-1:0] free_map,
 
     // In-flight count pulses
     input logic               inflight_inc,
@@ -60,6 +64,7 @@ module ukv_ctx_chk
     input logic [NUM_CTX-1:0] pend_done,
     input logic [NUM_CTX-1:0] pend_expire,
     input logic [NUM_CTX-1:0] pend_wake,
+    input logic [NUM_CTX-1:0] pend_share,
 
     // Pick and arrival queue
     input logic                  pick_take,
@@ -117,7 +122,18 @@ module ukv_ctx_chk
 
     // Lifetime limit
     input logic [STAMP_W-1:0] stamp,
-    input logic [       31:0] lifetime
+    input logic [       31:0] lifetime,
+
+    // Replays and the follower bookkeeping
+    input logic                    replay_valid,
+    input logic                    replay_ready,
+    input logic      [  CTX_W-1:0] replay_follower,
+    input logic      [  CTX_W-1:0] replay_leader,
+    input val_meta_t               replay_meta,
+    input logic      [        2:0] share_count         [NUM_CTX],
+    input logic      [NUM_CTX-1:0] share_busy,
+    input logic                    share_taken_q,
+    input logic      [  CTX_W-1:0] share_taken_leader_q
 );
 
   // Shadow state
@@ -198,6 +214,22 @@ module ukv_ctx_chk
   logic [CTX_W:0] unanswered_count[NUM_TABLES];
   logic [NUM_TABLES-1:0] inflight_bad;
 
+  // Followers of batch leaders: open until the follower takes the line or is released, the
+  // leader it names, a release not yet decided, a good first line of its leader, a replay
+  // sent, and the batch keys whose last key's admission has not been decided
+  logic [NUM_CTX-1:0] follower_open;
+  logic [CTX_W-1:0] follower_leader[NUM_CTX];
+  logic [NUM_CTX-1:0] follower_released;
+  logic [NUM_CTX-1:0] follower_shared;
+  logic [NUM_CTX-1:0] follower_replayed;
+  logic [NUM_CTX-1:0] batch_waiting;
+  logic [NUM_CTX-1:0] batch_last;
+  logic [SIG_W-1:0] replay_sig[NUM_CTX];
+  logic [3:0] open_count[NUM_CTX];
+  logic [NUM_CTX-1:0] open_unbusy;
+  logic s2_release;
+  logic s2_resume_free;
+
   // Classify the decision in S2. A failed optimistic attempt is a retry or
   // the fallback verdict. A request enters the locked path at its fallback
   // (a GET) or at its first acquire (a PUT); the acquire that follows a GET's
@@ -213,7 +245,9 @@ module ukv_ctx_chk
   assign s2_first_acquire = s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_ACQUIRE &&
       !s2_ctrl.lock_path && !s2_fallback;
   assign s2_new_entry = s2_fallback || (s2_first_acquire && !acquire_due[s2_ctx]);
-  assign s2_err_restart = s2_decides && s2_verdict.verdict == VD_ERROR &&
+  assign s2_release = s2_valid && s2_source == SRC_SHARE && s2_ctrl.phase == PH_SHARE;
+  assign s2_resume_free = s2_valid && s2_source == SRC_SHARE && s2_ctrl.phase == PH_RESPOND;
+  assign s2_err_restart = ((s2_decides && s2_verdict.verdict == VD_ERROR) || s2_release) &&
       (s2_update.backoff || (s2_update.lock_valid && s2_update.lock.op == LK_RETRY));
   assign fail_next = fail_count[s2_ctx] + 1'b1;
   assign restart_next = restart_count[s2_ctx] + 1'b1;
@@ -364,7 +398,8 @@ module ukv_ctx_chk
     end
   end
 
-  // Count requests in flight by table, from the pulses and from the answers
+  // Count requests in flight by table, from the pulses and from the answers. The receive unit
+  // counts the keys of a batch, which stands here for its count at their admission.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       unanswered <= '0;
@@ -381,7 +416,9 @@ module ukv_ctx_chk
       end
       for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
         inflight_count[table_index] <= inflight_count[table_index] +
-            (CTX_W + 1)'(inflight_inc && inflight_inc_table == TABLE_W'(table_index)) -
+            (CTX_W + 1)'(inflight_inc && inflight_inc_table == TABLE_W'(table_index)) +
+            (CTX_W + 1)'(admit_valid && !admit_drop && admit_batch.multi &&
+                         admit_table == TABLE_W'(table_index)) -
             (CTX_W + 1)'(inflight_dec && inflight_dec_table == TABLE_W'(table_index));
       end
     end
@@ -431,6 +468,9 @@ module ukv_ctx_chk
       if (rd_valid) begin
         rd_out[rd_ctx] <= 1'b1;
       end
+      if (replay_valid && replay_ready) begin
+        rd_out[replay_follower] <= 1'b1;
+      end
       if (verdict_valid) begin
         rd_out[verdict_ctx] <= 1'b0;
       end
@@ -479,7 +519,8 @@ module ukv_ctx_chk
             pend_lock[index],
             pend_done[index],
             pend_expire[index],
-            pend_wake[index]
+            pend_wake[index],
+            pend_share[index]
           }
       );
       owner_bad[index] = ctrl[index].owner &&
@@ -709,7 +750,7 @@ module ukv_ctx_chk
 
   a_error_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid && !(s2_source inside {SRC_ADMIT, SRC_DONE}) |->
+      s2_valid && !(s2_source inside {SRC_ADMIT, SRC_DONE}) && !s2_resume_free |->
           {1'b0, s2_update.ctrl.err_count} == restart_count[s2_ctx] + (ERR_BUDGET_W + 1)'(s2_err_restart))
   else
     $error(
@@ -749,13 +790,13 @@ module ukv_ctx_chk
 
   a_lifetime_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid && s2_late && s2_source inside {SRC_VERDICT, SRC_EXPIRY, SRC_WAKE} |->
-          s2_update.lifetime)
+      s2_valid && s2_late && (s2_source inside {SRC_VERDICT, SRC_EXPIRY, SRC_WAKE} ||
+          (s2_source == SRC_SHARE && !s2_resume_free)) |-> s2_update.lifetime)
   else $error("context %0d past its deadline takes another step", s2_ctx);
 
   a_lifetime_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid && lifetime_seen[s2_ctx] && s2_source != SRC_DONE |->
+      s2_valid && lifetime_seen[s2_ctx] && s2_source != SRC_DONE && !s2_resume_free |->
           s2_update.lifetime && s2_update.resp_valid && !s2_update.rd_valid &&
           !(s2_update.lock_valid && s2_update.lock.op != LK_FINISH) && !s2_update.backoff)
   else $error("context %0d released for its lifetime does not answer ERROR next", s2_ctx);
@@ -871,6 +912,155 @@ module ukv_ctx_chk
       !resp_valid)
   else $error("output valid during or right after reset");
 
+  // Follow every batch follower from its admission to its line or its release
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      follower_open     <= '0;
+      follower_released <= '0;
+      follower_shared   <= '0;
+      follower_replayed <= '0;
+      batch_waiting     <= '0;
+      batch_last        <= '0;
+    end else begin
+      if (s2_valid && s2_source == SRC_ADMIT) begin
+        if (batch_last[s2_ctx]) begin
+          batch_waiting <= '0;
+        end
+        if (s2_update.append || s2_update.resp_valid) begin
+          batch_waiting[s2_ctx] <= 1'b0;
+        end
+      end
+      if (admit_valid && !admit_drop) begin
+        batch_waiting[admit_ctx] <= admit_batch.multi && !admit_batch.last;
+        batch_last[admit_ctx]    <= admit_batch.multi && admit_batch.last;
+        replay_sig[admit_ctx]    <= admit_sig;
+      end
+      if (s3_valid && s3_update.share.follow) begin
+        follower_open[s3_ctx]     <= 1'b1;
+        follower_released[s3_ctx] <= 1'b0;
+        follower_shared[s3_ctx]   <= 1'b0;
+        follower_replayed[s3_ctx] <= 1'b0;
+        follower_leader[s3_ctx]   <= s3_update.share.leader;
+      end
+      if (s3_valid && s3_update.share.first) begin
+        for (int index = 0; index < NUM_CTX; index++) begin
+          if (follower_open[index] && follower_leader[index] == s3_ctx && !follower_released[index]
+              && !follower_shared[index]) begin
+            if (s3_update.share.good) begin
+              follower_shared[index] <= 1'b1;
+            end else begin
+              follower_released[index] <= 1'b1;
+            end
+          end
+        end
+      end
+      if (replay_valid && replay_ready) begin
+        follower_replayed[replay_follower] <= 1'b1;
+      end
+      if (s3_valid && s3_update.share.taken) begin
+        follower_open[s3_ctx] <= 1'b0;
+      end
+      if (s2_release) begin
+        follower_open[s2_ctx]     <= 1'b0;
+        follower_released[s2_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  // Count the open followers of each leader that have not been released
+  always_comb begin
+    for (int leader = 0; leader < NUM_CTX; leader++) begin
+      open_count[leader] = '0;
+    end
+    for (int index = 0; index < NUM_CTX; index++) begin
+      if (follower_open[index] && !follower_released[index]) begin
+        open_count[follower_leader[index]] = open_count[follower_leader[index]] + 1'b1;
+      end
+    end
+    for (int leader = 0; leader < NUM_CTX; leader++) begin
+      open_unbusy[leader] = (open_count[leader] != '0) && !share_busy[leader];
+    end
+  end
+
+  a_share_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_update.share.follow |-> share_count[s3_update.share.leader] != 3'd7)
+  else $error("leader %0d takes an eighth follower", s3_update.share.leader);
+
+  a_share_count_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      share_taken_q |-> share_count[share_taken_leader_q] != '0)
+  else $error("follower count of leader %0d taken below zero", share_taken_leader_q);
+
+  a_share_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) open_unbusy == '0)
+  else $error("leaders not busy with a follower waiting: %h", open_unbusy);
+
+  a_leader_free_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_update.free |-> open_count[s3_ctx] == '0)
+  else $error("leader %0d freed while %0d followers wait", s3_ctx, open_count[s3_ctx]);
+
+  a_follower_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_update.share.taken |->
+          follower_open[s3_ctx] && follower_shared[s3_ctx] && follower_replayed[s3_ctx])
+  else $error("follower %0d takes a line it was not replayed", s3_ctx);
+
+  a_follower_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_release |-> follower_open[s2_ctx] && follower_released[s2_ctx])
+  else $error("follower %0d released without its leader's release", s2_ctx);
+
+  a_follower_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_update.free |-> !follower_open[s3_ctx])
+  else $error("follower %0d freed before it took a line or was released", s3_ctx);
+
+  a_replay_follower :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid |-> follower_open[replay_follower] && follower_shared[replay_follower] &&
+          (follower_replayed[replay_follower] == 1'b0) &&
+          follower_leader[replay_follower] == replay_leader)
+  else
+    $error(
+        "replay for context %0d, which does not wait for the line of %0d",
+        replay_follower,
+        replay_leader
+    );
+
+  a_replay_meta :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid |-> replay_meta.fresh && !replay_meta.locked && !replay_meta.is_put &&
+          !replay_meta.charge && replay_meta.sig == replay_sig[replay_follower])
+  else $error("replay for context %0d with the wrong meta", replay_follower);
+
+  a_replay_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid && !replay_ready |=> replay_valid && $stable(
+      replay_follower
+  ) && $stable(
+      replay_leader
+  ) && $stable(
+      replay_meta
+  ))
+  else $error("replay for context %0d withdrawn or changed before it was taken", replay_follower);
+
+  a_batch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rd_valid && rd_kind == RD_BUCKET && batch_waiting[rd_ctx]) &&
+      !(replay_valid && batch_waiting[replay_follower]))
+  else $error("bucket read or replay of a batch key before the batch's last admission");
+
+  c_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_valid && replay_ready);
+  c_replay_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_valid && !replay_ready);
+  c_release :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_release);
+  c_park :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_valid && s3_update.share.park);
+
   c_wake :
   cover property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_source == SRC_WAKE);
   c_append :
@@ -934,6 +1124,8 @@ bind ukv_ctx ukv_ctx_chk #(
     .admit_conditional(admit.cond.conditional),
     .admit_new_lines(admit.admit.new_lines),
     .admit_request(admit.reply.request_id),
+    .admit_batch(admit.admit.batch),
+    .admit_sig(admit.admit.hash[HASH_W-1-:SIG_W]),
     .free_map(free_map),
     .inflight_inc(evt.inflight_inc),
     .inflight_inc_table(evt.inflight_inc_table),
@@ -961,6 +1153,7 @@ bind ukv_ctx ukv_ctx_chk #(
     .pend_done(pend_done),
     .pend_expire(pend_expire),
     .pend_wake(pend_wake),
+    .pend_share(pend_share),
     .pick_take(pick_take),
     .pick_ctx(pick_ctx),
     .pick_source(pick_source),
@@ -1001,5 +1194,14 @@ bind ukv_ctx ukv_ctx_chk #(
     .retry_budget(cfg.cfg.retry_budget),
     .error_budget(error_budget_q),
     .stamp(stamp),
-    .lifetime(cfg.cfg.lifetime)
+    .lifetime(cfg.cfg.lifetime),
+    .replay_valid(replay.valid),
+    .replay_ready(replay.ready),
+    .replay_follower(replay.follower),
+    .replay_leader(replay.leader),
+    .replay_meta(replay.meta),
+    .share_count(share_count),
+    .share_busy(share_busy),
+    .share_taken_q(u_share.taken_q),
+    .share_taken_leader_q(u_share.taken_leader_q)
 );

@@ -31,6 +31,12 @@ module ukv_ctx_decide
     input release_rec_t               release_rec,
     input logic                       release_newer,
 
+    // Leader already chosen for the group of an admitted batch key, and a leader whose
+    // followers have not all taken its line or been released
+    input logic             group_valid,
+    input logic [CTX_W-1:0] group_leader,
+    input logic             share_busy,
+
     output update_t update
 );
 
@@ -47,6 +53,8 @@ module ukv_ctx_decide
   logic                   lifetime_end;
   logic                   held_after;
   logic                   owned_after;
+  logic                   share_release;
+  logic                   share_resume;
 
   // The payloads carry their context again, the attempt count has scaled the
   // span in S1, and the jitter needs only the span's width
@@ -103,9 +111,15 @@ module ukv_ctx_decide
       end
     end else begin
       lifetime_end = past_deadline &&
-          (source == SRC_VERDICT || source == SRC_EXPIRY || source == SRC_WAKE);
+          (source == SRC_VERDICT || source == SRC_EXPIRY || source == SRC_WAKE ||
+           (source == SRC_SHARE && !(ctrl.parked && ctrl.phase == PH_RESPOND)));
     end
   end
+
+  // Tell the share events apart by the phase: a waiting follower is released and a parked
+  // leader resumes, and a held leader starts otherwise
+  assign share_release = source == SRC_SHARE && ctrl.phase == PH_SHARE;
+  assign share_resume  = source == SRC_SHARE && ctrl.parked;
 
   // Find the lock state after the event. A restart release and an LE_CHANGED
   // leave the slot owned, and every other lock event frees it.
@@ -145,6 +159,7 @@ module ukv_ctx_decide
     logic acquire;
     logic leave_chain;
     logic pass_wake;
+    logic read_failed;
 
     ctrl_next = ctrl;
     data_next = data;
@@ -169,6 +184,7 @@ module ukv_ctx_decide
     acquire = 1'b0;
     leave_chain = 1'b0;
     pass_wake = 1'b0;
+    read_failed = 1'b0;
     update = '0;
 
     // Decide by source
@@ -192,14 +208,30 @@ module ukv_ctx_decide
               err_seen: 1'b0,
               candidate: 1'b0,
               expired: 1'b0,
-              charge: 1'b0
+              charge: 1'b0,
+              lead: 1'b0,
+              parked: 1'b0
           };
+          update.share.start = info.batch.multi && info.batch.last;
           if (info.status != ST_OK) begin
             respond = 1'b1;
             resp_status = info.status;
           end else if (is_put ? busy : same_key) begin
             append = 1'b1;
+          end else if (info.batch.multi && group_valid) begin
+            // Follow the group's leader, without a read of its own
+            ctrl_next.phase = PH_SHARE;
+            update.share.follow = 1'b1;
+            update.share.leader = group_leader;
+          end else if (info.batch.multi && !info.batch.last) begin
+            // Hold the leader's read until the batch's last key has been decided
+            ctrl_next.lead = 1'b1;
+            ctrl_next.phase = PH_HOLD;
+            update.share.lead = 1'b1;
+            update.share.hold = 1'b1;
           end else begin
+            ctrl_next.lead = info.batch.multi;
+            update.share.lead = info.batch.multi;
             take_owner = is_put;
             issue_rd = 1'b1;
             rd_kind = RD_BUCKET;
@@ -283,27 +315,7 @@ module ukv_ctx_decide
               exit_status = ST_BUSY;
             end
             VD_ERROR: begin
-              // A failed read: read again under the held lock, or back off and
-              // restart the attempt at its bucket or object read
-              if (restart_left) begin
-                ctrl_next.err_count = ctrl.err_count + 1'b1;
-                if (ctrl.held) begin
-                  ctrl_next.err_seen = 1'b1;
-                  issue_lock = 1'b1;
-                  lock_op = LK_RETRY;
-                  ctrl_next.final_status = ST_ERROR;
-                  ctrl_next.phase = PH_RETRY;
-                end else begin
-                  // A PUT goes back to the bucket, because its object may have
-                  // moved during the backoff
-                  update.backoff  = 1'b1;
-                  ctrl_next.phase = (ctrl.phase == PH_BUCKET || is_put) ? PH_BACKOFF : PH_ERR_WAIT;
-                end
-              end else begin
-                ctrl_next.err_seen = 1'b1;
-                exit_now = 1'b1;
-                exit_status = ST_ERROR;
-              end
+              read_failed = 1'b1;
             end
             default: begin
               exit_now = 1'b1;
@@ -364,6 +376,20 @@ module ukv_ctx_decide
           ctrl_next   = CTRL_IDLE;
         end
 
+        SRC_SHARE: begin
+          if (share_release) begin
+            // A released follower is charged as if its own bucket read had failed
+            read_failed = 1'b1;
+          end else if (share_resume && ctrl.phase == PH_RESPOND) begin
+            update.free = 1'b1;
+            ctrl_next   = CTRL_IDLE;
+          end else begin
+            ctrl_next.parked = 1'b0;
+            issue_rd = 1'b1;
+            rd_kind = RD_BUCKET;
+          end
+        end
+
         SRC_EXPIRY: begin
           // An error restart reads the same candidate again, the others start
           // at the bucket
@@ -401,6 +427,31 @@ module ukv_ctx_decide
           end
         end
       endcase
+    end
+
+    // Restart a failed read: read again under the held lock, or back off and
+    // restart the attempt at its bucket or object read
+    if (read_failed) begin
+      if (restart_left) begin
+        ctrl_next.err_count = ctrl.err_count + 1'b1;
+        if (ctrl.held) begin
+          ctrl_next.err_seen = 1'b1;
+          issue_lock = 1'b1;
+          lock_op = LK_RETRY;
+          ctrl_next.final_status = ST_ERROR;
+          ctrl_next.phase = PH_RETRY;
+        end else begin
+          // A PUT goes back to the bucket, because its object may have
+          // moved during the backoff
+          update.backoff = 1'b1;
+          ctrl_next.phase = (ctrl.phase == PH_BUCKET || ctrl.phase == PH_SHARE || is_put) ?
+              PH_BACKOFF : PH_ERR_WAIT;
+        end
+      end else begin
+        ctrl_next.err_seen = 1'b1;
+        exit_now = 1'b1;
+        exit_status = ST_ERROR;
+      end
     end
 
     // Answer without a lock held, or release first when it is held
@@ -515,6 +566,41 @@ module ukv_ctx_decide
         };
       end
       update.entry_we = 1'b1;
+    end
+
+    // A share event ends the park in every case
+    if (source == SRC_SHARE) begin
+      ctrl_next.parked = 1'b0;
+    end
+
+    // Share the leader's first line when its verdict names a candidate or no key, and release
+    // the followers on any other end of that read
+    if (ctrl.lead && (source == SRC_VERDICT || lifetime_exit)) begin
+      ctrl_next.lead = 1'b0;
+      update.share.first = 1'b1;
+      update.share.good = source == SRC_VERDICT && !lifetime_exit &&
+          (verdict.verdict == VD_CANDIDATE || verdict.verdict == VD_NOT_FOUND);
+    end
+
+    // A follower's first decision after its admission takes the replayed line, which stands
+    // for its first bucket read
+    if (source == SRC_VERDICT && ctrl.phase == PH_SHARE) begin
+      update.share.taken = 1'b1;
+      ctrl_next.fresh = 1'b0;
+    end
+
+    // Park a leader's further bucket read or its free while a follower still needs the line
+    // kept in the validator
+    if (share_busy && !ctrl.lead && ((issue_rd && rd_kind == RD_BUCKET) || update.free)) begin
+      update.share.park = 1'b1;
+      if (update.free) begin
+        update.free = 1'b0;
+        ctrl_next   = ctrl;
+      end else begin
+        issue_rd = 1'b0;
+        ctrl_next.phase = PH_BUCKET;
+      end
+      ctrl_next.parked = 1'b1;
     end
 
     // Build the read command

@@ -21,6 +21,10 @@ module ukv_ctx_events
     input logic                  wake_valid,
     input logic      [CTX_W-1:0] wake_ctx,
 
+    // Share events of batch keys, several in a cycle. They are never taken directly, which
+    // keeps them off the arrival paths.
+    input logic [NUM_CTX-1:0] share_set,
+
     // Conflict index of each context, and of an admission as it arrives
     input logic [CONFLICT_W-1:0] ctx_entry  [NUM_CTX],
     input logic [CONFLICT_W-1:0] admit_entry,
@@ -43,7 +47,8 @@ module ukv_ctx_events
     output logic [NUM_CTX-1:0] pend_lock,
     output logic [NUM_CTX-1:0] pend_done,
     output logic [NUM_CTX-1:0] pend_expire,
-    output logic [NUM_CTX-1:0] pend_wake
+    output logic [NUM_CTX-1:0] pend_wake,
+    output logic [NUM_CTX-1:0] pend_share
 );
 
   localparam int unsigned VERDICT_W = $bits(verdict_t);
@@ -94,6 +99,7 @@ module ukv_ctx_events
   logic    [   NUM_CTX-1:0] pend_done_next;
   logic    [   NUM_CTX-1:0] pend_expire_next;
   logic    [   NUM_CTX-1:0] pend_wake_next;
+  logic    [   NUM_CTX-1:0] pend_share_next;
   logic    [   NUM_CTX-1:0] pend_other_next;
 
   // Arrival queue of admissions and fallbacks
@@ -175,7 +181,7 @@ module ukv_ctx_events
 
   // Admissions and fallbacks wait in the arrival queue, so only the other
   // verdicts, lock events, dones and expiries rotate
-  assign pend_other   = pend_plain | pend_lock | pend_done | pend_expire;
+  assign pend_other   = pend_plain | pend_lock | pend_done | pend_expire | pend_share;
   assign pend_verdict = pend_fallback | pend_plain;
 
   // Pick within every group: the lowest wake-up, and the other sources in
@@ -224,6 +230,8 @@ module ukv_ctx_events
         local_source[group] = SRC_LOCK;
       end else if ((local_other[group] & pend_done[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
         local_source[group] = SRC_DONE;
+      end else if ((local_other[group] & pend_share[group*GROUP_SIZE+:GROUP_SIZE]) != '0) begin
+        local_source[group] = SRC_SHARE;
       end
     end
   end
@@ -381,6 +389,7 @@ module ukv_ctx_events
     pend_done_next     = pend_done & ~clear;
     pend_expire_next   = pend_expire & ~clear;
     pend_wake_next     = pend_wake & ~clear;
+    pend_share_next    = (pend_share & ~clear) | share_set;
     pend_fallback_next = pend_fallback & ~clear;
     pend_plain_next    = pend_plain & ~clear;
     if (order_push_admit) begin
@@ -404,7 +413,8 @@ module ukv_ctx_events
     if (wake_valid) begin
       pend_wake_next[wake_ctx] = 1'b1;
     end
-    pend_other_next = pend_plain_next | pend_lock_next | pend_done_next | pend_expire_next;
+    pend_other_next = pend_plain_next | pend_lock_next | pend_done_next | pend_expire_next |
+        pend_share_next;
   end
 
   // Keep the pending bits, the pending groups and the places after the last
@@ -418,6 +428,7 @@ module ukv_ctx_events
       pend_done     <= '0;
       pend_expire   <= '0;
       pend_wake     <= '0;
+      pend_share    <= '0;
       group_other_q <= '0;
       group_wake_q  <= '0;
       group_above_q <= '1;
@@ -433,6 +444,7 @@ module ukv_ctx_events
       pend_done     <= pend_done_next;
       pend_expire   <= pend_expire_next;
       pend_wake     <= pend_wake_next;
+      pend_share    <= pend_share_next;
       for (int group = 0; group < GROUPS; group++) begin
         group_other_q[group] <= pend_other_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
         group_wake_q[group]  <= pend_wake_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;

@@ -18,7 +18,9 @@ package ukv_ctx_pkg;
     PH_RESTART = 4'd10,
     PH_RESPOND = 4'd11,
     PH_ERR_WAIT = 4'd12,
-    PH_RETRY   = 4'd13
+    PH_RETRY   = 4'd13,
+    PH_HOLD    = 4'd14,
+    PH_SHARE   = 4'd15
   } phase_e;
 
   // Event sources into the pipeline
@@ -28,7 +30,8 @@ package ukv_ctx_pkg;
     SRC_LOCK    = 3'd2,
     SRC_DONE    = 3'd3,
     SRC_EXPIRY  = 3'd4,
-    SRC_WAKE    = 3'd5
+    SRC_WAKE    = 3'd5,
+    SRC_SHARE   = 3'd6
   } source_e;
 
   // Backoff wheel geometry
@@ -54,13 +57,15 @@ package ukv_ctx_pkg;
     logic [HASH_W-1:0]      hash;
     logic [OBJ_LINES_W-1:0] new_lines;
     status_e                status;
+    batch_t                 batch;
   } ctx_info_t;
 
   // Control state, reset. err_count counts the error restarts of the request,
   // err_seen marks an ERROR answer that a failed read decided, candidate
   // marks a recorded candidate, expired marks a final release that the
   // lifetime limit decided and charge marks a bucket read that follows an
-  // LE_CHANGED
+  // LE_CHANGED. lead marks a batch key that leads its group until the verdict on its first
+  // bucket read, and parked a leader whose bucket read or free waits for its followers.
   typedef struct packed {
     phase_e                  phase;
     logic                    writer;
@@ -74,6 +79,8 @@ package ukv_ctx_pkg;
     logic                    candidate;
     logic                    expired;
     logic                    charge;
+    logic                    lead;
+    logic                    parked;
   } ctx_ctrl_t;
 
   localparam ctx_ctrl_t CTRL_IDLE = '{
@@ -88,7 +95,9 @@ package ukv_ctx_pkg;
       err_seen: 1'b0,
       candidate: 1'b0,
       expired: 1'b0,
-      charge: 1'b0
+      charge: 1'b0,
+      lead: 1'b0,
+      parked: 1'b0
   };
 
   // Candidate and result fields, kept in a RAM read in S0
@@ -131,6 +140,21 @@ package ukv_ctx_pkg;
     logic [VERSION_W-1:0]   version;
   } release_rec_t;
 
+  // Follower bookkeeping that a decision hands to ukv_ctx_share. follow names the leader of a
+  // new follower, first carries the verdict on a leader's first bucket read, and taken marks a
+  // follower's decision on the replayed line.
+  typedef struct packed {
+    logic             follow;
+    logic [CTX_W-1:0] leader;
+    logic             lead;
+    logic             hold;
+    logic             start;
+    logic             first;
+    logic             good;
+    logic             taken;
+    logic             park;
+  } share_update_t;
+
   // Everything stage S3 writes and emits
   typedef struct packed {
     ctx_ctrl_t          ctrl;
@@ -155,6 +179,7 @@ package ukv_ctx_pkg;
     resp_t              resp;
     logic               locked_path;
     logic               lifetime;
+    share_update_t      share;
   } update_t;
 
 endpackage
