@@ -23,8 +23,8 @@ LE_GRANTED, LE_RELEASED, LE_BUSY, LE_ERROR, LE_EXPIRED, LE_CHANGED = range(6)
  ST_BAD_TABLE, ST_MISMATCH) = range(8)
 
 # Event sources of the pipeline
-SRC_ADMIT, SRC_VERDICT, SRC_LOCK, SRC_DONE, SRC_EXPIRY, SRC_WAKE = range(6)
-SRC_NAMES = ["ADMIT", "VERDICT", "LOCK", "DONE", "EXPIRY", "WAKE"]
+SRC_ADMIT, SRC_VERDICT, SRC_LOCK, SRC_DONE, SRC_EXPIRY, SRC_WAKE, SRC_SHARE = range(7)
+SRC_NAMES = ["ADMIT", "VERDICT", "LOCK", "DONE", "EXPIRY", "WAKE", "SHARE"]
 
 # Statistics bits
 STAT_RESP = {ST_OK: 17, ST_NOT_FOUND: 18, ST_BUSY: 19, ST_ERROR: 20,
@@ -68,6 +68,15 @@ def backoff_delay(attempt, base, max_shift, lfsr_value):
 
 
 @dataclass
+class Batch:
+    """Place of a key in its multi-GET batch; group is the first index with its bucket."""
+    last: bool
+    index: int
+    group: int
+    multi: bool = True
+
+
+@dataclass
 class Request:
     is_put: bool
     table: int
@@ -77,6 +86,7 @@ class Request:
     is_delete: bool = False
     conditional: bool = False
     expected: int = 0
+    batch: Batch = None
 
     @property
     def writes(self):
@@ -130,6 +140,8 @@ class Outcome:
     stats: set = field(default_factory=set)
     lifetime: bool = False
     err: dict = None
+    share: list = field(default_factory=list)
+    replays: list = field(default_factory=list)
 
 
 class SeqModel:

@@ -10,7 +10,7 @@ from ctx_model import (
     LE_BUSY, LE_ERROR, LE_EXPIRED, LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_FINISH,
     LK_RELEASE, LK_RESTART, NUM_CTX, CONFLICT_MASK, RD_BUCKET, RD_LINE0, RD_NAMES,
     RD_OBJECT, RD_VERSION, SRC_ADMIT, SRC_DONE, SRC_EXPIRY, SRC_LOCK,
-    SRC_NAMES, SRC_VERDICT, SRC_WAKE, STAMP_MASK, ST_BAD_TABLE, ST_OK, ST_UNSUPPORTED,
+    SRC_NAMES, SRC_SHARE, SRC_VERDICT, SRC_WAKE, STAMP_MASK, ST_BAD_TABLE, ST_OK, ST_UNSUPPORTED,
     STAT_CONFLICT_WAIT, STAT_LIFETIME_EXPIRED, STAT_LOCKED_PATH, STAT_RESP, VD_BUSY,
     VD_CANDIDATE, VD_CHECK_FAIL, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND,
     VD_OBJECT_OK, VD_RETRY, VD_TOO_LARGE, Lfsr, Request, SeqModel, backoff_delay,
@@ -58,6 +58,7 @@ class Bench:
         self.read_policy = self.scripted_read
         self.lock_policy = self.scripted_lock
         self.done_policy = lambda ctx: 2
+        self.replay_policy = lambda: True
         self.on_claim = None
 
         self.scripts = {}
@@ -97,6 +98,8 @@ class Bench:
         self.joins = {}
         self.join_log = []
         self.err_log = []
+        self.replay_due = {}
+        self.replay_log = []
 
     # Configuration and reset
     def drive_config(self):
@@ -128,6 +131,7 @@ class Bench:
         dut.done_valid.value = 0
         dut.key_req_valid.value = 0
         dut.reply_req_valid.value = 0
+        dut.replay_ready.value = 0
 
     async def start(self):
         self.drive_config()
@@ -135,7 +139,8 @@ class Bench:
         for name in ("admit_ctx", "admit_drop", "admit_is_put", "admit_table", "admit_hash",
                      "admit_new_lines", "admit_status",
                      "admit_key_rec", "admit_reply", "admit_is_delete", "admit_conditional",
-                     "admit_expected", "key_req_ctx", "reply_req_ctx",
+                     "admit_expected", "admit_multi", "admit_last", "admit_index", "admit_group",
+                     "key_req_ctx", "reply_req_ctx",
                      "verdict_ctx", "verdict_kind", "verdict_line_addr", "verdict_lines",
                      "verdict_version", "verdict_value_len", "verdict_attempt", "verdict_slot",
                      "lock_evt_ctx", "lock_evt_kind", "lock_evt_version", "done_ctx"):
@@ -359,6 +364,12 @@ class Bench:
             if out.wake in self.pending:
                 raise AssertionError(f"cycle {self.cycle}: wake of ctx {out.wake} with an event pending")
             self.pending[out.wake] = SRC_WAKE
+        for other in out.share:
+            if other in self.pending:
+                raise AssertionError(f"cycle {self.cycle}: share event of ctx {other} with an event pending")
+            self.pending[other] = SRC_SHARE
+        for follower, leader in out.replays:
+            self.replay_due[follower] = leader
         if out.backoff is not None:
             self.pending[ctx] = SRC_EXPIRY
             self.backoff_start[ctx] = (self.cycle, out.backoff)
@@ -484,6 +495,11 @@ class Bench:
             dut.admit_is_delete.value = int(req.is_delete)
             dut.admit_conditional.value = int(req.conditional)
             dut.admit_expected.value = req.expected
+            batch = req.batch
+            dut.admit_multi.value = int(bool(batch and batch.multi))
+            dut.admit_last.value = int(bool(batch and batch.last))
+            dut.admit_index.value = batch.index if batch else 0
+            dut.admit_group.value = batch.group if batch else 0
             cond = (int(req.is_delete) << 33) | (int(req.conditional) << 32) | req.expected
             if not drop:
                 if req.status == ST_OK:
@@ -494,7 +510,9 @@ class Bench:
                 self.key_store[ctx] = (cond << KEY_REC_BITS) | key_rec
                 self.reply_store[ctx] = reply
                 self.admitted_total += 1
-                self.expect_inflight_inc = req.table
+                # The receive unit counts the keys of a batch
+                if not (batch and batch.multi):
+                    self.expect_inflight_inc = req.table
 
         # Deliver one verdict, lock event and response done
         item = self.pop_due(self.verdict_q, self.cycle)
@@ -532,6 +550,12 @@ class Bench:
             dut.done_ctx.value = ctx
             self.pending[ctx] = SRC_DONE
 
+        # Take a replay as the validator would, when the follower waits for one
+        ready = self.replay_policy()
+        dut.replay_ready.value = int(ready)
+        if ready and sig(dut.replay_valid):
+            self.take_replay()
+
         # Read the records as the validator and the response unit would
         if self.key_q:
             ctx = self.key_q.pop(0)
@@ -546,10 +570,38 @@ class Bench:
                 dut.reply_req_ctx.value = ctx
                 self.reply_expect = (ctx, self.reply_store[ctx])
 
+    def take_replay(self):
+        dut = self.dut
+        follower = sig(dut.replay_follower)
+        leader = sig(dut.replay_leader)
+        if self.replay_due.get(follower) != leader:
+            raise AssertionError(f"cycle {self.cycle}: replay of ctx {follower} from leader {leader}, "
+                                 f"model expects {self.replay_due}")
+        del self.replay_due[follower]
+        meta = dict(fresh=bool(sig(dut.replay_fresh)), locked=bool(sig(dut.replay_locked)),
+                    is_put=bool(sig(dut.replay_is_put)), charge=bool(sig(dut.replay_charge)),
+                    sig=sig(dut.replay_sig))
+        want = dict(fresh=True, locked=False, is_put=False, charge=False,
+                    sig=(self.model.ctx[follower].req.hash >> 16) & 0xFFFF)
+        if meta != want:
+            raise AssertionError(f"cycle {self.cycle}: replay of ctx {follower} with {meta}, model {want}")
+        self.replay_log.append((self.cycle, follower, leader))
+        rd = dict(kind=RD_BUCKET, locked=False, fresh=True, is_put=False, charge=False, replay=True,
+                  leader=leader)
+        decision = self.read_policy(follower, rd)
+        if decision is None:
+            self.held_reads[follower] = rd
+        else:
+            latency, verdict = decision
+            base = dict(VERDICT_DEFAULTS)
+            base.update(verdict)
+            # The verdict returns at the earliest in the cycle after the handshake
+            self.verdict_q.append((self.cycle + max(latency, 1), follower, base))
+
     # Checks at the end of a test
     def busy(self):
         return bool(self.active or self.admit_q or self.verdict_q or self.lock_q or self.done_q
-                    or self.pending)
+                    or self.pending or self.replay_due)
 
     async def drain(self, limit=20000):
         try:

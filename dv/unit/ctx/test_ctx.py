@@ -55,6 +55,17 @@ LIFETIME_TESTS = [
     "test_random_lifetime",
     "test_lifetime_changed",
 ]
+BATCH_TESTS = [
+    "test_batch_one_follower",
+    "test_batch_seven_followers",
+    "test_batch_held_refused",
+    "test_batch_held_shared",
+    "test_batch_follower_then_leader_exit",
+    "test_batch_leader_exit_then_follower",
+    "test_batch_leader_read_error",
+    "test_batch_leader_read_timeout",
+    "test_batch_chained_leader",
+]
 
 
 def sources():
@@ -127,6 +138,19 @@ def test_ctx_lifetime(runner, name):
     runner.test(
         hdl_toplevel="ukv_ctx_tb",
         test_module="tb_ctx_lifetime",
+        testcase=name,
+        build_dir=BUILD,
+        test_dir=Path(__file__).parent,
+        seed=1,
+        results_xml=str(BUILD / f"results_{name}.xml"),
+    )
+
+
+@pytest.mark.parametrize("name", BATCH_TESTS)
+def test_ctx_batch(runner, name):
+    runner.test(
+        hdl_toplevel="ukv_ctx_tb",
+        test_module="tb_ctx_batch",
         testcase=name,
         build_dir=BUILD,
         test_dir=Path(__file__).parent,

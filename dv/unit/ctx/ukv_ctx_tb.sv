@@ -39,6 +39,11 @@ module ukv_ctx_tb
     input  logic                   admit_conditional,
     input  logic [  VERSION_W-1:0] admit_expected,
     input  logic [    REPLY_W-1:0] admit_reply,
+    input  logic                   admit_multi,
+    input  logic                   admit_last,
+    input  logic [BATCH_IDX_W-1:0] admit_index,
+    input  logic [BATCH_IDX_W-1:0] admit_group,
+    output logic [        CTX_W:0] free_count,
 
     // Record reads
     input  logic                key_req_valid,
@@ -73,6 +78,17 @@ module ukv_ctx_tb
     input logic [VALUE_LEN_W-1:0] verdict_value_len,
     input logic [  ATTEMPT_W-1:0] verdict_attempt,
     input logic [ SLOT_IDX_W-1:0] verdict_slot,
+
+    // Replays
+    output logic             replay_valid,
+    input  logic             replay_ready,
+    output logic [CTX_W-1:0] replay_follower,
+    output logic [CTX_W-1:0] replay_leader,
+    output logic             replay_fresh,
+    output logic             replay_locked,
+    output logic             replay_is_put,
+    output logic             replay_charge,
+    output logic [SIG_W-1:0] replay_sig,
 
     // Lock commands and events
     output logic                   lock_valid,
@@ -214,7 +230,12 @@ module ukv_ctx_tb
           hash: admit_hash,
           new_lines: admit_new_lines,
           status: status_e'(admit_status),
-          batch: '0
+          batch: '{
+              multi: admit_multi,
+              last: admit_last,
+              index: admit_index,
+              group: admit_group
+          }
       };
   assign admit_bus.key_rec = admit_key_rec;
   assign admit_bus.cond = '{
@@ -300,7 +321,16 @@ module ukv_ctx_tb
   assign trace_ctx = u_ctx.s2_ctx;
   assign trace_source = u_ctx.s2_source;
 
-  assign replay_bus.ready = 1'b1;
+  assign free_count = admit_bus.free_count;
+  assign replay_valid = replay_bus.valid;
+  assign replay_bus.ready = replay_ready;
+  assign replay_follower = replay_bus.follower;
+  assign replay_leader = replay_bus.leader;
+  assign replay_fresh = replay_bus.meta.fresh;
+  assign replay_locked = replay_bus.meta.locked;
+  assign replay_is_put = replay_bus.meta.is_put;
+  assign replay_charge = replay_bus.meta.charge;
+  assign replay_sig = replay_bus.meta.sig;
 
   ukv_ctx u_ctx (
       .clk     (core_clk),

@@ -1,0 +1,487 @@
+"""Unit tests of multi-GET batches that share the leader's bucket read."""
+
+import copy
+
+import cocotb
+
+from ctx_model import (
+    NUM_CTX, RD_BUCKET, SRC_ADMIT, SRC_DONE, SRC_SHARE, SRC_VERDICT, ST_ERROR, ST_NOT_FOUND, ST_OK,
+    VD_CANDIDATE, VD_ERROR, VD_HIT, VD_NOT_FOUND, VD_OBJECT_OK, Batch, Context, Outcome,
+)
+from tb_ctx import claim_contexts, get_req, put_req
+from tb_ctx_recovery import RecoveryBench, RecoveryModel, answers
+
+# Table 1 runs at geometry 4 in these tests, so that keys of one bucket can sit on different
+# conflict entries
+SMALL_TABLE = 1
+SMALL_GEOM = 4
+
+
+class BatchModel(RecoveryModel):
+    """Sequencer rules with the followers of batch leaders."""
+
+    def reset(self):
+        super().reset()
+        self.groups = [None] * 8
+        self.held = []
+        self.leader_of = {}
+        self.waiting = set()
+        self.count = [0] * NUM_CTX
+        self.parked = set()
+
+    def admit(self, ctx, req, deadline=0):
+        super().admit(ctx, req, deadline)
+        self.ctx[ctx].lead = False
+        self.ctx[ctx].parked = False
+
+    def process(self, source, ctx, payload=None):
+        state = self.ctx[ctx]
+        saved = copy.copy(state)
+        lead = getattr(state, "lead", False)
+        follower = state.phase == "SHARE"
+        if source == SRC_SHARE:
+            out = self._on_share(ctx)
+        elif source == SRC_ADMIT and state.req.batch and state.req.batch.multi:
+            out = self._on_batch_admit(ctx)
+        else:
+            if source == SRC_VERDICT and follower:
+                # The replayed line stands for the follower's first bucket read
+                state.phase = "BUCKET"
+                state.fresh = False
+            out = super().process(source, ctx, payload)
+
+        # Take the line: the leader's count drops and a parked leader resumes at zero
+        if source == SRC_VERDICT and follower:
+            leader = self.leader_of.pop(ctx)
+            self.count[leader] -= 1
+            assert self.count[leader] >= 0, f"model: count of leader {leader} below zero"
+            if self.count[leader] == 0 and leader in self.parked:
+                self.parked.remove(leader)
+                out.share.append(leader)
+
+        # Share a good first line, release the followers on any other end of that read
+        if lead and (source == SRC_VERDICT or out.lifetime):
+            self.ctx[ctx].lead = False
+            good = (source == SRC_VERDICT and not out.lifetime
+                    and payload["verdict"] in (VD_CANDIDATE, VD_NOT_FOUND))
+            followers = sorted(f for f in self.waiting if self.leader_of[f] == ctx)
+            self.waiting.difference_update(followers)
+            if good:
+                out.replays.extend((f, ctx) for f in followers)
+            else:
+                for f in followers:
+                    del self.leader_of[f]
+                out.share.extend(followers)
+                self.count[ctx] = 0
+
+        # Park a further bucket read or the free while followers need the line
+        rd_bucket = out.rd is not None and out.rd["kind"] == RD_BUCKET
+        if not lead and self.count[ctx] and (rd_bucket or out.free):
+            if out.free:
+                out.free = False
+                self.ctx[ctx] = saved
+            else:
+                out.rd = None
+                state.fresh = saved.fresh
+                state.charge = saved.charge
+                state.phase = "BUCKET"
+            self.ctx[ctx].parked = True
+            self.parked.add(ctx)
+        return out
+
+    def _on_batch_admit(self, ctx):
+        out = Outcome()
+        state = self.ctx[ctx]
+        req = state.req
+        batch = req.batch
+        state.writer = False
+        state.fresh = True
+        if batch.index == 0:
+            self.groups = [None] * 8
+        entry = self.entry_of(ctx)
+        if req.status != ST_OK:
+            self._respond(out, ctx, req.status)
+        elif entry.busy and entry.owner_hash == req.hash:
+            self._append(out, ctx)
+        elif batch.index != 0 and self.groups[batch.group] is not None:
+            leader = self.groups[batch.group]
+            state.phase = "SHARE"
+            self.leader_of[ctx] = leader
+            self.waiting.add(ctx)
+            self.count[leader] += 1
+        else:
+            state.lead = True
+            self.groups[batch.group] = ctx
+            if batch.last:
+                self._read(out, ctx, RD_BUCKET)
+            else:
+                state.phase = "HOLD"
+                self.held.append(ctx)
+        if batch.last:
+            out.share.extend(self.held)
+            self.held = []
+        return out
+
+    def _on_share(self, ctx):
+        out = Outcome()
+        state = self.ctx[ctx]
+        parked = getattr(state, "parked", False)
+        state.parked = False
+        if self.late(ctx) and not (parked and state.phase == "RESPOND"):
+            self._lifetime(out, ctx, SRC_SHARE, None)
+        elif state.phase == "SHARE":
+            # Charged as if its own bucket read had failed
+            state.phase = "BUCKET"
+            self._on_verdict(out, ctx, dict(verdict=VD_ERROR, attempt=0))
+        elif parked and state.phase == "RESPOND":
+            out.free = True
+            self.ctx[ctx] = Context()
+        else:
+            self._read(out, ctx, RD_BUCKET)
+        return out
+
+
+class BatchBench(RecoveryBench):
+    def __init__(self, dut, seed, error_budget=2, **kwargs):
+        super().__init__(dut, seed, error_budget=error_budget, **kwargs)
+        self.geoms[SMALL_TABLE] = SMALL_GEOM
+        self.model = BatchModel(self.bases, self.geoms, self.backoff_base, self.backoff_max,
+                                error_budget)
+
+    def bucket(self, table, hash_value):
+        return hash_value & ((1 << self.geoms[table]) - 1)
+
+
+async def new_bench(dut, seed, error_budget=2, **kwargs):
+    bench = BatchBench(dut, seed, error_budget=error_budget, **kwargs)
+    await bench.start()
+    bench.done_policy = lambda ctx: 1
+    return bench
+
+
+def batch_requests(bench, hashes, table=SMALL_TABLE):
+    """GET requests of one batch, grouped by bucket as the receive unit groups them."""
+    buckets = [bench.bucket(table, h) for h in hashes]
+    requests = []
+    for index, hash_value in enumerate(hashes):
+        req = get_req(hash_value, table=table)
+        req.batch = Batch(last=index == len(hashes) - 1, index=index,
+                          group=buckets.index(buckets[index]))
+        requests.append(req)
+    return requests
+
+
+async def admit_batch(bench, hashes, table=SMALL_TABLE):
+    """Claim a context per key and admit the keys on consecutive cycles."""
+    ctxs = await claim_contexts(bench, len(hashes))
+    for offset, (ctx, req) in enumerate(zip(ctxs, batch_requests(bench, hashes, table))):
+        bench.admit(ctx, req, latency=1 + offset)
+    return ctxs
+
+
+def one_bucket_hashes(bench, count, bucket=0x5, table=SMALL_TABLE, spread=True):
+    """Hashes of distinct keys in one bucket, on distinct conflict entries when spread."""
+    geom = bench.geoms[table]
+    hashes = []
+    for index in range(count):
+        entry_bits = (index << geom) if spread else 0
+        hashes.append(0x3A00_0000 + (index << 16) + (entry_bits & 0xF0) + bucket)
+    return hashes
+
+
+def decided(bench, ctx, source, since=0):
+    return [c for c, x, s in bench.trace_log if x == ctx and s == source and c >= since]
+
+
+def bucket_reads(bench, ctxs, since=0):
+    return [(c, x) for c, x, rd in bench.rd_log
+            if x in ctxs and rd["kind"] == RD_BUCKET and c >= since]
+
+
+def replays(bench, since=0):
+    return [(c, f, l) for c, f, l in bench.replay_log if c >= since]
+
+
+async def finish_ok(bench, ctx, value_len=8):
+    """Answer a held object read, then the version read, as a hit."""
+    await bench.wait_until(lambda: ctx in bench.held_reads, 400, f"object read of ctx {ctx}")
+    bench.send_verdict(ctx, verdict=VD_OBJECT_OK, version=0x20, value_len=value_len)
+    await bench.wait_until(lambda: ctx in bench.held_reads, 400, f"version read of ctx {ctx}")
+    bench.send_verdict(ctx, verdict=VD_HIT, version=0x20, value_len=value_len)
+
+
+def check_answers(bench, ctxs, since, want):
+    for ctx in ctxs:
+        got = answers(bench, ctx, since)
+        if got != [want]:
+            raise AssertionError(f"ctx {ctx} answered {got}, expected [{want}]")
+
+
+async def share_batch(dut, followers, seed):
+    """A batch of one leader and its followers in one bucket, served from one line."""
+    bench = await new_bench(dut, seed=seed)
+    bench.read_policy = lambda ctx, rd: None
+    start = bench.cycle
+    hashes = one_bucket_hashes(bench, followers + 1)
+    ctxs = await admit_batch(bench, hashes)
+    leader, rest = ctxs[0], ctxs[1:]
+    await bench.wait_until(lambda: leader in bench.held_reads, 200, "leader's bucket read")
+    bench.send_verdict(leader, verdict=VD_CANDIDATE, line_addr=0x1234, lines=1)
+    await bench.wait_until(lambda: all(f in bench.held_reads for f in rest), 200, "replays")
+    for ctx in rest:
+        bench.send_verdict(ctx, verdict=VD_NOT_FOUND)
+    await finish_ok(bench, leader)
+    await bench.drain()
+    check_answers(bench, [leader], start, ST_OK)
+    check_answers(bench, rest, start, ST_NOT_FOUND)
+    reads = bucket_reads(bench, ctxs, start)
+    if [x for _, x in reads] != [leader]:
+        raise AssertionError(f"bucket reads {reads}, expected one by leader {leader}")
+    sent = sorted(f for _, f, _ in replays(bench, start))
+    if sent != sorted(rest):
+        raise AssertionError(f"replays to {sent}, expected {sorted(rest)}")
+    bench.log.info("leader %d served %d followers from one bucket read", leader, followers)
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_batch_one_follower(dut):
+    """A leader with one follower: one bucket read, one replay."""
+    await share_batch(dut, 1, seed=31)
+
+
+@cocotb.test()
+async def test_batch_seven_followers(dut):
+    """A leader with seven followers: one bucket read, seven replays."""
+    await share_batch(dut, 7, seed=32)
+
+
+async def slowed_batch(bench, hashes, blockers):
+    """Admit a batch while verdicts of other requests on its conflict entries hold the pipeline.
+
+    The blockers are GETs on the conflict entries of the batch keys, each with its bucket read
+    held, and their verdicts arrive one per cycle while the batch is admitted.
+    """
+    await bench.wait_until(lambda: all(b in bench.held_reads for b in blockers), 200,
+                           "blocker reads")
+    ctxs = await claim_contexts(bench, len(hashes))
+    for offset, (ctx, req) in enumerate(zip(ctxs, batch_requests(bench, hashes))):
+        bench.admit(ctx, req, latency=1 + offset)
+    for offset, blocker in enumerate(blockers):
+        bench.send_verdict(blocker, latency=offset, verdict=VD_CANDIDATE, line_addr=0x4000 + offset,
+                           lines=1)
+    return ctxs
+
+
+async def start_blockers(bench, hashes, count):
+    blockers = await claim_contexts(bench, count)
+    for index, ctx in enumerate(blockers):
+        # Another key on the same conflict entry as a batch key
+        bench.admit(ctx, get_req((hashes[index % len(hashes)] & 0xFF) | 0x7700_0000 | index << 8,
+                                 table=SMALL_TABLE))
+    return blockers
+
+
+@cocotb.test()
+async def test_batch_held_refused(dut):
+    """A batch of 8 in one bucket, admitted behind same-entry events, leader refused.
+
+    The leader's bucket read must leave only after the last key's admission was decided. Its
+    read is refused at the quarantine bound with no error restart left, so every key answers
+    ERROR, each follower charged as if its own read had failed.
+    """
+    bench = await new_bench(dut, seed=33, error_budget=0)
+    bench.read_policy = lambda ctx, rd: None
+    start = bench.cycle
+    hashes = one_bucket_hashes(bench, 8, spread=False)
+    blockers = await start_blockers(bench, hashes, 6)
+    ctxs = await slowed_batch(bench, hashes, blockers)
+    leader, rest = ctxs[0], ctxs[1:]
+    await bench.wait_until(lambda: leader in bench.held_reads, 400, "leader's bucket read")
+    admits = [decided(bench, ctx, SRC_ADMIT, start)[0] for ctx in ctxs]
+    arrivals = sorted(admits)
+    if admits != arrivals:
+        raise AssertionError(f"batch admissions decided out of order: {admits}")
+    if admits[-1] - admits[0] < len(ctxs):
+        raise AssertionError(f"admissions not slowed by the blockers: decided at {admits}")
+    (read_cycle, _), = bucket_reads(bench, [leader], start)
+    if read_cycle <= admits[-1]:
+        raise AssertionError(f"leader read at {read_cycle}, last admission decided at {admits[-1]}")
+
+    # The validator reports the refused read as a failed read
+    bench.send_verdict(leader, verdict=VD_ERROR, attempt=0)
+    for blocker in blockers:
+        await finish_ok(bench, blocker)
+    await bench.drain()
+    check_answers(bench, ctxs, start, ST_ERROR)
+    if bucket_reads(bench, rest, start) or replays(bench, start):
+        raise AssertionError("followers read or were replayed after the leader's refusal")
+    bench.log.info("leader read at %d after the last admission at %d, 8 keys answered ERROR",
+                   read_cycle, admits[-1])
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_batch_held_shared(dut):
+    """A batch of 8 in one bucket admitted behind same-entry events shares the leader's line."""
+    bench = await new_bench(dut, seed=34)
+    bench.read_policy = lambda ctx, rd: None
+    start = bench.cycle
+    hashes = one_bucket_hashes(bench, 8, spread=False)
+    blockers = await start_blockers(bench, hashes, 6)
+    ctxs = await slowed_batch(bench, hashes, blockers)
+    leader, rest = ctxs[0], ctxs[1:]
+    await bench.wait_until(lambda: leader in bench.held_reads, 400, "leader's bucket read")
+    last_admit = decided(bench, ctxs[-1], SRC_ADMIT, start)[0]
+    (read_cycle, _), = bucket_reads(bench, [leader], start)
+    if read_cycle <= last_admit:
+        raise AssertionError(f"leader read at {read_cycle}, last admission decided at {last_admit}")
+    bench.send_verdict(leader, verdict=VD_NOT_FOUND)
+    await bench.wait_until(lambda: all(f in bench.held_reads for f in rest), 200, "replays")
+    for ctx in rest:
+        bench.send_verdict(ctx, verdict=VD_NOT_FOUND)
+    for blocker in blockers:
+        await finish_ok(bench, blocker)
+    await bench.drain()
+    check_answers(bench, ctxs, start, ST_NOT_FOUND)
+    if len(replays(bench, start)) != 7 or len(bucket_reads(bench, ctxs, start)) != 1:
+        raise AssertionError("expected 1 bucket read and 7 replays")
+    await bench.check_free_list_full()
+
+
+async def adjacent_exit(dut, follower_first, seed):
+    bench = await new_bench(dut, seed=seed)
+    bench.read_policy = lambda ctx, rd: None
+    bench.done_policy = lambda ctx: None
+    start = bench.cycle
+    hashes = one_bucket_hashes(bench, 2, spread=True)
+    leader, follower = await admit_batch(bench, hashes)
+    if (hashes[0] & 0xFF) == (hashes[1] & 0xFF):
+        raise AssertionError("leader and follower share a conflict entry")
+    await bench.wait_until(lambda: leader in bench.held_reads, 200, "leader's bucket read")
+    bench.send_verdict(leader, verdict=VD_NOT_FOUND)
+    await bench.wait_until(lambda: follower in bench.held_reads and leader in bench.held_resps,
+                           200, "replay and the leader's answer")
+
+    # The follower's verdict and the leader's done arrive on adjacent cycles
+    if follower_first:
+        bench.send_verdict(follower, latency=1, verdict=VD_NOT_FOUND)
+        bench.send_done(leader, latency=2)
+    else:
+        bench.send_done(leader, latency=1)
+        bench.send_verdict(follower, latency=2, verdict=VD_NOT_FOUND)
+    bench.done_policy = lambda ctx: 1
+    await bench.drain()
+    taken = decided(bench, follower, SRC_VERDICT, start)[-1]
+    done = decided(bench, leader, SRC_DONE, start)[0]
+    if abs(taken - done) != 1 or (taken < done) != follower_first:
+        raise AssertionError(f"follower decided at {taken}, leader's done at {done}")
+    check_answers(bench, [leader, follower], start, ST_NOT_FOUND)
+    # The leader's first share event starts its held read, any later one resumes it
+    resumes = decided(bench, leader, SRC_SHARE, start)[1:]
+    if follower_first and resumes:
+        raise AssertionError("leader parked although its follower had taken the line")
+    if not follower_first and len(resumes) != 1:
+        raise AssertionError(f"leader resumed {len(resumes)} times after its follower")
+    bench.log.info("follower at %d, leader's done at %d, leader resumed %d times", taken, done,
+                   len(resumes))
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_batch_follower_then_leader_exit(dut):
+    """The follower takes the line one cycle before the leader's done."""
+    await adjacent_exit(dut, True, seed=35)
+
+
+@cocotb.test()
+async def test_batch_leader_exit_then_follower(dut):
+    """The leader's done one cycle before its follower takes the line."""
+    await adjacent_exit(dut, False, seed=36)
+
+
+async def leader_fails(dut, timeout, seed):
+    bench = await new_bench(dut, seed=seed, error_budget=2)
+    bench.read_policy = lambda ctx, rd: None
+    start = bench.cycle
+    hashes = one_bucket_hashes(bench, 4, spread=True)
+    ctxs = await admit_batch(bench, hashes)
+    leader, rest = ctxs[0], ctxs[1:]
+    await bench.wait_until(lambda: leader in bench.held_reads, 200, "leader's bucket read")
+    if timeout:
+        # The read engine gives up on the completion and the validator reports a failed read
+        await bench.wait_cycles(300)
+    bench.send_verdict(leader, verdict=VD_ERROR, attempt=0)
+
+    # Each follower backs off and reads its own bucket, fresh, and so does the leader
+    await bench.wait_until(lambda: all(c in bench.held_reads for c in ctxs), 2000,
+                           "own bucket reads")
+    for ctx in ctxs:
+        rd = bench.held_reads[ctx]
+        if rd["kind"] != RD_BUCKET or rd.get("replay"):
+            raise AssertionError(f"ctx {ctx} read {rd} after the release")
+        if rd["fresh"] != (ctx != leader):
+            raise AssertionError(f"ctx {ctx} bucket read fresh {rd['fresh']}")
+        if bench.model.ctx[ctx].err_count != 1:
+            raise AssertionError(f"ctx {ctx} charged {bench.model.ctx[ctx].err_count} restarts")
+        bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x800 + ctx, lines=1)
+    for ctx in ctxs:
+        await finish_ok(bench, ctx)
+    await bench.drain()
+    check_answers(bench, ctxs, start, ST_OK)
+    if replays(bench, start):
+        raise AssertionError("replays after the leader's failed read")
+    releases = [decided(bench, f, SRC_SHARE, start) for f in rest]
+    if any(len(r) != 1 for r in releases):
+        raise AssertionError(f"releases per follower {releases}")
+    bench.log.info("leader's %s read released %d followers", "timed-out" if timeout else "failed",
+                   len(rest))
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_batch_leader_read_error(dut):
+    """The leader's first read fails: its followers are released, each charged one restart."""
+    await leader_fails(dut, False, seed=37)
+
+
+@cocotb.test()
+async def test_batch_leader_read_timeout(dut):
+    """The leader's first read times out: its followers are released, each charged one restart."""
+    await leader_fails(dut, True, seed=38)
+
+
+@cocotb.test()
+async def test_batch_chained_leader(dut):
+    """The first key of the group waits in a conflict chain, so the next key leads."""
+    bench = await new_bench(dut, seed=39)
+    bench.read_policy = lambda ctx, rd: None
+    start = bench.cycle
+    hashes = one_bucket_hashes(bench, 3, spread=True)
+
+    # A PUT of the first key owns its conflict entry
+    (writer,) = await claim_contexts(bench, 1)
+    bench.admit(writer, put_req(hashes[0], table=SMALL_TABLE))
+    await bench.wait_until(lambda: writer in bench.held_reads, 200, "PUT's bucket read")
+    chained, leader, follower = await admit_batch(bench, hashes)
+    await bench.wait_until(lambda: leader in bench.held_reads, 200, "second key's bucket read")
+    if bench.model.ctx[chained].phase != "WAIT":
+        raise AssertionError("first key does not wait in the chain")
+    bench.send_verdict(leader, verdict=VD_NOT_FOUND)
+    await bench.wait_until(lambda: follower in bench.held_reads, 200, "replay to the third key")
+    if replays(bench, start) != [(replays(bench, start)[0][0], follower, leader)]:
+        raise AssertionError(f"replays {replays(bench, start)}")
+    bench.send_verdict(follower, verdict=VD_NOT_FOUND)
+
+    # The PUT ends and wakes the first key, which reads its own bucket
+    bench.send_verdict(writer, verdict=VD_NOT_FOUND)
+    await bench.wait_until(lambda: chained in bench.held_reads, 200, "woken key's bucket read")
+    if bench.held_reads[chained].get("replay"):
+        raise AssertionError("woken key was replayed a line")
+    bench.send_verdict(chained, verdict=VD_NOT_FOUND)
+    await bench.drain()
+    check_answers(bench, [chained, leader, follower], start, ST_NOT_FOUND)
+    reads = [x for _, x in bucket_reads(bench, [chained, leader, follower], start)]
+    if sorted(reads) != sorted([chained, leader]):
+        raise AssertionError(f"bucket reads by {reads}")
+    await bench.check_free_list_full()
