@@ -9,7 +9,7 @@ from ctx_model import (
     VD_CANDIDATE, VD_ERROR, VD_HIT, VD_NOT_FOUND, VD_OBJECT_OK, Batch, Context, Outcome,
 )
 from tb_ctx import claim_contexts, get_req, put_req
-from tb_ctx_recovery import RecoveryBench, RecoveryModel, answers
+from tb_ctx_recovery import RecoveryBench, RecoveryModel, RecoveryTraffic, answers
 
 # Table 1 runs at geometry 4 in these tests, so that keys of one bucket can sit on different
 # conflict entries
@@ -485,3 +485,94 @@ async def test_batch_chained_leader(dut):
     if sorted(reads) != sorted([chained, leader]):
         raise AssertionError(f"bucket reads by {reads}")
     await bench.check_free_list_full()
+
+
+class BatchTraffic(RecoveryTraffic):
+    """Random single requests and batches of 1 to 8 keys, admitted in order.
+
+    Batch keys are drawn from a few buckets of the small table, and single GETs and PUTs use
+    the same keys too, so batch keys meet conflict chains and other events on their entries.
+    """
+
+    def __init__(self, bench, batch_share=0.5):
+        super().__init__(bench, put_share=0.25)
+        self.batch_share = batch_share
+        self.batch_keys = [0x5A00_0000 + (index << 16) + ((index % 4) << 4) + index % 3
+                           for index in range(10)]
+        self.keys = self.keys + self.batch_keys * 2
+        self.unit = []
+        self.unit_size = 0
+        self.next_admit = 0
+
+    def install(self):
+        super().install()
+        bench = self.bench
+        bench.claim_policy = lambda: ((self.admitting and self.rng.random() < 0.7)
+                                      or 0 < len(self.unit) < self.unit_size)
+        bench.on_claim = self.on_claim
+
+    def slot(self, count):
+        """Admission latencies of count requests on consecutive cycles after the last one."""
+        first = max(self.bench.cycle + self.rng.randint(1, 4), self.next_admit)
+        self.next_admit = first + count
+        return [first + offset - self.bench.cycle for offset in range(count)]
+
+    def on_claim(self, ctx):
+        rng = self.rng
+        bench = self.bench
+        if not self.unit:
+            self.unit_size = rng.randint(1, 8) if rng.random() < self.batch_share else 0
+        if self.unit_size == 0:
+            is_put = rng.random() < self.put_share
+            req = get_req(rng.choice(self.keys), table=rng.randrange(8))
+            if is_put:
+                req = put_req(req.hash, new_lines=rng.randint(1, 8), table=req.table)
+            (latency,) = self.slot(1)
+            bench.admit(ctx, req, latency=latency, drop=rng.random() < 0.03)
+            return
+        self.unit.append(ctx)
+        if len(self.unit) == self.unit_size:
+            hashes = [rng.choice(self.batch_keys) for _ in self.unit]
+            for ctx_key, req, latency in zip(self.unit, batch_requests(bench, hashes),
+                                             self.slot(len(self.unit))):
+                bench.admit(ctx_key, req, latency=latency)
+            self.unit = []
+            self.unit_size = 0
+
+
+async def batch_random(dut, seed, budget, cycles, lifetime=None):
+    kwargs = {} if lifetime is None else dict(lifetime=lifetime)
+    bench = await new_bench(dut, seed=seed, error_budget=budget, **kwargs)
+    traffic = BatchTraffic(bench)
+    traffic.install()
+    bench.done_policy = lambda ctx: traffic.rng.randint(1, 20)
+    await bench.wait_cycles(cycles)
+    traffic.admitting = False
+    await bench.wait_until(lambda: not traffic.unit, 2000, "the last batch's claims")
+    await bench.drain(limit=40000)
+    if bench.admitted_total != bench.responded_total:
+        raise AssertionError("admitted and answered counts differ")
+    shares = [c for c, _, s in bench.trace_log if s == SRC_SHARE]
+    bench.log.info("%d requests, %d replays, %d share events, %d answers at the lifetime limit",
+                   bench.admitted_total, len(bench.replay_log), len(shares), len(bench.err_log))
+    if not bench.replay_log or not shares:
+        raise AssertionError("random run made no replay or no share event")
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_batch_random_budget2(dut):
+    """Random batches and single requests against the model, error budget 2."""
+    await batch_random(dut, 41, 2, 8000)
+
+
+@cocotb.test()
+async def test_batch_random_budget0(dut):
+    """Random batches and single requests against the model, no error restart."""
+    await batch_random(dut, 42, 0, 8000)
+
+
+@cocotb.test()
+async def test_batch_random_lifetime(dut):
+    """Random batches with a lifetime short enough to end held, waiting and parked keys."""
+    await batch_random(dut, 43, 2, 8000, lifetime=1500)

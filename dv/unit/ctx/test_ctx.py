@@ -65,6 +65,9 @@ BATCH_TESTS = [
     "test_batch_leader_read_error",
     "test_batch_leader_read_timeout",
     "test_batch_chained_leader",
+    "test_batch_random_budget2",
+    "test_batch_random_budget0",
+    "test_batch_random_lifetime",
 ]
 
 
