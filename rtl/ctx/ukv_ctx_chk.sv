@@ -27,9 +27,7 @@ module ukv_ctx_chk
     input logic                     admit_conditional,
     input logic   [OBJ_LINES_W-1:0] admit_new_lines,
     input logic   [           31:0] admit_request,
-    /* verilator lint_off UNUSEDSIGNAL */
     input batch_t                   admit_batch,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic   [      SIG_W-1:0] admit_sig,
     input logic   [    NUM_CTX-1:0] free_map,
 
@@ -229,6 +227,9 @@ module ukv_ctx_chk
   logic [NUM_CTX-1:0] open_unbusy;
   logic s2_release;
   logic s2_resume_free;
+  logic last_multi;
+  logic last_last;
+  logic [BATCH_IDX_W-1:0] last_index;
 
   // Classify the decision in S2. A failed optimistic attempt is a retry or
   // the fallback verdict. A request enters the locked path at its fallback
@@ -1045,6 +1046,28 @@ module ukv_ctx_chk
       replay_meta
   ))
   else $error("replay for context %0d withdrawn or changed before it was taken", replay_follower);
+
+  // Keep the last admission's place in its batch
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_multi <= 1'b0;
+      last_last  <= 1'b0;
+      last_index <= '0;
+    end else if (admit_valid && !admit_drop) begin
+      last_multi <= admit_batch.multi;
+      last_last  <= admit_batch.last;
+      last_index <= admit_batch.index;
+    end
+  end
+
+  a_batch_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_valid && !admit_drop |->
+          ((admit_batch.multi && admit_batch.index != '0) ?
+              (last_multi && !last_last && last_index + 1'b1 == admit_batch.index &&
+               admit_batch.group <= admit_batch.index) :
+              (!last_multi || last_last)))
+  else $error("admission to context %0d breaks the index order of a batch", admit_ctx);
 
   a_batch_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
