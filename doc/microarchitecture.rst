@@ -647,14 +647,20 @@ lifetime decisions below shows.
      - A lock event after ``LK_RETRY``
    * - ``PH_RESPOND``
      - The done of its response frame
+   * - ``PH_HOLD``
+     - A batch leader, the decision of its batch's last admission
+   * - ``PH_SHARE``
+     - A batch follower, the verdict on its leader's line or its release
 
 Besides the phase, a context keeps ``writer`` (a PUT, a DELETE or a GET that
 reached the locked path), ``owner`` (it owns its conflict entry),
 ``lock_path``, ``held`` (a lock is held), ``fresh`` (no bucket read yet), the
 final status to answer after a release, ``err_count`` (error restarts so
 far), ``err_seen`` (a read of the request failed), ``candidate`` (a candidate
-is recorded), ``expired`` (the lifetime limit decided the final release) and
-``charge`` (the next bucket read follows an ``LE_CHANGED``).
+is recorded), ``expired`` (the lifetime limit decided the final release),
+``charge`` (the next bucket read follows an ``LE_CHANGED``), ``lead`` (a batch
+leader before the decision on its first bucket read) and ``parked`` (a
+leader's bucket read or free waits for its followers).
 The phase and flags are flops that reset clears, and the done of the
 response clears them again. The admission fields with the deadline, the
 candidate and the release record are in RAMs.
@@ -964,6 +970,150 @@ Note these points when you test it:
   admission RAM and ties them to zero in ``ukv_ctx_decide``, so the PUT and
   DELETE branches fold away. ``TABLES`` = 1 keeps one table descriptor and names table 0 in every
   command, but the table of a request is still kept for the in-flight count.
+
+Multi-GET batches
+~~~~~~~~~~~~~~~~~
+
+The keys of a batch are admitted on consecutive admissions in index order, and
+admissions are decided in arrival order, so the keys of one batch reach S2 one
+after another with no key of another batch in between. S2 keeps, for the batch
+being decided, the leader of each group in an 8-entry table indexed by
+``batch.group``, which the key of index 0 clears. A batch key that answers at
+admission or joins a conflict chain has no part in sharing, and a chained key
+reads its own bucket when woken. The first other key of a group becomes its
+leader, and the group's later keys become its followers.
+
+A leader that is not its batch's last key is held in ``PH_HOLD`` without a
+read. The decision of the last key's admission starts every held leader, so
+the set of followers is final before any line, refusal or error reaches a
+leader. A follower waits in ``PH_SHARE`` with no read of its own and keeps
+``fresh``.
+
+.. list-table:: Share events (source ``SRC_SHARE``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Context state
+     - Action
+   * - ``PH_HOLD`` (held leader)
+     - ``RD_BUCKET`` marked fresh
+   * - ``PH_SHARE`` (released follower)
+     - Decided as a ``VD_ERROR`` on a bucket read with attempt count 0: an
+       error restart, backoff and ``RD_BUCKET`` at expiry, or ERROR with no
+       restart left
+   * - ``parked``, phase ``PH_RESPOND``
+     - Free the context
+   * - ``parked``, otherwise
+     - ``RD_BUCKET``
+
+A share event is late like a verdict, except the one that frees a context.
+The decision on a leader's first bucket read (its verdict, or its end at the
+lifetime limit before the verdict) shares the line when the verdict is
+``VD_CANDIDATE`` or ``VD_NOT_FOUND``. Every follower of the leader is then due
+for a replay. On any other end of that read, every follower is released at
+once and the leader's count drops to zero. A follower's decision on its
+replayed verdict is decided as a bucket verdict, clears ``fresh`` and takes
+one from its leader's count. While the count is not zero, a decision of the
+leader that would send ``RD_BUCKET`` or free the context parks instead. When
+the count reaches zero, a parked leader gets a share event.
+
+``ukv_ctx_share`` keeps this bookkeeping. The decisions of S3 reach it, and it
+sets pending share events in ``ukv_ctx_events``, several in a cycle. Share
+events are never taken directly, and they join the rotation with the other
+verdicts. A follower's replayed verdict and its leader's events are on two
+contexts and may be on two conflict entries, so the entry interlock does not
+order them. The S1 lookup of a leader's count therefore subtracts the
+decrements of follower decisions in S2 and S3 and of the cycle after S3, and
+it reads zero after a release in the cycle after S3. Because no follower
+joins after its leader's first read, the count only falls while a leader can
+park, and the lookup is exact.
+
+.. list-table:: Ports of ``ukv_ctx_share``
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``CONTEXTS``
+     - parameter
+     - Number of contexts (128 in ``ukv_ctx``). ``CW`` is its log2, and a
+       count has 3 bits
+   * - ``follow_valid``, ``follow_ctx``, ``follow_leader``
+     - in
+     - A follower's admission was decided, with its leader
+   * - ``hold_valid``, ``hold_ctx``
+     - in
+     - A leader's admission was decided and its read held
+   * - ``start_valid``
+     - in
+     - A batch's last admission was decided: start every held leader
+   * - ``first_valid``, ``first_leader``, ``first_good``
+     - in
+     - A leader's first bucket read was decided, good or not
+   * - ``taken_valid``, ``taken_ctx``
+     - in
+     - A follower decided its replayed verdict
+   * - ``park_valid``, ``park_ctx``
+     - in
+     - A leader parked a bucket read or its free
+   * - ``event_set``
+     - out, ``CONTEXTS`` bits
+     - Contexts whose share event becomes pending in the next cycle
+   * - ``busy``
+     - out, ``CONTEXTS`` bits
+     - Leaders whose count is not zero
+   * - ``lookup_ctx``, ``ahead_valid``, ``ahead_ctx``, ``lookup_busy``
+     - in, in, in, out
+     - Count lookup for the event in S1, with the follower decision in S2
+   * - ``replay_load``, ``replay_load_ctx``
+     - out
+     - The replay output loads the follower in the next cycle, so its
+       signature is read now
+   * - ``replay_valid``, ``replay_follower``, ``replay_leader``,
+       ``replay_ready``
+     - out, out, out, in
+     - Replay handshake, registered
+   * - ``held``, ``waiting``, ``replay_pend``, ``parked``
+     - out, ``CONTEXTS`` bits
+     - Held leaders, followers waiting for their leader's first line,
+       followers due for a replay and parked leaders
+   * - ``count``, ``leader_of``
+     - out, per context
+     - Followers of each leader not yet served, and the leader of each
+       follower
+
+The replay picker takes the lowest due follower in groups of 8 and registers
+its pick. The leader lookup and the signature read follow the pick register,
+so the replay leaves two cycles after the follower becomes due at the
+earliest. Its meta is that of a GET's first bucket read: ``fresh`` set,
+``locked``, ``is_put`` and ``charge`` clear, and the follower's own signature.
+
+Batch keys raise no in-flight increment, because ``ukv_rx`` counts them from
+the batch's descriptor snapshot. Every answer still raises the decrement.
+
+The checker follows every follower from its admission to its line or its
+release and asserts that:
+
+- a follower count never takes an eighth follower or a decrement at zero
+  (``a_share_count_range``, ``a_share_count_negative``), and a leader with a
+  follower that has not taken the line or been released is busy
+  (``a_share_busy``)
+- a leader is never freed while a follower of it waits
+  (``a_leader_free_waiting``), and no follower is freed before it took a line
+  or was released (``a_follower_ends``)
+- each follower takes exactly one replayed line or one release
+  (``a_follower_taken_once``, ``a_follower_release_once``)
+- a replay goes only to a follower of its leader whose line was shared and not
+  yet replayed, with the meta above (``a_replay_follower``, ``a_replay_meta``)
+- a replay stays valid and unchanged until it is taken (``a_replay_stable``)
+- no batch key that waits in no chain sends a bucket read or gets a replay
+  before the decision of its batch's last admission (``a_batch_hold``)
+
+The in-flight balance counts batch keys at their admission in place of
+``ukv_rx``, and the error restart count includes the releases.
+``c_replay``, ``c_replay_stall``, ``c_release`` and ``c_park`` cover the
+flows.
 
 ukv_val
 -------
