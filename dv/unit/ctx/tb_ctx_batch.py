@@ -511,6 +511,9 @@ class BatchTraffic(RecoveryTraffic):
                                       or 0 < len(self.unit) < self.unit_size)
         bench.on_claim = self.on_claim
 
+        # The validator takes a replay only on its free input cycles
+        bench.replay_policy = lambda: self.rng.random() < 0.6
+
     def slot(self, count):
         """Admission latencies of count requests on consecutive cycles after the last one."""
         first = max(self.bench.cycle + self.rng.randint(1, 4), self.next_admit)
