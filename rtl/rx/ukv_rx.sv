@@ -23,61 +23,85 @@ module ukv_rx
   localparam int unsigned BEAT_W = 11;
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned KEY_HIGH_BYTES = FRAME_VALUE_OFFSET - BE_W;
+  localparam int unsigned KEY_LOW_BYTES = BE_W - FRAME_KEY_OFFSET;
+  localparam int unsigned ODD_KEY_LANE = FRAME_KEY_OFFSET - BATCH_KEY_STRIDE;
+  localparam int unsigned BATCH_BEATS = BATCH_MAX / 2;
 
-  logic                        in_frame;
-  logic [          BEAT_W-1:0] beat;
-  logic [           CTX_W-1:0] frame_ctx;
-  logic                        open;
-  logic                        claim_open;
-  logic                        claim_q;
-  logic                        enable_q;
-  logic                        accept;
-  logic                        start;
-  logic                        stage_room;
-  logic                        admit_room;
+  logic                                   in_frame;
+  logic [          BEAT_W-1:0]            beat;
+  logic [           CTX_W-1:0]            frame_ctx;
+  logic                                   open;
+  logic                                   claim_open;
+  logic                                   claim_q;
+  logic                                   start_enable;
+  logic                                   batch_hold;
+  logic                                   batch_hold_next;
+  logic                                   batch_claim;
+  logic                                   batch_done;
+  logic                                   frame_multi;
+  logic                                   in_multi;
+  logic                                   multi_q;
+  logic                                   accept;
+  logic                                   start;
+  logic                                   stage_room;
+  logic                                   admit_room;
 
-  logic                        in_valid;
-  logic                        in_first;
-  logic                        in_last;
-  logic                        in_error;
-  logic [          BEAT_W-1:0] in_beat;
-  logic [           CTX_W-1:0] in_ctx;
-  logic [          DATA_W-1:0] in_data;
-  logic [            BE_W-1:0] in_keep;
+  logic                                   in_valid;
+  logic                                   in_first;
+  logic                                   in_last;
+  logic                                   in_error;
+  logic [          BEAT_W-1:0]            in_beat;
+  logic [           CTX_W-1:0]            in_ctx;
+  logic [          DATA_W-1:0]            in_data;
+  logic [            BE_W-1:0]            in_keep;
 
-  logic [          DATA_W-1:0] beat0;
-  logic [8*KEY_HIGH_BYTES-1:0] key_high;
+  logic [          DATA_W-1:0]            beat0;
+  logic [8*KEY_HIGH_BYTES-1:0]            key_high;
+  logic [ 8*KEY_LOW_BYTES-1:0]            key_tail;
+  logic [       BATCH_MAX-1:1][KEY_W-1:0] batch_key;
 
-  logic                        s2_valid;
-  logic                        s2_last;
-  logic                        s2_error;
-  logic [          BEAT_W-1:0] s2_beat;
-  logic [           CTX_W-1:0] s2_ctx;
-  logic [            BE_W-1:0] s2_keep;
+  logic                                   s2_valid;
+  logic                                   s2_last;
+  logic                                   s2_error;
+  logic [          BEAT_W-1:0]            s2_beat;
+  logic [           CTX_W-1:0]            s2_ctx;
+  logic [            BE_W-1:0]            s2_keep;
 
-  logic [           SEQ_W-1:0] gen_seq;
-  logic [           SEQ_W-1:0] done_seq;
-  // The frame-end strobe of the sum is read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                        udp_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                        udp_ok;
+  logic [           SEQ_W-1:0]            gen_seq;
+  logic [           SEQ_W-1:0]            done_seq;
+  logic                                   udp_valid;
+  logic                                   udp_ok;
 
   // Reset the unit from a registered copy of rst_n, so that the port drives only the gates that
   // hold mac_rx_tready and the outputs to other units low. The copy also stands for a running
   // flag, because it rises in the first cycle after reset, when the registers are still in reset.
-  logic                        unit_rst_n;
+  logic                                   unit_rst_n;
 
   always_ff @(posedge clk) begin
     unit_rst_n <= rst_n;
   end
 
-  // Register the engine enable, a write to CTRL takes effect a cycle later
+  // Hold frame starts from the last beat of a MULTI_GET until its keys have left the check
+  // stage. The hold is folded into the registered engine enable, so the start and claim
+  // terms keep their depth. A write to CTRL takes effect a cycle later.
+  assign in_multi = (in_data[8*(FRAME_KV_OFFSET+2)+:8] == OP_MULTI_GET);
+  assign frame_multi = (in_valid && in_first) ? in_multi : multi_q;
+  assign batch_hold_next = (batch_hold && !batch_done) ||
+      (accept && mac_rx_tlast && in_frame && frame_multi);
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_first) begin
+      multi_q <= in_multi;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
-      enable_q <= 1'b0;
+      batch_hold   <= 1'b0;
+      start_enable <= 1'b0;
     end else begin
-      enable_q <= cfg.cfg.engine_enable;
+      batch_hold   <= batch_hold_next;
+      start_enable <= cfg.cfg.engine_enable && !batch_hold_next;
     end
   end
 
@@ -85,16 +109,18 @@ module ukv_rx
   // first beat is taken as a frame start because the MAC restarts at a boundary
   assign start = !in_frame;
   assign open = unit_rst_n && stage_room &&
-      (in_frame || (admit.free_valid && admit_room && enable_q));
+      (in_frame || (admit.free_valid && admit_room && start_enable));
   assign mac_rx_tready = rst_n && open;
 
   // Leave rst_n out of the accept and the claim to keep them off the reset tree. A beat taken in
   // the first cycle of reset is dropped, because the context table and this unit are then reset.
   // The claim is built apart and drives only claim_q, so that the two valids meet it at its
-  // last gate. The admission credits follow the claim a cycle later.
+  // last gate. The admission credits follow the claim a cycle later. The extra contexts of a
+  // batch are claimed from a register while frame starts are held, so the two terms never meet.
   assign accept = mac_rx_tvalid && open;
-  assign claim_open = start && unit_rst_n && stage_room && admit_room && enable_q;
-  assign admit.claim = mac_rx_tvalid && admit.free_valid && claim_open;
+  assign claim_open = start && unit_rst_n && stage_room && admit_room && start_enable;
+  assign admit.claim = (mac_rx_tvalid && admit.free_valid && claim_open) ||
+      (admit.free_valid && batch_claim);
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
@@ -159,6 +185,22 @@ module ukv_rx
     end
   end
 
+  // Keep the key fields of a batch. Odd keys lie whole at one lane, even keys start at the
+  // lane of key 0 and end in the next beat.
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      key_tail <= in_data[DATA_W-1-:8*KEY_LOW_BYTES];
+    end
+    for (int b = 1; b <= BATCH_BEATS; b++) begin
+      if (in_valid && in_beat == BEAT_W'(b)) begin
+        if (b > 1) begin
+          batch_key[2*b-2] <= {in_data[8*KEY_HIGH_BYTES-1:0], key_tail};
+        end
+        batch_key[2*b-1] <= in_data[8*ODD_KEY_LANE+:KEY_W];
+      end
+    end
+  end
+
   // Sum the datagram
   ukv_rx_udp u_udp (
       .clk      (clk),
@@ -216,24 +258,22 @@ module ukv_rx
       .snap_valid   (s2_valid && s2_last),
       .snap_beat0   (beat0),
       .snap_key_high(key_high),
+      .snap_keys    (batch_key),
       .snap_beat    (s2_beat),
       .snap_keep    (s2_keep),
       .snap_error   (s2_error),
       .snap_ctx     (s2_ctx),
       .snap_seq     (gen_seq),
+      .udp_valid    (udp_valid),
       .udp_ok       (udp_ok),
       .done_seq     (done_seq),
       .claimed      (claim_q),
       .room         (admit_room),
+      .batch_claim  (batch_claim),
+      .batch_done   (batch_done),
       .cfg          (cfg),
       .admit        (admit),
       .evt          (evt)
   );
-
-  // No batches yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_free_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_free_count = ^admit.free_count;
 
 endmodule
