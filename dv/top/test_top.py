@@ -667,3 +667,31 @@ def test_case_cas_even_mismatch():
 
 def test_case_search_stored_line():
     run_cocotb("CaseSearchStoredLine", seed=520, module=CONDITIONAL_CASES)
+
+
+# MULTI_GET parsing and admission
+MULTIGET_RX = "dv.top.tb_multiget_rx"
+TX_NO_BATCH = "the transmit unit does not answer opcode 0x84 with the key index yet, and its checker stops the " \
+              "simulation at the first batch answer"
+
+
+def test_multiget_drops():
+    run_cocotb("MultiGetDrops", seed=601, module=MULTIGET_RX)
+
+
+def test_multiget_admission():
+    run_cocotb("MultiGetAdmission", seed=602, module=MULTIGET_RX)
+
+
+def test_multiget_waits_for_contexts():
+    run_cocotb("MultiGetWaitsForContexts", seed=603, module=MULTIGET_RX)
+
+
+@pytest.mark.xfail(reason=TX_NO_BATCH, strict=True)
+def test_multiget_bad_table():
+    run_cocotb("MultiGetBadTable", seed=604, module=MULTIGET_RX)
+
+
+@pytest.mark.xfail(reason=TX_NO_BATCH, strict=True)
+def test_multiget_answers():
+    run_cocotb("MultiGetAnswers", seed=605, module=MULTIGET_RX)
