@@ -55,7 +55,8 @@ module ukv_rx_chk
     input logic   [BATCH_IDX_W-1:0] push_group,
     input logic   [     HASH_W-1:0] push_hash,
     input logic   [   GEOM_MAX-1:0] snap_mask,
-    input logic                     inflight_inc
+    input logic                     inflight_inc,
+    input logic                     pipe_busy
 );
 
   logic [NUM_CTX-1:0] owned;
@@ -210,6 +211,11 @@ module ukv_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n) push_valid && push_multi && push_slot != '0
       |-> push_group == expect_group);
 
+  // Settle every claim once the unit is empty, with each context admitted or dropped
+  a_claims_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) !pipe_busy && !check_live && !claim &&
+      !admit_valid && admit_count == '0 |-> claimed == '0 && owned == '0);
+
   // Count a batch in flight only for its keys that pass the checks
   a_inflight_batch :
   assert property (@(posedge clk) disable iff (!rst_n) inflight_inc |-> $past(
@@ -234,6 +240,13 @@ module ukv_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n) admit_valid && admit_fields.batch.multi |->
       admit_fields.batch.group <= admit_fields.batch.index &&
       admit_reply.index == admit_fields.batch.index && admit_opcode == OP_MULTI_GET);
+  a_batch_status :
+  assert property (@(posedge clk) disable iff (!rst_n) admit_valid && admit_fields.batch.multi &&
+      admit_fields.batch.index != '0 |-> admit_fields.status == $past(
+      admit_fields.status
+  ) && admit_fields.table_id == $past(
+      admit_fields.table_id
+  ));
   a_batch_first_group :
   assert property (@(posedge clk) disable iff (!rst_n) admit_valid && admit_fields.batch.multi &&
       admit_fields.batch.index == '0 |-> admit_fields.batch.group == '0);
@@ -289,49 +302,51 @@ endmodule
 bind ukv_rx ukv_rx_chk #(
     .PUT_EN(PUT_EN)
 ) u_ukv_rx_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .mac_rx_tvalid  (mac_rx_tvalid),
-    .mac_rx_tready  (mac_rx_tready),
-    .free_valid     (admit.free_valid),
-    .claim          (admit.claim),
-    .free_ctx       (admit.free_ctx),
-    .admit_valid    (admit.admit_valid),
-    .admit_ctx      (admit.admit.ctx),
-    .admit_fields   (admit.admit),
-    .admit_cond     (admit.cond),
-    .admit_opcode   (admit.reply.opcode),
-    .admit_reply    (admit.reply),
-    .stage_valid    (stage.valid),
-    .stage_ready    (stage.ready),
-    .stage_ctx      (stage.ctx),
-    .stage_line     (stage.line),
-    .stage_data     (stage.data),
-    .udp_valid      (udp_valid),
-    .check_valid    (u_check.d8_valid),
-    .admit_count    (4'(u_check.queue_count)),
-    .free_count     (admit.free_count),
-    .batch_hold     (batch_hold),
-    .batch_claim    (batch_claim),
-    .batch_done     (batch_done),
-    .batch_go       (u_check.batch_go),
-    .batch_waiting  (u_check.issue_wait),
-    .batch_extra    (u_check.extra_count),
-    .snap_valid     (s2_valid && s2_last),
-    .snap_idle      (u_check.issue_idle),
-    .issue_valid    (u_check.d3_valid),
-    .check_multi    (u_check.d4.is_multi),
+    .clk(clk),
+    .rst_n(rst_n),
+    .mac_rx_tvalid(mac_rx_tvalid),
+    .mac_rx_tready(mac_rx_tready),
+    .free_valid(admit.free_valid),
+    .claim(admit.claim),
+    .free_ctx(admit.free_ctx),
+    .admit_valid(admit.admit_valid),
+    .admit_ctx(admit.admit.ctx),
+    .admit_fields(admit.admit),
+    .admit_cond(admit.cond),
+    .admit_opcode(admit.reply.opcode),
+    .admit_reply(admit.reply),
+    .stage_valid(stage.valid),
+    .stage_ready(stage.ready),
+    .stage_ctx(stage.ctx),
+    .stage_line(stage.line),
+    .stage_data(stage.data),
+    .udp_valid(udp_valid),
+    .check_valid(u_check.d8_valid),
+    .admit_count(4'(u_check.queue_count)),
+    .free_count(admit.free_count),
+    .batch_hold(batch_hold),
+    .batch_claim(batch_claim),
+    .batch_done(batch_done),
+    .batch_go(u_check.batch_go),
+    .batch_waiting(u_check.issue_wait),
+    .batch_extra(u_check.extra_count),
+    .snap_valid(s2_valid && s2_last),
+    .snap_idle(u_check.issue_idle),
+    .issue_valid(u_check.d3_valid),
+    .check_multi(u_check.d4.is_multi),
     .check_batch_len(u_check.d4_batch_len_ok),
-    .check_slot     (u_check.d4.slot),
-    .check_last     (u_check.d4.last),
-    .check_udp_len  (u_check.d4_udp_len),
-    .push_valid     (u_check.d8_valid),
-    .push_multi     (u_check.d8.is_multi),
-    .push_slot      (u_check.d8.slot),
-    .push_last      (u_check.d8.last),
-    .push_drop      (u_check.drop),
-    .push_group     (u_check.group),
-    .push_hash      (u_check.d8_hash),
-    .snap_mask      (u_check.snap_mask),
-    .inflight_inc   (evt.inflight_inc)
+    .check_slot(u_check.d4.slot),
+    .check_last(u_check.d4.last),
+    .check_udp_len(u_check.d4_udp_len),
+    .push_valid(u_check.d8_valid),
+    .push_multi(u_check.d8.is_multi),
+    .push_slot(u_check.d8.slot),
+    .push_last(u_check.d8.last),
+    .push_drop(u_check.drop),
+    .push_group(u_check.group),
+    .push_hash(u_check.d8_hash),
+    .snap_mask(u_check.snap_mask),
+    .inflight_inc(evt.inflight_inc),
+    .pipe_busy    (in_frame || in_valid || s2_valid || !u_check.issue_idle || u_check.d3_valid ||
+                   u_check.d5_valid || u_check.d6_valid || u_check.d7_valid || u_check.d8_valid)
 );
