@@ -440,7 +440,7 @@ has zero new lines and stages no image.
 
    * - Condition
      - Status
-   * - Opcode is not GET, PUT or DELETE
+   * - Opcode is not GET, PUT, DELETE or MULTI_GET
      - UNSUPPORTED
    * - PUT without the PUT path, or with the table's PUT enable clear
      - UNSUPPORTED
@@ -502,6 +502,58 @@ because ``ukv_ctx`` and then ``ukv_rx`` are reset.
 ``GET_REQUESTS``, ``PUT_REQUESTS`` and ``DELETE_REQUESTS`` at D8. A request
 that later answers at once is still counted under its opcode, so a DELETE in
 a build without the PUT path counts as a DELETE request.
+
+Batches
+~~~~~~~
+
+A MULTI_GET (0x04) of K keys passes D3 to D8 once per key, one key a cycle,
+so the keys share the field checks and the hash tree of a single request.
+The key fields are kept as the beats arrive. Odd keys lie whole at lane 26 of
+beats 1 to 4, and even keys start at lane 58 and end at lane 25 of the next
+beat, so every key is written from a fixed lane and no shifter is needed.
+Frame starts are held, with ``mac_rx_tready`` low, from the last beat of a
+MULTI_GET until its last key has left D3.
+
+K is taken from the UDP length at D3. A MULTI_GET of one beat, or with a UDP
+length other than 24 + 32K for K from 1 to 8, issues one key and is dropped.
+A batch of more than one key waits at D3 until both the free count of
+``ukv_ctx`` and the admission credits cover its K - 1 further contexts. It
+then claims them on consecutive cycles and issues its keys in index order on
+the following cycles. Nothing else claims while the batch waits, so every
+claim finds an offer. The keys share one write count, so they leave the
+admission FIFO on consecutive cycles as they entered it. A batch of 8 keys
+holds the stream for at least 18 cycles after its last beat.
+
+.. list-table:: Batch handling at D7 and D8
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Rule
+   * - Descriptor snapshot
+     - The first key samples the table's ENABLE and GEOMETRY at D8. Every key
+       uses the sample, so a register write during the batch cannot split it
+   * - Status
+     - BAD_TABLE for every key when the table is not built or is disabled in
+       the snapshot, otherwise OK
+   * - Group
+     - D7 compares each hash with the hashes of the batch's earlier keys, and
+       D8 masks the differences with the snapshot's geometry. The group is the
+       first key with the same bucket index
+   * - INFLIGHT
+     - ``inflight_inc`` is raised for each key of a batch that passes the
+       checks, from the cycle after the snapshot, one key a cycle.
+       ``ukv_ctx`` leaves batch admissions out of its own count
+   * - Counters
+     - ``RX_FRAMES`` and the drop reason once per frame, ``GET_REQUESTS`` and
+       ``MGET_KEYS`` per key, ``MGET_FRAMES`` once per batch that passes
+   * - Dropped batch
+     - Each of the K claimed contexts is admitted with ``drop`` set
+
+Admission field ``batch`` carries ``multi``, ``last`` (on key K - 1), the
+index and the group, and ``reply.index`` repeats the index. Both are zero for
+every other request. The UDP checksum of a batch is held until its first key
+reaches D8, because the claims can delay that key past the sum.
 
 Note these points when you test it:
 
