@@ -672,7 +672,8 @@ def test_case_search_stored_line():
 # MULTI_GET parsing and admission
 MULTIGET_RX = "dv.top.tb_multiget_rx"
 TX_NO_BATCH = "the transmit unit does not answer opcode 0x84 with the key index yet, and its checker stops the " \
-              "simulation at the first batch answer"
+              "simulation at the first batch answer. The context unit also still counts each admitted key in " \
+              "INFLIGHT, which the receive unit now counts from the batch snapshot."
 
 
 def test_multiget_drops():
