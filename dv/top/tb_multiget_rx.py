@@ -349,6 +349,70 @@ class MultiGetWaitsForContexts(MultiGetBase):
 
 
 @pyuvm.test()
+class MultiGetGeometryWhileWaiting(MultiGetBase):
+    """A batch that waits for contexts while its table is disabled, given a new geometry and enabled again takes
+    its snapshot after the wait, so its keys are grouped under the new geometry."""
+
+    old_geom = 4
+    new_geom = 10
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.read_latency = 4000
+        cfg.fabric.read_jitter = 0
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        tb.add_table(0, self.old_geom, 64)
+        await tb.configure()
+        watch = AdmissionWatch(tb)
+
+        # choose keys whose groups differ between the two geometries
+        keys = []
+        index = 40000
+        while len(keys) < BATCH_MAX:
+            key = make_key(index, 12)
+            index += 1
+            old = expected_groups(keys + [key], self.old_geom)
+            new = expected_groups(keys + [key], self.new_geom)
+            if len(keys) < 4 or old[-1] != new[-1]:
+                keys.append(key)
+        old_groups = expected_groups(keys, self.old_geom)
+        new_groups = expected_groups(keys, self.new_geom)
+        check(old_groups != new_groups, f"keys group alike under both geometries: {old_groups}")
+
+        # hold all but 5 contexts with GETs that wait for their bucket reads
+        request_ids = set()
+        for number in range(NUM_CTX - 5):
+            request = tb.request(OP_GET, make_key(50000 + number))
+            request_ids.add(request.request_id)
+            tb.send_raw(build_frame(request, tb.engine_endpoint, request.client))
+        AnswerTap(tb, request_ids)
+        await tb.wait_for(lambda: tb.env.mac_rx.idle(), 8000, "holding GETs taken")
+
+        # send the batch, then reconfigure the table while it waits
+        batch = self.multi_get(tb, keys)
+        tb.send_raw(self.frame(tb, batch))
+        await tb.cycles(100)
+        check(not watch.of(batch.request_id), "batch admitted before the contexts were freed")
+        table = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * 0
+        await tb.write_reg(table + k.REG_TBL_CTRL, 0)
+        await tb.write_reg(table + k.REG_TBL_GEOMETRY, self.new_geom)
+        await tb.write_reg(table + k.REG_TBL_CTRL, 1 << k.TBL_CTRL_ENABLE)
+        geometry = await tb.read_reg(table + k.REG_TBL_GEOMETRY)
+        check(geometry == self.new_geom, f"GEOMETRY reads {geometry}")
+        check(not watch.of(batch.request_id), "batch admitted during the reconfiguration")
+        self.logger.info("table reconfigured from geometry %d to %d while the batch waits", self.old_geom,
+                         self.new_geom)
+
+        # the batch enters once the holding GETs answer
+        await tb.wait_for(lambda: len(watch.of(batch.request_id)) == len(keys), 8000, "batch admitted")
+        self.check_batch(tb, watch, batch, keys, self.new_geom, k.ST_OK)
+        self.logger.info("batch grouped %s under the new geometry, %s under the old", new_groups, old_groups)
+
+
+@pyuvm.test()
 class MultiGetBadTable(MultiGetBase):
     """Batches to a disabled table and to tables that are not built answer BAD_TABLE for every key, with
     opcode 0x84 and each key's index."""

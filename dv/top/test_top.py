@@ -688,6 +688,10 @@ def test_multiget_waits_for_contexts():
     run_cocotb("MultiGetWaitsForContexts", seed=603, module=MULTIGET_RX)
 
 
+def test_multiget_geometry_while_waiting():
+    run_cocotb("MultiGetGeometryWhileWaiting", seed=606, module=MULTIGET_RX)
+
+
 @pytest.mark.xfail(reason=TX_NO_BATCH, strict=True)
 def test_multiget_bad_table():
     run_cocotb("MultiGetBadTable", seed=604, module=MULTIGET_RX)
