@@ -4,7 +4,7 @@ import cocotb
 import pyuvm
 
 from dv.common.crc32c import bucket_index, key_field, key_hash
-from dv.common.frames import BATCH_MAX, OP_GET, OP_MULTI_GET, MultiGet, build_frame
+from dv.common.frames import BATCH_MAX, OP_GET, OP_MULTI_GET, OP_PUT, MultiGet, build_frame
 from dv.top.tb_base import UkvBase, check, expect_current, make_key, populate
 from dv.top.tb_frames import DROPS, edited_frame
 
@@ -410,6 +410,92 @@ class MultiGetGeometryWhileWaiting(MultiGetBase):
         await tb.wait_for(lambda: len(watch.of(batch.request_id)) == len(keys), 8000, "batch admitted")
         self.check_batch(tb, watch, batch, keys, self.new_geom, k.ST_OK)
         self.logger.info("batch grouped %s under the new geometry, %s under the old", new_groups, old_groups)
+
+
+@pyuvm.test()
+class MultiGetMixedAdmission(MultiGetBase):
+    """Batches, dropped batches, GETs and PUTs of up to 472 bytes in a random order, with gaps in the MAC stream.
+    PUT images hold the admission queue, so batches also wait for admission credits."""
+
+    def config(self):
+        cfg = super().config()
+        cfg.fabric.read_latency = SLOW_READS
+        cfg.fabric.read_jitter = 0
+        cfg.mac_rx_gap = 0.2
+        return cfg
+
+    async def scenario(self, tb):
+        k = tb.k
+        tb.add_table(0, GEOM, 64)
+        await tb.configure()
+        watch = AdmissionWatch(tb)
+        names = ["RX_FRAMES", "GET_REQUESTS", "PUT_REQUESTS", "MGET_FRAMES", "MGET_KEYS", "DROP_UDP_CSUM",
+                 "DROP_KEY_LEN"]
+        before = await counters(tb, names)
+        rng = tb.rng
+        batches, dropped, singles = [], [], []
+        contexts = 0
+        while contexts < NUM_CTX - 16:
+            pick = rng.random()
+            if pick < 0.45:
+                count = rng.randint(1, BATCH_MAX)
+                keys = [make_key(rng.randrange(1 << 20), rng.randint(1, 32)) for _ in range(count)]
+                request = self.multi_get(tb, keys)
+                batches.append((request, keys))
+                tb.send_raw(self.frame(tb, request))
+                contexts += count
+            elif pick < 0.6:
+                count = rng.randint(2, BATCH_MAX)
+                keys = [make_key(rng.randrange(1 << 20), 9) for _ in range(count)]
+                request = self.multi_get(tb, keys)
+                if rng.random() < 0.5:
+                    reason = "UDP_CSUM"
+                    frame = edited_frame(tb, request, bad_udp_csum=True)
+                else:
+                    reason = "KEY_LEN"
+                    request.key_lengths = [9] * (count - 1) + [0] + [0] * (BATCH_MAX - count)
+                    frame = self.frame(tb, request)
+                dropped.append((request, count, reason))
+                tb.send_raw(frame)
+            elif pick < 0.8:
+                request = tb.request(OP_GET, make_key(rng.randrange(1 << 20), rng.randint(1, 32)))
+                singles.append(request)
+                tb.send_raw(build_frame(request, tb.engine_endpoint, request.client))
+                contexts += 1
+            else:
+                value = bytes(rng.getrandbits(8) for _ in range(rng.choice((0, 40, 200, 472))))
+                request = tb.request(OP_PUT, make_key(rng.randrange(1 << 20), 16), 0, value)
+                singles.append(request)
+                tb.send_raw(build_frame(request, tb.engine_endpoint, request.client))
+                contexts += 1
+        self.logger.info("sent %d batches, %d dropped batches and %d GETs and PUTs", len(batches), len(dropped),
+                         len(singles))
+        await tb.wait_for(lambda: tb.env.mac_rx.idle(), 20000, "frames taken")
+        await tb.cycles(SETTLE)
+
+        # check every admission and the counters
+        for request, keys in batches:
+            self.check_batch(tb, watch, request, keys, GEOM, k.ST_OK)
+        for request, count, reason in dropped:
+            entries = watch.of(request.request_id)
+            check(len(entries) == count and all(entry.drop for entry in entries),
+                  f"dropped batch {request.request_id:#x} ({reason}): {entries}")
+        for request in singles:
+            entries = watch.of(request.request_id)
+            check(len(entries) == 1 and not entries[0].drop and not entries[0].multi, f"request "
+                  f"{request.request_id:#x}: {entries}")
+        keys = sum(len(keys) for _, keys in batches)
+        gets = sum(1 for request in singles if request.opcode == OP_GET)
+        now = await counters(tb, names)
+        moved = {name: (now[name] - before[name]) & 0xFFFFFFFF for name in names}
+        wanted = {"RX_FRAMES": len(batches) + len(dropped) + len(singles), "GET_REQUESTS": keys + gets,
+                  "PUT_REQUESTS": len(singles) - gets, "MGET_FRAMES": len(batches), "MGET_KEYS": keys,
+                  "DROP_UDP_CSUM": sum(1 for _, _, reason in dropped if reason == "UDP_CSUM"),
+                  "DROP_KEY_LEN": sum(1 for _, _, reason in dropped if reason == "KEY_LEN")}
+        check(moved == wanted, f"counters moved {moved}, expected {wanted}")
+        check(tb.now < SLOW_READS, "the first answers may have left before the admissions were checked")
+        self.logger.info("%d keys of %d batches admitted in order, %d beats stalled", keys, len(batches),
+                         watch.stalled)
 
 
 @pyuvm.test()

@@ -692,6 +692,10 @@ def test_multiget_geometry_while_waiting():
     run_cocotb("MultiGetGeometryWhileWaiting", seed=606, module=MULTIGET_RX)
 
 
+def test_multiget_mixed_admission():
+    run_cocotb("MultiGetMixedAdmission", seed=607, module=MULTIGET_RX)
+
+
 @pytest.mark.xfail(reason=TX_NO_BATCH, strict=True)
 def test_multiget_bad_table():
     run_cocotb("MultiGetBadTable", seed=604, module=MULTIGET_RX)
