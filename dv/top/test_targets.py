@@ -29,6 +29,5 @@ def test_contention_intake():
     runner.run_cocotb("ContentionIntake", seed=63, build=BUILD, module=FEATURES)
 
 
-@pytest.mark.xfail(strict=True, reason="MULTI_GET batching of release 1.2 not yet in the RTL")
 def test_batch_latency():
     runner.run_cocotb("TargetBatchLatency", seed=1217, build=BUILD, module=TARGETS)

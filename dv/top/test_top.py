@@ -584,7 +584,6 @@ def test_mixed_conditional_short():
     run_cocotb("MixedConditionalShort", seed=7, module="dv.top.tb_regress")
 
 
-@pytest.mark.xfail(strict=True, reason="MULTI_GET batching of release 1.2 not yet in the RTL")
 def test_mixed_batches_short():
     run_cocotb("MixedBatchesShort", seed=9, module="dv.top.tb_regress")
 
@@ -676,89 +675,70 @@ def test_case_search_stored_line():
 
 
 # MULTI_GET
-# The RTL of this tree admits a MULTI_GET frame as one plain request, with no batching, so these fail until
-# the batching of release 1.2 is in
-BATCHING_PENDING = pytest.mark.xfail(strict=True, reason="MULTI_GET batching of release 1.2 not yet in the RTL")
 
 
-@BATCHING_PENDING
 def test_target_batch_throughput():
     run_cocotb("TargetBatchThroughput", seed=1216, module=TARGETS)
 
 
-@BATCHING_PENDING
 def test_batch_one_and_eight():
     run_cocotb("BatchOneAndEight", seed=1201, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_one_bucket():
     run_cocotb("BatchOneBucket", seed=1202, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_duplicate_keys():
     run_cocotb("BatchDuplicateKeys", seed=1203, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_found_and_missing():
     run_cocotb("BatchFoundAndMissing", seed=1204, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_frame_checks():
     run_cocotb("BatchFrameChecks", seed=1205, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_bad_table():
     run_cocotb("BatchBadTable", seed=1206, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_counters():
     run_cocotb("BatchCounters", seed=1207, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_contexts_busy():
     run_cocotb("BatchContextsBusy", seed=1208, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_lifetime_limit():
     run_cocotb("BatchLifetimeLimit", seed=1209, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_leader_timeout():
     run_cocotb("BatchLeaderTimeout", seed=1210, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_reset_mid_batch():
     run_cocotb("BatchResetMidBatch", seed=1211, module=MULTIGET)
 
 
-@BATCHING_PENDING
 def test_batch_in_build():
     run_cocotb("BatchInBuild", seed=1212, module=MULTIGET)
 
 
-@BATCHING_PENDING
 @in_build("sim_noput")
 def test_noput_batch():
     run_cocotb("BatchInBuild", seed=1213, build="sim_noput", module=MULTIGET)
 
 
-@BATCHING_PENDING
 @in_build("sim_noido")
 def test_noido_batch():
     run_cocotb("BatchInBuild", seed=1214, build="sim_noido", module=MULTIGET)
 
 
-@BATCHING_PENDING
 @in_build("sim_onetable")
 def test_onetable_batch():
     run_cocotb("BatchInBuild", seed=1215, build="sim_onetable", module=MULTIGET)
@@ -767,46 +747,69 @@ def test_onetable_batch():
 SHARE = "dv.top.tb_multiget_share"
 
 
-@BATCHING_PENDING
 def test_multiget_leader_chained():
     run_cocotb("MultiGetLeaderChained", seed=601, module=SHARE)
 
 
-@BATCHING_PENDING
 def test_multiget_follower_failed_attempt():
     run_cocotb("MultiGetFollowerFailedAttempt", seed=602, module=SHARE)
 
 
-@BATCHING_PENDING
 def test_multiget_follower_locked_path():
     run_cocotb("MultiGetFollowerLockedPath", seed=603, module=SHARE)
 
 
-@BATCHING_PENDING
 def test_dr17_admission_wakeups():
     run_cocotb("Dr17AdmissionWakeups", seed=604, module=SHARE)
 
 
-@BATCHING_PENDING
 def test_dr17_refused_leader():
     run_cocotb("Dr17RefusedLeader", seed=605, module=SHARE)
 
 
-@BATCHING_PENDING
 def test_dr18_reconfigure_waiting():
     run_cocotb("Dr18ReconfigureWaiting", seed=606, module=SHARE)
 
 
-@BATCHING_PENDING
 def test_dr18_enable_during_admission():
     run_cocotb("Dr18EnableDuringAdmission", seed=607, module=SHARE)
 
 
-@BATCHING_PENDING
 def test_dr19_leader_not_found_quick():
     run_cocotb("Dr19LeaderNotFoundQuick", seed=608, module=SHARE)
 
 
-@BATCHING_PENDING
 def test_dr20_leader_read_fails():
     run_cocotb("Dr20LeaderReadFails", seed=609, module=SHARE)
+
+
+# MULTI_GET parsing and admission
+MULTIGET_RX = "dv.top.tb_multiget_rx"
+
+
+def test_multiget_drops():
+    run_cocotb("MultiGetDrops", seed=601, module=MULTIGET_RX)
+
+
+def test_multiget_admission():
+    run_cocotb("MultiGetAdmission", seed=602, module=MULTIGET_RX)
+
+
+def test_multiget_waits_for_contexts():
+    run_cocotb("MultiGetWaitsForContexts", seed=603, module=MULTIGET_RX)
+
+
+def test_multiget_geometry_while_waiting():
+    run_cocotb("MultiGetGeometryWhileWaiting", seed=606, module=MULTIGET_RX)
+
+
+def test_multiget_mixed_admission():
+    run_cocotb("MultiGetMixedAdmission", seed=607, module=MULTIGET_RX)
+
+
+def test_multiget_bad_table():
+    run_cocotb("MultiGetBadTable", seed=604, module=MULTIGET_RX)
+
+
+def test_multiget_answers():
+    run_cocotb("MultiGetAnswers", seed=605, module=MULTIGET_RX)
