@@ -93,6 +93,7 @@ module ukv_ctx_chk
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
     input update_t                    s2_update,
+    input batch_t                     s2_batch,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       s3_valid,
     input logic      [CONFLICT_W-1:0] s3_entry,
@@ -1084,6 +1085,23 @@ module ukv_ctx_chk
   c_park :
   cover property (@(posedge clk) disable iff (!rst_n) s3_valid && s3_update.share.park);
 
+  // Cover leaders by their followers on the first bucket line
+  c_leader_one :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_update.share.first &&
+      s2_update.share.good && share_count[s2_ctx] == 3'd1);
+  c_leader_seven :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_update.share.first &&
+      s2_update.share.good && share_count[s2_ctx] == 3'd7);
+  c_leader_no_candidate :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_update.share.first &&
+      s2_update.share.good && s2_verdict.verdict == VD_NOT_FOUND && share_count[s2_ctx] != '0);
+  c_release_failed_read :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_update.share.first &&
+      !s2_update.share.good && s2_verdict.verdict == VD_ERROR && share_count[s2_ctx] != '0);
+  c_batch_chained :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_source == SRC_ADMIT &&
+      s2_batch.multi && s2_update.append);
+
   c_wake :
   cover property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_source == SRC_WAKE);
   c_append :
@@ -1201,6 +1219,7 @@ bind ukv_ctx ukv_ctx_chk #(
     .s2_verdict(s2_verdict),
     .s2_lock(s2_lock),
     .s2_update(s2_update),
+    .s2_batch(s2_info.batch),
     .s3_valid(s3_valid),
     .s3_entry(s3_entry),
     .s3_ctx(s3_ctx),

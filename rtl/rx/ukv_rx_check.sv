@@ -66,7 +66,6 @@ module ukv_rx_check
     logic                   is_multi;
     logic [BATCH_IDX_W-1:0] slot;
     logic                   last;
-    logic                   present;
     cond_t                  cond;
     logic [TABLE_W-1:0]     table_id;
     logic [OBJ_LINES_W-1:0] new_lines;
@@ -177,10 +176,11 @@ module ukv_rx_check
   logic    [       BATCH_MAX-2:0][GEOM_MAX-1:0] d8_diff;
   logic    [       BATCH_MAX-2:0]               same_bucket;
   logic    [     BATCH_IDX_W-1:0]               group;
-  logic                                         live_enable;
-  logic    [          GEOM_W-1:0]               live_geom;
-  logic                                         batch_first;
-  logic                                         batch_table_ok;
+  logic    [                 7:0]               snap_table_byte;
+  logic                                         snap_present;
+  logic                                         snap_enable;
+  logic    [          GEOM_W-1:0]               snap_geom;
+  logic                                         snap_take;
   logic                                         snap_table_ok;
   logic    [        GEOM_MAX-1:0]               snap_mask;
   logic                                         udp_ok_hold;
@@ -481,7 +481,6 @@ module ukv_rx_check
     d4.is_multi <= is_multi;
     d4.slot <= d3_slot;
     d4.last <= d3_last;
-    d4.present <= table_present;
     d4.cond <= cond;
     d4.table_id <= table_byte[TABLE_W-1:0];
     d4.new_lines <= is_put ? put_new_lines : '0;
@@ -567,27 +566,29 @@ module ukv_rx_check
     end
   end
 
-  // Take the batch's descriptor snapshot with its first key. The later keys use the
-  // snapshot, so a write to the table between them cannot split the batch.
+  // Take the batch's descriptor snapshot as the frame enters the checks, before it waits for
+  // contexts. Every key's status and bucket use it, and the batch counts in flight from it, so
+  // a table that software reconfigures while the batch waits cannot split it.
+  assign snap_table_byte = snap_beat0[8*(KV_START+3)+:8];
+  assign snap_present = (32'(snap_table_byte) < TABLES);
+  assign snap_take = snap_valid && snap_batch;
+
   if (TABLES == 1) begin : g_one_snap
-    assign live_enable = cfg.cfg.tables[0].enable;
-    assign live_geom   = cfg.cfg.tables[0].geom;
+    assign snap_enable = cfg.cfg.tables[0].enable;
+    assign snap_geom   = cfg.cfg.tables[0].geom;
   end else begin : g_snap
-    assign live_enable = cfg.cfg.tables[d8.table_id].enable;
-    assign live_geom   = cfg.cfg.tables[d8.table_id].geom;
+    assign snap_enable = cfg.cfg.tables[snap_table_byte[TABLE_W-1:0]].enable;
+    assign snap_geom   = cfg.cfg.tables[snap_table_byte[TABLE_W-1:0]].geom;
   end
 
-  assign batch_first = d8_valid && d8.is_multi && (d8.slot == '0);
-
   always_ff @(posedge clk) begin
-    if (batch_first) begin
-      snap_table_ok <= d8.present && live_enable;
-      snap_mask     <= ~({GEOM_MAX{1'b1}} << live_geom);
+    if (snap_take) begin
+      snap_table_ok <= snap_present && snap_enable;
+      snap_mask     <= ~({GEOM_MAX{1'b1}} << snap_geom);
     end
   end
 
-  assign batch_table_ok = (d8.slot == '0) ? d8.present && live_enable : snap_table_ok;
-  assign entry_status   = !d8.is_multi ? d8.status : batch_table_ok ? ST_OK : ST_BAD_TABLE;
+  assign entry_status = !d8.is_multi ? d8.status : snap_table_ok ? ST_OK : ST_BAD_TABLE;
 
   // Group each key with the batch's first key in the same bucket
   always_comb begin
@@ -641,21 +642,24 @@ module ukv_rx_check
     end
   end
 
-  // Count every key of a batch in flight from the snapshot, an answer at once included,
-  // because the context unit leaves batches to this count and takes each answer off
+  // Count every key of a batch in flight, an answer at once included, because the context
+  // unit leaves batches to this count and takes each answer off. The first key counts from
+  // the snapshot and is taken off again when the frame is dropped. The MAC hold keeps the
+  // snapshot of the next batch away from the keys of this one.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt.inflight_inc <= 1'b0;
+      evt.inflight_dec <= 1'b0;
     end else begin
-      evt.inflight_inc <= d8_valid && d8.is_multi && !drop;
+      evt.inflight_inc <= snap_take || (d8_valid && d8.is_multi && !drop && d8.slot != '0);
+      evt.inflight_dec <= d8_valid && d8.is_multi && drop && d8.slot == '0;
     end
-    evt.inflight_inc_table <= d8.table_id;
+    evt.inflight_inc_table <= snap_take ? snap_table_byte[TABLE_W-1:0] : d8.table_id;
+    evt.inflight_dec_table <= d8.table_id;
   end
 
   assign evt.err_valid = 1'b0;
   assign evt.err = '0;
-  assign evt.inflight_dec = 1'b0;
-  assign evt.inflight_dec_table = '0;
 
   // Queue the request until its image lines are written
   always_comb begin
