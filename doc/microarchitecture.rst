@@ -540,8 +540,10 @@ holds the stream for at least 18 cycles after its last beat.
    * - Item
      - Rule
    * - Descriptor snapshot
-     - The first key samples the table's ENABLE and GEOMETRY at D8. Every key
-       uses the sample, so a register write during the batch cannot split it
+     - Taken when the frame enters D3, before the batch waits for contexts:
+       the table's presence, ENABLE and GEOMETRY. Every key uses the sample,
+       so a register write while the batch waits or during its keys cannot
+       split it or regroup it
    * - Status
      - BAD_TABLE for every key when the table is not built or is disabled in
        the snapshot, otherwise OK
@@ -550,9 +552,11 @@ holds the stream for at least 18 cycles after its last beat.
        D8 masks the differences with the snapshot's geometry. The group is the
        first key with the same bucket index
    * - INFLIGHT
-     - ``inflight_inc`` is raised for each key of a batch that passes the
-       checks, from the cycle after the snapshot, one key a cycle.
-       ``ukv_ctx`` leaves batch admissions out of its own count
+     - The snapshot adds the batch's K keys to a pending count, which raises
+       ``inflight_inc`` once a cycle from the next cycle on, so INFLIGHT
+       counts the batch while it waits for contexts. A dropped frame raises
+       ``inflight_dec`` for each key as it passes D8. ``ukv_ctx`` leaves
+       batch admissions out of its own count
    * - Counters
      - ``RX_FRAMES`` and the drop reason once per frame, ``GET_REQUESTS`` and
        ``MGET_KEYS`` per key, ``MGET_FRAMES`` once per batch that passes

@@ -89,12 +89,19 @@ class AnswerTap:
         self.answers = []
         self.original = tb.model.check_response
         tb.model.check_response = self.check_response
+        self.original_batch = tb.batch_checker.on_response
+        tb.batch_checker.on_response = self.batch_response
 
     def check_response(self, response, now):
         if response.request_id in self.request_ids:
             self.answers.append((now, response))
             return None
         return self.original(response, now)
+
+    # Keep the batch checker to the batches that the model knows
+    def batch_response(self, response, now):
+        if response.request_id not in self.request_ids:
+            self.original_batch(response, now)
 
     def of(self, request_id):
         return [response for _, response in self.answers if response.request_id == request_id]
@@ -350,8 +357,9 @@ class MultiGetWaitsForContexts(MultiGetBase):
 
 @pyuvm.test()
 class MultiGetGeometryWhileWaiting(MultiGetBase):
-    """A batch that waits for contexts while its table is disabled, given a new geometry and enabled again takes
-    its snapshot after the wait, so its keys are grouped under the new geometry."""
+    """A batch that waits for contexts while its table is disabled, given a new geometry and enabled again took
+    its snapshot when its frame was checked, before the wait, so its keys are grouped under the old geometry and
+    INFLIGHT counts them while they wait."""
 
     old_geom = 4
     new_geom = 10
@@ -393,9 +401,13 @@ class MultiGetGeometryWhileWaiting(MultiGetBase):
 
         # send the batch, then reconfigure the table while it waits
         batch = self.multi_get(tb, keys)
+        AnswerTap(tb, {batch.request_id})
         tb.send_raw(self.frame(tb, batch))
         await tb.cycles(100)
         check(not watch.of(batch.request_id), "batch admitted before the contexts were freed")
+        waiting = await inflight(tb, 0)
+        check(waiting == NUM_CTX - 5 + len(keys), f"INFLIGHT reads {waiting} while the batch waits, expected "
+                                                  f"{NUM_CTX - 5 + len(keys)}")
         table = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * 0
         await tb.write_reg(table + k.REG_TBL_CTRL, 0)
         await tb.write_reg(table + k.REG_TBL_GEOMETRY, self.new_geom)
@@ -408,8 +420,9 @@ class MultiGetGeometryWhileWaiting(MultiGetBase):
 
         # the batch enters once the holding GETs answer
         await tb.wait_for(lambda: len(watch.of(batch.request_id)) == len(keys), 8000, "batch admitted")
-        self.check_batch(tb, watch, batch, keys, self.new_geom, k.ST_OK)
-        self.logger.info("batch grouped %s under the new geometry, %s under the old", new_groups, old_groups)
+        self.check_batch(tb, watch, batch, keys, self.old_geom, k.ST_OK)
+        self.logger.info("batch grouped %s under the geometry of its snapshot, %s under the new one", old_groups,
+                         new_groups)
 
 
 @pyuvm.test()

@@ -526,6 +526,8 @@ class Dr18ReconfigureWaiting(ShareBase):
         tb.tables[0] = new
         tb.cfg.engine.tables[0] = TableConfig(new_base, 10, 0x0200, True, True, False, False)
         await tb.write_reg(control, 1 << k.TBL_CTRL_ENABLE | 1 << k.TBL_CTRL_PUT)
+        # Read the register back, so that the enable has landed before the next batch arrives
+        await tb.read_reg(control)
         await answered(tb, held, 12000, "GETs of table 1")
 
         check_batch(tb, records, "OK", what)

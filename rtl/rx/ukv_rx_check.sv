@@ -64,6 +64,9 @@ module ukv_rx_check
     logic                   is_put;
     logic                   is_delete;
     logic                   is_multi;
+    logic                   counted;
+    logic                   table_ok;
+    logic [GEOM_MAX-1:0]    mask;
     logic [BATCH_IDX_W-1:0] slot;
     logic                   last;
     cond_t                  cond;
@@ -182,6 +185,8 @@ module ukv_rx_check
   logic    [          GEOM_W-1:0]               snap_geom;
   logic                                         snap_take;
   logic                                         snap_table_ok;
+  logic    [       BATCH_CNT_W:0]               inflight_pending;
+  logic    [         TABLE_W-1:0]               inflight_table;
   logic    [        GEOM_MAX-1:0]               snap_mask;
   logic                                         udp_ok_hold;
   logic                                         udp_pass;
@@ -479,6 +484,9 @@ module ukv_rx_check
     d4.is_put <= is_put;
     d4.is_delete <= is_delete;
     d4.is_multi <= is_multi;
+    d4.counted <= d3_batch;
+    d4.table_ok <= snap_table_ok;
+    d4.mask <= snap_mask;
     d4.slot <= d3_slot;
     d4.last <= d3_last;
     d4.cond <= cond;
@@ -588,12 +596,14 @@ module ukv_rx_check
     end
   end
 
-  assign entry_status = !d8.is_multi ? d8.status : snap_table_ok ? ST_OK : ST_BAD_TABLE;
+  // The snapshot travels with the keys, because the next frame may take its own while this
+  // batch's last keys are still between D4 and D8
+  assign entry_status = !d8.is_multi ? d8.status : d8.table_ok ? ST_OK : ST_BAD_TABLE;
 
   // Group each key with the batch's first key in the same bucket
   always_comb begin
     for (int j = 0; j < BATCH_MAX - 1; j++) begin
-      same_bucket[j] = (d8.slot > BATCH_IDX_W'(j)) && ((d8_diff[j] & snap_mask) == '0);
+      same_bucket[j] = (d8.slot > BATCH_IDX_W'(j)) && ((d8_diff[j] & d8.mask) == '0);
     end
     group = d8.slot;
     for (int j = BATCH_MAX - 2; j >= 0; j--) begin
@@ -642,19 +652,24 @@ module ukv_rx_check
     end
   end
 
-  // Count every key of a batch in flight, an answer at once included, because the context
-  // unit leaves batches to this count and takes each answer off. The first key counts from
-  // the snapshot and is taken off again when the frame is dropped. The MAC hold keeps the
-  // snapshot of the next batch away from the keys of this one.
+  // Count every key of a batch in flight from the snapshot, an answer at once included,
+  // because the context unit leaves batches to this count and takes each answer off. The keys
+  // are counted one per cycle from the snapshot and taken off again as a dropped frame passes.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      inflight_pending <= '0;
       evt.inflight_inc <= 1'b0;
       evt.inflight_dec <= 1'b0;
     end else begin
-      evt.inflight_inc <= snap_take || (d8_valid && d8.is_multi && !drop && d8.slot != '0);
-      evt.inflight_dec <= d8_valid && d8.is_multi && drop && d8.slot == '0;
+      inflight_pending <= inflight_pending - (BATCH_CNT_W + 1)'(inflight_pending != '0) +
+          (snap_take ? (BATCH_CNT_W + 1)'(snap_count) : '0);
+      evt.inflight_inc <= (inflight_pending != '0);
+      evt.inflight_dec <= d8_valid && d8.counted && drop;
     end
-    evt.inflight_inc_table <= snap_take ? snap_table_byte[TABLE_W-1:0] : d8.table_id;
+    if (snap_take) begin
+      inflight_table <= snap_table_byte[TABLE_W-1:0];
+    end
+    evt.inflight_inc_table <= inflight_table;
     evt.inflight_dec_table <= d8.table_id;
   end
 

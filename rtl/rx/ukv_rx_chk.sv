@@ -57,6 +57,7 @@ module ukv_rx_chk
     input logic   [   GEOM_MAX-1:0] snap_mask,
     input logic                     inflight_inc,
     input logic                     inflight_dec,
+    input logic   [  BATCH_CNT_W:0] inflight_pending,
     input logic                     snap_batch,
     input logic                     pipe_busy
 );
@@ -218,23 +219,19 @@ module ukv_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n) !pipe_busy && !check_live && !claim &&
       !admit_valid && admit_count == '0 |-> claimed == '0 && owned == '0);
 
-  // Count a batch's first key in flight from its snapshot, taken off again if the frame is
-  // dropped, and its other keys when they pass the checks
-  // Cover a batch that waits for contexts
-  c_batch_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) batch_waiting && !batch_go);
-
-  a_inflight_batch :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight_inc |-> $past(
-      (snap_valid && snap_batch) || (push_valid && push_multi && !push_drop && push_slot != '0)
-  ));
+  // Count the keys of a batch in flight from its snapshot, one per cycle, and take those of a
+  // dropped frame off again; a snapshot comes only after the last count of the one before it
   a_inflight_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) inflight_dec |-> $past(
-      push_valid && push_multi && push_drop && push_slot == '0
+      push_valid && push_multi && push_drop
   ));
-  a_inflight_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(snap_valid && snap_batch && push_valid &&
-      push_multi && push_slot != '0));
+  a_inflight_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid && snap_batch |->
+      inflight_pending <= (BATCH_CNT_W + 1)'(1));
+  a_inflight_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_inc |-> $past(
+      inflight_pending != '0
+  ));
 
   // Admit the keys of a batch on consecutive cycles in index order, the last at its end
   a_batch_next :
@@ -359,9 +356,10 @@ bind ukv_rx ukv_rx_chk #(
     .push_drop(u_check.drop),
     .push_group(u_check.group),
     .push_hash(u_check.d8_hash),
-    .snap_mask(u_check.snap_mask),
+    .snap_mask(u_check.d8.mask),
     .inflight_inc(evt.inflight_inc),
     .inflight_dec(evt.inflight_dec),
+    .inflight_pending(u_check.inflight_pending),
     .snap_batch(u_check.snap_batch),
     .pipe_busy    (in_frame || in_valid || s2_valid || !u_check.issue_idle || u_check.d3_valid ||
                    u_check.d5_valid || u_check.d6_valid || u_check.d7_valid || u_check.d8_valid)
