@@ -486,7 +486,10 @@ than a single request may.
        bucket admitted among 40 wake-ups of its conflict entry, six offsets)
        and ``test_dr17_refused_leader`` (the leader's read refused with no
        error restart left). Both end by filling all 128 contexts at once.
-       ukv_ctx unit test, written with the design. Cycle-level ukv_ctx model
+       ukv_ctx unit tests ``test_batch_held_refused`` and
+       ``test_batch_held_shared`` (a batch of 8 in one bucket slowed by
+       same-entry events). The cycle-level ukv_ctx model with the leader's
+       hold removed (a planted run)
    * - DR-18
      - Keys A and B are grouped under geometry 4 while their batch waits
        for contexts. Software disables the table, sees nothing in flight and
@@ -510,11 +513,13 @@ than a single request may.
      - Medium
      - Follower and leader events are interlocked by the leader's context,
        and the cycle-level ukv_ctx model holds the follower bookkeeping.
-     - ukv_ctx unit test, written with the design, of a follower's replay
-       and the leader's exit in adjacent cycles. Top-level
+     - ukv_ctx unit tests ``test_batch_follower_then_leader_exit`` and
+       ``test_batch_leader_exit_then_follower``, a follower's replay and the
+       leader's exit in adjacent cycles in both orders. Top-level
        ``test_dr19_leader_not_found_quick`` (16 batches whose leader answers
        NOT_FOUND while three followers replay, then all 128 contexts filled).
-       Cycle-level ukv_ctx model
+       The cycle-level ukv_ctx model, with the interlock removed in a planted
+       run
    * - DR-20
      - The leader's bucket read times out three times under the default
        error budget while its followers wait, and the followers then start
@@ -529,4 +534,5 @@ than a single request may.
        per key after the backoff and every key answered within the bound of
        a single request. With ``ERROR_BUDGET`` 0 every key answers ERROR,
        and with ``ERROR_BUDGET`` 1 a second failed read answers ERROR for
-       the key that sent it, leader or follower
+       the key that sent it, leader or follower. ukv_ctx unit tests
+       ``test_batch_leader_read_error`` and ``test_batch_leader_read_timeout``
