@@ -3,9 +3,9 @@ Mutant testing
 
 A mutant is a deliberate one-line fault placed in a copy of the RTL. If the
 test named for the line still passes with the fault in place, the tests do not
-check what that line does. The table ``dv/mutants.csv`` holds 80 such faults
-over the ten units. Most come from a first draw of three lines per unit and two
-later draws from the lines added since, and six were planted by hand (see
+check what that line does. The table ``dv/mutants.csv`` holds 91 such faults
+over the ten units. Most come from a first draw of three lines per unit and
+three later draws from the lines added since, and six were planted by hand (see
 `Results`_). Each row is applied
 only to a copy of the tree under ``build/mutants/``, and the RTL has no
 switch or define that selects a mutant.
@@ -438,6 +438,49 @@ by ``test_undefined_verdict`` again. The formatter had also realigned the
 line of M47, which the comparison without spacing finds again. These rows
 were run again on this RTL with the results given in the table.
 
+Rows M88 to M99 were drawn by ``scripts/mutants.py draw --since d5f52c6``
+from the lines added since release 1.1 (MULTI_GET batching), and the table
+was committed before any of them was run. The draw gives three rows to each
+of the four units that release 1.2 changed: ``ukv_rx``, ``ukv_ctx``,
+``ukv_val`` and ``ukv_tx``. ``ukv_csr`` needed no change for release 1.2,
+because it sizes its counters and forms the identity value from the package.
+It has no added lines and got no row, and neither did lock, wr, rd, txq and
+rxq. A line that release 1.2 moved, reflowed or realigned counts as added,
+so M91 lies on the restart of a failed read, M95 on the key compare, and M97
+and M99 on the status test of a value. Each row names the test that drives
+its line, chosen before the first run: a test of the unit testbench of
+``ukv_ctx``, ``ukv_val`` or ``ukv_tx``, a top-level MULTI_GET test, or for
+M95 ``test_request_counts_directed``, whose keys share a bucket and a
+signature at equal length.
+
+The rows were run with ``make mutants MUTANT_ONLY="M88 ... M99"`` and
+``MUTANT_JOBS=3`` at commit ``8302c94``, whose RTL is that of commit
+``1a65e43``. The nine rows of ``ukv_ctx``, ``ukv_val`` and ``ukv_tx`` were
+killed, five of them by a bound assertion. The baselines took 8 to 120
+seconds and the rows 7 to 37 seconds, and the whole run 3.6 minutes with the
+compiler cache cold. The log of M95 shows only that the simulator stopped,
+so the row was run once more with ``--keep`` (21 seconds) to find the
+assertion.
+
+The baselines of ``test_multiget_drops`` and ``test_multiget_admission``
+failed on that RTL, so M88, M89 and M90 were not run there and the target
+failed. ``test_multiget_drops`` reads INFLIGHT as 255 after its dropped
+batches, and ``test_multiget_admission`` stops at ``a_inflight_apart`` of
+the receive checker. Commit ``1a65e43`` added that assertion when it moved
+the in-flight count of a batch to its descriptor snapshot. On the RTL of
+commit ``93a20a8``, the commit before it, both tests pass. The three rows
+were run with ``--only`` and three jobs in a clone of the tree at that
+commit, with this table, and all three were killed. Their baselines took 74
+and 79 seconds and the rows 36 to 44 seconds, or 22 to 33 seconds and 19 to
+21 seconds in a second run with ``--keep``, which gave the failing checks of
+the table. The three rows must be run again on the current RTL once the
+receive unit passes these tests, and ``make mutants`` fails on them until
+then.
+
+Row M87, which took the place of M03 when the in-flight count of the
+receive unit moved to a register, is retired, because commit ``1a65e43``
+replaced its line. The chapter records no run of it.
+
 .. list-table:: Mutant results
    :header-rows: 1
    :widths: 8 8 10 40 34
@@ -461,7 +504,8 @@ were run again on this RTL with the results given in the table.
      - rx
      - data
      - ``assign evt.inflight_inc = 1'b0;`` to ``assign evt.inflight_inc = 1'b1;`` (``ukv_rx_check.sv``)
-     - killed (``test_busy_after_lease``)
+     - killed (``test_busy_after_lease``), then retired when the in-flight
+       count of a batch replaced its line
    * - M04
      - ctx
      - control
@@ -865,6 +909,79 @@ were run again on this RTL with the results given in the table.
      - ``rd_fresh  = (rd_kind == RD_BUCKET) && ctrl_next.fresh;`` to ``rd_fresh  = (rd_kind != RD_BUCKET) && ctrl_next.fresh;`` (``ukv_ctx_decide.sv``)
      - killed (``test_target_contention_per_get_short``, GETs on the
        locked path after one to three failed attempts)
+   * - M87
+     - rx
+     - control
+     - ``evt.inflight_inc <= d8_valid && d8.is_multi && !drop;`` to ``evt.inflight_inc <= d8_valid && d8.is_multi || !drop;`` (``ukv_rx_check.sv``)
+     - retired when the descriptor snapshot of a batch replaced its line
+   * - M88
+     - rx
+     - control
+     - ``assign snap_count = (snap_batch && batch_length_ok(`` to ``assign snap_count = (snap_batch || batch_length_ok(`` (``ukv_rx_check.sv``)
+     - not run at ``1a65e43`` (baseline fails), killed on the RTL of
+       ``93a20a8`` (``test_multiget_drops``, no counter moves for a frame
+       of nine keys)
+   * - M89
+     - rx
+     - control
+     - ``if (in_valid) begin`` to ``if (!(in_valid)) begin`` (``ukv_rx.sv``)
+     - not run at ``1a65e43`` (baseline fails), killed on the RTL of
+       ``93a20a8`` (``test_multiget_admission``, wrong hash of key 2)
+   * - M90
+     - rx
+     - data
+     - ``batch_claim <= 1'b0;`` to ``batch_claim <= 1'b1;`` (``ukv_rx_check.sv``)
+     - not run at ``1a65e43`` (baseline fails), killed on the RTL of
+       ``93a20a8`` (``test_multiget_admission``, ``a_batch_claim_free``
+       failed)
+   * - M91
+     - ctx
+     - control
+     - ``if (ctrl.held) begin`` to ``if (!(ctrl.held)) begin`` (``ukv_ctx_decide.sv``)
+     - killed (``tb_ctx_batch.test_batch_leader_read_error``,
+       ``a_retry_held`` failed)
+   * - M92
+     - ctx
+     - data
+     - ``ctrl_next.lead = 1'b1;`` to ``ctrl_next.lead = 1'b0;`` (``ukv_ctx_decide.sv``)
+     - killed (``tb_ctx_batch.test_batch_one_follower failed``)
+   * - M93
+     - ctx
+     - data
+     - ``update.share.park = 1'b1;`` to ``update.share.park = 1'b0;`` (``ukv_ctx_decide.sv``)
+     - killed (``tb_ctx_batch.test_batch_leader_exit_then_follower``,
+       ``a_live`` failed)
+   * - M94
+     - val
+     - control
+     - ``assign cand_raddr = p4_replay ? p4_leader : p4_msg.ctx;`` to ``assign cand_raddr = p4_replay ? p4_msg.ctx : p4_leader;`` (``ukv_val.sv``)
+     - killed (``tb_val.replay_found``, ``a_replay_decide`` failed)
+   * - M95
+     - val
+     - control
+     - ``p5_key_match <= (&p4_chunk_eq) && p4_len_eq;`` to ``p5_key_match <= (&p4_chunk_eq) || p4_len_eq;`` (``ukv_val.sv``)
+     - killed (``test_request_counts_directed``, ``a_one_slot_per_object``
+       failed)
+   * - M96
+     - val
+     - data
+     - ``stat_shared_q   <= 1'b0;`` to ``stat_shared_q   <= 1'b1;`` (``ukv_val.sv``)
+     - killed (``tb_val.replay_counter``, ``a_shared_count`` failed)
+   * - M97
+     - tx
+     - control
+     - ``(head.resp.status == ST_OK) && (head.resp.value_len != '0);`` to ``(head.resp.status != ST_OK) && (head.resp.value_len != '0);`` (``ukv_tx_frame.sv``)
+     - killed (``tb_tx.multiget_answers failed``)
+   * - M98
+     - tx
+     - control
+     - ``assign has_value = ((reply.opcode == OP_GET) || (reply.opcode == OP_MULTI_GET)) &&`` to ``assign has_value = ((reply.opcode != OP_GET) || (reply.opcode == OP_MULTI_GET)) &&`` (``ukv_tx_fetch.sv``)
+     - killed (``tb_tx.answer_fields failed``)
+   * - M99
+     - tx
+     - control
+     - ``(reply_resp.status == ST_OK) && (reply_resp.value_len != '0);`` to ``(reply_resp.status != ST_OK) && (reply_resp.value_len != '0);`` (``ukv_tx_fetch.sv``)
+     - killed (``tb_tx.multiget_answers failed``)
    * - M07
      - val
      - control
