@@ -453,29 +453,64 @@ its line, chosen before the first run: a test of the unit testbench of
 M95 ``test_request_counts_directed``, whose keys share a bucket and a
 signature at equal length.
 
-The rows were run with ``make mutants MUTANT_ONLY="M88 ... M99"`` and
-``MUTANT_JOBS=3`` at commit ``8302c94``, whose RTL is that of commit
+The rows were first run with ``make mutants MUTANT_ONLY="M88 ... M99"``
+and ``MUTANT_JOBS=3`` at commit ``8302c94``, whose RTL is that of commit
 ``1a65e43``. The nine rows of ``ukv_ctx``, ``ukv_val`` and ``ukv_tx`` were
-killed, five of them by a bound assertion. The baselines took 8 to 120
-seconds and the rows 7 to 37 seconds, and the whole run 3.6 minutes with the
-compiler cache cold. The log of M95 shows only that the simulator stopped,
-so the row was run once more with ``--keep`` (21 seconds) to find the
-assertion.
+killed. The baselines of ``test_multiget_drops`` and
+``test_multiget_admission`` failed on that RTL, so M88, M89 and M90 were not
+run. ``test_multiget_drops`` read INFLIGHT as 255 after its dropped
+batches, and ``test_multiget_admission`` stopped at ``a_inflight_apart`` of
+the receive checker. In a clone of the tree at commit ``93a20a8``, the commit
+before, with this table, ``scripts/mutants.py run --only`` with three jobs
+found both tests passing and killed the three rows.
 
-The baselines of ``test_multiget_drops`` and ``test_multiget_admission``
-failed on that RTL, so M88, M89 and M90 were not run there and the target
-failed. ``test_multiget_drops`` reads INFLIGHT as 255 after its dropped
-batches, and ``test_multiget_admission`` stops at ``a_inflight_apart`` of
-the receive checker. Commit ``1a65e43`` added that assertion when it moved
-the in-flight count of a batch to its descriptor snapshot. On the RTL of
-commit ``93a20a8``, the commit before it, both tests pass. The three rows
-were run with ``--only`` and three jobs in a clone of the tree at that
-commit, with this table, and all three were killed. Their baselines took 74
-and 79 seconds and the rows 36 to 44 seconds, or 22 to 33 seconds and 19 to
-21 seconds in a second run with ``--keep``, which gave the failing checks of
-the table. The three rows must be run again on the current RTL once the
-receive unit passes these tests, and ``make mutants`` fails on them until
-then.
+Commit ``c03f15e`` then changed the in-flight count of the receive unit, and
+both tests pass on its RTL. It also moved the reset statement of M90 beside
+a second statement of the same text, so the ``line`` column of M90 now gives
+the line of the reset statement, and no other field was changed. At commit
+``2c7cf81``, whose RTL is that of commit ``c03f15e``, the same command
+killed all twelve rows, six of them at a bound assertion. The logs of the
+top-level rows M88, M89, M90 and M95 name only the failed test, so these
+four were run once more with ``--keep`` to read the first failing check from
+the simulator log. The table of results gives that check for every row.
+
+.. list-table:: Runs of rows M88 to M99
+   :header-rows: 1
+   :widths: 22 16 26 12 12 12
+
+   * - Commit (RTL)
+     - Rows
+     - Outcome
+     - Baselines
+     - One row
+     - Whole run
+   * - ``8302c94`` (``1a65e43``)
+     - M88 to M99
+     - 9 killed, 3 not run
+     - 8 to 120 s
+     - 7 to 37 s
+     - 3.6 min
+   * - ``93a20a8``, in a clone
+     - M88 to M90
+     - 3 killed
+     - 74 and 79 s
+     - 36 to 44 s
+     - 2.1 min
+   * - ``2c7cf81`` (``c03f15e``)
+     - M88 to M99
+     - 12 killed
+     - 5 to 98 s
+     - 5 to 46 s
+     - 3.4 min
+   * - ``2c7cf81``, with ``--keep``
+     - M88, M89, M90, M95
+     - 4 killed
+     - 25 to 38 s
+     - 21 to 24 s
+     - 1.4 min
+
+The first run started with the compiler cache empty, and each later run
+with the files of the runs before it in the cache.
 
 Row M87, which took the place of M03 when the in-flight count of the
 receive unit moved to a register, is retired, because commit ``1a65e43``
@@ -918,21 +953,18 @@ replaced its line. The chapter records no run of it.
      - rx
      - control
      - ``assign snap_count = (snap_batch && batch_length_ok(`` to ``assign snap_count = (snap_batch || batch_length_ok(`` (``ukv_rx_check.sv``)
-     - not run at ``1a65e43`` (baseline fails), killed on the RTL of
-       ``93a20a8`` (``test_multiget_drops``, no counter moves for a frame
-       of nine keys)
+     - killed (``test_multiget_drops``, no counter moves for a frame of
+       nine keys)
    * - M89
      - rx
      - control
      - ``if (in_valid) begin`` to ``if (!(in_valid)) begin`` (``ukv_rx.sv``)
-     - not run at ``1a65e43`` (baseline fails), killed on the RTL of
-       ``93a20a8`` (``test_multiget_admission``, wrong hash of key 2)
+     - killed (``test_multiget_admission``, wrong hash of key 2)
    * - M90
      - rx
      - data
      - ``batch_claim <= 1'b0;`` to ``batch_claim <= 1'b1;`` (``ukv_rx_check.sv``)
-     - not run at ``1a65e43`` (baseline fails), killed on the RTL of
-       ``93a20a8`` (``test_multiget_admission``, ``a_batch_claim_free``
+     - killed (``test_multiget_admission``, ``a_batch_claim_free``
        failed)
    * - M91
      - ctx
@@ -1061,3 +1093,6 @@ original from reset until it is first written. At the ports of
 ``ukv_txq`` masks it. An induction that proves these rows would need an
 invariant that ties the register to the state that guards its reader, which
 the proof does not supply.
+
+No row of the release 1.2 draw (M88 to M99) survived, and none of them
+carries a waiver.
