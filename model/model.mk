@@ -21,6 +21,11 @@ R11_MOVE_COND_PUT := $(R11_COND_PUT),MOVE_NEW_VERSION=1,GET_VERSION=1
 GET_VERSION_COND := NGET=2,COND=1,HOST_WRITES=1,HOST_MOVES=1,SPARE=1,MOVE_NEW_VERSION=1,GET_VERSION=1
 R11_MOVE_ONLY := NGET=1,RETRY_BUDGET=2,HOST_WRITES=0,HOST_MOVES=1,SPARE=1,NPUT=0,NDEL=1,COND=2,MOVE_NEW_VERSION=1,GET_VERSION=1
 
+# multi-GET sharing: batches of two keys on two entries, and one batch beside
+# single PUTs in a third context
+SHARE_SIZES := NCTX=2,NENT=2,BATCH=1
+SHARE_SINGLE_SIZES := NENT=2,BATCH=1,SINGLE_GETS=0,BATCH_LIMIT=1
+
 # run name, source, expected result (pass, or the failure text with dots for
 # spaces), constants. A source written as model+name is the model with the
 # test fault in model/planted/name.patch applied to its copy. A planted run
@@ -40,6 +45,9 @@ MODEL_RUNS := \
   protocol_get_version_cond:ukv_protocol:pass:$(GET_VERSION_COND) \
   pipe:ukv_ctx_pipe:pass: \
   pipe_two_entries:ukv_ctx_pipe:pass:NENT=2,NHASH=3 \
+  pipe_share:ukv_ctx_pipe:pass:$(SHARE_SIZES) \
+  pipe_share_single:ukv_ctx_pipe:pass:$(SHARE_SINGLE_SIZES) \
+  pipe_share_forward:ukv_ctx_pipe:pass:$(SHARE_SIZES),SHARE_FORWARD=1 \
   planted_move_unlocked:ukv_protocol:did.not.hold.in.its.lifetime:HOST_MOVE=1,MOVE_LOCK_RULE=0 \
   planted_record_wrap:ukv_protocol:mix.of.two.values:HOST_WRITES=4,RECORD_SAMPLED_BEFORE_RELEASE=0 \
   planted_record_reuse:ukv_protocol:mix.of.two.values:HOST_REUSE=1,RECORD_SAMPLED_BEFORE_RELEASE=0 \
@@ -48,7 +56,10 @@ MODEL_RUNS := \
   planted_reuse_early:ukv_protocol:odd.version.exactly.while.a.lock.is.held:HOST_REUSE=1,REUSE_WAITS_FOR_WRITES=0 \
   planted_no_interlock:ukv_ctx_pipe:at.most.one.owner:ENTRY_INTERLOCK=0 \
   planted_wake_race:ukv_ctx_pipe:chain.holds.exactly.the.waiters:ENTRY_INTERLOCK=2 \
-  planted_wake_race_owner:ukv_ctx_pipe:lock.event.from.a.non-owner:ENTRY_INTERLOCK=2,CHECK_CHAIN=0,CHECK_OWNERS=0,CHECK_IDLE=0 \
+  planted_wake_race_owner:ukv_ctx_pipe:lock.event.from.a.non-owner:ENTRY_INTERLOCK=2,CHECK_CHAIN=0,CHECK_OWNERS=0,CHECK_IDLE=0,CHECK_SHARE=0 \
+  planted_share_no_interlock:ukv_ctx_pipe+share_no_interlock:no.context.is.leaked:$(SHARE_SIZES) \
+  planted_share_replay_race:ukv_ctx_pipe+share_replay_race:no.context.is.leaked:$(SHARE_SIZES) \
+  planted_share_no_hold:ukv_ctx_pipe+share_no_hold:a.leader.is.never.freed:$(SHARE_SIZES) \
   planted_cas_even_mismatch:ukv_protocol+cas_even_mismatch:VERSION_MISMATCH.on.a.version.the.live.key.never.held:$(R11_DELETE) \
   planted_search_stored_line:ukv_protocol+search_stored_line:engine.cleared.a.slot.that.links.another.object:$(R11_DELETE) \
   planted_get_report_locked_v:ukv_protocol+get_report_locked_v:GET.reported.a.version.that.does.not.go.with.its.value:$(GET_VERSION_SIZES) \
