@@ -8,14 +8,15 @@ two Murphi models before their RTL is written. The message model
 moves, deletes, inserts and reuses objects, and a fabric that reorders
 transactions as far as the ordering rules allow. The pipeline model
 (``model/ukv_ctx_pipe.m``) runs the event pipeline of ``ukv_ctx`` cycle by
-cycle with its context table, its conflict table and its interlock. Both are
-checked by rumur at the smallest sizes at which requests collide.
+cycle with its context table, its conflict table and its interlock, and since
+release 1.2 the follower bookkeeping of multi-GET batches. Both are checked by
+rumur at the smallest sizes at which requests collide.
 
 Running the models
 ------------------
 
 You run both models with ``make model``, which is not part of CI because its
-runs take about 36 minutes at two threads. The target is defined in
+runs take about 40 minutes at two threads. The target is defined in
 ``model/model.mk`` and also works on its own as
 ``make -f model/model.mk model`` from the repository root. It installs the
 Debian package ``rumur`` when the tool is missing, writes each configuration
@@ -57,6 +58,25 @@ holds no switch for them. These patches are deliberate test faults:
      - A conditional request that restarted after an even CAS result answers
        VERSION_MISMATCH with its CAS compare value e instead of the version
        its new first-line sample found
+
+The release 1.2 faults of the pipeline model are patches as well, and are
+also deliberate test faults:
+
+.. list-table:: Test faults of release 1.2
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Patch
+     - Deliberate fault
+   * - ``share_no_interlock``
+     - Follower and leader events are not interlocked by the leader's
+       context, neither at admission nor at the replay verdict
+   * - ``share_replay_race``
+     - A follower's replay verdict is not interlocked with its leader's
+       events, and nothing is forwarded in its place
+   * - ``share_no_hold``
+     - A leader sends its first bucket read at its own admission instead of
+       waiting for the last admission of its batch
 
 .. list-table:: Runs of ``make model``
    :header-rows: 1
@@ -141,6 +161,21 @@ holds no switch for them. These patches are deliberate test faults:
      - pass
      - 3,301,591
      - 78.8
+   * - pipe_share
+     - 2 contexts, 2 conflict entries, 2 full hashes, batches of 2 keys
+     - pass
+     - 88,245
+     - 2.5
+   * - pipe_share_single
+     - 3 contexts, 2 conflict entries, one batch of 2 keys, single PUTs
+     - pass
+     - 4,041,475
+     - 143.7
+   * - pipe_share_forward
+     - sizes of pipe_share, replay verdicts forwarded instead of held
+     - pass
+     - 88,005
+     - 2.6
    * - planted_move_unlocked
      - move without the move rule
      - GET value check fails
@@ -182,10 +217,25 @@ holds no switch for them. These patches are deliberate test faults:
      - 60,470
      - 2.3
    * - planted_wake_race_owner
-     - as above, chain, owner and idle checks off
+     - as above, chain, owner, idle and sharing checks off
      - lock event from a non-owner
      - 231,311
      - 6.3
+   * - planted_share_no_interlock
+     - test fault ``share_no_interlock``, sizes of pipe_share
+     - context leaked
+     - 15,498
+     - 0.6
+   * - planted_share_replay_race
+     - test fault ``share_replay_race``, sizes of pipe_share
+     - context leaked
+     - 46,800
+     - 1.8
+   * - planted_share_no_hold
+     - test fault ``share_no_hold``, sizes of pipe_share
+     - leader freed while a follower waits
+     - 13,935
+     - 0.7
    * - planted_cas_even_mismatch
      - test fault ``cas_even_mismatch``, sizes of protocol_delete
      - mismatch on a version the key never held
@@ -222,7 +272,11 @@ version were added. Those eight were measured one at a time with
 ``make model MODEL_THREADS=2 MODEL_ONLY=...`` on the same shared machine.
 Their runs took 778 s, and the generation and compilation of each took about
 36 s, so the whole target is now estimated at 36 minutes. The whole target
-has not been timed since. A planted run uses one
+has not been timed since. The six release 1.2 runs were measured together
+with ``make model MODEL_THREADS=2 MODEL_ONLY=...`` on the same shared
+machine. Their runs took 152 s, and 4 minutes 23 seconds with generation and
+compilation, which brings the estimate of the whole target to about 40
+minutes. A planted run uses one
 thread and stops at its first error, which is the shortest counterexample, so
 its state count is the number explored up to that error.
 
@@ -428,6 +482,21 @@ conditional and every host operation, the run had explored 11.8 million states i
 2, and 18.7 million in 298 s at retry budget 1, with states still queued
 both times, so both were stopped.
 
+Multi-GET batches
+~~~~~~~~~~~~~~~~~
+
+The message model is not extended for release 1.2, because a batch changes no
+message of the lock-elision protocol. A follower takes its leader's bucket
+line instead of reading the bucket itself, and that line is a bucket sample
+like any other. The leader's first bucket read is held until every key of the
+batch has been admitted, so the shared sample is taken after the admission of
+each key that uses it. The protocol's argument for a bucket read therefore
+covers a shared line, as if the follower's own read had been delayed to the
+leader's, and each key is linearized on its own by its own later reads. Only
+a good first line is shared, so a failed or refused leader read gives the
+follower nothing it could not get from its own failed read.
+
+
 Pipeline model
 --------------
 
@@ -470,6 +539,68 @@ counter and every field of the context table that the conflict logic does not
 read, and it does not check fairness among new events. A run with four
 contexts and one entry passed with 21,732,823 states in 240 s, and it is not
 part of ``make model`` to keep the target short.
+
+Follower bookkeeping
+~~~~~~~~~~~~~~~~~~~~
+
+With ``BATCH`` set, an admission may also be a key of a multi-GET batch of
+two keys. A batch starts only when two contexts are free, and no other
+admission comes between its keys, which arrive in index order but may be
+delayed by any number of cycles. Key 1 either shares the bucket of key 0
+(group 0) or has its own. The first key of group 0 that does not join a
+conflict chain leads the group, and a later key of the group that does not
+join a chain follows it. A chained key, a group of one and a leader that is
+the last key run as ordinary GETs.
+
+The model keeps, for each context, its share role, a follower's leader and
+the lines and releases it has taken. Each leader has a follower count and a
+parked event. The bookkeeping is read in S1 and written in S3, like the
+context table:
+
+- A leader that is not the last key is held without a bucket read. The
+  decision of the last admission starts it.
+- The verdict on a leader's first read serves its waiting followers when it is
+  a hit, a NOT_FOUND, a retry or the locked path. Each follower then has a
+  replay verdict outstanding, which runs as an ordinary verdict and takes one
+  off the leader's count. A failed first read (error restart) or an answer
+  without a line (lifetime limit, or no error restart left) releases them
+  instead and sets the count to zero. A released follower is charged an error
+  restart and backs off to its own bucket read, or answers ERROR.
+- A leader with a non-zero count parks its backoff expiry (the next bucket
+  read), a restart of the locked path and its done (the free). The replay
+  verdict that takes the count to zero resumes the parked event.
+- A follower's admission and replay verdict carry the leader's context, and
+  every other event carries its own. An event is held at S0 while an event
+  with the same leader context is in S1, S2 or S3. At this size the later key
+  of a batch carries the context of key 0, so a batch's admissions are
+  interlocked as well.
+
+``SHARE_FORWARD`` = 1 checks the other form of the interlock. A replay verdict
+and its leader's events pass each other, a leader decides to park from its
+count less the replay verdicts of its followers in S2 and S3, and a parked
+leader is resumed in any cycle its count is zero. This is the form that the
+context table uses.
+
+The checks are the four below, together with those of the conflict table:
+
+- No context is leaked. When the pipeline is empty, no WAKE or batch key is
+  pending and no context has an event outstanding, every context is free.
+- A leader is never freed while a follower of it waits for its line or has a
+  replay verdict outstanding.
+- A follower count never goes negative.
+- Every follower takes exactly one line or one release.
+
+``pipe_share`` and ``pipe_share_forward`` run batches for ever on two
+contexts, so a follower event and its leader's event meet on two conflict
+entries. ``pipe_share_single`` adds a third context for single PUTs, so that
+a batch key can join a conflict chain and the next key leads, but it admits
+one batch only. Runs with unbounded batches on three contexts were stopped
+unfinished, one on two entries after 10 minutes and 15.2 million states, and
+one on one entry with single PUTs only after 5 minutes and 8.5 million
+states. The model leaves out the group
+table of more than two keys, the lifetime limit of a waiting follower, the
+replay path and the validator, whose timing is a free choice, and the
+quarantine refusal, which acts as a failed first read.
 
 Decisions for the specification
 -------------------------------
@@ -674,10 +805,36 @@ Findings
      - VERSION_MISMATCH reports the new first-line sample
      - none
 
+   * - Test fault. Key 0 and key 1 of a batch share a bucket on two conflict
+       entries and are admitted on consecutive cycles. Without the interlock,
+       the admission of key 1 reads the group register before key 0 has
+       written it and runs as a group of one, so nothing starts the held
+       leader, which never answers. The trace has 16 steps.
+     - planted_share_no_interlock (pipe_share passes with the interlock)
+     - follower and leader events interlocked by the leader's context
+     - ``model_pipe_share_admit_race``
+   * - Test fault. The leader answers NOT_FOUND from its first line. Its
+       follower's replay verdict reads the count as 1, and the leader's done
+       reads it as 1 a cycle later. The replay verdict writes 0 and finds no
+       parked leader, and the done parks the free, so the leader leaks. This
+       is the race of DR-19 in the design review. The trace has 24 steps.
+     - planted_share_replay_race (pipe_share and pipe_share_forward pass)
+     - replay verdicts held behind the leader's events, or forwarded
+     - ``model_pipe_share_replay_race``
+   * - Test fault. A leader's first read fails before key 1 of its batch has
+       been admitted, and the failure finds no follower to release. Key 1
+       then names it as leader and waits for a line that never comes. The
+       trace has 14 steps.
+     - planted_share_no_hold (pipe_share passes with the hold)
+     - the leader's first read held until the last admission
+     - ``model_pipe_share_no_hold``
+
 The release 1.1 runs found no counterexample against the intended protocol,
 so every release 1.1 row above is a test fault. The three test faults of the
 GET version and the renumbering move have no case in ``dv/tests/cases/`` and
-are not replayed at the ports. The test cases are in
+are not replayed at the ports. The release 1.2 runs found no
+counterexample against the intended bookkeeping, and their three cases are
+written for the ``ukv_ctx`` unit tests but not yet replayed there. The test cases are in
 ``dv/tests/cases/``. Each gives the initial memory, the stimulus in order and
 the expected outcome, and adds the outcome without the rule for reference.
 The two release 1.1 cases are replayed at the ports by
