@@ -18,10 +18,10 @@ points listed at the end of this guide.
 
 Outside simulation, ``make formal`` proves or checks to a bounded depth the
 ordering, delivery and progress of ``ukv_txq``, the ownership of lock slots
-and conflict entries, and the return of read tags and contexts (see Formal
-proofs below), ``make model`` checks the lock-elision
-protocol and the event pipeline of ``ukv_ctx`` (see the Protocol models
-document), and ``make mutants`` measures whether the tests see deliberate
+and conflict entries, the return of read tags and contexts, and the follower
+bookkeeping of multi-GET batches (see Formal proofs below), ``make model``
+checks the lock-elision protocol and the event pipeline of ``ukv_ctx`` (see
+the Protocol models document), and ``make mutants`` measures whether the tests see deliberate
 one-line faults.
 
 Running the tests
@@ -137,6 +137,15 @@ an error.
      - k-induction, one step (combinational)
      - ``a_decide_no_takeover``, ``a_decide_owner_flag``,
        ``a_decide_owner_ends``
+   * - A leader never sends a bucket read and is never freed while a
+       follower of it waits, each follower takes exactly one replay or one
+       release, a due replay is sent within six ready cycles, and a
+       leader's count equals its followers not yet served
+     - ``ukv_ctx_share``
+     - 4 contexts, all followed
+     - PDR (unbounded)
+     - ``a_share_lookup``, ``a_share_count``, ``a_share_waiting``,
+       ``a_share_replay_due``, ``a_share_replay_wait``, ``a_share_event``
    * - A read tag slot is allocated only while free, and the table agrees
        with the slots handed out and those in quarantine after a timeout or
        a malformed completion
@@ -178,6 +187,25 @@ chain on an unowned entry is woken, and only a context that is out comes back
 to the free list. Because these depend on the event pipeline of ``ukv_ctx``,
 the property that no two contexts own one entry is checked only by
 ``a_one_owner_per_entry`` in simulation.
+
+The follower bookkeeping harness drives ``ukv_ctx_share`` from its own copy
+of stages S1 to S3, one event a cycle, with the events of one context
+serialized as the conflict entry interlock does. It assumes what the
+decisions of ``ukv_ctx`` keep: a follower names a held leader of the batch
+being admitted, a first read decision comes to a started leader or to a
+leader that was never held (the last key of its batch, which has no
+follower), a replayed verdict comes only after its replay was taken, and a
+leader step follows its first read decision. A leader step that does not
+park stands for the leader's next bucket read or its free, and the harness
+asserts at S3 that no follower of that leader is still waiting or deciding.
+The checker ``ukv_ctx_share_chk`` asserts the same properties from the ports
+and asserts the assumptions as well. It cannot see a free, which ``ukv_ctx``
+decides from the count lookup, so in simulation the exact lookup
+(``a_share_lookup``) stands for the free check, and its replay bound is the
+number of contexts plus two ready cycles. The cover task reaches a leader
+parked behind two followers, two released followers, a stalled replay with
+two due and a leader freed after its resume, all within 21 cycles, and runs
+to depth 26.
 
 ``make formal-faults`` plants each fault of ``formal/faults.csv`` in a copy of
 ``rtl/`` and ``formal/`` and runs the proof that guards against it. It passes
