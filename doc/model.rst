@@ -559,10 +559,11 @@ context table:
 
 - A leader that is not the last key is held without a bucket read. The
   decision of the last admission starts it.
-- The verdict on a leader's first read serves its waiting followers when it is
-  a hit, a NOT_FOUND, a retry or the locked path. Each follower then has a
-  replay verdict outstanding, which runs as an ordinary verdict and takes one
-  off the leader's count. A failed first read (error restart) or an answer
+- The verdict on a leader's first read serves its waiting followers when the
+  read returned a good line. A hit, a NOT_FOUND, a retry and the locked path
+  all stand for such a read, because the model's verdict covers the whole
+  attempt. Each follower then has a replay verdict outstanding, which runs as
+  an ordinary verdict and takes one off the leader's count. A failed first read (error restart) or an answer
   without a line (lifetime limit, or no error restart left) releases them
   instead and sets the count to zero. A released follower is charged an error
   restart and backs off to its own bucket read, or answers ERROR.
@@ -578,8 +579,8 @@ context table:
 ``SHARE_FORWARD`` = 1 checks the other form of the interlock. A replay verdict
 and its leader's events pass each other, a leader decides to park from its
 count less the replay verdicts of its followers in S2 and S3, and a parked
-leader is resumed in any cycle its count is zero. This is the form that the
-context table uses.
+leader is resumed in any cycle its count is zero. This is the form that
+``ukv_ctx`` uses.
 
 The checks are the four below, together with those of the conflict table:
 
@@ -597,10 +598,10 @@ a batch key can join a conflict chain and the next key leads, but it admits
 one batch only. Runs with unbounded batches on three contexts were stopped
 unfinished, one on two entries after 10 minutes and 15.2 million states, and
 one on one entry with single PUTs only after 5 minutes and 8.5 million
-states. The model leaves out the group
-table of more than two keys, the lifetime limit of a waiting follower, the
-replay path and the validator, whose timing is a free choice, and the
-quarantine refusal, which acts as a failed first read.
+states. The model leaves out the group table of more than two keys, the
+lifetime limit of a waiting follower, the replay path and the validator,
+whose timing is a free choice, and the quarantine refusal, which acts as a
+failed first read.
 
 Decisions for the specification
 -------------------------------
