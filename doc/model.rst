@@ -595,10 +595,11 @@ The checks are the four below, together with those of the conflict table:
 contexts, so a follower event and its leader's event meet on two conflict
 entries. ``pipe_share_single`` adds a third context for single PUTs, so that
 a batch key can join a conflict chain and the next key leads, but it admits
-one batch only. Runs with unbounded batches on three contexts were stopped
-unfinished, one on two entries after 10 minutes and 15.2 million states, and
-one on one entry with single PUTs only after 5 minutes and 8.5 million
-states. The model leaves out the group table of more than two keys, the
+one batch only. Two runs with unbounded batches on three contexts and single
+PUTs passed, with 9,912,756 states in 338 s on one entry and 15,947,280
+states in 526 s on two, and they are not part of ``make model`` to keep the
+target short. The same on two entries with single GETs as well was stopped
+unfinished after 10 minutes and 15.2 million states. The model leaves out the group table of more than two keys, the
 lifetime limit of a waiting follower, the replay path and the validator,
 whose timing is a free choice, and the quarantine refusal, which acts as a
 failed first read.
