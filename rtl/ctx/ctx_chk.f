@@ -1,1 +1,2 @@
 rtl/ctx/ukv_ctx_chk.sv
+rtl/ctx/ukv_ctx_share_chk.sv
