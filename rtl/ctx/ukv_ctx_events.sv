@@ -64,8 +64,6 @@ module ukv_ctx_events
 
   logic    [   NUM_CTX-1:0] pend_other;
   logic    [    GROUPS-1:0] group_other_q;
-  logic    [    GROUPS-1:0] group_share_q;
-  logic    [    GROUPS-1:0] group_pend;
   logic    [    GROUPS-1:0] group_wake_q;
   logic    [    GROUPS-1:0] group_above_q;
   logic    [GROUP_SIZE-1:0] local_above_q      [GROUPS];
@@ -241,15 +239,12 @@ module ukv_ctx_events
   // Pick a group: a wake-up first (lowest group), then the other sources in
   // turn from the group after the last one granted
   assign wake_pick_valid = group_wake_q != '0;
-  // Share events keep a group flag of their own, so that they stay off the arrival paths into
-  // the other flags
-  assign group_pend = group_other_q | group_share_q;
-  assign other_pick_valid = group_pend != '0;
-  assign group_other_above = group_pend & group_above_q;
+  assign other_pick_valid = group_other_q != '0;
+  assign group_other_above = group_other_q & group_above_q;
   assign group_other_below = below_group(
-      (group_other_above != '0) ? group_other_above : group_pend
+      (group_other_above != '0) ? group_other_above : group_other_q
   );
-  assign group_other_grant = ((group_other_above != '0) ? group_other_above : group_pend) &
+  assign group_other_grant = ((group_other_above != '0) ? group_other_above : group_other_q) &
       ~group_other_below;
   assign group_wake_grant = group_wake_q & ~below_group(group_wake_q);
   assign group_grant = wake_pick_valid ? group_wake_grant : group_other_grant;
@@ -418,7 +413,8 @@ module ukv_ctx_events
     if (wake_valid) begin
       pend_wake_next[wake_ctx] = 1'b1;
     end
-    pend_other_next = pend_plain_next | pend_lock_next | pend_done_next | pend_expire_next;
+    pend_other_next = pend_plain_next | pend_lock_next | pend_done_next | pend_expire_next |
+        pend_share_next;
   end
 
   // Keep the pending bits, the pending groups and the places after the last
@@ -434,7 +430,6 @@ module ukv_ctx_events
       pend_wake     <= '0;
       pend_share    <= '0;
       group_other_q <= '0;
-      group_share_q <= '0;
       group_wake_q  <= '0;
       group_above_q <= '1;
       order_turn_q  <= 1'b1;
@@ -452,7 +447,6 @@ module ukv_ctx_events
       pend_share    <= pend_share_next;
       for (int group = 0; group < GROUPS; group++) begin
         group_other_q[group] <= pend_other_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
-        group_share_q[group] <= pend_share_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
         group_wake_q[group]  <= pend_wake_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
       end
       if (ready && order_pick) begin
