@@ -2343,6 +2343,33 @@ as an unconditional one, with these changes:
 An expected version that is odd is answered VERSION_MISMATCH with version 0
 at admission.
 
+MULTI_GET
+~~~~~~~~~
+
+1. ``ukv_rx`` claims a context on the first beat and keeps the key fields as
+   the beats arrive. At the last beat it takes the descriptor snapshot,
+   counts the K keys in INFLIGHT, holds the MAC stream and waits until K
+   contexts are free. It claims the K - 1 further contexts on consecutive
+   cycles and passes the keys through the checks and the hash tree, one a
+   cycle, each with its group.
+2. The keys are admitted on consecutive cycles in index order. ``ukv_ctx``
+   makes the first key of each group that does not join a conflict chain its
+   leader and holds the leader's bucket read, and makes the group's later
+   keys that do not join a chain its followers.
+3. The decision on the batch's last admission starts every held leader,
+   which sends ``RD_BUCKET`` marked fresh as step 2 of a GET does.
+4. A ``VD_CANDIDATE`` or ``VD_NOT_FOUND`` of that read queues every follower
+   for a replay. ``ukv_val`` decides the leader's stored line with the
+   follower's signature on a free input cycle, copies it into the follower's
+   candidate entry and answers the follower's own verdict, which counts
+   ``BUCKET_SHARED``. Each follower then goes on from step 3 of a GET.
+5. The leader goes on as a GET meanwhile, but a further bucket read or its
+   free parks it until its count of waiting followers is zero.
+6. Any other end of the leader's first read releases the followers. Each
+   takes the path of a failed bucket read, with one error restart charged.
+7. Each key is answered by ``ukv_tx`` as a GET with opcode 0x84 and its
+   index in header byte 11.
+
 Flow control and deadlock
 -------------------------
 

@@ -15,6 +15,70 @@ commit changed only tests, documents or layout settings, which the text
 names. Release 1.0 was signed off on the RTL of commit ``d12dd90``, and its
 figures are given here only where they are compared.
 
+Release 1.2
+-----------
+
+The RTL of release 1.2 adds MULTI_GET batching. It has been synthesized in
+its four builds, but it has not yet been laid out, proven equal to its
+netlists or simulated at gate level, so release 1.2 is not signed off. The
+rest of this chapter gives the sign-off of release 1.1, whose RTL is that of
+commit ``56231ea``.
+
+``make synth BUILD=...`` was run twice on the release 1.2 RTL. The first
+run, on the RTL of commit ``c03f15e``, is the RTL of the release, and the
+synthesized RTL has not changed since. The second run tried keeping the
+pending flags of the share events of ``ukv_ctx`` apart from the other event
+sources (commit ``512cea1``). It cleared the one-table path named below, but
+moved the limit of the build without IDO onto the event pick into S0, which
+then missed the clock by 59.2 ps with ideal clocks, so the change was taken
+back (commit ``348921d``). Release 1.1 figures are in brackets.
+
+.. list-table:: Synthesis of the four builds of release 1.2 (``make synth``, RTL ``c03f15e``)
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - Worst slack
+     - Layout estimate
+   * - default (``BUILD=full``)
+     - 433,649 [403,098]
+     - 112,156 [104,312]
+     - 101,484 [96,920]
+     - +255.8 ps [+73.5 ps]
+     - met, 1 ps to spare [0 ps]
+   * - without PUT (``BUILD=noput``)
+     - 374,502 [345,501]
+     - 96,356 [87,970]
+     - 92,800 [88,022]
+     - +211.5 ps [+280.6 ps]
+     - met, 3 ps to spare [0 ps]
+   * - without IDO (``BUILD=noido``)
+     - 436,573 [402,087]
+     - 111,848 [104,008]
+     - 101,391 [96,747]
+     - +245.3 ps [+305.9 ps]
+     - met, 5 ps to spare [27 ps]
+   * - one table (``BUILD=onetable``)
+     - 427,682 [393,785]
+     - 109,870 [102,035]
+     - 100,235 [95,564]
+     - +19.8 ps [+106.3 ps]
+     - met, 7 ps to spare [3 ps]
+
+Every build meets the clock with ideal clocks and in the layout estimate.
+Three builds keep less margin than in release 1.1 with ideal clocks, and the
+build without IDO keeps less in the layout estimate. The one-table build is
+limited by the same path as in release 1.1, an admission taken straight into
+the event pick of ``ukv_ctx`` (``admit_valid_q`` to ``group_other_q``),
+which now also gathers the pending share events. The build without PUT is
+limited by the bucket address of ``ukv_ctx`` after its info RAM
+(``u_info_ram`` to ``s2_base_high_inc``), and the build without IDO by the
+UDP sum of ``ukv_rx`` (``u_udp``), a path whose logic did not change. The
+figures of paths that did not change moved by up to 100 ps between the two
+runs, because the synthesizer restructures the whole engine.
+
 Sign-off targets
 ----------------
 
