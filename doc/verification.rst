@@ -1250,10 +1250,11 @@ simulation tests named there are part of ``make test``, except the runs of
        ``test_locked_restart_line_error``,
        ``test_odd_first_version_no_reread``
 
-The design review also names a ``ukv_ctx`` unit test and the cycle-level
-model of the ``ukv_ctx`` pipeline for DR-17 and DR-19. Neither is in this
-tree, so these two findings are covered only by the top-level tests in the
-table.
+DR-17 to DR-20 are also covered by the batch tests of the ``ukv_ctx`` unit
+testbench (``test_ctx_batch``), which the design review table names, and
+DR-17 and DR-19 by the runs of the cycle-level model of the ``ukv_ctx``
+pipeline with the leader's hold and the interlock planted out (see the
+model guide).
 
 Protocol model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
