@@ -5,11 +5,14 @@ import copy
 import cocotb
 
 from ctx_model import (
-    NUM_CTX, RD_BUCKET, SRC_ADMIT, SRC_DONE, SRC_SHARE, SRC_VERDICT, ST_ERROR, ST_NOT_FOUND, ST_OK,
+    NUM_CTX, RD_BUCKET, SRC_ADMIT, SRC_DONE, SRC_EXPIRY, SRC_SHARE, SRC_VERDICT, ST_ERROR,
+    ST_NOT_FOUND, ST_OK,
     VD_CANDIDATE, VD_ERROR, VD_HIT, VD_NOT_FOUND, VD_OBJECT_OK, Batch, Context, Outcome,
 )
-from tb_ctx import claim_contexts, get_req, put_req
-from tb_ctx_recovery import RecoveryBench, RecoveryModel, RecoveryTraffic, answers
+from tb_ctx import claim_contexts, get_req, put_req, sig
+from tb_ctx_recovery import (
+    STAT_ERR_RECOVERED, RecoveryBench, RecoveryModel, RecoveryTraffic, answers,
+)
 
 # Table 1 runs at geometry 4 in these tests, so that keys of one bucket can sit on different
 # conflict entries
@@ -579,3 +582,227 @@ async def test_batch_random_budget0(dut):
 async def test_batch_random_lifetime(dut):
     """Random batches with a lifetime short enough to end held, waiting and parked keys."""
     await batch_random(dut, 43, 2, 8000, lifetime=1500)
+
+
+# Counterexamples of the pipeline model, replayed on the unit
+
+# Conflict entries 0 and 1 of the cases stand for entries 0x00 and 0x10 here, which share bucket 0
+# of the small table
+CASE_H0 = 0x3C3C_5A00
+CASE_H1 = 0x7E7E_A510
+MULTI_GET = 0x04
+REPLY_INDEX_MASK = 0x7
+REPLY_TABLE_SHIFT = 3
+REPLY_OPCODE_SHIFT = 11
+REPLY_LOW_BITS = 19
+
+
+class CaseBench(BatchBench):
+    """Batch bench with each key's index in its reply record and the unit's own share state logged."""
+
+    def clear(self):
+        super().clear()
+        self.group_log = []
+        self.done_log = []
+        self.reply_reads = []
+        self.resp_stats = []
+
+    def drive(self):
+        due = next((item for item in self.admit_q if item[0] <= self.cycle), None)
+        super().drive()
+        if due is None or due in self.admit_q:
+            return
+        _, ctx, req, drop = due
+        if drop or not (req.batch and req.batch.multi):
+            return
+
+        # Write the batch's opcode, table and the key's index as the receive unit does
+        low = (MULTI_GET << REPLY_OPCODE_SHIFT) | (req.table << REPLY_TABLE_SHIFT) | req.batch.index
+        reply = (self.rng.getrandbits(139) >> REPLY_LOW_BITS << REPLY_LOW_BITS) | low
+        self.dut.admit_reply.value = reply
+        self.reply_store[ctx] = reply
+
+    def trace(self):
+        dut = self.dut
+        if sig(dut.trace_valid) and sig(dut.trace_source) == SRC_ADMIT:
+            self.group_log.append((self.cycle, sig(dut.trace_ctx), sig(dut.u_ctx.s2_group_valid),
+                                   sig(dut.u_ctx.s2_group_leader)))
+        super().trace()
+
+    def check_outputs(self):
+        dut = self.dut
+        expect = self.reply_expect
+        if sig(dut.u_ctx.u_free.done_valid):
+            self.done_log.append((self.cycle, sig(dut.u_ctx.u_free.done_ctx)))
+        if sig(dut.resp_valid):
+            self.resp_stats.append((self.cycle, sig(dut.resp_ctx), sig(dut.stat_inc)))
+        super().check_outputs()
+        if expect is not None:
+            self.reply_reads.append((self.cycle, expect[0], expect[1]))
+
+
+async def case_bench(dut, seed, error_budget=2):
+    bench = CaseBench(dut, seed, error_budget=error_budget)
+    await bench.start()
+    bench.read_policy = lambda ctx, rd: None
+    bench.done_policy = lambda ctx: 1
+    return bench
+
+
+def check_group(bench, ctx, leader, since):
+    """The admission of ctx was decided with leader in the group register."""
+    seen = [(valid, recorded) for c, x, valid, recorded in bench.group_log if x == ctx and c >= since]
+    if seen != [(1, leader)]:
+        raise AssertionError(f"admission of ctx {ctx} saw group register {seen}, "
+                             f"expected leader {leader}")
+
+
+def check_answer(bench, ctx, index, status, since):
+    """One answer with its status, and the reply record read for it names the key's index."""
+    got = answers(bench, ctx, since)
+    if got != [status]:
+        raise AssertionError(f"ctx {ctx} answered {got}, expected [{status}]")
+    replies = [data for c, x, data in bench.reply_reads if x == ctx and c >= since]
+    if len(replies) != 1:
+        raise AssertionError(f"reply record of ctx {ctx} read {len(replies)} times")
+    reply = replies[0]
+    if reply & REPLY_INDEX_MASK != index or (reply >> REPLY_OPCODE_SHIFT) & 0xFF != MULTI_GET:
+        raise AssertionError(f"ctx {ctx} answered with reply record {reply:#x}, "
+                             f"expected index {index}")
+
+
+async def check_freed_once(bench, ctxs, since):
+    # Wait past the last free, which leaves S3 a cycle after the model retires its context, so
+    # that a late resume of a parked leader is seen too
+    await bench.wait_cycles(12)
+    frees = {ctx: [c for c, x in bench.done_log if x == ctx and c >= since] for ctx in ctxs}
+    if any(len(cycles) != 1 for cycles in frees.values()):
+        raise AssertionError(f"frees per context {frees}")
+    return {ctx: cycles[0] for ctx, cycles in frees.items()}
+
+
+@cocotb.test()
+async def test_case_pipe_share_admit_race(dut):
+    """model_pipe_share_admit_race: keys of one bucket on two conflict entries, back to back."""
+    bench = await case_bench(dut, seed=51)
+    start = bench.cycle
+    leader, follower = await admit_batch(bench, [CASE_H0, CASE_H1])
+    await bench.wait_until(lambda: leader in bench.held_reads, 200, "leader's bucket read")
+
+    # Check the group register and the hold at the follower's admission
+    check_group(bench, follower, leader, start)
+    admitted = decided(bench, follower, SRC_ADMIT, start)
+    if admitted[0] - decided(bench, leader, SRC_ADMIT, start)[0] != 1:
+        raise AssertionError("admissions not decided on consecutive cycles")
+    bench.send_verdict(leader, verdict=VD_NOT_FOUND)
+
+    # Answer the replay
+    await bench.wait_until(lambda: follower in bench.held_reads, 200, "replay to the follower")
+    bench.send_verdict(follower, verdict=VD_NOT_FOUND)
+    await bench.drain()
+
+    reads = bucket_reads(bench, [leader, follower], start)
+    if [x for _, x in reads] != [leader] or reads[0][0] <= admitted[0]:
+        raise AssertionError(f"bucket reads {reads}, follower's admission decided at {admitted[0]}")
+    sent = [(f, l) for _, f, l in replays(bench, start)]
+    if sent != [(follower, leader)]:
+        raise AssertionError(f"replays {sent}, expected one to {follower} from {leader}")
+    check_answer(bench, leader, 0, ST_NOT_FOUND, start)
+    check_answer(bench, follower, 1, ST_NOT_FOUND, start)
+    await check_freed_once(bench, [leader, follower], start)
+    bench.log.info("follower %d admitted at %d under leader %d, leader read at %d", follower,
+                   admitted[0], leader, reads[0][0])
+    await bench.check_free_list_full()
+
+
+async def replay_race(bench, done_first):
+    """Leader answers NOT_FOUND, then its done and the follower's replay verdict on adjacent cycles."""
+    start = bench.cycle
+    bench.done_policy = lambda ctx: None
+    leader, follower = await admit_batch(bench, [CASE_H0, CASE_H1])
+    await bench.wait_until(lambda: leader in bench.held_reads, 200, "leader's bucket read")
+    bench.send_verdict(leader, verdict=VD_NOT_FOUND)
+    await bench.wait_until(lambda: follower in bench.held_reads and leader in bench.held_resps,
+                           200, "replay and the leader's answer")
+
+    # Send the done and the replay verdict so that the pipeline takes them a cycle apart
+    if done_first:
+        bench.send_done(leader, latency=1)
+        bench.send_verdict(follower, latency=2, verdict=VD_NOT_FOUND)
+    else:
+        bench.send_verdict(follower, latency=1, verdict=VD_NOT_FOUND)
+        bench.send_done(leader, latency=2)
+    bench.done_policy = lambda ctx: 1
+    await bench.drain()
+
+    taken = decided(bench, follower, SRC_VERDICT, start)[-1]
+    done = decided(bench, leader, SRC_DONE, start)[0]
+    if done - taken != (-1 if done_first else 1):
+        raise AssertionError(f"replay verdict decided at {taken}, leader's done at {done}")
+    sent = [(f, l) for _, f, l in replays(bench, start)]
+    if sent != [(follower, leader)]:
+        raise AssertionError(f"replays {sent}, expected one to {follower} from {leader}")
+    check_answer(bench, leader, 0, ST_NOT_FOUND, start)
+    check_answer(bench, follower, 1, ST_NOT_FOUND, start)
+    frees = await check_freed_once(bench, [leader, follower], start)
+    if frees[leader] <= taken:
+        raise AssertionError(f"leader freed at {frees[leader]}, replay verdict decided at {taken}")
+    order = "done first" if done_first else "replay verdict first"
+    bench.log.info("%s: verdict at %d, done at %d, leader freed once at %d", order, taken, done,
+                   frees[leader])
+
+
+@cocotb.test()
+async def test_case_pipe_share_replay_race(dut):
+    """model_pipe_share_replay_race: the leader's done a cycle after, then before, the replay verdict."""
+    bench = await case_bench(dut, seed=52)
+    await replay_race(bench, done_first=False)
+    await replay_race(bench, done_first=True)
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_case_pipe_share_no_hold(dut):
+    """model_pipe_share_no_hold: the leader's first read fails, its follower held behind entry 0."""
+    bench = await case_bench(dut, seed=53, error_budget=2)
+    start = bench.cycle
+    leader, follower = await admit_batch(bench, [CASE_H0, CASE_H0])
+    await bench.wait_until(lambda: leader in bench.held_reads, 200, "leader's bucket read")
+
+    # The follower's admission waits out the leader's in S1 to S3, and the leader's read waits for it
+    admitted = decided(bench, follower, SRC_ADMIT, start)[0]
+    if admitted - decided(bench, leader, SRC_ADMIT, start)[0] < 3:
+        raise AssertionError("follower's admission not held behind the leader's")
+    (first_read, _), = bucket_reads(bench, [leader], start)
+    if first_read <= admitted:
+        raise AssertionError(f"leader read at {first_read}, follower's admission decided at {admitted}")
+    bench.send_verdict(leader, verdict=VD_ERROR, attempt=0)
+
+    # Both back off and read their own buckets
+    await bench.wait_until(lambda: leader in bench.held_reads and follower in bench.held_reads, 2000,
+                           "own bucket reads")
+    failed = decided(bench, leader, SRC_VERDICT, start)[0]
+    released = decided(bench, follower, SRC_SHARE, start)
+    if len(released) != 1 or released[0] <= failed:
+        raise AssertionError(f"follower released at {released}, leader's read failed at {failed}")
+    for ctx, after in ((leader, failed), (follower, released[0])):
+        expiries = decided(bench, ctx, SRC_EXPIRY, start)
+        reads = bucket_reads(bench, [ctx], after)
+        if len(expiries) != 1 or expiries[0] <= after or len(reads) != 1 or reads[0][0] <= expiries[0]:
+            raise AssertionError(f"ctx {ctx}: backoff ended at {expiries}, bucket reads {reads}")
+        if bench.model.ctx[ctx].err_count != 1:
+            raise AssertionError(f"ctx {ctx} charged {bench.model.ctx[ctx].err_count} restarts")
+        bench.send_verdict(ctx, verdict=VD_NOT_FOUND)
+    await bench.drain()
+
+    if replays(bench, start):
+        raise AssertionError(f"replays {replays(bench, start)} after the leader's failed read")
+    for ctx, index in ((leader, 0), (follower, 1)):
+        check_answer(bench, ctx, index, ST_NOT_FOUND, start)
+        stats = [s for c, x, s in bench.resp_stats if x == ctx and c >= start]
+        if not (stats[0] >> STAT_ERR_RECOVERED) & 1:
+            raise AssertionError(f"answer of ctx {ctx} not counted as recovered from an error restart")
+    await check_freed_once(bench, [leader, follower], start)
+    bench.log.info("leader's read failed at %d, follower released at %d, both read their own buckets",
+                   failed, released[0])
+    await bench.check_free_list_full()

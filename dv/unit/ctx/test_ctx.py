@@ -68,6 +68,9 @@ BATCH_TESTS = [
     "test_batch_random_budget2",
     "test_batch_random_budget0",
     "test_batch_random_lifetime",
+    "test_case_pipe_share_admit_race",
+    "test_case_pipe_share_replay_race",
+    "test_case_pipe_share_no_hold",
 ]
 
 
