@@ -836,7 +836,9 @@ so every release 1.1 row above is a test fault. The three test faults of the
 GET version and the renumbering move have no case in ``dv/tests/cases/`` and
 are not replayed at the ports. The release 1.2 runs found no
 counterexample against the intended bookkeeping, and their three cases are
-written for the ``ukv_ctx`` unit tests but not yet replayed there. The test cases are in
+replayed by the ``ukv_ctx`` unit tests ``test_case_pipe_share_admit_race``,
+``test_case_pipe_share_replay_race`` and ``test_case_pipe_share_no_hold``, as
+the Verification guide describes. The test cases are in
 ``dv/tests/cases/``. Each gives the initial memory, the stimulus in order and
 the expected outcome, and adds the outcome without the rule for reference.
 The two release 1.1 cases are replayed at the ports by

@@ -1362,6 +1362,49 @@ With the ``ukv_ctx`` checker in the build, its interlock assertion stops every
 failing run above first. ``tb_ctx.test_same_key_race`` also fails with either
 ``ukv_ctx`` fault.
 
+The three cases of the follower bookkeeping are replayed by tests of
+``tb_ctx_batch``. Each drives its case's admissions on consecutive cycles,
+with two hashes of bucket 0 of the small table on conflict entries 0x00 and
+0x10 where the case names two entries. Each checks every line of the case's
+expected outcome, and also the reply record read for each answer, which
+carries the key's index. The replay race is run in both orders of the
+leader's done and the follower's replay verdict. The faults below were
+applied to copies of the tree on the release 1.2 RTL, and each copy was run
+with and without the ``ukv_ctx`` checkers in the build. Both runs of a copy
+failed at the same cycle with the same message, which came from the
+testbench's comparison with its model before any check of the case itself.
+
+.. list-table:: Follower bookkeeping replays
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Case
+     - Change in the copy
+     - Result with the planted fault
+   * - ``model_pipe_share_admit_race``
+     - ``s2_group_valid`` reads a copy of ``group_valid_q`` delayed by one
+       cycle
+     - ``test_case_pipe_share_admit_race`` fails, because the follower's
+       admission sends its own bucket read. The leader does not leak on the
+       RTL, since that admission still starts the held leader.
+       ``test_case_pipe_share_replay_race`` fails in the same way
+   * - ``model_pipe_share_replay_race``
+     - ``ahead_valid`` of ``ukv_ctx_share`` tied low, which removes the S2
+       forwarding of a follower's replay verdict to the count lookup
+     - ``test_case_pipe_share_replay_race`` fails in the order with the
+       replay verdict first. The leader's done parks the free, and a share
+       event that the model does not expect resumes the leader 7 cycles
+       after its done. The leader does not leak on the RTL, because a
+       parked leader is resumed whenever its count is zero
+   * - ``model_pipe_share_no_hold``
+     - The branch of ``ukv_ctx_decide`` that holds a leader which is not
+       the batch's last key removed, so the leader reads at its own
+       admission
+     - ``test_case_pipe_share_no_hold`` fails at the leader's bucket read,
+       sent before the follower's admission was decided. The other two
+       replays fail there too. The run stops at that read, so the leak of
+       the case was not reached on the RTL
+
 Context unit ordering
 ~~~~~~~~~~~~~~~~~~~~~
 
