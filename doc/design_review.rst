@@ -488,8 +488,9 @@ than a single request may.
        error restart left). Both end by filling all 128 contexts at once.
        ukv_ctx unit tests ``test_batch_held_refused`` and
        ``test_batch_held_shared`` (a batch of 8 in one bucket slowed by
-       same-entry events). The cycle-level ukv_ctx model with the leader's
-       hold removed (a planted run)
+       same-entry events) and ``test_case_pipe_share_no_hold``. The
+       cycle-level ukv_ctx model with the leader's hold removed (a planted
+       run)
    * - DR-18
      - Keys A and B are grouped under geometry 4 while their batch waits
        for contexts. Software disables the table, sees nothing in flight and
@@ -515,7 +516,9 @@ than a single request may.
        and the cycle-level ukv_ctx model holds the follower bookkeeping.
      - ukv_ctx unit tests ``test_batch_follower_then_leader_exit`` and
        ``test_batch_leader_exit_then_follower``, a follower's replay and the
-       leader's exit in adjacent cycles in both orders. Top-level
+       leader's exit in adjacent cycles in both orders, and
+       ``test_case_pipe_share_replay_race`` and
+       ``test_case_pipe_share_admit_race``. Top-level
        ``test_dr19_leader_not_found_quick`` (16 batches whose leader answers
        NOT_FOUND while three followers replay, then all 128 contexts filled).
        The cycle-level ukv_ctx model, with the interlock removed in a planted
