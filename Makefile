@@ -14,11 +14,17 @@ JOBS ?= $(shell nproc)
 # Tests of make test and CI; the long target measurements run in make targets
 TEST_MARKS := not long
 
-.PHONY: ci lint lint-verilator lint-slang lint-format test test-unit test-top targets tables elab model formal formal-faults synth \
+.PHONY: ci ci-checks lint lint-verilator lint-slang lint-format test test-unit test-top targets tables elab model formal formal-faults synth \
   pnr clean
 
-# Run what CI runs; the coverage run is the test run, and fails on a failed test as well
-ci: lint elab tables coverage formal mutants
+# Run what CI runs; the coverage run is the test run, and fails on a failed test as well.
+# The proofs, lint and the build checks run beside the coverage run, because each is one
+# process for seconds to minutes, and each target prints its output when it ends.
+ci: tables
+	$(MAKE) --no-print-directory -j 3 --output-sync=target ci-checks
+	$(MAKE) --no-print-directory mutants
+
+ci-checks: coverage formal lint elab
 
 # Lint every shipped build and check the layout of every RTL source
 lint: lint-verilator lint-slang lint-format

@@ -219,6 +219,10 @@ module ukv_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n) !pipe_busy && !check_live && !claim &&
       !admit_valid && admit_count == '0 |-> claimed == '0 && owned == '0);
 
+  // Cover a batch that waits for contexts
+  c_batch_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) batch_waiting && !batch_go);
+
   // Count the keys of a batch in flight from its snapshot, one per cycle, and take those of a
   // dropped frame off again; a snapshot comes only after the last count of the one before it
   a_inflight_dropped :
