@@ -13,8 +13,8 @@ pyuvm. All run on Verilator with assertions on and from random initial
 state, which every test draws from a fixed seed. Every unit has a bound
 checker module (``*_chk.sv``) with its handshake, ordering and invariant
 assertions, and the checkers run in every unit and top-level test that builds
-their unit. The checkers of ``ukv_txq`` and ``ukv_ctx`` also hold the cover
-points listed at the end of this guide.
+their unit. The checkers also hold the cover points listed at the end of
+this guide.
 
 Outside simulation, ``make formal`` proves or checks to a bounded depth the
 ordering, delivery and progress of ``ukv_txq``, the ownership of lock slots
@@ -543,8 +543,8 @@ seed, the full settings and the first failure. The case is named
 ``regress_batches_seed_<n>`` after its scenario, and you replay it with
 ``make regress CASES=<name>``. A case replays its run exactly while the
 scenario's code is unchanged, and after a change it is run again under its
-name. A case stays in the tree while it fails and is listed as a known issue
-below.
+name. A case stays in the tree while it fails and is listed under Known
+issues in the README.
 
 Recorded seeds
 ~~~~~~~~~~~~~~
@@ -577,9 +577,15 @@ Both cases are kept in ``dv/tests/cases`` and replay by name.
 
 After both fixes ``regress_seed_1`` and ``regress_seed_139`` pass, and so do
 seeds 41 to 46. The other recorded cases were not replayed as cases. Seeds 2
-to 40 passed in the regression of seeds 1 to 72 on the release RTL (see Seed
-regression in the Sign-off chapter), with the default settings of that run,
-which were not compared with the settings that the cases record.
+to 40 passed in a regression of seeds 1 to 72 on the release 1.0 RTL (commit
+``d12dd90``), with the default settings of that run, which were not compared
+with the settings that the cases record.
+
+Two later cases are kept as well. ``regress_conditional_seed_5`` failed on
+a fault of the stream checker, which was fixed (see Seed regression in the
+Sign-off chapter). ``regress_batches_seed_8`` stops in the absence check of
+the reference model, not on an engine answer, and still fails. It is listed
+under Known issues in the README.
 
 Test plan
 ---------
@@ -1512,15 +1518,37 @@ Cover points
      - A host read waits at the head of its queue, and is not taken, while an
        earlier host write has not yet been taken. Only the unit testbench of
        ``ukv_rxq`` reaches it
+   * - ``c_batch_waits`` (``ukv_rx`` checker)
+     - A MULTI_GET that waits at D3 for its contexts
+   * - ``c_batch_chained`` (``ukv_ctx`` checker)
+     - A batch key admitted into a conflict chain
+   * - ``c_leader_one``, ``c_leader_seven``, ``c_leader_no_candidate``,
+       ``c_release_failed_read`` (``ukv_ctx`` checker)
+     - A leader's good first bucket line shared with one follower and with
+       seven, a shared line decided ``VD_NOT_FOUND``, and followers released
+       by a first read decided ``VD_ERROR``
+   * - ``c_replay``, ``c_replay_stall``, ``c_release``, ``c_park``
+       (``ukv_ctx`` checker)
+     - A replay taken by the validator and one held by it, the share event
+       of a released follower, and a leader's bucket read or free parked
+       behind its followers
+   * - ``c_replay_found``, ``c_replay_not_found``, ``c_replay_waits``
+       (``ukv_val`` checker)
+     - A replay decided ``VD_CANDIDATE`` and one decided ``VD_NOT_FOUND``,
+       and a replay that waits while a message from ``ukv_rd`` is present
 
 Measured coverage
 -----------------
 
-The table below comes from the coverage run of the timed ``.ci/run`` on 2
-cores at commit ``d05c81d`` (see CI time in the Sign-off chapter), whose
-synthesized RTL is the release RTL. Every unit met 90% of its lines and of
-its branches, every ordering cell met its rule and every other cover point
-was hit. The shared row holds the RTL outside the unit folders (the package,
+The table below comes from the coverage run of a timed ``.ci/run`` on 2
+cores at commit ``d05c81d``, which is older than release 1.1. Its RTL is not
+that of release 1.2, and it had none of the MULTI_GET cover points above.
+Every unit met 90% of its lines and of its branches, every ordering cell met
+its rule and every other cover point was hit. The per-unit figures of
+releases 1.1 and 1.2 were not recorded. The coverage run is the test run of
+``.ci/run`` and fails below 90%, so the passing run of release 1.2 at commit
+``04674d4`` met the target in every unit (see Synthesis, layout and CI time
+in the README), but its figures are not given here. The shared row holds the RTL outside the unit folders (the package,
 the interfaces, the RAM wrappers, ``rtl/common`` and ``ukv_top``), without
 checkers and macro models.
 You can print the reports again with ``make coverage-report`` after a run of
