@@ -89,7 +89,7 @@ in request order, and the response is always taken.
      - ctx
      - valid only
      - ``admit_t`` (context, drop, PUT, table, hash, key length, value length,
-       new object lines, early status, and ``batch_t``: key of a batch, last
+       new object lines, early status, and ``batch_t`` with the batch flag, last
        key, index and group), the 264-bit key record, ``cond_t`` (DELETE,
        conditional, expected version) and ``reply_t`` with the key index
    * - ``stage_bus`` (``ukv_bufwr_if``)
@@ -512,6 +512,17 @@ because ``ukv_ctx`` and then ``ukv_rx`` are reset.
 that later answers at once is still counted under its opcode, so a DELETE in
 a build without the PUT path counts as a DELETE request.
 
+Note these points when you test it:
+
+- Staging does not look at the table's PUT enable. A PUT that will answer
+  UNSUPPORTED still writes its lines, which is harmless because that context
+  answers without reading its region.
+- A frame longer than 14 bytes plus its IPv4 total length is dropped as
+  ``DROP_LENGTH``.
+- The first beat after reset is taken as a frame start.
+- A conditional request with an odd expected version to a disabled table
+  answers VERSION_MISMATCH, not BAD_TABLE.
+
 Batches
 ~~~~~~~
 
@@ -540,10 +551,10 @@ holds the stream for at least 18 cycles after its last beat.
    * - Item
      - Rule
    * - Descriptor snapshot
-     - Taken when the frame enters D3, before the batch waits for contexts:
-       the table's presence, ENABLE and GEOMETRY. Every key uses the sample,
-       so a register write while the batch waits or during its keys cannot
-       split it or regroup it
+     - The table's presence, ENABLE and GEOMETRY, sampled when the frame
+       enters D3 and before the batch waits for contexts. Every key uses the
+       sample, so a register write while the batch waits or during its keys
+       cannot split the batch or regroup it
    * - Status
      - BAD_TABLE for every key when the table is not built or is disabled in
        the snapshot, otherwise OK
@@ -567,17 +578,6 @@ Admission field ``batch`` carries ``multi``, ``last`` (on key K - 1), the
 index and the group, and ``reply.index`` repeats the index. Both are zero for
 every other request. The UDP checksum of a batch is held until its first key
 reaches D8, because the claims can delay that key past the sum.
-
-Note these points when you test it:
-
-- Staging does not look at the table's PUT enable. A PUT that will answer
-  UNSUPPORTED still writes its lines, which is harmless because that context
-  answers without reading its region.
-- A frame longer than 14 bytes plus its IPv4 total length is dropped as
-  ``DROP_LENGTH``.
-- The first beat after reset is taken as a frame start.
-- A conditional request with an odd expected version to a disabled table
-  answers VERSION_MISMATCH, not BAD_TABLE.
 
 ukv_ctx
 -------
@@ -1063,9 +1063,9 @@ leader. A follower waits in ``PH_SHARE`` with no read of its own and keeps
    * - ``PH_HOLD`` (held leader)
      - ``RD_BUCKET`` marked fresh
    * - ``PH_SHARE`` (released follower)
-     - Decided as a ``VD_ERROR`` on a bucket read with attempt count 0: an
-       error restart, backoff and ``RD_BUCKET`` at expiry, or ERROR with no
-       restart left
+     - Decided as a ``VD_ERROR`` on a bucket read with attempt count 0,
+       which gives an error restart, backoff and ``RD_BUCKET`` at expiry, or
+       ERROR when no restart is left
    * - ``parked``, phase ``PH_RESPOND``
      - Free the context
    * - ``parked``, otherwise
@@ -1112,7 +1112,7 @@ park, and the lookup is exact.
      - A leader's admission was decided and its read held
    * - ``start_valid``
      - in
-     - A batch's last admission was decided: start every held leader
+     - A batch's last admission was decided, which starts every held leader
    * - ``first_valid``, ``first_leader``, ``first_good``
      - in
      - A leader's first bucket read was decided, good or not
@@ -1151,7 +1151,7 @@ park, and the lookup is exact.
 The replay picker takes the lowest due follower in groups of 8 and registers
 its pick. The leader lookup and the signature read follow the pick register,
 so the replay leaves two cycles after the follower becomes due at the
-earliest. Its meta is that of a GET's first bucket read: ``fresh`` set,
+earliest. Its meta is that of a GET's first bucket read, with ``fresh`` set,
 ``locked``, ``is_put`` and ``charge`` clear, and the follower's own signature.
 
 Batch keys raise no in-flight increment, because ``ukv_rx`` counts them from
