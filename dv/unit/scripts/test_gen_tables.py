@@ -8,6 +8,16 @@ import sys
 import pytest
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv"))
+from common import ukv_tables as k  # noqa: E402
+
+sys.path.remove(str(ROOT / "dv"))
+
+IDENT = k.ID_VALUE
+MAJOR = k.RELEASE_MAJOR
+MINOR = k.RELEASE_MINOR
+WRONG = IDENT ^ 1
+
 FILES = (
     "scripts/gen_tables.py",
     "rtl/ukv_pkg.sv",
@@ -27,6 +37,9 @@ def scratch(tmp_path):
 
 def edit(path, old, new):
     text = path.read_text()
+    if old is None:
+        path.write_text(text + new)
+        return
     assert text.count(old) == 1, f"{old!r} is not found exactly once in {path.name}"
     path.write_text(text.replace(old, new))
 
@@ -46,7 +59,7 @@ def test_tree_passes(tmp_path):
     tree = scratch(tmp_path)
     result = run(tree, "--check")
     assert result.returncode == 0
-    assert "the package ID reads 0x554B0102, release 1.2" in result.stdout
+    assert f"the package ID reads 0x{IDENT:08X}, release {MAJOR}.{MINOR}" in result.stdout
 
 
 # Each case changes one file of the copy; the outputs are generated again so that
@@ -54,39 +67,39 @@ def test_tree_passes(tmp_path):
 CASES = {
     "package minor release": (
         "rtl/ukv_pkg.sv",
-        "RELEASE_MINOR = 8'd2;",
-        "RELEASE_MINOR = 8'd1;",
-        "README.rst names release 1.2, the package 1.1",
+        f"RELEASE_MINOR = 8'd{MINOR};",
+        f"RELEASE_MINOR = 8'd{MINOR + 1};",
+        f"README.rst names release {MAJOR}.{MINOR}, the package {MAJOR}.{MINOR + 1}",
     ),
     "package ID value apart from its fields": (
         "rtl/ukv_pkg.sv",
         "ID_VALUE = {ID_MAGIC, RELEASE_MAJOR, RELEASE_MINOR};",
-        "ID_VALUE = 32'h554B0101;",
-        "ID_VALUE is 0x554B0101, but ID_MAGIC, RELEASE_MAJOR and RELEASE_MINOR give 0x554B0102",
+        f"ID_VALUE = 32'h{WRONG:08X};",
+        f"ID_VALUE is 0x{WRONG:08X}, but ID_MAGIC, RELEASE_MAJOR and RELEASE_MINOR give 0x{IDENT:08X}",
     ),
     "package magic": (
         "rtl/ukv_pkg.sv",
-        "ID_MAGIC = 16'h554B;",
-        "ID_MAGIC = 16'h554C;",
-        "doc/interface.rst gives ID 0x554B0102, the package 0x554C0102",
+        f"ID_MAGIC = 16'h{k.ID_MAGIC:04X};",
+        f"ID_MAGIC = 16'h{k.ID_MAGIC ^ 1:04X};",
+        f"doc/interface.rst gives ID 0x{IDENT:08X}, the package 0x{IDENT ^ 0x10000:08X}",
     ),
     "README release": (
         "README.rst",
-        "\nRelease 1.2\n",
-        "\nRelease 1.3\n",
-        "README.rst names release 1.3, the package 1.2",
+        f"\nRelease {MAJOR}.{MINOR}\n",
+        f"\nRelease {MAJOR}.{MINOR + 1}\n",
+        f"README.rst names release {MAJOR}.{MINOR + 1}, the package {MAJOR}.{MINOR}",
     ),
     "README ID value": (
         "README.rst",
-        "reads 0x554B0102",
-        "reads 0x554B0101",
-        "README.rst says the ID register reads 0x554B0101, the package 0x554B0102",
+        None,
+        f"\nThe ID register reads 0x{WRONG:08X}.\n",
+        f"README.rst says the ID register reads 0x{WRONG:08X}, the package 0x{IDENT:08X}",
     ),
     "specification ID value": (
         "doc/interface.rst",
-        "     - RO\n     - 0x554B0102\n",
-        "     - RO\n     - 0x554B0101\n",
-        "doc/interface.rst gives ID 0x554B0101, the package 0x554B0102",
+        f"     - RO\n     - 0x{IDENT:08X}\n",
+        f"     - RO\n     - 0x{WRONG:08X}\n",
+        f"doc/interface.rst gives ID 0x{WRONG:08X}, the package 0x{IDENT:08X}",
     ),
 }
 
