@@ -184,10 +184,10 @@ module ukv_ctx_share #(
       end
     end else begin
       event_set <= (start_valid ? held : '0) | (first_good_q ? '0 : match) | resume;
-      held <= (start_valid ? '0 : held) | ((hold_valid ? CONTEXTS'(1) : '0) << hold_ctx);
-      waiting <= (waiting & ~match) | ((follow_valid ? CONTEXTS'(1) : '0) << follow_ctx);
+      held <= (start_valid ? '0 : held) | (hold_valid ? CONTEXTS'(1) << hold_ctx : '0);
+      waiting <= (waiting & ~match) | (follow_valid ? CONTEXTS'(1) << follow_ctx : '0);
       replay_pend <= (replay_pend & ~(pick_take ? pick : '0)) | (first_good_q ? match : '0);
-      parked <= (parked & ~resume) | ((park_valid ? CONTEXTS'(1) : '0) << park_ctx);
+      parked <= (parked & ~resume) | (park_valid ? CONTEXTS'(1) << park_ctx : '0);
 
       // A released leader drops its whole count at once
       for (int index = 0; index < CONTEXTS; index++) begin

@@ -222,11 +222,13 @@ module ukv_ctx_share_chk #(
   ))
   else $error("replay to context %0d changed before it was taken", $past(replay_follower));
 
-  // A leader's count lookup is busy exactly while a follower of it waits for the line
+  // A leader's count lookup is busy exactly while a follower of it waits for the line. The
+  // context of S1 is not reset, so the lookup is checked once S1 has named a context.
   a_share_lookup :
-  assert property (@(posedge clk) disable iff (!active)
-      lookup_busy == (!released_lookup && expected_lookup[lookup_ctx] >
-      COUNT_W'(ahead_of_lookup) + COUNT_W'(taken_of_lookup)))
+  assert property (@(posedge clk) disable iff (!active) !$isunknown(
+      lookup_ctx
+  ) |-> lookup_busy == (!released_lookup && expected_lookup[lookup_ctx] >
+                        COUNT_W'(ahead_of_lookup) + COUNT_W'(taken_of_lookup)))
   else
     $error(
         "count lookup of context %0d reads %0d with %0d followers waiting",
