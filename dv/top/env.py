@@ -13,6 +13,7 @@ from cocotbext.pcie.core.tlp import Tlp, TlpAttr, TlpType
 from pyuvm import ConfigDB, uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber
 
 from dv.common import pkg
+from dv.common.crc32c import key_hash
 from dv.common.fabric import Fabric, FabricConfig
 from dv.common.frames import (OP_MULTI_GET, Endpoint, MultiGet, Request, build_frame, frame_to_beats, ip_to_int,
                               mac_to_int, parse_response)
@@ -480,6 +481,11 @@ class BatchChecker:
     most the group's size. A group whose bucket another open request also reads is left out of the count.
     With exact set, the test promises that no key waits in a conflict chain and no bucket read fails, and each
     group must read its bucket exactly once over the whole batch.
+
+    With sharing set, every counted group of two or more keys that no failed read touched must show exactly one
+    first-attempt read, its leader's, and the checker bounds BUCKET_SHARED over all served batches. A key may
+    wait in a chain only if another request with its full hash was open at some time between the batch's
+    last beat and its first answer, and only a key that cannot wait is sure to follow its group's leader.
     """
 
     def __init__(self, tb):
@@ -487,10 +493,15 @@ class BatchChecker:
         self.answers = {}
         self.delivered = {}
         self.exact = False
+        self.sharing = False
         self.problems = []
         self.groups_counted = 0
         self.groups_left_out = 0
         self.reads_saved = 0
+        self.groups_shared = 0
+        self.groups_open = 0
+        self.shared_low = 0
+        self.shared_high = 0
 
     def on_delivered(self, tlp, read, now):
         if read is not None and read.tlp.ttype == MRD and read.tlp.len_dw == 16:
@@ -530,6 +541,10 @@ class BatchChecker:
             image = self.tb.tables.get(record.request.table)
             if image is not None:
                 self.by_bucket.setdefault(image.bucket_addr(record.request.key), []).append(record)
+        self.by_hash = {}
+        for record in self.tb.model.records.values():
+            if record.fate != "drop" and record.accepted is not None:
+                self.by_hash.setdefault(key_hash(record.request.key), []).append(record)
         self.line_reads = {}
         for tlp in self.tb.fabric.sent:
             if tlp.ttype == MRD and tlp.len_dw == 16:
@@ -543,11 +558,23 @@ class BatchChecker:
     def _reads(self, bucket, start, end):
         return [t for t in self.line_reads.get(bucket, []) if start <= t.time <= end]
 
+    def _may_wait(self, batch, record, admitted_by):
+        """Whether another request with the key's full hash may have owned its conflict entry at admission."""
+        return any(other.batch is not batch and other.accepted <= admitted_by
+                   and (other.answered is None or other.answered >= batch.sent)
+                   for other in self.by_hash.get(key_hash(record.request.key), []))
+
     def check_reads(self, batch):
         """Problems of one answered batch's first-attempt bucket reads."""
         problems = []
         start = batch.sent
         failures = self.tb.fabric.failures
+        k = self.tb.k
+        at_once = any(record.response is None or record.response.status == k.ST_BAD_TABLE
+                      or getattr(record, "reconfigured", False) for record in batch)
+
+        # The keys are admitted on consecutive cycles, all before the round trip of any key's first read
+        admitted_by = min(record.answered for record in batch)
         for group in sorted(set(batch.groups)):
             members = batch.members(group)
             bucket = self.bucket_of(batch, batch[group].request.key)
@@ -555,6 +582,18 @@ class BatchChecker:
                 continue
             answers = [batch[index].answered for index in members]
             last = max(answers)
+
+            # Bound the followers that took the leader's line
+            failed = any(f.addr == bucket and f.detected >= start and f.sent <= last for f in failures)
+            must_share = self.sharing and len(members) > 1 and not failed and not at_once
+            if self.sharing:
+                free = sum(1 for index in members if not self._may_wait(batch, batch[index], admitted_by))
+                self.shared_high += len(members) - 1
+                if must_share:
+                    self.shared_low += max(0, free - 1)
+                if free < len(members):
+                    self.groups_open += 1
+
             if self._others(batch, bucket, start, last):
                 self.groups_left_out += 1
                 if self.exact:
@@ -571,6 +610,13 @@ class BatchChecker:
             if len(first) > len(members):
                 problems.append(f"{where}: {len(first)} first-attempt bucket reads at {[t.time for t in first]}, "
                                 f"more than its {len(members)} keys")
+            if must_share:
+                if len(first) == 1:
+                    self.groups_shared += 1
+                else:
+                    problems.append(f"{where}: {len(first)} first-attempt bucket reads at "
+                                    f"{[t.time for t in first]}, expected only the leader's, shared by its "
+                                    f"{len(members) - 1} followers")
             if self.exact:
                 every = self._reads(bucket, start, last)
                 if len(every) != 1:
@@ -582,6 +628,8 @@ class BatchChecker:
 
     def final(self):
         problems = list(self.problems)
+        self.groups_counted = self.groups_left_out = self.reads_saved = 0
+        self.groups_shared = self.groups_open = self.shared_low = self.shared_high = 0
         self._index()
         for batch in self.tb.model.batches.values():
             if batch.fate == "lost":
@@ -597,6 +645,11 @@ class BatchChecker:
             self.tb.log.info("batch bucket reads: %d groups counted, %d left out for other traffic%s",
                              self.groups_counted, self.groups_left_out,
                              f", {self.reads_saved} reads saved" if self.exact else "")
+            if self.sharing:
+                self.tb.log.info("batch sharing: %d counted groups read their bucket once for 2 or more keys, "
+                                 "%d groups with a key that may have waited in a chain, BUCKET_SHARED bounds "
+                                 "%d to %d", self.groups_shared, self.groups_open, self.shared_low,
+                                 self.shared_high)
         return problems
 
 

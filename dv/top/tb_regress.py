@@ -757,6 +757,7 @@ class MixedBatches(MixedConditional):
 
     async def scenario(self, tb):
         self.batches = []
+        tb.batch_checker.sharing = True
         await super().scenario(tb)
         self.logger.info("%d batches, %d keys, sizes %s", len(self.batches), sum(len(b) for b in self.batches),
                          dict(sorted(Counter(len(b) for b in self.batches).items())))
@@ -796,11 +797,20 @@ class MixedBatches(MixedConditional):
               f"batch counters {counted}, expected {wanted}")
 
         # Keys that wait in a chain or follow a failed read take no line, so the model gives only a bound
-        check(counted["STAT_BUCKET_SHARED"] <= predicted["STAT_BUCKET_SHARED"],
-              f"BUCKET_SHARED {counted['STAT_BUCKET_SHARED']}, more than the {predicted['STAT_BUCKET_SHARED']} "
-              f"followers of every batch")
-        self.logger.info("batch counters %s, at most %d bucket lines shared", counted,
-                         predicted["STAT_BUCKET_SHARED"])
+        shared = counted["STAT_BUCKET_SHARED"]
+        check(shared <= predicted["STAT_BUCKET_SHARED"],
+              f"BUCKET_SHARED {shared}, more than the {predicted['STAT_BUCKET_SHARED']} followers of every batch")
+
+        # Check the followers that could not wait in a chain took their leader's line
+        checker = tb.batch_checker
+        check(checker.groups_shared > 0 and checker.shared_low > 0,
+              f"no batch group of two or more keys was seen sharing a bucket read ({checker.groups_shared} groups "
+              f"counted, BUCKET_SHARED at least {checker.shared_low}), so sharing was not checked")
+        check(checker.shared_low <= shared <= checker.shared_high,
+              f"BUCKET_SHARED {shared}, expected {checker.shared_low} to {checker.shared_high}: every follower "
+              f"that no open request with its hash could hold in a chain must take its leader's line")
+        self.logger.info("batch counters %s, BUCKET_SHARED within %d to %d, at most %d followers", counted,
+                         checker.shared_low, checker.shared_high, predicted["STAT_BUCKET_SHARED"])
 
 
 @pyuvm.test()

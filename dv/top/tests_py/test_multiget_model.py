@@ -6,6 +6,7 @@ import pytest
 
 from dv.common import pkg
 from dv.common.crc32c import key_field, key_hash
+from dv.common.fabric import FailedRead
 from dv.common.frames import OP_MULTI_GET, Endpoint, MultiGet, Request, Response, build_frame, fix_checksums
 from dv.model.kvs import Batch, batch_size, classify
 from dv.top.tests_py.helpers import make_model
@@ -188,7 +189,7 @@ def checker_for(model, image, reads=(), failures=()):
     sent = [StreamTlp(MRD, addr=addr, len_dw=16, time=time) for time, addr in reads]
     log = SimpleNamespace(info=lambda *args: None)
     tb = SimpleNamespace(model=model, tables={0: image}, fabric=SimpleNamespace(sent=sent, failures=list(failures)),
-                         log=log)
+                         log=log, k=pkg.load())
     return BatchChecker(tb)
 
 
@@ -242,6 +243,51 @@ def test_batch_checker_counts_group_reads():
     assert group_reads([6, 7, 8, 9], exact=False, other=True) == []
     assert any("cannot be counted" in problem for problem in group_reads([6], exact=True, other=True))
 
+
+def shared_group(reads, failures=(), other=None):
+    """A checker in sharing mode over a batch of three keys of one bucket whose bucket is read at the given
+    cycles. other names a key that a GET holds open beside the batch."""
+    model, image, mem, clock = make_model(geom=4)
+    keys = same_bucket_keys(image, 4)
+    bucket = image.bucket_addr(keys[0])
+    batch = submit(model, keys[:3], accepted=0, sent=4)
+    if other is not None:
+        request = Request(1, 0, 99, keys[other], client=CLIENT)
+        model.submit(request, build_frame(request, engine(model), CLIENT)).accepted = 1
+    failed = [FailedRead(0, bucket, 0, "bucket", time, time + 10, None) for time in failures]
+    checker = checker_for(model, image, reads=[(time, bucket) for time in reads], failures=failed)
+    checker.sharing = True
+    answer_all(model, batch, clock, checker)
+    return checker, checker.final()
+
+
+def test_batch_checker_requires_shared_reads():
+    # One read for three keys: two followers took the line
+    checker, problems = shared_group([6])
+    assert problems == []
+    assert (checker.groups_shared, checker.shared_low, checker.shared_high) == (1, 2, 2)
+
+    # An engine that shares nothing reads the bucket once per key
+    checker, problems = shared_group([6, 7, 8])
+    assert any("expected only the leader's" in problem for problem in problems)
+    assert checker.groups_shared == 0
+
+    # A failed leader read releases the followers, so nothing is required
+    checker, problems = shared_group([6], failures=[6])
+    assert problems == []
+    assert (checker.shared_low, checker.shared_high) == (0, 2)
+
+
+def test_batch_checker_shared_bounds_with_chains():
+    # A request of another key of the bucket leaves the group out of the count but holds no key back
+    checker, problems = shared_group([6, 7, 8, 9], other=3)
+    assert problems == []
+    assert (checker.groups_shared, checker.groups_open, checker.shared_low) == (0, 0, 2)
+
+    # A request of the batch's first key may hold it in a chain, so only the other two must share
+    checker, problems = shared_group([6, 7, 8, 9], other=0)
+    assert problems == []
+    assert (checker.groups_open, checker.shared_low, checker.shared_high) == (1, 1, 2)
 
 def test_batch_checker_answers():
     k = pkg.load()
