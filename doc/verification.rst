@@ -357,6 +357,29 @@ out, and the log also gives the bucket reads saved. Every test of
 ``test_batch_leader_timeout`` and ``test_batch_reset_mid_batch``, and so
 does the batch latency run of ``make targets``.
 
+``MixedBatches`` sets ``tb.batch_checker.sharing`` instead, because its keys
+can wait in chains. A counted group of two or more keys must then show
+exactly one first-attempt read, unless a failed read of its bucket or a
+BAD_TABLE answer of its batch released the followers. A follower that takes
+its leader's line sends no read of its own before that line is decided, so
+an engine that shares nothing fails here. The checker also bounds
+``BUCKET_SHARED`` as below.
+
+.. list-table:: Bounds of ``BUCKET_SHARED`` in sharing mode
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bound
+     - Sum over the groups of every batch whose keys were all served
+   * - Lower
+     - The keys that cannot wait in a chain, less one, for each group of a
+       batch answered other than BAD_TABLE whose bucket saw no failed read.
+       A key can wait only if another request with its full hash was
+       accepted by the batch's first answer and not answered before the
+       batch's last beat
+   * - Upper
+     - The keys less one for each group
+
 Limits of the batch checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -369,16 +392,17 @@ list says so:
   a batch whose table was moved while it was open it counts the reads of the
   new bucket. ``test_dr18_reconfigure_waiting`` checks the reads of its
   waiting batch itself for this reason.
-* ``BUCKET_SHARED`` is predicted exactly only in the directed tests. The seed
-  regression checks only that it does not exceed the followers of every
-  batch, because a key that waits in a chain or follows a failed read takes
-  no line. A run in which no follower took a line would pass that check.
+* ``BUCKET_SHARED`` is predicted exactly only in the directed tests. Whether
+  a key waited in a conflict chain cannot be seen at the ports, so the seed
+  regression checks it between the bounds of the sharing mode. On seed 9 of
+  ``MixedBatchesShort`` the counter read 193 within bounds of 78 and 252,
+  and 170 of the 272 groups held a key that may have waited.
 * The default first-attempt bound allows one bucket read per key, which an
-  engine that shares no read also meets. It finds extra reads, not
-  missing sharing. Sharing itself is shown by the directed tests that count
-  one read per group.
-* The default check skips every group whose bucket another open request reads,
-  and no minimum number of counted groups is required.
+  engine that shares no read also meets. Only the exact and sharing modes
+  find missing sharing.
+* The default and sharing modes skip the groups whose bucket another open
+  request reads. The sharing mode requires at least one counted group that
+  shared its read, and the default mode requires no minimum.
 * ``MixedBatches`` runs without completion faults, error bursts or table
   changes, so followers released by a failed or refused leader read are
   exercised only by ``test_batch_leader_timeout``,
@@ -478,11 +502,12 @@ are open, a group can hold present, absent and moving keys at once. Its
 settings are ``BATCH_SETTINGS`` in ``dv/top/regress.py``.
 
 Beside the checks above, a run of ``MixedBatches`` checks every key of every
-batch with the model and the batch checker in its default mode (see Reference
-model and checkers). At the end ``MGET_FRAMES`` and ``MGET_KEYS`` must equal
-the model's figures, and ``BUCKET_SHARED`` must not exceed the followers of
-every served batch. ``make test`` runs ``MixedBatchesShort``, 400 frames of
-this traffic on seed 9.
+batch with the model and the batch checker (see Reference model and
+checkers). At the end ``MGET_FRAMES`` and ``MGET_KEYS`` must equal
+the model's figures. The batch checker runs in its sharing mode, so each
+counted group of two or more keys must read its bucket once and
+``BUCKET_SHARED`` must lie within its bounds. ``make test`` runs
+``MixedBatchesShort``, 400 frames of this traffic on seed 9.
 
 The wall time of the regression of release 1.1, which ran ``MixedTraffic``
 and ``MixedConditional``, is given in the Sign-off chapter.
