@@ -516,6 +516,41 @@ Row M87, which took the place of M03 when the in-flight count of the
 receive unit moved to a register, is retired, because commit ``1a65e43``
 replaced its line. The chapter records no run of it.
 
+Rows M91, M92 and M93 of ``ukv_ctx`` were also run with
+``test_mixed_batches_short`` as their test, on the testbench of commit
+``958e3f5``, which requires the shared bucket read in that scenario. The
+runs used ``scripts/mutants.py run --only`` with ``--table`` naming a copy of
+the table that differs only in the test column, and the table itself keeps
+the unit tests of the three rows.
+
+.. list-table:: Sharing rows on ``MixedBatchesShort``
+   :header-rows: 1
+   :widths: 10 14 10 66
+
+   * - Row
+     - Result
+     - Time
+     - First failure or end state
+   * - M91
+     - survived
+     - 118 s
+     - The scenario injects no completion fault, so the restart of a failed
+       read that the row changes is never reached
+   * - M92
+     - killed
+     - 69 s
+     - ``a_share_park_leader`` of the follower bookkeeping checker at
+       cycle 878, before any check at the end of the run
+   * - M93
+     - survived
+     - 116 s
+     - ``BUCKET_SHARED`` read 197 within the bounds 75 to 252, every counted
+       group read its bucket once, and no assertion fired
+
+None of the three rows removes sharing while the engine keeps answering, so
+none of them shows the new sharing check failing. The unit tests of the
+batch checker show it failing on a group that reads its bucket once per key.
+
 .. list-table:: Mutant results
    :header-rows: 1
    :widths: 8 8 10 40 34

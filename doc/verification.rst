@@ -362,8 +362,9 @@ can wait in chains. A counted group of two or more keys must then show
 exactly one first-attempt read, unless a failed read of its bucket or a
 BAD_TABLE answer of its batch released the followers. A follower that takes
 its leader's line sends no read of its own before that line is decided, so
-an engine that shares nothing fails here. The checker also bounds
-``BUCKET_SHARED`` as below.
+an engine that shares nothing fails here. The unit tests of the checker in
+``dv/top/tests_py/test_multiget_model.py`` give it a group read once per key
+and expect this failure. The checker also bounds ``BUCKET_SHARED`` as below.
 
 .. list-table:: Bounds of ``BUCKET_SHARED`` in sharing mode
    :header-rows: 1
