@@ -569,12 +569,13 @@ class BatchChecker:
         problems = []
         start = batch.sent
         failures = self.tb.fabric.failures
-        k = self.tb.k
-        at_once = any(record.response is None or record.response.status == k.ST_BAD_TABLE
-                      or getattr(record, "reconfigured", False) for record in batch)
+        if self.sharing:
+            k = self.tb.k
+            at_once = any(record.response is None or record.response.status == k.ST_BAD_TABLE
+                          or getattr(record, "reconfigured", False) for record in batch)
 
-        # The keys are admitted on consecutive cycles, all before the round trip of any key's first read
-        admitted_by = min(record.answered for record in batch)
+            # The keys are admitted on consecutive cycles, all before the round trip of any key's first read
+            admitted_by = min(record.answered for record in batch)
         for group in sorted(set(batch.groups)):
             members = batch.members(group)
             bucket = self.bucket_of(batch, batch[group].request.key)
@@ -584,9 +585,10 @@ class BatchChecker:
             last = max(answers)
 
             # Bound the followers that took the leader's line
-            failed = any(f.addr == bucket and f.detected >= start and f.sent <= last for f in failures)
-            must_share = self.sharing and len(members) > 1 and not failed and not at_once
+            must_share = False
             if self.sharing:
+                failed = any(f.addr == bucket and f.detected >= start and f.sent <= last for f in failures)
+                must_share = len(members) > 1 and not failed and not at_once
                 free = sum(1 for index in members if not self._may_wait(batch, batch[index], admitted_by))
                 self.shared_high += len(members) - 1
                 if must_share:
