@@ -597,8 +597,21 @@ class KvsModel:
     def bucket_states(self, bucket, start, end):
         """(cycle, bytes) of every state the bucket held at some instant in [start, end]."""
         history = self.bucket_history(bucket)
-        if history is not None:
+        if history is None:
+            return self._logged_bucket_states(bucket, start, end)
+        first = history.times[0]
+        if start >= first:
             return [(history.times[i], history.states[i]) for i in self._window(history, start, end)]
+
+        # Take the states before the history from the write log. A bucket is watched only from the first link
+        # of one of its slots, and before that it held what the table image wrote, not nothing.
+        earlier = self._logged_bucket_states(bucket, start, min(end, first - 1))
+        if end < first:
+            return earlier
+        return earlier + [(history.times[i], history.states[i])
+                          for i in range(bisect.bisect_right(history.times, end))]
+
+    def _logged_bucket_states(self, bucket, start, end):
         state = bytearray(LINE)
         states = [(0, bytes(state))]
         for time, addr, data, _ in self.mem.write_log:

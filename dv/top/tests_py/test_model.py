@@ -5,8 +5,9 @@ import struct
 import pytest
 
 from dv.common import pkg
+from dv.common.crc32c import key_hash
 from dv.common.frames import Endpoint, Request, Response, build_frame
-from dv.common.hostmem import put_image
+from dv.common.hostmem import put_image, slot_word
 from dv.common.tlp import CAS, MRD, MWR, StreamTlp
 from dv.model.kvs import classify
 from dv.model.ordering import StreamChecker
@@ -501,6 +502,35 @@ def test_put_not_found_needs_a_bucket_without_the_key():
     assert model.problems == []
     assert not model._candidates(model.bucket_states(entry.bucket_addr, 45, 45)[0][1], 45, b"alpha")
 
+
+def test_get_not_found_before_the_bucket_is_watched():
+    k = pkg.load()
+    model, image, mem, clock = make_model()
+
+    # Insert the key after the GET arrived, which starts its bucket's history
+    record = _submit(model, 1, b"alpha", at=0)
+    clock.now = 10
+    entry = image.insert(b"alpha", b"one", version=4)
+    assert model.bucket_history(entry.bucket_addr).times[0] == 10
+    _respond(model, record, clock, k.ST_NOT_FOUND, at=20)
+    assert model.problems == []
+    assert model.absent_within(0, b"alpha", 0, 5)
+    assert not model.absent_within(0, b"alpha", 10, 20)
+
+    # Link a key by a bare slot store before its bucket is watched
+    clock.now = 30
+    other = image.place(b"beta", b"two", version=6)
+    assert other.bucket_addr != entry.bucket_addr and model.bucket_history(other.bucket_addr) is None
+    mem.store(other.bucket_addr, struct.pack("<Q", slot_word(key_hash(b"beta") >> 16, other.lines, other.addr)))
+    record = _submit(model, 1, b"beta", at=35)
+    clock.now = 40
+    image.link(other, slot=0)
+    assert model.bucket_history(other.bucket_addr).times == [40]
+
+    # Check that the key counts as present from the slot store on
+    _respond(model, record, clock, k.ST_NOT_FOUND, at=50)
+    assert model.problems and "present throughout" in model.problems[-1]
+    assert [time for time, _ in model.bucket_states(other.bucket_addr, 35, 50)] == [30, 40]
 
 def test_put_busy_on_a_linked_object_that_is_not_live():
     k = pkg.load()
