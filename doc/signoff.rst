@@ -410,6 +410,76 @@ REGRESS_JOBS=6`` ran seeds 1 to 10 of both scenarios in 12 minutes, and all
 that host software inserted while it retired others. The checker was fixed,
 and seed 5 is kept as the case ``regress_conditional_seed_5``.
 
+Release 1.2 adds the ``MixedBatches`` scenario, with MULTI_GET batches of 1
+to 8 keys beside the conditional traffic. Its first run stopped seed 8 in
+the reference model's absence check, which failed on a NOT_FOUND answer
+before it could judge it. The model was fixed and the seed is kept as the case
+``regress_batches_seed_8``, which now passes (see Recorded seeds in the
+Verification document).
+
+On the release 1.2 RTL (commit ``6925fc3``), ``make regress SEEDS=10
+REGRESS_JOBS=2`` ran seeds 1 to 10 of the three scenarios in 29.5 minutes
+of wall time, and all 30 runs passed. The layout of the whole engine and
+the unit layouts ran on the same 8-core machine, and a replay of
+``regress_batches_seed_8`` ran beside the first 2.3 minutes of the run.
+Each run of ``MixedTraffic`` offers 4,000 requests and each run of
+``MixedConditional`` 3,000. ``MixedBatches`` offers 3,000 frames, and the
+table gives the answers that it checked, one for each single request and one
+for each key of a batch.
+
+.. list-table:: Seed regression of release 1.2
+   :header-rows: 1
+   :widths: 10 28 28 34
+
+   * - Seed
+     - ``MixedTraffic``
+     - ``MixedConditional``
+     - ``MixedBatches``
+   * - 1
+     - Passed, 88,474 cycles, 151 s
+     - Passed, 63,620 cycles, 90 s
+     - Passed, 69,068 cycles, 6,106 answers, 128 s
+   * - 2
+     - Passed, 96,974 cycles, 156 s
+     - Passed, 64,896 cycles, 76 s
+     - Passed, 71,939 cycles, 6,219 answers, 151 s
+   * - 3
+     - Passed, 87,299 cycles, 135 s
+     - Passed, 64,551 cycles, 100 s
+     - Passed, 78,007 cycles, 6,126 answers, 122 s
+   * - 4
+     - Passed, 86,419 cycles, 143 s
+     - Passed, 64,505 cycles, 101 s
+     - Passed, 66,258 cycles, 6,326 answers, 108 s
+   * - 5
+     - Passed, 90,783 cycles, 169 s
+     - Passed, 65,842 cycles, 91 s
+     - Passed, 65,057 cycles, 6,183 answers, 116 s
+   * - 6
+     - Passed, 85,626 cycles, 161 s
+     - Passed, 64,619 cycles, 74 s
+     - Passed, 67,552 cycles, 6,260 answers, 102 s
+   * - 7
+     - Passed, 85,991 cycles, 141 s
+     - Passed, 65,553 cycles, 90 s
+     - Passed, 68,457 cycles, 5,993 answers, 122 s
+   * - 8
+     - Passed, 86,330 cycles, 139 s
+     - Passed, 65,195 cycles, 77 s
+     - Passed, 67,271 cycles, 6,055 answers, 98 s
+   * - 9
+     - Passed, 88,173 cycles, 148 s
+     - Passed, 65,436 cycles, 70 s
+     - Passed, 68,313 cycles, 6,283 answers, 103 s
+   * - 10
+     - Passed, 87,210 cycles, 144 s
+     - Passed, 64,671 cycles, 91 s
+     - Passed, 73,690 cycles, 6,155 answers, 117 s
+
+Over the 30 runs the scenarios injected 1,539 bad frames, 1,130 read faults
+(377 status, 274 malformed, 179 late, 155 lost and 145 in error bursts),
+212 CAS faults and 20 table disables.
+
 CI time
 -------
 

@@ -552,7 +552,8 @@ Recorded seeds
 The first runs of the regression, on seeds 1 to 40 with the default settings
 and on seeds 101 to 160 without lost CAS completions
 (``SET='cas_faults=["status","malformed"]'``), stopped on two checker faults.
-Both cases are kept in ``dv/tests/cases`` and replay by name.
+The first run of ``MixedBatches`` stopped on a fault of the reference model.
+These cases are kept in ``dv/tests/cases`` and replay by name.
 
 .. list-table:: Recorded cases
    :header-rows: 1
@@ -574,12 +575,24 @@ Both cases are kept in ``dv/tests/cases`` and replay by name.
        decides an attempt with the budget of its own cycle, which the checker
        did not sample, so the checker now takes the largest budget of every
        cycle since admission
+   * - ``regress_batches_seed_8``
+     - A NOT_FOUND answer at cycle 1,544 stops the model's absence check
+       with an ``IndexError`` before the answer is judged. A bucket is
+       watched only from the first link of one of its slots, and the
+       request's window began before that link. The model now takes a
+       bucket's earlier states from the write log of host memory. The unit
+       test ``test_get_not_found_before_the_bucket_is_watched`` answers a
+       GET NOT_FOUND whose window begins before its bucket's first link, and
+       also a key linked before its bucket was watched, whose NOT_FOUND must
+       still be flagged
 
-After both fixes ``regress_seed_1`` and ``regress_seed_139`` pass, and so do
-seeds 41 to 46. The other recorded cases were not replayed as cases. Seeds 2
-to 40 passed in the regression of seeds 1 to 72 on the release RTL (see Seed
-regression in the Sign-off chapter), with the default settings of that run,
-which were not compared with the settings that the cases record.
+After both checker fixes ``regress_seed_1`` and ``regress_seed_139`` pass,
+and so do seeds 41 to 46. After the model fix ``regress_batches_seed_8``
+passes with every answer judged. The other recorded cases were not replayed
+as cases. Seeds 2 to 40 passed in the regression of seeds 1 to 72 on the
+release RTL (see Seed regression in the Sign-off chapter), with the default
+settings of that run, which were not compared with the settings that the
+cases record.
 
 Test plan
 ---------
