@@ -185,18 +185,30 @@ the old text stands at the recorded line, replaces exactly that line with the
 new text and runs the row's test in the copy with pytest. If the old text has
 moved, it is used where it now stands, provided it occurs exactly once in the
 file, and the report says so. The comparison ignores spacing, because the
-formatter realigns neighbouring assignments. Before any mutant, every test named by the rows
-to be run is run once without a fault, each in a copy of its own under
-``build/mutants/base/``, because two runs in one copy share its build
-folders, where one run deletes the results file that the other is about to
-read. ``--baselines-only`` runs and reports these baselines alone. A row
-whose test fails without the fault is not run and counts as a failure.
+formatter realigns neighbouring assignments. Every test named by the rows
+to be run is also run once without a fault, as its baseline. A row whose
+test fails without the fault is not run and counts as a failure.
+``--baselines-only`` runs and reports the baselines alone.
+
+The baselines of one test file share a copy under ``build/mutants/base/``.
+The first test of the file runs alone and builds the simulation models in
+the copy. The other tests of the file then run side by side, each in a separate
+pytest run, and the simulator finds the models up to date, so the engine is
+built once for all the top-level baselines. Each baseline still has a separate
+outcome. Two runs in one copy share its build folders, where one
+run deletes the results file that the other is about to read, so two tests
+of which one contains the other (a whole file and one of its tests), or that
+run a case of the same name, never run at the same time. A mutant is always
+applied to a fresh copy, never to a shared one.
 
 Rows run ``MUTANT_JOBS`` at a time, and the C++ compile jobs of their builds
-are the cores shared out between them. The simulator is given the sources by
-their path from the top of the tree, so every copy generates the same C++
-except where the fault changes it, and the compiler cache (``ccache``, in
-``build/ccache``) compiles only those files again.
+are the cores shared out between them. A row starts as soon as its
+baseline has passed, so rows overlap the last baselines, and the rows whose
+test took longest without the fault start first. Proof rows need no baseline and start when a job is free. The
+simulator is given the sources by their path from the top of the tree, so
+every copy generates the same C++ except where the fault changes it, and the
+compiler cache (``ccache``, in ``build/ccache``) compiles only those files
+again.
 
 .. list-table:: Outcome of a row
    :header-rows: 1

@@ -10,8 +10,8 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -620,6 +620,104 @@ def known_survivors():
     return known
 
 
+PRINT_LOCK = threading.Lock()
+
+
+def say(text):
+    """Print a line in one piece, because the rows print from several threads."""
+    with PRINT_LOCK:
+        print(text, flush=True)
+
+
+def test_file(test):
+    return test.split("::", 1)[0]
+
+
+def case_name(test):
+    """Name of the case that a test node runs, or None for a whole test file."""
+    if "::" not in test:
+        return None
+    node = test.split("::", 1)[1]
+    match = re.search(r"\[(.*)\]$", node)
+    return match.group(1) if match else node
+
+
+def overlap(first, second):
+    """Tell whether two tests of one file may write the same results files in a shared copy."""
+    if first == second or "::" not in first or "::" not in second:
+        return True
+    for outer, inner in ((first, second), (second, first)):
+        if inner.startswith((outer + "::", outer + "[")):
+            return True
+    return case_name(first) == case_name(second)
+
+
+class Task:
+    def __init__(self, action, ready=None, weight=None, started=None, finished=None):
+        self.action = action
+        self.ready = ready or (lambda: True)
+        self.weight = weight or (lambda: 0)
+        self.started = started or (lambda: None)
+        self.finished = finished or (lambda: None)
+
+
+class Schedule:
+    """Run tasks on a fixed number of threads, taking the heaviest task whose condition holds."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.queue = []
+        self.running = 0
+        self.condition = threading.Condition()
+        self.error = None
+
+    def add(self, task):
+        self.queue.append(task)
+
+    def next_task(self):
+        with self.condition:
+            while self.error is None and self.queue:
+                ready = [task for task in self.queue if task.ready()]
+                if ready:
+                    task = max(ready, key=lambda task: task.weight())
+                    self.queue.remove(task)
+                    self.running += 1
+                    task.started()
+                    return task
+                if not self.running:
+                    self.error = RuntimeError(f"{len(self.queue)} tasks wait on tasks that never finish")
+                    self.condition.notify_all()
+                    break
+                self.condition.wait()
+            return None
+
+    def work(self):
+        while True:
+            task = self.next_task()
+            if task is None:
+                return
+            try:
+                task.action()
+            except BaseException as error:
+                with self.condition:
+                    self.error = self.error or error
+                    self.condition.notify_all()
+                return
+            with self.condition:
+                self.running -= 1
+                task.finished()
+                self.condition.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self.work) for _ in range(self.jobs)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        if self.error is not None:
+            raise self.error
+
+
 def run(args):
     active, _ = read_table(Path(args.table).resolve())
     if not active:
@@ -644,53 +742,91 @@ def run(args):
     tests = sorted({row["test"] for row in to_run if not is_proof(row["test"])})
     (BUILD / "logs").mkdir(parents=True, exist_ok=True)
     build_jobs = max(1, 2 * cores() // args.jobs)
-    print(f"mutants: {len(to_run)} rows, {args.jobs} at a time, {build_jobs} C++ jobs per build", flush=True)
+    say(f"mutants: {len(to_run)} rows, {args.jobs} at a time, {build_jobs} C++ jobs per build")
+    schedule = Schedule(args.jobs)
 
-    # Run each baseline in a copy of its own
+    # Share one copy and its simulator builds between the baselines of a test file
     #
-    # Two runs in one copy share its build folders, where the unit runners delete and read their
-    # results files by test case, so a whole test file and one of its tests in parallel lose each
-    # other's results.
+    # The first test of a file builds the models in the copy alone. The others then find them up to date
+    # and run side by side, except that two tests of which one contains the other, or that run a case of
+    # the same name, never run at once, because the runners delete and read their results files by case.
+    groups = {}
+    for test in tests:
+        groups.setdefault(test_file(test), []).append(test)
     if tests:
-        print(f"mutants: baselines of {len(tests)} tests, each in its own copy under "
-              f"{(BUILD / 'base').relative_to(ROOT)}", flush=True)
+        say(f"mutants: baselines of {len(tests)} tests in {len(groups)} copies, one per test file, under "
+            f"{(BUILD / 'base').relative_to(ROOT)}")
         shutil.rmtree(BUILD / "base", ignore_errors=True)
+    baseline = {}
 
-    def base(test):
-        name = run_name(test)
-        tree = BUILD / "base" / name
-        copy_tree(tree)
-        print(f"mutants: baseline {test} running in {tree.relative_to(ROOT)}", flush=True)
-        outcome, seconds = run_test(tree, test, BUILD / "logs" / f"base-{name}.log", args.timeout, build_jobs)
-        if outcome == "passed" and not args.keep:
-            shutil.rmtree(tree, ignore_errors=True)
-        print(f"mutants: baseline {test}: {outcome} in {seconds:.0f} s", flush=True)
-        return test, outcome
+    def add_baselines(file, members):
+        # Put a whole test file first, since it runs alone in the copy and takes longest
+        members = sorted(members, key=lambda test: ("::" in test, test))
+        first = members[0]
+        group = {"tree": BUILD / "base" / run_name(file), "built": False, "running": set(),
+                 "left": len(members), "passed": True}
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline = dict(pool.map(base, tests))
+        def base(test):
+            tree = group["tree"]
+            if test == first:
+                copy_tree(tree)
+            say(f"mutants: baseline {test} running in {tree.relative_to(ROOT)}")
+            outcome, seconds = run_test(tree, test, BUILD / "logs" / f"base-{run_name(test)}.log", args.timeout,
+                                        build_jobs)
+            say(f"mutants: baseline {test}: {outcome} in {seconds:.0f} s")
+            with schedule.condition:
+                baseline[test] = outcome, seconds
+                group["left"] -= 1
+                group["passed"] = group["passed"] and outcome == "passed"
+                remove = not group["left"] and group["passed"] and not args.keep
+            if remove:
+                shutil.rmtree(tree, ignore_errors=True)
 
-    # Report the baselines alone when asked, failing on any that did not pass
-    if args.baselines_only:
-        failed = sorted(test for test, outcome in baseline.items() if outcome != "passed")
-        print(f"mutants: {len(baseline) - len(failed)} of {len(baseline)} baselines passed", flush=True)
-        for test in failed:
-            print(f"mutants: baseline {test} {baseline[test]}, see "
-                  f"{(BUILD / 'logs' / ('base-' + run_name(test) + '.log')).relative_to(ROOT)}", flush=True)
-        return 1 if failed or not baseline else 0
+        def ready(test):
+            if test == first:
+                return True
+            return group["built"] and not any(overlap(test, other) for other in group["running"])
+
+        def finished(test):
+            group["running"].discard(test)
+            group["built"] = True
+
+        # Take the first tests ahead of the rest, and the files with most tests first
+        for test in members:
+            weight = 3 * 10**9 if test == first else 2 * 10**9
+            schedule.add(Task(lambda test=test: base(test), ready=lambda test=test: ready(test),
+                              weight=lambda weight=weight: weight + len(members),
+                              started=lambda test=test: group["running"].add(test),
+                              finished=lambda test=test: finished(test)))
+        return first
+
+    first_tests = {add_baselines(file, members) for file, members in groups.items()}
+
+    # Estimate a row's time from its baseline, adding the build that a later test of its file did not need
+    def estimate(row):
+        if is_proof(row["test"]):
+            return 10**9
+        seconds = baseline[row["test"]][1]
+        if row["test"] not in first_tests:
+            first = next(test for test in first_tests if test_file(test) == test_file(row["test"]))
+            seconds += baseline[first][1]
+        return seconds
+
+    results = {}
 
     def one(row):
         tree = BUILD / row["id"]
         log = BUILD / "logs" / f"{row['id']}.log"
         if is_proof(row["test"]):
             return prove(row, tree, log)
-        if baseline[row["test"]] != "passed":
-            return row, "not-run", f"test does not pass without the mutant ({baseline[row['test']]})"
+        outcome = baseline[row["test"]][0]
+        if outcome != "passed":
+            return row, "not-run", f"test does not pass without the mutant ({outcome})"
         copy_tree(tree)
         applied, note = apply_mutant(row, tree)
         if not applied:
             return row, "line-gone", note
-        print(f"mutants: {row['id']} {row['file']}:{row['line']} running {row['test']}", flush=True)
+        say(f"mutants: {row['id']} {row['file']}:{row['line']} running {row['test']}")
         outcome, seconds = run_test(tree, row["test"], log, args.timeout, build_jobs)
         verdict = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
         detail = f"{seconds:.0f} s" + (f", {note}" if note else "")
@@ -698,7 +834,7 @@ def run(args):
             detail += f", {first_failure(log)}"
         if outcome in ("failed", "passed") and not args.keep:
             shutil.rmtree(tree, ignore_errors=True)
-        print(f"mutants: {row['id']} {verdict} ({detail})", flush=True)
+        say(f"mutants: {row['id']} {verdict} ({detail})")
         return row, verdict, detail
 
     def prove(row, tree, log):
@@ -706,7 +842,7 @@ def run(args):
         applied, note = apply_mutant(row, tree)
         if not applied:
             return row, "line-gone", note
-        print(f"mutants: {row['id']} {row['file']}:{row['line']} proving {row['test']}", flush=True)
+        say(f"mutants: {row['id']} {row['file']}:{row['line']} proving {row['test']}")
         try:
             parse_proof(row["test"])
         except IndexError:
@@ -718,11 +854,31 @@ def run(args):
             detail += f", not proved: {outcome}, see {log.relative_to(ROOT)}"
         if not args.keep:
             shutil.rmtree(tree, ignore_errors=True)
-        print(f"mutants: {row['id']} {verdict} ({detail})", flush=True)
+        say(f"mutants: {row['id']} {verdict} ({detail})")
         return row, verdict, detail
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(one, to_run))
+    def record(row):
+        outcome = one(row)
+        with schedule.condition:
+            results[row["id"]] = outcome
+
+    # Start each row once its baseline is done, the longest first, so that rows overlap the last baselines
+    if not args.baselines_only:
+        for row in to_run:
+            schedule.add(Task(lambda row=row: record(row),
+                              ready=lambda row=row: is_proof(row["test"]) or row["test"] in baseline,
+                              weight=lambda row=row: estimate(row)))
+    schedule.run()
+
+    # Report the baselines alone when asked, failing on any that did not pass
+    if args.baselines_only:
+        failed = sorted(test for test, (outcome, _) in baseline.items() if outcome != "passed")
+        say(f"mutants: {len(baseline) - len(failed)} of {len(baseline)} baselines passed")
+        for test in failed:
+            say(f"mutants: baseline {test} {baseline[test][0]}, see "
+                f"{(BUILD / 'logs' / ('base-' + run_name(test) + '.log')).relative_to(ROOT)}")
+        return 1 if failed or len(baseline) != len(tests) or not baseline else 0
+    results = [results[row["id"]] for row in to_run]
 
     print()
     print(f"{'id':4} {'unit':5} {'kind':8} {'result':12} {'location':34} detail")
