@@ -754,7 +754,8 @@ def run(args):
     for test in tests:
         groups.setdefault(test_file(test), []).append(test)
     if tests:
-        say(f"mutants: baselines of {len(tests)} tests in {len(groups)} copies, one per test file, under "
+        copies = "1 copy" if len(groups) == 1 else f"{len(groups)} copies"
+        say(f"mutants: baselines of {len(tests)} tests in {copies}, one per test file, under "
             f"{(BUILD / 'base').relative_to(ROOT)}")
         shutil.rmtree(BUILD / "base", ignore_errors=True)
     baseline = {}
