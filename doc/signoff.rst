@@ -454,6 +454,11 @@ out. The limits are 30 minutes on 8 cores and 100 minutes on 2.
      - 28.5 minutes
      - every step passed: 504 tests passed and 7 skipped, mutants 88 killed,
        M73 equivalent, M44 and M54 waived
+   * - 2
+     - ``e0d16cd``
+     - 81.4 minutes
+     - every step passed: 504 tests passed and 7 skipped, mutants 88 killed,
+       M73 equivalent, M44 and M54 waived
 
 Commit ``04674d4`` ran lint, the build checks and the proofs beside the
 coverage run for the first time. Commit ``e0d16cd`` has the baselines of
