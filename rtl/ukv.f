@@ -2,11 +2,15 @@ rtl/ukv_pkg.sv
 rtl/if/ukv_admit_if.sv
 rtl/if/ukv_bufrd_if.sv
 rtl/if/ukv_bufwr_if.sv
+rtl/if/ukv_cacheval_if.sv
 rtl/if/ukv_cfg_if.sv
+rtl/if/ukv_copy_if.sv
 rtl/if/ukv_cpl_if.sv
 rtl/if/ukv_ctxrd_if.sv
 rtl/if/ukv_discard_if.sv
 rtl/if/ukv_event_if.sv
+rtl/if/ukv_fill_if.sv
+rtl/if/ukv_hint_if.sv
 rtl/if/ukv_lock_if.sv
 rtl/if/ukv_lockrec_if.sv
 rtl/if/ukv_mmio_if.sv
@@ -31,5 +35,6 @@ rtl/ram/ukv_ram_1r1w.sv
 -f rtl/txq/txq.f
 -f rtl/rxq/rxq.f
 -f rtl/tx/tx.f
+-f rtl/cache/cache.f
 -f rtl/csr/csr.f
 rtl/ukv_top.sv

@@ -8,4 +8,5 @@
 -f rtl/txq/txq_chk.f
 -f rtl/rxq/rxq_chk.f
 -f rtl/tx/tx_chk.f
+-f rtl/cache/cache_chk.f
 -f rtl/csr/csr_chk.f

@@ -64,6 +64,13 @@ package ukv_pkg;
   localparam int unsigned STAMP_W = 32;
   localparam int unsigned QUARANTINE_W = 8;
 
+  // Hot-object cache
+  localparam int unsigned CACHE_ENTRIES = 128;
+  localparam int unsigned CACHE_IDX_W = 7;
+  localparam int unsigned CACHE_LINES = 4;
+  localparam int unsigned CACHE_LINE_IDX_W = 2;
+  localparam int unsigned FLUSH_GEN_W = 16;
+
   // Bucket slot, one little-endian 64-bit word
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line_addr;
@@ -228,11 +235,13 @@ package ukv_pkg;
 
   // charge: the bucket read follows a conditional CAS that found another even
   // version, and the validator adds that failed attempt to its count
+  // cached: the version re-read of a cached attempt, decided against the copy
   typedef struct packed {
     logic                   fresh;
     logic                   locked;
     logic                   is_put;
     logic                   charge;
+    logic                   cached;
     logic [OBJ_LINES_W-1:0] new_lines;
     logic [SIG_W-1:0]       sig;
   } val_meta_t;
@@ -278,11 +287,14 @@ package ukv_pkg;
     VD_TOO_LARGE  = 4'd8,
     VD_ERROR      = 4'd9,
     VD_BUSY       = 4'd10,
-    VD_MISMATCH   = 4'd11
+    VD_MISMATCH   = 4'd11,
+    VD_STALE      = 4'd12,
+    VD_STALE_ERR  = 4'd13
   } verdict_e;
 
   // slot: bucket slot that links the object, on VD_CHECK_OK of a DELETE's
-  // bucket read under the lock
+  // bucket read under the lock. clean: a VD_HIT of an optimistic object read
+  // whose two versions were equal and even with no lock record excusing them.
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
     verdict_e               verdict;
@@ -292,6 +304,7 @@ package ukv_pkg;
     logic [VALUE_LEN_W-1:0] value_len;
     logic [ATTEMPT_W-1:0]   attempt;
     logic [SLOT_IDX_W-1:0]  slot;
+    logic                   clean;
   } verdict_t;
 
   // Lock unit commands and events
@@ -403,23 +416,57 @@ package ukv_pkg;
     batch_t                 batch;
   } admit_t;
 
+  // Fill request of a clean answer, passed with its lines to the cache.
+  // stamp and flush_gen are those of the GET's admission.
+  typedef struct packed {
+    logic                   valid;
+    logic [TABLE_W-1:0]     table_id;
+    logic [HASH_W-1:0]      hash;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [OBJ_LINES_W-1:0] slot_lines;
+    logic [STAMP_W-1:0]     stamp;
+    logic [FLUSH_GEN_W-1:0] flush_gen;
+  } fill_t;
+
   // Responses
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
     status_e                status;
     logic [VALUE_LEN_W-1:0] value_len;
     logic [VERSION_W-1:0]   version;
+    fill_t                  fill;
   } resp_t;
+
+  // Cache copy request of a hinted GET, queued one per context
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [TABLE_W-1:0] table_id;
+    logic [HASH_W-1:0]  hash;
+  } copy_cmd_t;
+
+  // Outcome of a copy for the validator. copied clear: the re-check failed
+  // and nothing was written. stamp: admission stamp of the filling GET.
+  typedef struct packed {
+    logic [CTX_W-1:0]          ctx;
+    logic                      copied;
+    logic [LINE_ADDR_W-1:0]    line_addr;
+    logic [OBJ_LINES_W-1:0]    slot_lines;
+    logic [CACHE_LINE_IDX_W:0] copy_lines;
+    logic [STAMP_W-1:0]        stamp;
+    logic [DATA_W-1:0]         data;
+  } copy_val_t;
 
   // Configuration
   typedef struct packed {
-    logic [ADDR_W-1:0] base;
-    logic [GEOM_W-1:0] geom;
-    logic [15:0]       req_id;
-    logic              enable;
-    logic              put_enable;
-    logic              ido_enable;
-    logic              delete_enable;
+    logic [ADDR_W-1:0]      base;
+    logic [GEOM_W-1:0]      geom;
+    logic [15:0]            req_id;
+    logic                   enable;
+    logic                   put_enable;
+    logic                   ido_enable;
+    logic                   delete_enable;
+    logic                   cache_enable;
+    logic [FLUSH_GEN_W-1:0] flush_gen;
   } table_cfg_t;
 
   typedef struct packed {
@@ -437,6 +484,7 @@ package ukv_pkg;
     logic [31:0]                 lifetime;
     logic [QUARANTINE_W-1:0]     quarantine_max;
     logic [15:0]                 completer_id;
+    logic [NUM_TABLES-1:0]       cache_flush;
   } cfg_t;
 
   // Statistics counters
@@ -486,10 +534,14 @@ package ukv_pkg;
     STAT_RESP_MISMATCH    = 42,
     STAT_MGET_FRAMES      = 43,
     STAT_MGET_KEYS        = 44,
-    STAT_BUCKET_SHARED    = 45
+    STAT_BUCKET_SHARED    = 45,
+    STAT_CACHE_HITS       = 46,
+    STAT_CACHE_STALE      = 47,
+    STAT_CACHE_FILLS      = 48,
+    STAT_CACHE_FILL_DROPS = 49
   } stat_e;
 
-  localparam int unsigned NUM_STATS = 46;
+  localparam int unsigned NUM_STATS = 50;
   localparam int unsigned STAT_W = 48;
 
   // Error log
@@ -515,6 +567,7 @@ package ukv_pkg;
   localparam logic [15:0] REG_ID = 16'h0000;
   localparam logic [15:0] REG_CTRL = 16'h0004;
   localparam logic [15:0] REG_BUILD = 16'h0008;
+  localparam logic [15:0] REG_CACHE_CAP = 16'h000C;
   localparam logic [15:0] REG_MAC_LO = 16'h0010;
   localparam logic [15:0] REG_MAC_HI = 16'h0014;
   localparam logic [15:0] REG_IP_ADDR = 16'h0018;
@@ -551,7 +604,7 @@ package ukv_pkg;
   // Identity register fields
   localparam logic [15:0] ID_MAGIC = 16'h554B;
   localparam logic [7:0] RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] RELEASE_MINOR = 8'd2;
+  localparam logic [7:0] RELEASE_MINOR = 8'd3;
   localparam logic [31:0] ID_VALUE = {ID_MAGIC, RELEASE_MAJOR, RELEASE_MINOR};
 
   // Register fields and reset values
@@ -563,6 +616,9 @@ package ukv_pkg;
   localparam int unsigned TBL_CTRL_PUT = 1;
   localparam int unsigned TBL_CTRL_IDO = 2;
   localparam int unsigned TBL_CTRL_DELETE = 3;
+  localparam int unsigned TBL_CTRL_CACHE = 4;
+  localparam int unsigned CACHE_CAP_ENTRIES_LSB = 0;
+  localparam int unsigned CACHE_CAP_LINES_LSB = 16;
   localparam int unsigned MSI_CTRL_ENABLE = 0;
   localparam int unsigned ERR_STATUS_VALID = 0;
   localparam int unsigned ERR_STATUS_OVERFLOW = 1;

@@ -222,6 +222,30 @@ module ukv_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  ukv_event_if cache_evt_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_hint_if hint_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_copy_if copy_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_cacheval_if cacheval_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_bufwr_if copy_wr_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  ukv_fill_if fill_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Frame receive and admission
   ukv_rx #(
@@ -252,6 +276,8 @@ module ukv_top
       .stamp   (lockrec_bus.stamp),
       .cfg     (cfg_bus.unit),
       .admit   (admit_bus.ctx),
+      .hint    (hint_bus.ctx),
+      .copy    (copy_bus.ctx),
       .key_rd  (key_rd_bus.dst),
       .reply_rd(reply_rd_bus.dst),
       .rdcmd   (rdcmd_bus.src),
@@ -266,15 +292,16 @@ module ukv_top
   ukv_val #(
       .PUT_EN(PUT_EN)
   ) u_val (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg_bus.unit),
-      .rdval  (rdval_bus.dst),
-      .replay (replay_bus.val),
-      .key_rd (key_rd_bus.src),
-      .lockrec(lockrec_bus.val),
-      .verdict(verdict_bus.src),
-      .evt    (val_evt_bus.src)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg_bus.unit),
+      .rdval   (rdval_bus.dst),
+      .replay  (replay_bus.val),
+      .cacheval(cacheval_bus.val),
+      .key_rd  (key_rd_bus.src),
+      .lockrec (lockrec_bus.val),
+      .verdict (verdict_bus.src),
+      .evt     (val_evt_bus.src)
   );
 
   // Lock slots
@@ -325,6 +352,7 @@ module ukv_top
       .cpl     (rd_cpl_bus.dst),
       .rdval   (rdval_bus.src),
       .stage   (stage_bus.dst),
+      .copy_wr (copy_wr_bus.dst),
       .value_rd(value_rd_bus.dst),
       .image_rd(image_rd_bus.dst),
       .evt     (rd_evt_bus.src)
@@ -419,12 +447,30 @@ module ukv_top
       .resp         (resp_bus.tx),
       .reply_rd     (reply_rd_bus.src),
       .value_rd     (value_rd_bus.src),
+      .fill         (fill_bus.tx),
       .mac_tx_tdata (mac_tx_tdata),
       .mac_tx_tkeep (mac_tx_tkeep),
       .mac_tx_tlast (mac_tx_tlast),
       .mac_tx_tvalid(mac_tx_tvalid),
       .mac_tx_tready(mac_tx_tready),
       .evt          (tx_evt_bus.src)
+  );
+
+  // Hot-object cache
+  ukv_cache #(
+      .TABLES(TABLES)
+  ) u_cache (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .stamp (lockrec_bus.stamp),
+      .cfg   (cfg_bus.unit),
+      .admit (admit_bus.mon),
+      .hint  (hint_bus.cache),
+      .copy  (copy_bus.cache),
+      .region(copy_wr_bus.src),
+      .val   (cacheval_bus.cache),
+      .fill  (fill_bus.cache),
+      .evt   (cache_evt_bus.src)
   );
 
   // Registers, statistics and error log
@@ -445,7 +491,8 @@ module ukv_top
       .lock_evt         (lock_evt_bus.csr),
       .rd_evt           (rd_evt_bus.csr),
       .rxq_evt          (rxq_evt_bus.csr),
-      .tx_evt           (tx_evt_bus.csr)
+      .tx_evt           (tx_evt_bus.csr),
+      .cache_evt        (cache_evt_bus.csr)
   );
 
 endmodule
