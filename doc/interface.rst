@@ -542,6 +542,10 @@ thread or engine, locks by CAS of the version from an even v to v+1 and
 releases by writing v+2. Versions wrap through zero. The engine only tests
 versions for equality and tests bit 0.
 
+The object cache also assumes that no object is written 2\ :sup:`31` times
+under its lock within ``LIFETIME`` cycles, so that a version compare over
+that time cannot be fooled by a wrap.
+
 Host software rules
 ~~~~~~~~~~~~~~~~~~~
 
@@ -561,8 +565,11 @@ The engine returns correct values only if host software keeps these rules.
    limit (see `Request lifetime`_). With T the completion timeout, B the
    largest backoff, R the retry budget and E the error budget, a request that
    never waits for credits or behind a conflict owner ends within
-   LEASE + 2T + (R + E)(4T + B) cycles, so ``LIFETIME`` should not be set
-   below that sum. An object that a DELETE unlinked has its deleted bit set,
+   LEASE + 3T + 2,560 + (R + E)(4T + B) cycles, so ``LIFETIME`` should not be
+   set below that sum. The term T + 2,560 is the one cached attempt that a
+   GET may make before its first bucket read (see `Object cache`_): a copy
+   that waits behind the copies of every other context, and one version
+   read. An object that a DELETE unlinked has its deleted bit set,
    and you may reclaim it under this rule, counting from the release of the
    DELETE.
 6. When an object is replaced or moved to another address, its lock is held
@@ -832,6 +839,115 @@ conflict owner reads its own bucket when it is served.
 A follower therefore waits for at most one read of its leader, and every key
 keeps the lifetime limit of a single request, counted from its own
 admission.
+
+Object cache
+~~~~~~~~~~~~
+
+The engine keeps copies of recently read small objects in 128 entries,
+direct-mapped by hash bits 6:0. Each entry holds the table, the full hash,
+the object's line address and slot size, up to four lines of the object
+from line 0, and the admission stamp of the GET that filled it. A GET or a
+MULTI_GET key whose table and hash have a valid entry can be answered from
+the copy after a single 4-byte read of the object's version, so a hit costs
+one host round trip instead of three. A table uses the cache only while its
+``TBL_CTRL.CACHE`` bit is set, and the bit is clear at reset.
+
+Hit
+^^^
+
+1. Lookup. The cache looks up the table and hash of every admission, in
+   parallel with the admission, so a miss costs no latency. A request that
+   finds a valid entry of its table and hash is hinted.
+2. The engine uses the hint only for a GET or MULTI_GET key that does not
+   wait behind a conflict owner (see `Requests on one key`_), and only
+   before its first bucket read. A request makes at most one cached attempt.
+   A key that waits reads its bucket when served, as without the cache.
+3. Copy. The cache checks the entry again (still valid, same table and
+   hash, cache bit still set, not expired, and filled by a GET admitted less
+   than ``LIFETIME`` cycles ago). If the check fails the attempt is stale at
+   once. Otherwise it pins the entry and copies its lines into the request's
+   context. An entry that is pinned is never refilled.
+4. Revalidate. The copy is judged as the first line of an object read: the
+   key matches, the header is sane (value length 1 to 472 bytes, within
+   the slot size, and ending in the last copied line), the live bit is set
+   and the version v is even. The engine then sends one 4-byte read of the
+   version at the copy's line address. No bucket or object read is sent.
+5. Decide. The GET is answered OK from the copy when the version read
+   returns v, and completes less than ``LIFETIME`` cycles after the
+   admission of the GET that filled the entry. The answer carries the copy's
+   value and version v, or v+2 when a read-only lock record of the engine
+   excused the read as `GET`_ describes.
+
+Every other outcome of a cached attempt is stale: a failed re-check, a key
+mismatch (two keys with one hash), a bad header, another or odd version, or
+the ``LIFETIME`` limit above. A stale attempt is not a failed attempt. The
+GET goes on to its bucket read at once, without a backoff, and its retry
+budget is untouched. A version read that fails (error status, malformed,
+timeout) or is refused is also stale, and it is charged one error restart as
+a failed read is. With no error restart left the GET answers ERROR. A stale
+GET never goes to an object read of the cached address, because a cached
+attempt has no candidates of its own. ``CACHE_STALE`` counts every stale
+attempt and ``CACHE_HITS`` every answer from a copy.
+
+A hit is linearizable. The GET that filled the entry saw the object live and
+linked at version v with value X, at an instant after its own admission
+t\ :sub:`0`. Every later write, move or unlink of the object takes its lock
+and changes its version. An unlinked object's memory is not written again
+until ``LIFETIME`` cycles after the unlink (host rules 4 and 5), so not
+before t\ :sub:`0` + ``LIFETIME``. Versions cannot wrap within that time
+(see `Versions`_). A version read that returns v and completes before
+t\ :sub:`0` + ``LIFETIME`` therefore shows that the object still held X, live
+and linked, when the read sampled it, and that instant lies within the
+hit's own lifetime. The hit linearizes at that sample. An engine PUT or
+DELETE of the key answered before the hit arrived has its release ahead of
+the version read in the ordering table, so the read sees the new version.
+
+Fill
+^^^^
+
+An entry is filled only from a clean answer: a GET or MULTI_GET key
+answered OK on the optimistic path whose two sampled versions were equal and
+even and which no lock record excused. Locked GETs, excused GETs and answers
+from the cache never fill. The value must be 1 to 216 bytes (so that it ends
+within line 3) and the slot size 1 to 4 lines. An empty value never fills.
+
+As the engine reads the answer's lines from the request data buffer, the
+cache takes the same lines, from line 0 to the value's last line, and
+records that count as the entry's copied lines. A copy moves exactly those
+lines. The slot size is kept apart for the header check. The entry's valid
+bit clears at the first line of a fill and is set after the last, so no
+lookup or copy sees a partly written entry. A fill never delays an answer.
+It is dropped whole, and ``CACHE_FILL_DROPS`` counts it, when the entry is
+pinned by a copy, when the cache's data port is busy with a copy when a line
+arrives, or when at its last line the table's cache bit is clear or the
+table was flushed since the filling GET was admitted. Otherwise it commits
+and ``CACHE_FILLS`` counts it. A fill replaces whatever the entry held.
+
+Flush and expiry
+^^^^^^^^^^^^^^^^
+
+Each table has a flush generation. These writes flush the table's entries
+in one cycle and step its generation: a ``TBL_CTRL`` write that leaves
+ENABLE or CACHE clear, and a write of ``BASE_LO``, ``BASE_HI``, ``GEOMETRY``
+or ``REQ_ID``. A write of ``LIFETIME`` flushes every entry and steps every
+table's generation. A fill carries the generation of its table at the
+GET's admission and commits only if it is still current, so a fill in
+flight at a flush never commits. The generation is 16 bits, so a fill
+could commit across exactly 65,536 flushes of its table during its GET's
+lifetime, and you must not flush a table that often.
+
+An entry expires between 2\ :sup:`30` and 2\ :sup:`31` cycles after the
+admission of the GET that filled it, whatever the traffic, so that an entry
+of a quiet index cannot outlive a reuse of its object's memory.
+
+Batches
+^^^^^^^
+
+A MULTI_GET key that uses its hint is neither leader nor follower of its
+group. The leader of a group is the first key that neither waits behind a
+conflict owner nor uses a hint, and a group whose other keys all use hints
+has no leader. A hinted key whose cached attempt turns stale reads its own
+bucket, as a GET does.
 
 Completion-error recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1174,9 +1290,9 @@ after every earlier write.
    * - 0x000
      - ID
      - RO
-     - 0x554B0102
+     - 0x554B0103
      - Engine identifier. Bits 31:16 hold the magic 0x554B, bits 15:8 the
-       major and bits 7:0 the minor release number (1 and 2 for release 1.2)
+       major and bits 7:0 the minor release number (1 and 3 for release 1.3)
    * - 0x004
      - CTRL
      - RW
@@ -1188,6 +1304,12 @@ after every earlier write.
      - build
      - Bit 0 PUT path built (PUT, DELETE and conditional requests), bit 1
        IDO built, bits 7:4 number of tables
+   * - 0x00C
+     - CACHE_CAP
+     - RO
+     - 0x00040080
+     - Object cache size. Bits 15:0 hold the entry count (128) and bits
+       23:16 the lines per entry (4)
    * - 0x010
      - MAC_LO
      - RW
@@ -1244,9 +1366,10 @@ after every earlier write.
      - LIFETIME
      - RW
      - 7340032
-     - Request lifetime limit in cycles from admission. The reset value is
-       the sum of host rule 5 for the reset values of the other registers
-       (6,838,266), rounded up to a multiple of 2\ :sup:`20`
+     - Request lifetime limit in cycles from admission. The reset value
+       covers the sum of host rule 5 for the reset values of the other
+       registers (7,102,970), rounded up to a multiple of 2\ :sup:`20`. A
+       write flushes every cache entry
    * - 0x03C
      - QUARANTINE_MAX
      - RW
@@ -1321,7 +1444,8 @@ writes.
      - BASE_LO
      - RW
      - 0
-     - Base address bits 31:6 (bits 5:0 read as zero)
+     - Base address bits 31:6 (bits 5:0 read as zero). A write of BASE_LO,
+       BASE_HI, GEOMETRY or REQ_ID flushes the table's cache entries
    * - +0x04
      - BASE_HI
      - RW
@@ -1343,8 +1467,10 @@ writes.
      - RW
      - 0
      - Bit 0 ENABLE, bit 1 PUT enable, bit 2 IDO enable, bit 3 DELETE
-       enable. Bits 1 and 3 read as zero in builds without the PUT path and
-       bit 2 in builds without IDO
+       enable, bit 4 CACHE enable (see `Object cache`_). Bits 1 and 3 read
+       as zero in builds without the PUT path and bit 2 in builds without
+       IDO. A write that leaves bit 0 or bit 4 clear flushes the table's
+       cache entries
    * - +0x14
      - INFLIGHT
      - RO
@@ -1457,8 +1583,24 @@ the counter increments. Counters wrap and are cleared only by reset.
      - BUCKET_SHARED
      - Bucket lines that a follower took from its leader, each a bucket read
        saved
+   * - 46
+     - CACHE_HITS
+     - GETs and MULTI_GET keys answered OK from a cache copy
+   * - 47
+     - CACHE_STALE
+     - Cached attempts that went on to the bucket read, failed re-checks
+       included
+   * - 48
+     - CACHE_FILLS
+     - Cache fills committed
+   * - 49
+     - CACHE_FILL_DROPS
+     - Cache fills started and dropped (pinned entry, busy data port, cache
+       bit clear or a flush since the GET's admission)
 
-Counters other than these three count each key of a MULTI_GET as a GET.
+Counters other than MGET_FRAMES, MGET_KEYS and BUCKET_SHARED count each key
+of a MULTI_GET as a GET. A GET answered from the cache counts as a GET
+everywhere a GET counts (GET_REQUESTS, RESP_OK).
 
 Error log
 ~~~~~~~~~
@@ -1611,6 +1753,33 @@ Where requests meet
        read, and answers NOT_FOUND when the key is gone or deletes the object
        that now holds the key. It never clears a slot that links another
        object
+   * - GET answered from the cache and a fill of its entry
+     - The copy pins the entry, so a fill that starts while it is pinned is
+       dropped. A fill that commits before the copy's re-check replaces the
+       entry, and the copy then uses the new fill or finds another key and
+       turns stale
+   * - GET answered from the cache and a flush of its table
+     - A flush before the copy's re-check makes the attempt stale. A flush
+       after it does not stop the attempt, which is decided by its version
+       read as any hit
+   * - Cache hit and an engine PUT or DELETE of the key
+     - A hit admitted after the writer's answer sees the new version and
+       turns stale, then reads its bucket behind the writer as any GET. A
+       GET that waits behind the writer does not use the cache. A hit
+       admitted before the answer may return the old value
+   * - Cache hit and a host write, move or unlink of the object
+     - The version read sees the changed version, the attempt turns stale,
+       and the GET goes on to its bucket read and returns what it finds there
+   * - Cache hit and reuse of the object's memory
+     - Safe under host rule 5: a version read completing ``LIFETIME`` cycles
+       or more after the filling GET's admission is stale, and an entry
+       expires within 2\ :sup:`31` cycles
+   * - Cache hit and the engine's own read-only lock on the object
+     - The lock record excuses the version read, and the hit answers v+2, so
+       a conditional request with that version applies
+   * - Cache hit and a MULTI_GET group
+     - A hinted key takes no part in sharing. The others share their
+       leader's bucket line as without the cache
    * - Request that waits for transmit credits or behind a conflict owner
        past its lifetime limit
      - ERROR. No CAS, image write, slot clear or flags write of it is sent
@@ -1652,7 +1821,8 @@ word is written before it is read. While
 ``rst_n`` is low, and in the first cycle after it rises, the engine holds every
 ready and every valid low and releases no credit. Requests in flight are
 dropped without a response. Keys of a MULTI_GET that were answered before the
-reset keep their answers, and the others get none.
+reset keep their answers, and the others get none. Reset clears every cache
+entry and pin, so the first GET after reset misses the cache.
 
 The reset is a transaction-layer reset. The link core follows PCIe's behaviour
 on link down. It delivers no completion for a request sent before the reset,
@@ -1702,7 +1872,8 @@ Build options
      - 1: tables 1 to 7 are absent and their requests answer BAD_TABLE
 
 The default build has every feature. The builds with one table or without
-IDO keep DELETE and conditional requests. MULTI_GET is in every build, and in
+IDO keep DELETE and conditional requests. MULTI_GET and the object cache are
+in every build, and in
 the build with one table a batch to tables 1 to 7 answers BAD_TABLE for each
 key. A GET reports its version as `GET`_
 says in every build, so after the engine's own read-only lock on v it reports
