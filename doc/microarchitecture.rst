@@ -1,7 +1,7 @@
 Updraft-KVS microarchitecture
 =============================
 
-The engine is built from ten units around a table of 128 request contexts. A
+The engine is built from eleven units around a table of 128 request contexts. A
 request owns one context from the first beat of its frame until the last beat
 of its response has left for the MAC. A context has at most one command
 outstanding on any path between units, so most paths have no ready signal and
@@ -49,6 +49,10 @@ describes the RTL as it stands in ``rtl/``.
    * - ``ukv_tx``
      - Response frames and checksums, MAC transmit stream
      - ``rtl/tx/``
+   * - ``ukv_cache``
+     - Object cache entries, lookup hint, copies into a context's region,
+       fill capture from answers, flushes and expiry
+     - ``rtl/cache/``
    * - ``ukv_csr``
      - Registers, table descriptors, statistics, error log, MSI request
      - ``rtl/csr/``
@@ -97,6 +101,35 @@ in request order, and the response is always taken.
      - rd
      - valid/ready
      - One 64-byte PUT image line with its context and line index
+   * - ``hint_bus`` (``ukv_hint_if``)
+     - cache
+     - ctx
+     - valid only
+     - The context of an admission whose table and hash have a valid cache
+       entry, one cycle after the admission
+   * - ``copy_bus`` (``ukv_copy_if``)
+     - ctx
+     - cache
+     - valid only
+     - ``copy_cmd_t``: context, table and hash of a cached attempt
+   * - ``copy_wr_bus`` (``ukv_bufwr_if``)
+     - cache
+     - rd
+     - valid/ready
+     - One copied line with its context and line index, written below
+       completion writes
+   * - ``cacheval_bus`` (``ukv_cacheval_if``)
+     - cache
+     - val
+     - valid/ready
+     - ``copy_val_t``: the outcome of a copy with its line 0, line address,
+       slot size, copied lines and the filling GET's admission stamp. Taken
+       on an input cycle that ``ukv_rd`` leaves free
+   * - ``fill_bus`` (``ukv_fill_if``)
+     - tx
+     - cache
+     - valid only
+     - One region line of a clean answer, with ``fill_t`` on its first line
    * - ``key_rd_bus`` (``ukv_ctxrd_if``)
      - val
      - ctx
@@ -252,7 +285,7 @@ in request order, and the response is always taken.
      - level
      - ``cfg_t``, driven straight from the registers
    * - ``*_evt_bus`` (``ukv_event_if``)
-     - rx, ctx, val, lock, rd, rxq, tx
+     - rx, ctx, val, lock, rd, rxq, tx, cache
      - csr
      - pulses
      - A counter increment vector, one error report and the in-flight
@@ -2369,6 +2402,27 @@ MULTI_GET
    takes the path of a failed bucket read, with one error restart charged.
 7. Each key is answered by ``ukv_tx`` as a GET with opcode 0x84 and its
    index in header byte 11.
+
+Cached GET
+~~~~~~~~~~
+
+1. ``ukv_cache`` looks up the table and hash of the admission and raises the
+   hint for its context one cycle later.
+2. ``ukv_ctx`` decides the admission. A hinted GET or MULTI_GET key that
+   joins no conflict chain sends ``copy_cmd_t`` instead of ``RD_BUCKET``.
+3. ``ukv_cache`` checks the entry again, pins it, writes its copied lines
+   into the context's region through ``copy_wr_bus``, drops the pin, and
+   hands line 0 to ``ukv_val`` with the entry's fields. A failed check sends
+   the message without a copy.
+4. ``ukv_val`` judges line 0 as the first line of an object read and answers
+   ``VD_OBJECT_OK`` or ``VD_STALE``. ``ukv_ctx`` sends ``RD_VERSION`` marked
+   cached at the copy's line address.
+5. ``ukv_val`` decides the version read against the copy's version and the
+   filling GET's admission stamp, and answers ``VD_HIT``, ``VD_STALE`` or
+   ``VD_STALE_ERR``. A hit is answered by ``ukv_tx`` from the region. A stale
+   attempt sends ``RD_BUCKET`` marked fresh at once.
+6. A clean ``VD_HIT`` of an ordinary GET answers with ``fill_t``, and
+   ``ukv_tx`` passes the answer's lines to ``ukv_cache`` as it reads them.
 
 Flow control and deadlock
 -------------------------
