@@ -884,6 +884,18 @@ async def test_reset_cases(dut):
     dut._log.info("after reset: no hint and a refused copy for the old entry, no write of the old copy")
     bench.region_ready = 1.0
 
+    # Reset with copies queued
+    spec = await filled(bench, table, hash_value, 4)
+    bench.region_ready = 0.0
+    for ctx in range(20, 30):
+        bench.copy_queue.append((ctx, table, hash_value))
+    await bench.cycles(16)
+    await bench.reset(2)
+    bench.region_ready = 1.0
+    await bench.cycles(60)
+    assert not any(ctx in bench.results for ctx in range(20, 30)), "a copy queued before reset was answered"
+    dut._log.info("reset with 10 copies queued: none answered after it")
+
     # Reset in the middle of a fill
     spec = bench.make_fill(table, hash_value, 4)
     bench.fill_queue.append(spec)
@@ -982,6 +994,21 @@ async def test_copy_throughput(dut):
         bench.check_copy(bench.results.pop(number), keys[number % len(keys)][2])
     dut._log.info("32 copies asked back to back finished in %d cycles (%.2f cycles per 4-line copy)",
                   bench.cycle - start, (bench.cycle - start) / 32)
+
+    # Every context queued at once, hits and misses mixed, under backpressure
+    bench.region_ready = 0.5
+    bench.val_ready = 0.5
+    for ctx in range(128):
+        table, hash_value, _ = keys[ctx % len(keys)]
+        bench.copy_queue.append((ctx, table, hash_value ^ (0x200 if ctx % 3 == 0 else 0)))
+    await bench.wait_for(lambda: all(ctx in bench.results for ctx in range(128)), 6000, "128 copies")
+    for ctx in range(128):
+        result = bench.results.pop(ctx)
+        if ctx % 3:
+            bench.check_copy(result, keys[ctx % len(keys)][2])
+        else:
+            assert not result.copied, f"ctx {ctx}: copy of a missing key went ahead"
+    dut._log.info("a copy from each of the 128 contexts queued back to back: every one answered")
     bench.report("test_copy_throughput")
 
 
@@ -1024,6 +1051,7 @@ async def random_traffic(dut, seed, cycles, resets):
             await bench.reset(rng.randrange(2, 5))
             free = list(range(128))
             busy.clear()
+            bench.results.clear()
             continue
         if bench.cycle >= next_report:
             next_report += cycles // 4
