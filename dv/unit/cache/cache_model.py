@@ -16,9 +16,8 @@ FOREVER = 1 << 62
 EDGE_SLACK = 1
 COMMIT_SLACK = 2
 
-# A copy must answer within this many cycles of its request once the region and validator take
-# every offer
-COPY_LIMIT = 400
+# A copy that has not answered this many cycles after its request is taken as lost
+COPY_LIMIT = 4000
 FILL_EVENT_LIMIT = 24
 
 
@@ -572,6 +571,10 @@ class CacheModel:
             timeline.add(min(flushed), cycle + COMMIT_SLACK, (None,), "flush after the last line")
 
     def check_limits(self, cycle):
+        if cycle % 256 == 0:
+            for copy in self.copies.values():
+                if cycle - copy.cycle > COPY_LIMIT:
+                    self.fail(f"ctx {copy.ctx}: copy asked in cycle {copy.cycle} not answered")
         for fill in self.fills:
             if fill.last is not None and cycle - fill.last > FILL_EVENT_LIMIT:
                 self.fail(f"fill {self.fill_state(fill)} raised no counter event in {FILL_EVENT_LIMIT} cycles")

@@ -12,10 +12,10 @@ module ukv_cache_tb
     output logic [STAMP_W-1:0] stamp,
 
     // Configuration
-    input logic [             NUM_TABLES-1:0] cache_enable,
+    input logic [            NUM_TABLES-1:0] cache_enable,
     input logic [NUM_TABLES*FLUSH_GEN_W-1:0] flush_gen,
-    input logic [                       31:0] lifetime,
-    input logic [             NUM_TABLES-1:0] cache_flush,
+    input logic [                      31:0] lifetime,
+    input logic [            NUM_TABLES-1:0] cache_flush,
 
     // Admissions
     input logic               admit_valid,
@@ -44,15 +44,15 @@ module ukv_cache_tb
     output logic [    DATA_W-1:0] region_data,
 
     // Copy outcomes
-    output logic                        val_valid,
-    input  logic                        val_ready,
-    output logic [           CTX_W-1:0] val_ctx,
-    output logic                        val_copied,
-    output logic [     LINE_ADDR_W-1:0] val_line_addr,
-    output logic [     OBJ_LINES_W-1:0] val_slot_lines,
-    output logic [CACHE_LINE_IDX_W:0]   val_copy_lines,
-    output logic [         STAMP_W-1:0] val_stamp,
-    output logic [          DATA_W-1:0] val_data,
+    output logic                      val_valid,
+    input  logic                      val_ready,
+    output logic [         CTX_W-1:0] val_ctx,
+    output logic                      val_copied,
+    output logic [   LINE_ADDR_W-1:0] val_line_addr,
+    output logic [   OBJ_LINES_W-1:0] val_slot_lines,
+    output logic [CACHE_LINE_IDX_W:0] val_copy_lines,
+    output logic [       STAMP_W-1:0] val_stamp,
+    output logic [        DATA_W-1:0] val_data,
 
     // Fill lines
     input logic                        fill_valid,
@@ -138,21 +138,21 @@ module ukv_cache_tb
 
   // Admissions, with the fields the cache does not use held at zero
   always_comb begin
-    admit_bus.free_valid      = 1'b0;
-    admit_bus.free_ctx        = '0;
-    admit_bus.free_count      = '0;
-    admit_bus.claim           = 1'b0;
-    admit_bus.admit_valid     = admit_valid;
-    admit_bus.admit           = '0;
-    admit_bus.admit.ctx       = admit_ctx;
-    admit_bus.admit.drop      = admit_drop;
-    admit_bus.admit.is_put    = admit_is_put;
-    admit_bus.admit.status    = status_e'(admit_status);
-    admit_bus.admit.table_id  = admit_table;
-    admit_bus.admit.hash      = admit_hash;
-    admit_bus.key_rec         = '0;
-    admit_bus.cond            = '0;
-    admit_bus.reply           = '0;
+    admit_bus.free_valid     = 1'b0;
+    admit_bus.free_ctx       = '0;
+    admit_bus.free_count     = '0;
+    admit_bus.claim          = 1'b0;
+    admit_bus.admit_valid    = admit_valid;
+    admit_bus.admit          = '0;
+    admit_bus.admit.ctx      = admit_ctx;
+    admit_bus.admit.drop     = admit_drop;
+    admit_bus.admit.is_put   = admit_is_put;
+    admit_bus.admit.status   = status_e'(admit_status);
+    admit_bus.admit.table_id = admit_table;
+    admit_bus.admit.hash     = admit_hash;
+    admit_bus.key_rec        = '0;
+    admit_bus.cond           = '0;
+    admit_bus.reply          = '0;
   end
 
   assign hint_valid = hint_bus.valid;
