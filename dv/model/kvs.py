@@ -27,6 +27,7 @@ class TableConfig:
     put: bool = False
     ido: bool = False
     delete: bool = False
+    cache: bool = False
 
 
 @dataclass

@@ -840,12 +840,12 @@ class Testbench:
 
     # host memory and tables
     def add_table(self, table_id, geom, object_blocks, req_id=0x0200, put=True, ido=False, enable=True, base=None,
-                  object_base=None, clear=True, delete=False):
+                  object_base=None, clear=True, delete=False, cache=False):
         base = base if base is not None else HOST_BASE + 0x10000 + table_id * 0x100000
         object_base = object_base if object_base is not None else base + (64 << geom)
         image = TableImage(self.host.mem, table_id, base, geom, object_base, object_blocks, self.rng, clear)
         self.tables[table_id] = image
-        self.cfg.engine.tables[table_id] = TableConfig(base, geom, req_id, enable, put, ido, delete)
+        self.cfg.engine.tables[table_id] = TableConfig(base, geom, req_id, enable, put, ido, delete, cache)
         return image
 
     # frames
@@ -944,7 +944,8 @@ class Testbench:
             await self.write_reg(base + k.REG_TBL_GEOMETRY, table.geom)
             await self.write_reg(base + k.REG_TBL_REQ_ID, table.req_id)
             ctrl = ((table.enable << k.TBL_CTRL_ENABLE) | (table.put << k.TBL_CTRL_PUT)
-                    | (table.ido << k.TBL_CTRL_IDO) | (table.delete << k.TBL_CTRL_DELETE))
+                    | (table.ido << k.TBL_CTRL_IDO) | (table.delete << k.TBL_CTRL_DELETE)
+                    | (table.cache << k.TBL_CTRL_CACHE))
             await self.write_reg(base + k.REG_TBL_CTRL, ctrl)
         if enable:
             await self.write_reg(k.REG_CTRL, 1 << k.CTRL_ENABLE)

@@ -325,7 +325,8 @@ class MmioErrorLog(UkvBase):
 # reset of minimum length
 
 # Offset, name and reset value of each global register in the specification's table
-GLOBAL_RESETS = ((0x000, "ID", 0x554B0102), (0x004, "CTRL", 0), (0x008, "BUILD", None), (0x010, "MAC_LO", 0),
+GLOBAL_RESETS = ((0x000, "ID", 0x554B0103), (0x004, "CTRL", 0), (0x008, "BUILD", None), (0x00C, "CACHE_CAP", 0x00040080),
+                 (0x010, "MAC_LO", 0),
                  (0x014, "MAC_HI", 0), (0x018, "IP_ADDR", 0), (0x01C, "UDP_PORT", 7000),
                  (0x020, "CPL_TIMEOUT", 262144), (0x024, "LEASE", 16384), (0x028, "BACKOFF_BASE", 32),
                  (0x02C, "BACKOFF_MAX", 4), (0x030, "RETRY_BUDGET", 4), (0x034, "ERROR_BUDGET", 2),
@@ -335,7 +336,7 @@ GLOBAL_RESETS = ((0x000, "ID", 0x554B0102), (0x004, "CTRL", 0), (0x008, "BUILD",
                  (0x064, "ERR_COUNT", 0))
 DESCRIPTOR_FIELDS = (("BASE_LO", 0x00), ("BASE_HI", 0x04), ("GEOMETRY", 0x08), ("REQ_ID", 0x0C), ("CTRL", 0x10),
                      ("INFLIGHT", 0x14))
-COUNTERS = 46
+COUNTERS = 50
 MINIMUM_RESET = 2
 
 
@@ -365,7 +366,7 @@ class MinimumResetValues(UkvBase):
             base = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table
             for field, offset in DESCRIPTOR_FIELDS[:4]:
                 await tb.write_reg(base + offset, 0x40 * table + offset + 0x1000)
-            await tb.write_reg(base + 0x10, 0x6)
+            await tb.write_reg(base + 0x10, 0x16)
         await tb.write_reg(0x3008, 1)
         await tb.wait_for(lambda: tb.checker.msi, 2000, "MSI of the write to an unmapped offset")
         before = {name: await tb.read_reg(getattr(k, "REG_" + name)) for name in ("ERR_STATUS", "ERR_CODE",

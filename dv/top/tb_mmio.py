@@ -32,7 +32,10 @@ class MmioRegisters(UkvBase):
                   k.REG_BACKOFF_BASE: k.BACKOFF_BASE_RESET, k.REG_BACKOFF_MAX: k.BACKOFF_MAX_RESET,
                   k.REG_RETRY_BUDGET: k.RETRY_BUDGET_RESET, k.REG_ERROR_BUDGET: k.ERROR_BUDGET_RESET, k.REG_MAC_LO: 0, k.REG_MAC_HI: 0, k.REG_IP_ADDR: 0,
                   k.REG_ERR_STATUS: 0, k.REG_ERR_COUNT: 0, k.REG_MSI_CTRL: 0, k.REG_LIFETIME: k.LIFETIME_RESET,
-                  k.REG_QUARANTINE_MAX: k.QUARANTINE_MAX_RESET}
+                  k.REG_QUARANTINE_MAX: k.QUARANTINE_MAX_RESET,
+                  k.REG_CACHE_CAP: k.CACHE_ENTRIES << k.CACHE_CAP_ENTRIES_LSB | k.CACHE_LINES << k.CACHE_CAP_LINES_LSB}
+        check(resets[k.REG_CACHE_CAP] == 0x00040080, f"package cache size {resets[k.REG_CACHE_CAP]:#x}, the "
+                                                     f"specification gives 0x00040080")
         for table in range(8):
             base = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table
             for field in ("BASE_LO", "BASE_HI", "GEOMETRY", "REQ_ID", "CTRL", "INFLIGHT"):
@@ -61,7 +64,7 @@ class MmioRegisters(UkvBase):
                   (k.REG_TABLE_BASE + k.REG_TBL_REQ_ID, 0xABCDEF01, 0xEF01),
                   (k.REG_TABLE_BASE + k.REG_TBL_CTRL, 0xFF,
                    (1 << k.TBL_CTRL_ENABLE) | (put_built << k.TBL_CTRL_PUT) | (ido_built << k.TBL_CTRL_IDO)
-                   | (put_built << k.TBL_CTRL_DELETE))]
+                   | (put_built << k.TBL_CTRL_DELETE) | (1 << k.TBL_CTRL_CACHE))]
         if tables > 1:
             writes.append((table1 + k.REG_TBL_GEOMETRY, 30, 24))
         else:
@@ -86,6 +89,8 @@ class MmioRegisters(UkvBase):
         check(await tb.read_reg(k.REG_TABLE_BASE + k.REG_TBL_INFLIGHT) == 0, "INFLIGHT took a write")
         await tb.write_reg(k.REG_ID, 0x12345678)
         check(await tb.read_reg(k.REG_ID) == k.ID_VALUE, "ID took a write")
+        await tb.write_reg(k.REG_CACHE_CAP, 0x12345678)
+        check(await tb.read_reg(k.REG_CACHE_CAP) == 0x00040080, "CACHE_CAP took a write")
         value, status = await tb.mmio_read(k.REG_ID, len_dw=2)
         check(status == 1, f"2-DW read returned status {status}, expected UR")
         value, status = await tb.mmio_read(k.REG_ID, bar=2)

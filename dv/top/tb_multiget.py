@@ -371,7 +371,7 @@ class BatchCounters(BatchBase):
         inflight = await tb.read_reg(table_register(k, 0, "INFLIGHT"))
         check(inflight == 0, f"INFLIGHT {inflight} after draining")
         ident = await tb.read_reg(k.REG_ID)
-        check(ident == 0x554B0102, f"identity register reads {ident:#010x}, expected 0x554b0102 for release 1.2")
+        check(ident == 0x554B0103, f"identity register reads {ident:#010x}, expected 0x554b0103 for release 1.3")
 
 
 @pyuvm.test()
