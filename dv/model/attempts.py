@@ -42,10 +42,12 @@ class GetTrace:
     version_sent: int = None
     certain: bool = True
     restarting: bool = False
+    cached: int = 0
+    hit: bool = False
 
 
-# Phases after which the response may be sent
-ANSWERABLE = ("passed", "maybe", "released")
+# Phases after which the response may be sent; cached_done is a cached attempt whose version read returned
+ANSWERABLE = ("passed", "maybe", "released", "cached_done")
 
 # Phases of a restart on the locked path, from its bucket read to its next CAS
 RESTART = ("restart_bucket", "restart_line", "restart_read")
@@ -263,13 +265,20 @@ class AttemptTracer:
                 floor = self.floors["object"]
                 waiting = [t for t in traces if t.phase == "need_version" and now >= t.ready + floor]
                 odd = [t for t in traces if t.phase == "odd" and now >= t.ready + floor]
-                trace = self._pick(waiting) or self._pick(odd)
-                self._attribute(trace, waiting + odd, traces)
+
+                # A GET that has sent nothing yet may begin with the version read of a cached attempt
+                cached = [t for t in traces if t.phase == "idle" and not t.cached]
+                trace = self._pick(waiting) or self._pick(odd) or self._pick(cached)
+                self._attribute(trace, waiting + odd + cached, traces)
                 if trace is None:
                     self._trouble([t for t in traces if t.phase in ("object", "need_version", "odd", "version")],
                                   f"{now}: version read {tlp!r} matches no GET")
                     return
-                trace.phase = "version"
+                if trace.phase == "idle":
+                    trace.cached += 1
+                    trace.phase = "cached"
+                else:
+                    trace.phase = "version"
                 trace.version_sent = now
                 self.owner[id(tlp)] = trace
             else:
@@ -292,6 +301,9 @@ class AttemptTracer:
         restarts = []
         for trace in self._open(self.by_bucket[tlp.addr]):
             if trace.phase == "idle" and now >= trace.ready + self.floors["admit"]:
+                candidates.append(trace)
+            elif trace.phase == "cached_done" and trace.ready < now:
+                # A stale cached attempt goes on to its bucket read at once, and fails no attempt
                 candidates.append(trace)
             elif trace.phase == "released" and trace.ready < now:
                 restarts.append(trace)
@@ -372,6 +384,9 @@ class AttemptTracer:
             trace.object_done = now
             odd = trace.first_version is None or trace.first_version % 2
             trace.phase = "odd" if odd else "need_version"
+        elif trace.phase == "cached":
+            trace.reread_version = self.versions.get(id(request))
+            trace.phase = "cached_done"
         elif trace.phase == "version":
             trace.reread_version = self.versions.get(id(request))
             trace.phase = self._judge(trace)
@@ -493,6 +508,8 @@ class AttemptTracer:
     def _answerable(self, trace, now):
         if trace.phase == "released":
             return True
+        if trace.phase == "cached_done":
+            return True
         return trace.phase in ("passed", "maybe") and now >= trace.ready + self.floors["version"]
 
     def _take_locked(self, trace, other):
@@ -550,6 +567,7 @@ class AttemptTracer:
         if not self._answerable(trace, now):
             self._trouble([trace] + [t for t in self._open(self.by_object[trace.obj]) if t.phase in ANSWERABLE],
                           f"{now}: request {trace.record.request.request_id} answered in phase {trace.phase}")
+        trace.hit = trace.phase == "cached_done"
         trace.phase = "answered"
 
     def _exchange(self, first, second):

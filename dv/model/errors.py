@@ -4,6 +4,7 @@ import bisect
 from dataclasses import dataclass
 
 from dv.common import pkg
+from dv.common.crc32c import key_hash
 from dv.common.frames import OP_DELETE, OP_GET
 from dv.common.hostmem import objects_revision
 from dv.common.tlp import CAS, MRD, MWR
@@ -96,6 +97,8 @@ class ErrorModel:
         self.table_of_addr = {}
         self.index = {}
         self.index_size = None
+        self.alias_keys = {}
+        self.alias_revision = None
 
     # inputs
     def register_written(self, time, offset, value):
@@ -126,12 +129,30 @@ class ErrorModel:
         return image.bucket_addr(request.key), entry
 
     def _objects(self, record):
-        """Every object that has held the request's key, so that a moved or deleted key keeps its failures."""
+        """Every object that has held the request's key, so that a moved or deleted key keeps its failures, and
+        every object of a key with the same hash, whose cache entry the request may copy and re-read."""
         request = record.request
         objects = self.tb.model.objects_of(request.table, request.key) if hasattr(self.tb.model, "objects_of") \
             else []
         _, entry = self._footprint(record)
-        return objects or ([entry] if entry is not None else [])
+        objects = objects or ([entry] if entry is not None else [])
+        return objects + self._aliases(record)
+
+    def _aliases(self, record):
+        """Objects of the other keys of the table whose full hash equals the request's."""
+        request = record.request
+        image = self.tb.tables.get(request.table)
+        if image is None or not hasattr(self.tb.model, "objects_of"):
+            return []
+        revision = objects_revision(self.tb.tables)
+        if revision != self.alias_revision:
+            self.alias_keys = {}
+            for table_id, each in self.tb.tables.items():
+                for key in set(getattr(each, "placed", {})) | set(each.entries):
+                    self.alias_keys.setdefault((table_id, key_hash(key)), set()).add(bytes(key))
+            self.alias_revision = revision
+        twins = self.alias_keys.get((request.table, key_hash(request.key)), set()) - {bytes(request.key)}
+        return [entry for key in sorted(twins) for entry in self.tb.model.objects_of(request.table, key)]
 
     def _touches(self, record, failure):
         bucket, entry = self._footprint(record)
@@ -522,7 +543,7 @@ class ErrorModel:
                 if after:
                     problems.append(f"{what} with no error restart left, read {after[0]!r} at {after[0].time}")
                 break
-            targets = {self._restart_target(f, put) for f in group}
+            targets = {"cached" if self._cached_read(record, f) else self._restart_target(f, put) for f in group}
             if len(targets) > 1:
                 continue
             if not after:
@@ -530,7 +551,7 @@ class ErrorModel:
                 continue
             following = after[0]
             target = targets.pop()
-            if target == "bucket":
+            if target in ("bucket", "cached"):
                 good = following.addr == bucket and following.len_dw == BUCKET_READ_DW
                 wanted = f"the bucket read at {bucket:#x}"
             elif target == "locked":
@@ -547,10 +568,19 @@ class ErrorModel:
                 wanted = f"the object read at {entry.addr:#x} of {first} DW"
             if not good:
                 problems.append(f"{what}, the next read was {following!r} at {following.time}, expected {wanted}")
-            elif target != "locked" and following.time < seen + base - DETECT_SLACK:
+            elif target not in ("locked", "cached") and following.time < seen + base - DETECT_SLACK:
                 problems.append(f"{what}, the restart read left at {following.time}, before the backoff of at "
                                 f"least {base} cycles")
         return problems
+
+    def _cached_read(self, record, failure):
+        """Whether a failed version read was the re-read of a cached attempt: no object read of the request
+        came before it at that address, so its line 0 came from a cache copy. The request then goes on to its
+        bucket read at once, without a backoff."""
+        if failure.kind != "version":
+            return False
+        return not any(t.ttype == MRD and t.len_dw > 1 and t.addr == failure.addr
+                       and record.accepted <= t.time < failure.sent for t in self.tb.fabric.sent)
 
     def _read_latency(self):
         fabric = getattr(self.tb.fabric, "cfg", None)

@@ -494,6 +494,7 @@ class BatchChecker:
         self.delivered = {}
         self.exact = False
         self.sharing = False
+        self.cache_tables = set()
         self.problems = []
         self.groups_counted = 0
         self.groups_left_out = 0
@@ -564,6 +565,17 @@ class BatchChecker:
                    and (other.answered is None or other.answered >= batch.sent)
                    for other in self.by_hash.get(key_hash(record.request.key), []))
 
+    def _may_hint(self, batch, record, admitted_by):
+        """Whether the key may have used a cache hint: its table has had the cache enabled and a request with
+        its table and full hash was answered OK before the key was admitted, so a fill may have committed."""
+        table = batch.request.table
+        if not self.cache_tables & {table}:
+            return False
+        return any(other.request.table == table and other.response is not None
+                   and other.response.status == self.tb.k.ST_OK
+                   and (other.first_response_beat or other.answered) <= admitted_by
+                   for other in self.by_hash.get(key_hash(record.request.key), []))
+
     def check_reads(self, batch):
         """Problems of one answered batch's first-attempt bucket reads."""
         problems = []
@@ -584,12 +596,17 @@ class BatchChecker:
             answers = [batch[index].answered for index in members]
             last = max(answers)
 
-            # Bound the followers that took the leader's line
+            # Bound the followers that took the leader's line. A hinted key is neither leader nor follower,
+            # and reads its own bucket when its cached attempt turns stale.
             must_share = False
+            hinted = 0
             if self.sharing:
                 failed = any(f.addr == bucket and f.detected >= start and f.sent <= last for f in failures)
                 must_share = len(members) > 1 and not failed and not at_once
-                free = sum(1 for index in members if not self._may_wait(batch, batch[index], admitted_by))
+                hints = [index for index in members if self._may_hint(batch, batch[index], admitted_by)]
+                hinted = len(hints)
+                free = sum(1 for index in members if index not in hints
+                           and not self._may_wait(batch, batch[index], admitted_by))
                 self.shared_high += len(members) - 1
                 if must_share:
                     self.shared_low += max(0, free - 1)
@@ -612,7 +629,16 @@ class BatchChecker:
             if len(first) > len(members):
                 problems.append(f"{where}: {len(first)} first-attempt bucket reads at {[t.time for t in first]}, "
                                 f"more than its {len(members)} keys")
-            if must_share:
+            if must_share and hinted:
+                unhinted = len(members) - hinted
+                most = hinted + (1 if unhinted else 0)
+                if len(first) > most or (unhinted and not first):
+                    problems.append(f"{where}: {len(first)} first-attempt bucket reads at "
+                                    f"{[t.time for t in first]}, expected {int(unhinted > 0)} to {most} with "
+                                    f"{hinted} keys that may have used a cache hint")
+                elif len(first) == 1 and unhinted >= 2:
+                    self.groups_shared += 1
+            elif must_share:
                 if len(first) == 1:
                     self.groups_shared += 1
                 else:
@@ -911,9 +937,17 @@ class Testbench:
         tlp.bar_hit = 1 << bar
         if bar == 0 and len_dw == 1 and first_be == 0xF:
             self.errors.register_written(self.now, offset, value)
+            self._note_cache_bit(offset, value)
             if offset == self.k.REG_CPL_TIMEOUT:
                 self.fabric.cpl_timeout = value
         await self.host.rc.perform_posted_operation(tlp)
+
+    def _note_cache_bit(self, offset, value):
+        """Tables that have had the cache enabled, where MULTI_GET keys may use hints."""
+        k = self.k
+        table, field = divmod(offset - k.REG_TABLE_BASE, k.REG_TABLE_STRIDE)
+        if 0 <= table < 8 and field == k.REG_TBL_CTRL and value >> k.TBL_CTRL_CACHE & 1:
+            self.batch_checker.cache_tables.add(table)
 
     async def read_stat(self, index):
         k = self.k

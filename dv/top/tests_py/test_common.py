@@ -201,7 +201,9 @@ def test_package_constants_and_order_rule():
     assert k.must_wait(1, 1, 1, 1, 0, 2) and not k.must_wait(1, 0, 0, 1, 2, 1)
     assert k.must_wait(2, 0, 1, 0x100, 0, 0x100) and not k.must_wait(2, 0, 1, 0x100, 0, 0x200)
     assert not k.must_wait(0, 0, 0, 1, 1, 1) and not k.must_wait(0, 0, 0, 1, 2, 1)
-    assert k.REG_STAT_BASE == 0x400 and k.NUM_STATS == 46 and k.ST_BAD_TABLE == 6
+    assert k.REG_STAT_BASE == 0x400 and k.NUM_STATS == 50 and k.ST_BAD_TABLE == 6
+    assert (k.STAT_CACHE_HITS, k.STAT_CACHE_STALE, k.STAT_CACHE_FILLS, k.STAT_CACHE_FILL_DROPS) == (46, 47, 48, 49)
+    assert k.REG_CACHE_CAP == 0x00C and k.TBL_CTRL_CACHE == 4
 
 
 def test_generated_tables_agree_with_package():

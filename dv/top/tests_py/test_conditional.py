@@ -83,7 +83,7 @@ def test_delete_frame_rule_and_identity():
     assert classify(frame(model, OP_DELETE), False, model.cfg) == ("serve", None)
     assert classify(frame(model, OP_DELETE, value_len_field=300), False, model.cfg) == ("serve", None)
     assert classify(frame(model, OP_DELETE, value=b"xy"), False, model.cfg) == ("drop", k.STAT_DROP_LENGTH)
-    assert k.ID_VALUE == 0x554B0102 and k.STAT_DELETE_REQUESTS == 41 and k.STAT_RESP_MISMATCH == 42
+    assert k.ID_VALUE == 0x554B0103 and k.STAT_DELETE_REQUESTS == 41 and k.STAT_RESP_MISMATCH == 42
     assert k.ST_MISMATCH == 7
 
 
