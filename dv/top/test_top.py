@@ -813,3 +813,99 @@ def test_multiget_bad_table():
 
 def test_multiget_answers():
     run_cocotb("MultiGetAnswers", seed=605, module=MULTIGET_RX)
+
+
+# Object cache
+CACHE = "dv.top.tb_cache"
+
+
+def test_cache_hit():
+    run_cocotb("CacheHit", seed=701, module=CACHE)
+
+
+def test_cache_stale_host():
+    run_cocotb("CacheStaleHost", seed=702, module=CACHE)
+
+
+def test_cache_dr24_deleted_reused():
+    run_cocotb("CacheDr24DeletedReused", seed=703, module=CACHE)
+
+
+def test_cache_hash_collision():
+    run_cocotb("CacheHashCollision", seed=704, module=CACHE)
+
+
+def test_cache_dr23_read_fails():
+    run_cocotb("CacheDr23ReadFails", seed=705, module=CACHE)
+
+
+def test_cache_flush_causes():
+    run_cocotb("CacheFlushCauses", seed=706, module=CACHE)
+
+
+def test_cache_dr25_lifetime_during_fill():
+    run_cocotb("CacheDr25LifetimeDuringFill", seed=707, module=CACHE)
+
+
+def test_cache_dr22_read_only_lock():
+    run_cocotb("CacheDr22ReadOnlyLock", seed=708, module=CACHE)
+
+
+def test_cache_dr26_cached_attempt_lifetime():
+    run_cocotb("CacheDr26CachedAttemptLifetime", seed=709, module=CACHE)
+
+
+def test_cache_engine_writers():
+    run_cocotb("CacheEngineWriters", seed=710, module=CACHE)
+
+
+def test_cache_batch_hints():
+    run_cocotb("CacheBatchHints", seed=711, module=CACHE)
+
+
+def test_cache_replacement_race():
+    run_cocotb("CacheReplacementRace", seed=712, module=CACHE)
+
+
+def test_cache_fill_meets_copy():
+    run_cocotb("CacheFillMeetsCopy", seed=713, module=CACHE)
+
+
+def test_cache_resets():
+    run_cocotb("CacheResets", seed=714, module=CACHE)
+
+
+def test_cache_bit_under_traffic():
+    run_cocotb("CacheBitUnderTraffic", seed=715, module=CACHE)
+
+
+def test_cache_dr21_empty_value():
+    run_cocotb("CacheDr21EmptyValue", seed=716, module=CACHE)
+
+
+def test_cache_in_build():
+    run_cocotb("CacheInBuild", seed=717, module=CACHE)
+
+
+@in_build("sim_minimal")
+def test_minimal_cache():
+    run_cocotb("CacheInBuild", seed=718, build="sim_minimal", module=CACHE)
+
+
+@in_build("sim_noput")
+def test_noput_cache():
+    run_cocotb("CacheInBuild", seed=719, build="sim_noput", module=CACHE)
+
+
+@in_build("sim_noido")
+def test_noido_cache():
+    run_cocotb("CacheInBuild", seed=720, build="sim_noido", module=CACHE)
+
+
+@in_build("sim_onetable")
+def test_onetable_cache():
+    run_cocotb("CacheInBuild", seed=721, build="sim_onetable", module=CACHE)
+
+
+def test_mixed_cache_short():
+    run_cocotb("MixedCacheShort", seed=11, module="dv.top.tb_regress")
