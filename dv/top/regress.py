@@ -85,10 +85,22 @@ BATCH_SETTINGS = dict(
     same_bucket=0.5,
 )
 
+# The cache traffic keeps the batch traffic with the cache on half of the tables, a LIFETIME small enough for
+# the host to reuse the memory of deleted and moved objects within the run, and flushes under traffic
+CACHE_SETTINGS = dict(
+    BATCH_SETTINGS,
+    cache_tables=[0, 2, 3, 5],
+    lifetime=30000,
+    host_lifetime=30000,
+    tunables=["QUARANTINE_MAX", "RETRY_BUDGET"],
+    cache_flush_gap=[2000, 8000],
+)
+
 # Scenarios of the regression, with their settings and the prefix of their failing cases
 SCENARIOS = {"MixedTraffic": (SETTINGS, "regress_seed_"),
              "MixedConditional": (CONDITIONAL_SETTINGS, "regress_conditional_seed_"),
-             "MixedBatches": (BATCH_SETTINGS, "regress_batches_seed_")}
+             "MixedBatches": (BATCH_SETTINGS, "regress_batches_seed_"),
+             "MixedCache": (CACHE_SETTINGS, "regress_cache_seed_")}
 
 
 def log(text):

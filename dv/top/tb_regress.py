@@ -16,7 +16,7 @@ from dv.common.tlp import CA, CAS, MRD, UR
 from dv.common.writers import (host_delete, host_insert, host_move, host_update, reclaim_deleted,
                                seqlock_update)
 from dv.top.env import TestbenchError
-from dv.top.regress import BATCH_SETTINGS, CONDITIONAL_SETTINGS, SETTINGS
+from dv.top.regress import BATCH_SETTINGS, CACHE_SETTINGS, CONDITIONAL_SETTINGS, SETTINGS
 from dv.top.tb_base import (UkvBase, build_options, check, get, inflight_bound, make_key, multi_get, object_range,
                             populate, put, random_bytes, recovery_config, table_register)
 
@@ -818,3 +818,71 @@ class MixedBatchesShort(MixedBatches):
     """A short fixed-seed run of the batch traffic for the regular test suite."""
 
     defaults = dict(BATCH_SETTINGS, requests=400, seed=9)
+
+
+@pyuvm.test()
+class MixedCache(MixedBatches):
+    """The batch traffic with the object cache on half of the tables, host deletes and moves whose memory is
+    reused after a small LIFETIME, and cache bits cleared and LIFETIME rewritten under traffic."""
+
+    defaults = CACHE_SETTINGS
+
+    async def scenario(self, tb):
+        s = self.settings
+        cached = set(s["cache_tables"])
+        add_table, configure = tb.add_table, tb.configure
+
+        def add_cached(table, *args, **options):
+            return add_table(table, *args, cache=table in cached, **options)
+
+        async def configure_lifetime(**registers):
+            await configure(**dict(registers, LIFETIME=s["lifetime"]))
+        tb.add_table, tb.configure = add_cached, configure_lifetime
+        self.flushes = Counter()
+        self.cache_actor = cocotb.start_soon(self.actor(tb, self.cache_agent(tb)))
+        await super().scenario(tb)
+
+    async def cache_agent(self, tb):
+        """Clear and set a table's cache bit, or rewrite LIFETIME, which flushes every entry."""
+        k = tb.k
+        s = self.settings
+        rng = self.rng("cache")
+        await self.until(lambda: getattr(self, "issued", 0) > 0, "traffic start")
+        while self.running:
+            await tb.cycles(rng.randint(*s["cache_flush_gap"]))
+            if not self.running:
+                return
+            if rng.random() < 0.3:
+                await tb.write_reg(k.REG_LIFETIME, s["lifetime"])
+                self.flushes["LIFETIME"] += 1
+                continue
+            table = rng.choice([t for t in s["cache_tables"] if t < self.table_count])
+            cfg = tb.cfg.engine.tables[table]
+            ctrl = ((cfg.enable << k.TBL_CTRL_ENABLE) | (cfg.put << k.TBL_CTRL_PUT) | (cfg.ido << k.TBL_CTRL_IDO)
+                    | (cfg.delete << k.TBL_CTRL_DELETE))
+            await tb.write_reg(table_register(k, table, "CTRL"), ctrl)
+            await tb.cycles(rng.randint(50, 800))
+            await tb.write_reg(table_register(k, table, "CTRL"), ctrl | 1 << k.TBL_CTRL_CACHE)
+            self.flushes[f"table {table}"] += 1
+
+    async def check_accounts(self, tb):
+        await super().check_accounts(tb)
+        await self.cache_actor
+        names = ["STAT_CACHE_HITS", "STAT_CACHE_STALE", "STAT_CACHE_FILLS", "STAT_CACHE_FILL_DROPS",
+                 "STAT_RESP_OK"]
+        counted = await tb.read_stats(names)
+        self.logger.info("cache counters %s after flushes %s", counted, dict(self.flushes))
+        check(counted["STAT_CACHE_HITS"] > 0 and counted["STAT_CACHE_STALE"] > 0 and counted["STAT_CACHE_FILLS"] > 0,
+              f"the run did not exercise the cache: {counted}")
+        check(counted["STAT_CACHE_HITS"] <= counted["STAT_RESP_OK"], f"more hits than OK answers: {counted}")
+        reuse = sum(1 for image in tb.tables.values() for log in image.key_log.values()
+                    for _, what, _ in log if what in ("delete", "move"))
+        self.logger.info("%d host deletes and moves, whose memory the host may reuse after %d cycles", reuse,
+                         self.settings["host_lifetime"])
+
+
+@pyuvm.test()
+class MixedCacheShort(MixedCache):
+    """A short fixed-seed run of the cache traffic for the regular test suite."""
+
+    defaults = dict(CACHE_SETTINGS, requests=800, seed=11)
