@@ -72,10 +72,11 @@ class TargetThroughput(TargetBase):
     """Target 1: one GET per 13 cycles, 16-byte keys, 64-byte values, uniform keys, 400-cycle host latency."""
 
     count = 900
+    cache = False
 
     async def scenario(self, tb):
         k = tb.k
-        image = tb.add_table(0, 12, 4096)
+        image = tb.add_table(0, 12, 4096, cache=self.cache)
         entries = populate(tb, image, 2048)
         await tb.configure()
         # Offer every GET at once, so the MAC sends them back to back as fast as the engine takes them
@@ -106,9 +107,10 @@ class TargetLatencyDr9(TargetBase):
     """Target 2 and DR-9: latency beyond three round trips at half load, objects placed across the table."""
 
     count = 400
+    cache = False
 
     async def scenario(self, tb):
-        image = tb.add_table(0, 12, 4096)
+        image = tb.add_table(0, 12, 4096, cache=self.cache)
         entries = populate(tb, image, 1024, value_len=64)
         deliveries = {}
         original = tb.fabric.delivered
@@ -202,6 +204,7 @@ class TargetContentionPerGet(TargetBase):
     the context checker's record of the request."""
 
     count = 5000
+    cache = False
 
     def config(self):
         cfg = super().config()
@@ -214,7 +217,7 @@ class TargetContentionPerGet(TargetBase):
 
     async def scenario(self, tb):
         k = tb.k
-        image = tb.add_table(0, 10, 256)
+        image = tb.add_table(0, 10, 256, cache=self.cache)
         entries = populate(tb, image, 64)
         await tb.configure()
         budget, base, most = k.RETRY_BUDGET_RESET, k.BACKOFF_BASE_RESET, k.BACKOFF_MAX_RESET
@@ -256,8 +259,9 @@ class TargetContentionPerGet(TargetBase):
         traces = tracer.run()
 
         counted = await tb.read_stats(["STAT_GET_REQUESTS", "STAT_ATTEMPT_FAIL", "STAT_LOCKED_PATH",
-                                       "STAT_CAS_ISSUED", "STAT_RESP_OK"])
+                                       "STAT_CAS_ISSUED", "STAT_RESP_OK", "STAT_CACHE_HITS", "STAT_CACHE_STALE"])
         gets = len(traces)
+        hits = counted["STAT_CACHE_HITS"]
         locked = sum(1 for t in traces if t.locked)
 
         # Read the context checker's record of every request
@@ -270,12 +274,13 @@ class TargetContentionPerGet(TargetBase):
         share = sum(1 for r in get_records if r.locked) / gets
 
         # Check the totals without attribution: every optimistic attempt begins with a bucket read, and the
-        # last attempt of a GET fails exactly when the GET goes on to the locked path
+        # last attempt of a GET fails exactly when the GET goes on to the locked path. A GET answered from the
+        # cache reads no bucket.
         buckets = sum(1 for tlp in tb.fabric.sent if tlp.ttype == MRD and tlp.len_dw == 16
                       and image.base <= tlp.addr < image.base + (64 << image.geom))
         cas_sent = sum(1 for tlp in tb.fabric.sent if tlp.ttype == CAS)
         releases = sum(1 for tlp in tb.fabric.sent if tlp.ttype == MWR and tlp.len_dw == 1 and not tlp.ro)
-        expected_failed = buckets - gets + counted["STAT_LOCKED_PATH"]
+        expected_failed = buckets - (gets - hits) + counted["STAT_LOCKED_PATH"]
         traced = {"failed": sum(t.failed for t in traces), "locked": locked, "cas": sum(len(t.cas) for t in traces),
                   "skipped rereads": sum(t.skipped_rereads for t in traces)}
 
@@ -345,6 +350,21 @@ class TargetContentionPerGet(TargetBase):
         check(not verdict.disagree, f"{len(verdict.disagree)} GETs whose evidence disagrees (request, evidence, "
                                     f"checker failed, checker locked): {verdict.disagree[:6]}")
         check(share <= 0.03, f"{100 * share:.2f}% of GETs took the locked path, target at most 3%")
+        self.check_cache(tb, traces, counted)
+
+    def check_cache(self, tb, traces, counted):
+        """At most one cached attempt per GET, at the ports and in the counters."""
+        hits, stale = counted["STAT_CACHE_HITS"], counted["STAT_CACHE_STALE"]
+        if not self.cache:
+            check(hits == 0 and stale == 0, f"cache counters {hits} and {stale} on a table without the cache")
+            return
+        twice = [t.record.request.request_id for t in traces if t.cached > 1]
+        traced = sum(1 for t in traces if t.cached)
+        self.logger.info("TARGET cache under contention (%s): %d hits and %d stale attempts in %d GETs, %d cached "
+                         "attempts traced", type(self).__name__, hits, stale, len(traces), traced)
+        check(not twice, f"GETs traced with more than one cached attempt: {twice[:6]}")
+        check(hits + stale <= len(traces), f"{hits} hits and {stale} stale attempts for {len(traces)} GETs")
+        check(hits > 0, "no GET was answered from the cache")
 
 
 @pyuvm.test()

@@ -909,3 +909,42 @@ def test_onetable_cache():
 
 def test_mixed_cache_short():
     run_cocotb("MixedCacheShort", seed=11, module="dv.top.tb_regress")
+
+
+# Targets of the object cache
+CACHE_TARGETS = "dv.top.tb_cache_targets"
+
+
+def test_target_cache_hit_latency_short():
+    run_cocotb("TargetCacheHitLatencyShort", seed=731, module=CACHE_TARGETS)
+
+
+def test_target_cache_hit_rate():
+    run_cocotb("TargetCacheHitRate", seed=732, module=CACHE_TARGETS)
+
+
+def test_target_throughput_cache():
+    run_cocotb("TargetThroughputCache", seed=733, module=CACHE_TARGETS)
+
+
+def test_target_latency_cache():
+    run_cocotb("TargetLatencyCache", seed=734, module=CACHE_TARGETS)
+
+
+def test_target_cache_contention_short():
+    run_cocotb("TargetCacheContentionShort", seed=64, module=CACHE_TARGETS)
+
+
+@pytest.mark.long
+def test_target_cache_hit_latency():
+    run_cocotb("TargetCacheHitLatency", seed=735, module=CACHE_TARGETS)
+
+
+@pytest.mark.long
+def test_target_cache_contention_seed1():
+    run_cocotb("TargetCacheContentionSeed1", seed=65, module=CACHE_TARGETS)
+
+
+@pytest.mark.long
+def test_target_cache_contention_seed2():
+    run_cocotb("TargetCacheContentionSeed2", seed=66, module=CACHE_TARGETS)
