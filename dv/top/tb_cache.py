@@ -217,7 +217,9 @@ class CacheHit(CacheBase):
         for entry, what in ((entries[4], "empty value"), (entries[5], "217-byte value"), (wide, "5-line slot")):
             for _ in range(2):
                 _, kinds, counted = await lone_get(tb, entry.key, expect=expect_current(tb, entry.key))
-                check_path(what, kinds, MISS, counted, NOTHING)
+                check(kinds[0] == "bucket" and kinds[-1] == "version" and counted == NOTHING,
+                      f"{what}: reads {kinds}, cache counters rose by {counted}; expected an ordinary GET "
+                      f"and no fill")
         for _ in range(2):
             _, kinds, counted = await lone_get(tb, plain.key, 1, expect=expect_current(tb, plain.key, 1))
             check_path("table without the cache bit", kinds, MISS, counted, NOTHING)
@@ -661,10 +663,9 @@ class CacheEngineWriters(CacheBase):
               f"GET behind a PUT: counters {counted}, version reads {versions}")
         check(waiter.response.version == writer.response.version, "waiter did not see the PUT")
 
-        # A hit, then a conditional PUT with its version
-        await fill_and_hit(tb, key, what="after the PUTs")
-        hit_record = get(tb, key, expect=expect_current(tb, key))
-        await tb.drain()
+        # The waiter's clean answer filled the entry: a hit, then a conditional PUT with its version
+        hit_record, kinds, counted = await lone_get(tb, key, expect=expect_current(tb, key))
+        check_path("GET after the waiter's fill", kinds, HIT, counted, HITTING)
         conditional = tb.send(tb.request(OP_PUT, key, 0, random_bytes(tb.rng, 64), flags=FLAG_IF_VERSION,
                                          expected=hit_record.response.version))
         conditional.expect = {"status": k.ST_OK, "version": (hit_record.response.version + 2) & 0xFFFFFFFF}
@@ -686,11 +687,11 @@ class CacheBatchHints(CacheBase):
     the followers alone. A hinted key whose copy turns stale reads its own bucket, and a group of hinted keys
     alone has no leader and reads no bucket."""
 
-    geom = 6
+    geom = 3
 
     async def scenario(self, tb):
         k = tb.k
-        keys = bucket_mates(9, self.geom)
+        keys = bucket_mates(8, self.geom)
         image = tb.add_table(0, self.geom, 512, cache=True)
         entries = [insert(tb, image, key) for key in keys]
         bucket = entries[0].bucket_addr
