@@ -296,7 +296,6 @@ class CacheHashCollision(CacheBase):
     without a version read, even with every version read of the other's object failing and ERROR_BUDGET 0."""
 
     async def scenario(self, tb):
-        k = tb.k
         first = make_key(40)
         twin = colliding_key(first, self.geom, random.Random(5), same_full_hash=True)
         check(key_hash(first) == key_hash(twin) and first != twin, "no collision")
@@ -455,7 +454,6 @@ class CacheFlushCauses(FlushBase):
     either key misses. An entry of another table survives every flush but LIFETIME."""
 
     async def scenario(self, tb):
-        k = tb.k
         keys = cache_keys(2 * len(FLUSH_CAUSES) + 1)
         image = tb.add_table(0, self.geom, 512, cache=True)
         other = tb.add_table(1, self.geom, 512, req_id=0x0311, cache=True)
@@ -498,7 +496,7 @@ class CacheDr25LifetimeDuringFill(FlushBase):
     async def scenario(self, tb):
         k = tb.k
         (key,) = cache_keys(1)
-        image, (entry,) = await self.cache_table(tb, [key], registers={})
+        _, (entry,) = await self.cache_table(tb, [key], registers={})
         before = await cache_counts(tb)
         sent = delay_reads(tb, lambda tlp, now: tlp.len_dw == 1 and tlp.addr == entry.addr, 200)
         record = get(tb, key, expect=expect_current(tb, key))
@@ -590,7 +588,7 @@ class CacheDr26CachedAttemptLifetime(CacheBase):
     async def scenario(self, tb):
         k = tb.k
         keys = cache_keys(3)
-        image, entries = await self.cache_table(tb, keys, registers={"LIFETIME": self.lifetime,
+        _, entries = await self.cache_table(tb, keys, registers={"LIFETIME": self.lifetime,
                                                                      "CPL_TIMEOUT": 20000})
         outcomes = []
         for entry, wait, delay, wanted in ((entries[0], 4000, 3500, "stale"), (entries[1], 200, 9000, "expired"),
@@ -690,7 +688,6 @@ class CacheBatchHints(CacheBase):
     geom = 3
 
     async def scenario(self, tb):
-        k = tb.k
         keys = bucket_mates(8, self.geom)
         image = tb.add_table(0, self.geom, 512, cache=True)
         entries = [insert(tb, image, key) for key in keys]
@@ -751,7 +748,8 @@ class CacheReplacementRace(CacheBase):
         (key,) = cache_keys(1)
         mate = index_mate(key, 5000)
         image = tb.add_table(0, self.geom, 512, cache=True)
-        entries = [insert(tb, image, key), insert(tb, image, mate)]
+        insert(tb, image, key)
+        insert(tb, image, mate)
         await tb.configure()
 
         # Time a GET of B from its first beat to its answer
@@ -792,7 +790,8 @@ class CacheFillMeetsCopy(CacheBase):
         (key,) = cache_keys(1)
         mate = index_mate(key, 5000)
         image = tb.add_table(0, self.geom, 512, cache=True)
-        entries = [insert(tb, image, key, 216), insert(tb, image, mate, 216)]
+        insert(tb, image, key, 216)
+        insert(tb, image, mate, 216)
         await tb.configure()
         record, _, _ = await lone_get(tb, mate, expect=expect_current(tb, mate))
         span = record.first_response_beat - record.accepted
@@ -808,7 +807,7 @@ class CacheFillMeetsCopy(CacheBase):
             get(tb, key, expect=expect_current(tb, key), not_before=start + span + offset)
             await tb.drain()
             counted = rise(await cache_counts(tb), before)
-            _, kinds, after = await lone_get(tb, key, expect=expect_current(tb, key))
+            _, _, after = await lone_get(tb, key, expect=expect_current(tb, key))
             fate = "dropped" if counted["CACHE_FILL_DROPS"] else "committed" if counted["CACHE_FILLS"] else "none"
             outcomes.setdefault(fate, []).append(offset)
             if fate == "committed" and counted["CACHE_FILLS"] == 1:
@@ -827,9 +826,8 @@ class CacheResets(CacheBase):
     right value."""
 
     async def scenario(self, tb):
-        k = tb.k
         keys = cache_keys(4)
-        image, entries = await self.cache_table(tb, keys, registers={})
+        _, entries = await self.cache_table(tb, keys, registers={})
         for entry in entries[:2]:
             await fill_and_hit(tb, entry.key)
 
@@ -868,7 +866,7 @@ class CacheBitUnderTraffic(CacheBase):
     async def scenario(self, tb):
         k = tb.k
         keys = cache_keys(24)
-        image, entries = await self.cache_table(tb, keys, registers={})
+        await self.cache_table(tb, keys, registers={})
         cfg = tb.cfg.engine.tables[0]
         ctrl = (1 << k.TBL_CTRL_ENABLE) | (cfg.put << k.TBL_CTRL_PUT)
         records = []
@@ -911,7 +909,7 @@ class CacheInBuild(CacheBase):
 
     async def scenario(self, tb):
         keys = cache_keys(2)
-        image, entries = await self.cache_table(tb, keys, registers={}, put=False)
+        _, entries = await self.cache_table(tb, keys, registers={}, put=False)
         check(await tb.read_reg(tb.k.REG_CACHE_CAP) == CAP_VALUE, "CACHE_CAP")
         for key in keys:
             await fill_and_hit(tb, key)
