@@ -573,7 +573,7 @@ class BatchChecker:
             return False
         return any(other.request.table == table and other.response is not None
                    and other.response.status == self.tb.k.ST_OK
-                   and (other.first_response_beat or other.answered) <= admitted_by
+                   and (getattr(other, "first_response_beat", None) or other.answered) <= admitted_by
                    for other in self.by_hash.get(key_hash(record.request.key), []))
 
     def check_reads(self, batch):
