@@ -7,6 +7,7 @@
 #define UKV_REG_ID             0x0000u
 #define UKV_REG_CTRL           0x0004u
 #define UKV_REG_BUILD          0x0008u
+#define UKV_REG_CACHE_CAP      0x000Cu
 #define UKV_REG_MAC_LO         0x0010u
 #define UKV_REG_MAC_HI         0x0014u
 #define UKV_REG_IP_ADDR        0x0018u
@@ -41,22 +42,25 @@
 #define UKV_REG_STAT_STRIDE    0x0008u
 
 /* Identity value and field bit positions */
-#define UKV_BAR_OFFSET_W        16
-#define UKV_ID_MAGIC            0x554Bu
-#define UKV_RELEASE_MAJOR       1
-#define UKV_RELEASE_MINOR       2
-#define UKV_ID_VALUE            0x554B0102u
-#define UKV_CTRL_ENABLE         0
-#define UKV_BUILD_PUT           0
-#define UKV_BUILD_IDO           1
-#define UKV_BUILD_TABLES_LSB    4
-#define UKV_TBL_CTRL_ENABLE     0
-#define UKV_TBL_CTRL_PUT        1
-#define UKV_TBL_CTRL_IDO        2
-#define UKV_TBL_CTRL_DELETE     3
-#define UKV_MSI_CTRL_ENABLE     0
-#define UKV_ERR_STATUS_VALID    0
-#define UKV_ERR_STATUS_OVERFLOW 1
+#define UKV_BAR_OFFSET_W          16
+#define UKV_ID_MAGIC              0x554Bu
+#define UKV_RELEASE_MAJOR         1
+#define UKV_RELEASE_MINOR         3
+#define UKV_ID_VALUE              0x554B0103u
+#define UKV_CTRL_ENABLE           0
+#define UKV_BUILD_PUT             0
+#define UKV_BUILD_IDO             1
+#define UKV_BUILD_TABLES_LSB      4
+#define UKV_TBL_CTRL_ENABLE       0
+#define UKV_TBL_CTRL_PUT          1
+#define UKV_TBL_CTRL_IDO          2
+#define UKV_TBL_CTRL_DELETE       3
+#define UKV_TBL_CTRL_CACHE        4
+#define UKV_CACHE_CAP_ENTRIES_LSB 0
+#define UKV_CACHE_CAP_LINES_LSB   16
+#define UKV_MSI_CTRL_ENABLE       0
+#define UKV_ERR_STATUS_VALID      0
+#define UKV_ERR_STATUS_OVERFLOW   1
 
 /* Reset values */
 #define UKV_CPL_TIMEOUT_RESET    262144u
@@ -76,7 +80,7 @@
 
 /* Engine limits */
 #define UKV_NUM_TABLES 8
-#define UKV_NUM_STATS  46
+#define UKV_NUM_STATS  50
 #define UKV_STAT_W     48
 #define UKV_GEOM_MAX   24
 
@@ -137,6 +141,10 @@
 #define UKV_STAT_MGET_FRAMES      43
 #define UKV_STAT_MGET_KEYS        44
 #define UKV_STAT_BUCKET_SHARED    45
+#define UKV_STAT_CACHE_HITS       46
+#define UKV_STAT_CACHE_STALE      47
+#define UKV_STAT_CACHE_FILLS      48
+#define UKV_STAT_CACHE_FILL_DROPS 49
 
 /* Statistics counter offsets, LO word */
 #define UKV_REG_STAT_RX_FRAMES_LO        0x0400u
@@ -185,6 +193,10 @@
 #define UKV_REG_STAT_MGET_FRAMES_LO      0x0558u
 #define UKV_REG_STAT_MGET_KEYS_LO        0x0560u
 #define UKV_REG_STAT_BUCKET_SHARED_LO    0x0568u
+#define UKV_REG_STAT_CACHE_HITS_LO       0x0570u
+#define UKV_REG_STAT_CACHE_STALE_LO      0x0578u
+#define UKV_REG_STAT_CACHE_FILLS_LO      0x0580u
+#define UKV_REG_STAT_CACHE_FILL_DROPS_LO 0x0588u
 
 /* Error codes */
 #define UKV_ERR_NONE          0
