@@ -1686,7 +1686,8 @@ end of each command to ``ukv_val``.
        of each piece against the bytes still expected, placement and the
        validator channel
    * - ``ukv_rd_buf``
-     - Four banks and their per-bank arbiter
+     - Four banks and their per-bank arbiter, with the staging and cache copy
+       write ports
 
 Requests
 ~~~~~~~~
@@ -1835,13 +1836,48 @@ from the context of the completion.
 Buffer
 ~~~~~~
 
-The buffer arbiter gives each bank, in order, to the completion write, the
-staging write from ``ukv_rx`` and the two readers (``ukv_tx`` and ``ukv_wr``)
-in alternating priority. Completion writes are never held. Their bank is
-decoded a cycle ahead, and that register selects each bank's write data. The
-grants decode the bank again from the completion's line, so they do not wait
-for the buffer tree of the 512-bit select. Staging and each reader hold one
-request, and read data returns two cycles after the grant.
+The buffer arbiter gives each bank, in order, to the completion write, then
+to the staging write from ``ukv_rx`` and the copy write from ``ukv_cache`` in
+alternating priority, then to the two readers (``ukv_tx`` and ``ukv_wr``) in
+alternating priority. Completion writes are never held. Their bank is decoded
+a cycle ahead, and that register selects each bank's write data. The grants
+decode the bank again from the completion's line, so they do not wait for the
+buffer tree of the 512-bit select. Staging and each reader hold one request,
+and read data returns two cycles after the grant.
+
+A copy write is not held. Its ready is high only in the cycle that the line is
+written into its bank, so ``ukv_cache`` knows that every line of a copy is in
+the region once its last ready has been seen. The staging and reader readies
+therefore depend on the copy's valid and line in the same cycle, and
+``ukv_cache`` must drive ``valid``, ``ctx`` and ``line`` from registers. The
+priority between staging and copy flips whenever both want the same bank and
+one of them is granted, so either waits at most one such turn behind the
+other, and a completion write can still hold either back. Between staging and
+copy the write data is selected by the copy's own bank and the priority flag,
+without the completion term, because the completion's decoded bank selects
+ahead of both.
+
+.. list-table:: Buffer ports
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Port
+     - Source
+     - Rank and handshake
+   * - Completion write
+     - ``ukv_rd_place``
+     - First, never held
+   * - ``stage``
+     - ``ukv_rx``
+     - Second, alternating with ``copy_wr``. Holds one write, ready while the
+       holding register is free or being granted
+   * - ``copy_wr``
+     - ``ukv_cache``
+     - Second, alternating with ``stage``. Ready only in the cycle of the bank
+       write, valid and fields held until then
+   * - ``value_rd``, ``image_rd``
+     - ``ukv_tx``, ``ukv_wr``
+     - Last, alternating with each other. Hold one read each
 
 Reset, events and build options
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1859,7 +1895,8 @@ each with the tag and the request address from the address RAM, one per cycle
 with completion errors first.
 
 With ``PUT_EN`` 0 the staging write and the image reader are left out, and
-their ready and response outputs are tied low. With ``TABLES`` 1 the
+their ready and response outputs are tied low. The copy write is in every
+build, because the cache serves GETs. With ``TABLES`` 1 the
 requester ID and IDO enable of table 0 are used without a table select, and
 one quarantine count serves every read.
 

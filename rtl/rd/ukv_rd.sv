@@ -15,6 +15,7 @@ module ukv_rd
           ukv_cpl_if.dst   cpl,
           ukv_rdval_if.src rdval,
           ukv_bufwr_if.dst stage,
+          ukv_bufwr_if.dst copy_wr,
           ukv_bufrd_if.dst value_rd,
           ukv_bufrd_if.dst image_rd,
           ukv_event_if.src evt
@@ -445,6 +446,7 @@ module ukv_rd
       .cpl_line  (write_line),
       .cpl_data  (write_data),
       .stage     (stage),
+      .copy_wr   (copy_wr),
       .value_rd  (value_rd),
       .image_rd  (image_rd)
   );

@@ -16,8 +16,9 @@ module ukv_rd_buf
     input logic [LINE_IDX_W-1:0] cpl_line,
     input logic [    DATA_W-1:0] cpl_data,
 
-    // Staging writes and reads
+    // Staging writes, cache copy writes and reads
     ukv_bufwr_if.dst stage,
+    ukv_bufwr_if.dst copy_wr,
     ukv_bufrd_if.dst value_rd,
     ukv_bufrd_if.dst image_rd
 );
@@ -36,6 +37,10 @@ module ukv_rd_buf
   logic [ LINE_IDX_W-1:0] stage_line;
   logic [     DATA_W-1:0] stage_data;
   logic                   stage_grant;
+  logic                   copy_valid;
+  logic                   copy_grant;
+  logic [      BANKS-1:0] copy_select;
+  logic                   copy_first;
   logic [    READERS-1:0] read_held;
   logic [      CTX_W-1:0] read_ctx       [READERS];
   logic [ LINE_IDX_W-1:0] read_line      [READERS];
@@ -64,10 +69,11 @@ module ukv_rd_buf
     end
   end
 
-  // Arbitrate per bank: completion, staging, then the two readers in turn
+  // Arbitrate per bank: completion, staging and copy in turn, then the two readers in turn
   always_comb begin
     logic [BANKS-1:0] bank_busy;
     logic [BANK_W-1:0] reader_bank[READERS];
+    logic [BANK_W-1:0] copy_bank;
     logic first_reader;
     logic reader;
 
@@ -75,14 +81,16 @@ module ukv_rd_buf
     bank_we     = '0;
     bank_busy   = '0;
     stage_grant = 1'b0;
+    copy_grant  = 1'b0;
     read_grant  = '0;
+    copy_bank   = copy_wr.line[BANK_W-1:0];
 
-    // Select write data by the completion's bank decoded a cycle ahead. The grants decode the
-    // bank again from the completion's line, so that they do not wait for the buffer tree of
-    // the 512-bit data select.
+    // Select write data by the completion's bank decoded a cycle ahead, then between staging
+    // and copy by the copy's own bank. The grants decode the bank again from the completion's
+    // line, so that they do not wait for the buffer tree of the 512-bit data select.
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_addr[bank]  = '0;
-      bank_wdata[bank] = (PUT_EN && !cpl_banks[bank]) ? stage_data : cpl_data;
+      bank_addr[bank] = '0;
+      bank_wdata[bank] = cpl_banks[bank] ? cpl_data : copy_select[bank] ? copy_wr.data : stage_data;
     end
 
     if (cpl_valid) begin
@@ -92,12 +100,28 @@ module ukv_rd_buf
       bank_addr[cpl_line[BANK_W-1:0]] = {cpl_ctx, cpl_line[LINE_IDX_W-1]};
     end
 
+    if (copy_first && copy_valid && !bank_busy[copy_bank]) begin
+      copy_grant           = 1'b1;
+      bank_busy[copy_bank] = 1'b1;
+      bank_en[copy_bank]   = 1'b1;
+      bank_we[copy_bank]   = 1'b1;
+      bank_addr[copy_bank] = {copy_wr.ctx, copy_wr.line[LINE_IDX_W-1]};
+    end
+
     if (stage_held && !bank_busy[stage_line[BANK_W-1:0]]) begin
       stage_grant                       = 1'b1;
       bank_busy[stage_line[BANK_W-1:0]] = 1'b1;
       bank_en[stage_line[BANK_W-1:0]]   = 1'b1;
       bank_we[stage_line[BANK_W-1:0]]   = 1'b1;
       bank_addr[stage_line[BANK_W-1:0]] = {stage_ctx, stage_line[LINE_IDX_W-1]};
+    end
+
+    if (!copy_first && copy_valid && !bank_busy[copy_bank]) begin
+      copy_grant           = 1'b1;
+      bank_busy[copy_bank] = 1'b1;
+      bank_en[copy_bank]   = 1'b1;
+      bank_we[copy_bank]   = 1'b1;
+      bank_addr[copy_bank] = {copy_wr.ctx, copy_wr.line[LINE_IDX_W-1]};
     end
 
     first_reader = read_priority;
@@ -155,6 +179,30 @@ module ukv_rd_buf
     assign stage_ctx   = '0;
     assign stage_line  = '0;
     assign stage_data  = '0;
+  end
+
+  // Write a copy line straight into its bank, so ready means the line is in the buffer
+  assign copy_valid = port_rst_n && running && copy_wr.valid;
+  assign copy_wr.ready = copy_grant;
+
+  // Pick the copy's data on its bank unless staging wins that bank. This uses no completion
+  // term, because a completion's bank selects its own data ahead of this one.
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      copy_select[bank] = copy_valid && (copy_wr.line[BANK_W-1:0] == BANK_W'(bank)) &&
+          (copy_first || !stage_held || (stage_line[BANK_W-1:0] != BANK_W'(bank)));
+    end
+  end
+
+  // Alternate staging and copy when both want one bank
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_first <= 1'b0;
+    end else if (stage_held && copy_valid &&
+                 (stage_line[BANK_W-1:0] == copy_wr.line[BANK_W-1:0]) &&
+                 (stage_grant || copy_grant)) begin
+      copy_first <= !copy_first;
+    end
   end
 
   // Hold one read per port

@@ -20,6 +20,11 @@ module ukv_rd_chk
     input logic       [DATA_W-1:0] txreq_data,
     input logic       [  BE_W-1:0] txreq_be,
     input logic                    stage_ready,
+    input logic                    copy_valid,
+    input logic                    copy_ready,
+    input logic       [ CTX_W-1:0] copy_ctx,
+    input logic       [       2:0] copy_line,
+    input logic       [DATA_W-1:0] copy_data,
     input logic                    value_ready,
     input logic                    image_ready,
     input logic                    rdval_valid,
@@ -94,6 +99,7 @@ module ukv_rd_chk
   logic     [       NUM_CTX-1:0] line_sent;
   rd_kind_e                      open_kind       [       NUM_CTX];
   logic     [               1:0] write_bank;
+  logic     [               1:0] copy_bank;
   logic     [       TABLE_W-1:0] slot_table      [NUM_READ_SLOTS];
   logic     [NUM_READ_SLOTS-1:0] timed_out;
   logic     [               1:0] timed_out_gen   [NUM_READ_SLOTS];
@@ -208,6 +214,7 @@ module ukv_rd_chk
       ((rdval_status == RS_CPL_ERROR) || (rdval_status == RS_TIMEOUT) || (rdval_status == RS_MALFORMED));
 
   assign write_bank = write_line[1:0];
+  assign copy_bank = copy_line[1:0];
 
   // Tag slots return exactly once
   a_alloc_free :
@@ -295,6 +302,28 @@ module ukv_rd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid |-> open[write_ctx] && (open_kind[write_ctx] == RD_OBJECT));
 
+  // A copy write is taken only into a bank that no completion writes, lands in the cycle of
+  // its ready, and holds still until then
+  a_copy_below_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_ready |-> copy_valid && !(write_valid && (write_bank == copy_bank)));
+  a_copy_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_ready |-> bank_en[copy_bank] && bank_we[copy_bank] &&
+      (bank_addr[copy_bank] == {copy_ctx, copy_line[2]}) && (bank_wdata[copy_bank] == copy_data));
+  a_copy_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_valid && !copy_ready |=> copy_valid && $stable(
+      copy_ctx
+  ) && $stable(
+      copy_line
+  ) && $stable(
+      copy_data
+  ));
+  c_copy_behind_completion :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      copy_valid && !copy_ready && write_valid && (write_bank == copy_bank));
+
   // Each table's count matches its quarantined slots, a read is issued only below the bound
   // and refused only at it, and every refusal is counted once
   for (genvar table_index = 0; table_index < TABLES; table_index++) begin : g_bound
@@ -357,7 +386,8 @@ module ukv_rd_chk
   // Nothing is accepted in reset
   a_reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !stage_ready && !value_ready && !image_ready && !txreq_valid && !rdval_valid);
+      !rst_n |-> !stage_ready && !copy_ready && !value_ready && !image_ready && !txreq_valid &&
+      !rdval_valid);
 
 endmodule
 
@@ -377,6 +407,11 @@ bind ukv_rd ukv_rd_chk #(
     .txreq_data      (txreq.data),
     .txreq_be        (txreq.be),
     .stage_ready     (stage.ready),
+    .copy_valid      (copy_wr.valid),
+    .copy_ready      (copy_wr.ready),
+    .copy_ctx        (copy_wr.ctx),
+    .copy_line       (copy_wr.line),
+    .copy_data       (copy_wr.data),
     .value_ready     (value_rd.req_ready),
     .image_ready     (image_rd.req_ready),
     .rdval_valid     (rdval.valid),

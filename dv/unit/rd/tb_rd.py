@@ -2,7 +2,9 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+import os
+
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from rd_model import (
     CPL_CA,
@@ -38,6 +40,7 @@ TIMEOUT_DEFAULT = 200000
 QUARANTINE_MAX_RESET = 32
 TABLES = 8
 CTX_W = 7
+PUT_EN = int(os.environ.get("RD_PUT_EN", "1"))
 
 # Quarantine count width and tag slot states, as read inside the read engine
 COUNT_W = 9
@@ -79,8 +82,16 @@ class Bench:
         self.max_pending = 0
         # buffer ports
         self.stage_queue = []
+        self.stage_offer = None
         self.stage_busy_cycles = 0
         self.stage_accepted = 0
+        self.stage_log = []
+        self.copy_queue = []
+        self.copy_offer = None
+        self.copy_busy_cycles = 0
+        self.copy_behind_completion = 0
+        self.copy_log = []
+        self.read_offer = {0: None, 1: None}
         self.read_queue = []
         self.read_pending = {0: [], 1: []}
         self.read_results = []
@@ -109,14 +120,14 @@ class Bench:
 
     def idle_inputs(self):
         d = self.dut
-        for name in ("rdcmd_valid", "cpl_valid", "stage_valid", "value_req_valid", "image_req_valid",
-                     "sent_valid", "sent_tag"):
+        for name in ("rdcmd_valid", "cpl_valid", "stage_valid", "copy_valid", "value_req_valid",
+                     "image_req_valid", "sent_valid", "sent_tag"):
             getattr(d, name).value = 0
         d.txreq_ready.value = 0
         for name in ("rdcmd_ctx", "rdcmd_kind", "rdcmd_table", "rdcmd_addr", "rdcmd_lines", "rdcmd_meta",
                      "cpl_sop", "cpl_eop", "cpl_type", "cpl_tag", "cpl_status", "cpl_byte_count",
                      "cpl_lower_addr", "cpl_len", "cpl_data", "cpl_be", "stage_ctx", "stage_line",
-                     "stage_data", "value_req_ctx", "value_req_line", "image_req_ctx", "image_req_line"):
+                     "stage_data", "copy_ctx", "copy_line", "copy_data", "value_req_ctx", "value_req_line", "image_req_ctx", "image_req_line"):
             getattr(d, name).value = 0
 
     async def cycles(self, count):
@@ -167,6 +178,10 @@ class Bench:
                 continue
             self.monitor()
             self.drive()
+            # Copy readies depend on the copy inputs of the same cycle, and the staging and read
+            # readies on the copy's grant, so every ready is sampled once the inputs settle
+            await ReadOnly()
+            self.sample_ports()
 
     def reset_step(self):
         d = self.dut
@@ -176,6 +191,7 @@ class Bench:
         # The first step may share its edge with the call that started the reset
         if self.reset_steps >= 2:
             assert int(d.stage_ready.value) == 0, "staging ready in reset"
+            assert int(d.copy_ready.value) == 0, "copy ready in reset"
             assert int(d.value_req_ready.value) == 0, "read ready in reset"
             assert int(d.image_req_ready.value) == 0, "read ready in reset"
         if self.reset_steps >= 3:
@@ -208,7 +224,11 @@ class Bench:
         self.expected_requests.clear()
         self.read_pending = {0: [], 1: []}
         self.stage_queue = []
+        self.stage_offer = None
+        self.copy_queue = []
+        self.copy_offer = None
         self.read_queue = []
+        self.read_offer = {0: None, 1: None}
         self.after_reset = list(then)
         await self.wait_for(lambda: not self.in_reset, cycles + 4, "reset end")
 
@@ -217,7 +237,7 @@ class Bench:
     async def check_first_cycle(self):
         """Sample the ports once the release of reset has settled, before the next edge."""
         await Timer(1, unit="ps")
-        for name in ("stage_ready", "value_req_ready", "image_req_ready", "txreq_valid", "rdval_valid"):
+        for name in ("stage_ready", "copy_ready", "value_req_ready", "image_req_ready", "txreq_valid", "rdval_valid"):
             if int(getattr(self.dut, name).value):
                 self.reset_faults.append((self.cycle, name))
 
@@ -339,6 +359,7 @@ class Bench:
         self.drive_sent()
         self.drive_command()
         self.drive_completion()
+        self.drive_copy()
         self.drive_stage()
         self.drive_reads()
 
@@ -421,41 +442,83 @@ class Bench:
 
     def drive_stage(self):
         d = self.dut
-        ready = int(d.stage_ready.value)
-        if self.stage_queue and ready:
-            ctx, line, data = self.stage_queue.pop(0)
-            d.stage_valid.value = 1
-            d.stage_ctx.value = ctx
-            d.stage_line.value = line
-            d.stage_data.value = int.from_bytes(data, "little")
-            self.buffer.set(ctx, line, data)
-            self.stage_accepted += 1
-        else:
-            if self.stage_queue:
-                self.stage_busy_cycles += 1
+        if self.stage_offer is None and self.stage_queue:
+            self.stage_offer = self.stage_queue.pop(0)
+        if self.stage_offer is None:
             d.stage_valid.value = 0
+            return
+        ctx, line, data = self.stage_offer
+        d.stage_valid.value = 1
+        d.stage_ctx.value = ctx
+        d.stage_line.value = line
+        d.stage_data.value = int.from_bytes(data, "little")
+
+    def drive_copy(self):
+        d = self.dut
+        if self.copy_offer is None and self.copy_queue:
+            self.copy_offer = self.copy_queue.pop(0)
+        if self.copy_offer is None:
+            d.copy_valid.value = 0
+            return
+        ctx, line, data = self.copy_offer
+        d.copy_valid.value = 1
+        d.copy_ctx.value = ctx
+        d.copy_line.value = line
+        d.copy_data.value = int.from_bytes(data, "little")
 
     def drive_reads(self):
         d = self.dut
-        wants = {0: None, 1: None}
-        for item in list(self.read_queue):
-            port = item[0]
-            if wants[port] is None:
-                wants[port] = item
         for port, prefix in ((0, "value"), (1, "image")):
-            item = wants[port]
-            ready = int(getattr(d, prefix + "_req_ready").value)
-            if item is not None and ready:
-                _, ctx, line = item
-                self.read_queue.remove(item)
-                getattr(d, prefix + "_req_valid").value = 1
-                getattr(d, prefix + "_req_ctx").value = ctx
-                getattr(d, prefix + "_req_line").value = line
-                self.read_pending[port].append((ctx, line, self.buffer.get(ctx, line)))
-            else:
-                if item is not None:
-                    self.read_contended += 1
+            if self.read_offer[port] is None:
+                for item in self.read_queue:
+                    if item[0] == port:
+                        self.read_queue.remove(item)
+                        self.read_offer[port] = item
+                        break
+            item = self.read_offer[port]
+            if item is None:
                 getattr(d, prefix + "_req_valid").value = 0
+                continue
+            _, ctx, line = item
+            getattr(d, prefix + "_req_valid").value = 1
+            getattr(d, prefix + "_req_ctx").value = ctx
+            getattr(d, prefix + "_req_line").value = line
+
+    def sample_ports(self):
+        """Take each offer whose ready is high; the write or read happens at the next edge."""
+        d = self.dut
+        if self.reset_cycles > 0:
+            return
+        if self.stage_offer is not None:
+            if int(d.stage_ready.value):
+                ctx, line, data = self.stage_offer
+                self.buffer.set(ctx, line, data)
+                self.stage_accepted += 1
+                self.stage_log.append((self.cycle, ctx, line))
+                self.stage_offer = None
+            else:
+                self.stage_busy_cycles += 1
+        if self.copy_offer is not None:
+            if int(d.copy_ready.value):
+                ctx, line, data = self.copy_offer
+                self.buffer.set(ctx, line, data)
+                self.copy_log.append((self.cycle, ctx, line))
+                self.copy_offer = None
+            else:
+                self.copy_busy_cycles += 1
+                inner = self.dut.u_dut
+                if int(inner.write_valid.value) and (int(inner.write_line.value) & 3) == (self.copy_offer[1] & 3):
+                    self.copy_behind_completion += 1
+        for port, prefix in ((0, "value"), (1, "image")):
+            item = self.read_offer[port]
+            if item is None:
+                continue
+            if int(getattr(d, prefix + "_req_ready").value):
+                _, ctx, line = item
+                self.read_pending[port].append((ctx, line, self.buffer.get(ctx, line)))
+                self.read_offer[port] = None
+            else:
+                self.read_contended += 1
 
     # Helpers for tests
 
@@ -487,8 +550,20 @@ class Bench:
     def stage_line(self, ctx, line, data):
         self.stage_queue.append((ctx, line, data))
 
+    def copy_line(self, ctx, line, data):
+        self.copy_queue.append((ctx, line, data))
+
     def read_line(self, ctx, line, port=None):
-        self.read_queue.append((self.rng.randrange(2) if port is None else port, ctx, line))
+        # The image reader exists only in a build with the PUT path
+        if port is None:
+            port = self.rng.randrange(2) if PUT_EN else 0
+        self.read_queue.append((port, ctx, line))
+
+    def writes_idle(self):
+        return not (self.stage_queue or self.stage_offer or self.copy_queue or self.copy_offer)
+
+    def reads_idle(self):
+        return not (self.read_queue or self.read_offer[0] or self.read_offer[1])
 
     async def check_regions(self, ctxs, lines=range(8)):
         count = len(self.read_results)
@@ -781,7 +856,7 @@ async def test_bank_contention(dut):
     for ctx in range(40, 48):
         for line in range(8):
             bench.stage_line(ctx, line, rng.randbytes(LINE))
-    await bench.wait_for(lambda: not bench.stage_queue, 500, "preload")
+    await bench.wait_for(bench.writes_idle, 500, "preload")
     await bench.cycles(4)
 
     # Object reads into 0..31, staging into 48..63, reads of 40..47, all at once
@@ -797,7 +872,7 @@ async def test_bank_contention(dut):
                 bench.stage_line(ctx, line, rng.randbytes(LINE))
         for _ in range(128):
             bench.read_line(rng.randrange(40, 48), rng.randrange(8))
-        await bench.wait_for(lambda: bench.idle() and not bench.stage_queue and not bench.read_queue,
+        await bench.wait_for(lambda: bench.idle() and bench.writes_idle() and bench.reads_idle(),
                              5000, "round done")
         await bench.cycles(10)
     dut._log.info("staging waited %d cycles, reads waited %d cycles",
@@ -814,7 +889,7 @@ async def test_validator_only_reads(dut):
     rng = bench.rng
     for line in range(8):
         bench.stage_line(9, line, rng.randbytes(LINE))
-    await bench.wait_for(lambda: not bench.stage_queue, 100, "staging")
+    await bench.wait_for(bench.writes_idle, 100, "staging")
     kinds = [RD_LINE0, RD_BUCKET, RD_VERSION, RD_LINE0]
     for number, kind in enumerate(kinds):
         bench.send(Command(ctx=9, kind=kind, table=4, addr=0x7000_0000 + number * 0x1000, meta=0x5A_3C45))
@@ -956,7 +1031,7 @@ async def test_malformed(dut):
         staged = [rng.randbytes(LINE) for _ in range(8)]
         for line, data in enumerate(staged):
             bench.stage_line(cmd.ctx, line, data)
-        await bench.wait_for(lambda: not bench.stage_queue, 100, "staging")
+        await bench.wait_for(bench.writes_idle, 100, "staging")
         bench.hold_new = lambda request, c=cmd, i=index, g=good: g if (request.cmd is c and request.index == i) else None
         cmd.expect_status = RS_MALFORMED
         cmd.expect_line = index > 0 or good > 0
@@ -1371,3 +1446,70 @@ async def test_malformed_slot_reused(dut):
     await bench.wait_for(bench.idle, 500, "reused slot read done")
     assert reused.done_cycle is not None and len(bench.errors) == 1, f"errors {bench.errors}"
     assert bench.stats["malformed"] == 1 and bench.stats["timeout"] == 0 and bench.stats["error"] == 0
+
+
+@cocotb.test()
+async def test_copy_writes(dut):
+    """Cache copy writes beside completion writes, staging writes and reads on every bank."""
+    bench = Bench(dut, 31)
+    await bench.start()
+    bench.split_prob = 0.0
+    bench.latency = (2, 6)
+    rng = bench.rng
+
+    # Preload contexts 56..63 for the readers
+    for ctx in range(56, 64):
+        for line in range(8):
+            bench.stage_line(ctx, line, rng.randbytes(LINE)) if PUT_EN else bench.copy_line(
+                ctx, line, rng.randbytes(LINE))
+    await bench.wait_for(bench.writes_idle, 500, "preload")
+    await bench.cycles(4)
+
+    # Object reads into 0..23, copies into 24..39, staging into 40..55, reads of 56..63
+    base = 0x6800_0000
+    for round_number in range(3):
+        for ctx in range(24):
+            bench.send(object_cmd(ctx, base, 8, 0))
+            base += 0x1000
+        for ctx in range(24, 40):
+            for line in range(8):
+                bench.copy_line(ctx, line, rng.randbytes(LINE))
+        if PUT_EN:
+            for ctx in range(40, 56):
+                for line in (0, 4, 1, 5, 2, 6, 3, 7):
+                    bench.stage_line(ctx, line, rng.randbytes(LINE))
+        for _ in range(96):
+            bench.read_line(rng.randrange(56, 64), rng.randrange(8))
+        await bench.wait_for(lambda: bench.idle() and bench.writes_idle() and bench.reads_idle(),
+                             5000, "round done")
+        await bench.cycles(10)
+    dut._log.info("copies waited %d cycles, %d of them behind a completion on their bank; "
+                  "staging waited %d, reads waited %d", bench.copy_busy_cycles,
+                  bench.copy_behind_completion, bench.stage_busy_cycles, bench.read_contended)
+    assert bench.copy_behind_completion > 0, "no copy met a completion on its bank"
+    assert len([entry for entry in bench.copy_log if 24 <= entry[1] < 40]) == 3 * 16 * 8
+    await bench.check_regions(range(0, 64) if PUT_EN else range(0, 40))
+
+
+@cocotb.test()
+async def test_copy_alternation(dut):
+    """Staging and copy writes that want one bank in every cycle take it in turn."""
+    bench = Bench(dut, 32)
+    await bench.start()
+    rng = bench.rng
+    for ctx in range(8):
+        for line in (0, 4):
+            bench.stage_line(40 + ctx, line, rng.randbytes(LINE))
+            bench.copy_line(50 + ctx, line, rng.randbytes(LINE))
+    await bench.wait_for(bench.writes_idle, 200, "writes")
+    copies = [cycle for cycle, _, _ in bench.copy_log]
+    stages = [cycle for cycle, _, _ in bench.stage_log]
+    dut._log.info("copy writes taken at %s", copies)
+    dut._log.info("staging writes taken at %s", stages)
+    assert len(copies) == 16 and len(stages) == 16
+    # Staging holds one write, so both compete from the second copy on, one grant each per two
+    # cycles
+    gaps = [b - a for a, b in zip(copies, copies[1:])]
+    assert all(gap == 2 for gap in gaps), f"copy grants do not alternate with staging: gaps {gaps}"
+    assert abs(copies[-1] - stages[-1]) <= 2, "one writer finished well ahead of the other"
+    await bench.check_regions([40 + ctx for ctx in range(8)] + [50 + ctx for ctx in range(8)], lines=(0, 4))

@@ -2,7 +2,9 @@
 
 module ukv_rd_tb
   import ukv_pkg::*;
-(
+#(
+    parameter bit PUT_EN = 1'b1
+) (
     input logic clk,
     input logic rst_n,
     input logic [31:0] cpl_timeout,
@@ -66,6 +68,13 @@ module ukv_rd_tb
     input  logic [     CTX_W-1:0] stage_ctx,
     input  logic [LINE_IDX_W-1:0] stage_line,
     input  logic [    DATA_W-1:0] stage_data,
+
+    // Cache copy writes
+    input  logic                  copy_valid,
+    output logic                  copy_ready,
+    input  logic [     CTX_W-1:0] copy_ctx,
+    input  logic [LINE_IDX_W-1:0] copy_line,
+    input  logic [    DATA_W-1:0] copy_data,
 
     // Buffer reads
     input  logic                  value_req_valid,
@@ -132,6 +141,10 @@ module ukv_rd_tb
       .rst_n(rst_n)
   );
   ukv_bufwr_if stage_bus (
+      .clk  (core_clk),
+      .rst_n(rst_n)
+  );
+  ukv_bufwr_if copy_bus (
       .clk  (core_clk),
       .rst_n(rst_n)
   );
@@ -219,6 +232,12 @@ module ukv_rd_tb
   assign stage_bus.line      = stage_line;
   assign stage_bus.data      = stage_data;
 
+  assign copy_bus.valid      = copy_valid;
+  assign copy_ready          = copy_bus.ready;
+  assign copy_bus.ctx        = copy_ctx;
+  assign copy_bus.line       = copy_line;
+  assign copy_bus.data       = copy_data;
+
   assign value_bus.req_valid = value_req_valid;
   assign value_req_ready     = value_bus.req_ready;
   assign value_bus.req_ctx   = value_req_ctx;
@@ -255,7 +274,9 @@ module ukv_rd_tb
   assign err_addr       = evt_bus.err.addr;
   assign err_info       = evt_bus.err.info;
 
-  ukv_rd u_dut (
+  ukv_rd #(
+      .PUT_EN(PUT_EN)
+  ) u_dut (
       .clk     (core_clk),
       .rst_n   (rst_n),
       .cfg     (cfg_bus.unit),
@@ -265,6 +286,7 @@ module ukv_rd_tb
       .cpl     (cpl_bus.dst),
       .rdval   (rdval_bus.src),
       .stage   (stage_bus.dst),
+      .copy_wr (copy_bus.dst),
       .value_rd(value_bus.dst),
       .image_rd(image_bus.dst),
       .evt     (evt_bus.src)
