@@ -2189,6 +2189,45 @@ context, and the descriptor, line read and sum queues are bounded by the 16
 descriptor credits. The checksum pipeline stalls only while
 F4 waits for the emitter.
 
+The response queue holds the whole ``resp_t``, fill request included, in its
+register-file FIFO. The descriptor queue leaves the fill request out, because
+the frame does not use it.
+
+Fill lines
+~~~~~~~~~~
+
+A value's lines are read from region line 0, since the value starts at byte 40
+of line 0, to the line that holds its last byte, which is
+ceil((40 + value length) / 64) lines. For an answer with status OK and
+``resp.fill.valid``, every line read for it is also passed on ``fill`` to
+``ukv_cache``, unmasked, in the cycle its data returns from the buffer. The
+fill port has no ready, so it never stalls ``ukv_tx``.
+
+.. list-table:: Fill port
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Signal
+     - Value
+   * - ``valid``
+     - A line of an answer with a fill request is returning on ``value_rd``
+   * - ``first``, ``last``
+     - Line 0, and the value's last line
+   * - ``line``
+     - Region line index, 0 to 3
+   * - ``data``
+     - The region line as read, before masking
+   * - ``fill``
+     - The answer's fill request, with ``valid`` set
+
+Each line read carries a fill flag and its index in the tag that already
+carries its first, last and byte count. The fill request itself waits in a
+16-entry queue from the reply read until the answer's last line returns.
+Every answer in that span holds a descriptor credit, so the queue cannot
+overflow. Lines of one answer can be spread over several cycles when the
+buffer arbiter holds a read back, but no line of another answer comes between
+them, because lines return in read order.
+
 ukv_csr
 -------
 

@@ -9,6 +9,7 @@ module ukv_tx
            ukv_resp_if.tx                resp,
            ukv_ctxrd_if.src              reply_rd,
            ukv_bufrd_if.src              value_rd,
+           ukv_fill_if.tx                fill,
     output logic            [DATA_W-1:0] mac_tx_tdata,
     output logic            [  BE_W-1:0] mac_tx_tkeep,
     output logic                         mac_tx_tlast,
@@ -20,7 +21,7 @@ module ukv_tx
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned RING_LINES = 64;
   localparam int unsigned RING_W = $clog2(RING_LINES);
-  localparam int unsigned DESC_W = $bits(resp_t) + REPLY_W;
+  localparam int unsigned DESC_W = $bits(resp_t) - $bits(fill_t) + REPLY_W;
 
   logic              desc_valid;
   logic [DESC_W-1:0] desc;
@@ -56,7 +57,8 @@ module ukv_tx
       .ring_waddr(ring_waddr),
       .ring_wdata(ring_wdata),
       .reply_rd  (reply_rd),
-      .value_rd  (value_rd)
+      .value_rd  (value_rd),
+      .fill      (fill)
   );
 
   // Hold value lines until their frame is sent

@@ -3,33 +3,40 @@
 module ukv_tx_chk
   import ukv_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      mac_tx_tvalid,
-    input logic                      mac_tx_tready,
-    input logic                      mac_tx_tlast,
-    input logic    [       BE_W-1:0] mac_tx_tkeep,
-    input logic    [     DATA_W-1:0] mac_tx_tdata,
-    input logic                      resp_valid,
-    input logic    [      CTX_W-1:0] resp_ctx,
-    input status_e                   resp_status,
-    input logic    [VALUE_LEN_W-1:0] resp_value_len,
-    input logic                      resp_version_odd,
-    input logic                      done_valid,
-    input logic    [      CTX_W-1:0] done_ctx,
-    input logic                      reply_req,
-    input logic                      reply_rsp,
-    input logic                      value_req_valid,
-    input logic                      value_req_ready,
-    input logic    [      CTX_W-1:0] value_req_ctx,
-    input logic    [ LINE_IDX_W-1:0] value_req_line,
-    input logic                      value_rsp_valid,
-    input logic    [            4:0] inflight,
-    input logic    [            6:0] ring_used,
-    input logic    [            7:0] queue_count,
-    input logic    [            4:0] desc_count,
-    input logic    [            4:0] read_count,
-    input logic    [            4:0] sum_count
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           mac_tx_tvalid,
+    input logic                           mac_tx_tready,
+    input logic                           mac_tx_tlast,
+    input logic    [            BE_W-1:0] mac_tx_tkeep,
+    input logic    [          DATA_W-1:0] mac_tx_tdata,
+    input logic                           resp_valid,
+    input logic    [           CTX_W-1:0] resp_ctx,
+    input status_e                        resp_status,
+    input logic    [     VALUE_LEN_W-1:0] resp_value_len,
+    input logic                           resp_version_odd,
+    input fill_t                          resp_fill,
+    input logic                           done_valid,
+    input logic    [           CTX_W-1:0] done_ctx,
+    input logic                           reply_req,
+    input logic                           reply_rsp,
+    input logic                           value_req_valid,
+    input logic                           value_req_ready,
+    input logic    [           CTX_W-1:0] value_req_ctx,
+    input logic    [      LINE_IDX_W-1:0] value_req_line,
+    input logic                           value_rsp_valid,
+    input logic                           fill_valid,
+    input logic                           fill_first,
+    input logic                           fill_last,
+    input logic    [CACHE_LINE_IDX_W-1:0] fill_line,
+    input fill_t                          fill_fill,
+    input logic                           fill_head_valid,
+    input logic    [                 4:0] inflight,
+    input logic    [                 6:0] ring_used,
+    input logic    [                 7:0] queue_count,
+    input logic    [                 4:0] desc_count,
+    input logic    [                 4:0] read_count,
+    input logic    [                 4:0] sum_count
 );
 
   localparam int unsigned OPCODE_BYTE = FRAME_KV_OFFSET + 2;
@@ -46,6 +53,21 @@ module ukv_tx_chk
   logic [        7:0] out_index;
   logic               out_get;
   logic [       31:0] out_version;
+
+  // Fill expectations per context and the lines in flight
+  localparam int unsigned INFLIGHT = 16;
+
+  logic  [         NUM_CTX-1:0] fill_want;
+  fill_t                        fill_sent   [ NUM_CTX];
+  logic  [       OBJ_LINES_W:0] fill_lines  [ NUM_CTX];
+  logic  [           CTX_W-1:0] flight_ctx  [INFLIGHT];
+  logic  [      LINE_IDX_W-1:0] flight_line [INFLIGHT];
+  logic  [                 3:0] flight_wptr;
+  logic  [                 3:0] flight_rptr;
+  logic  [           CTX_W-1:0] rsp_ctx;
+  logic  [      LINE_IDX_W-1:0] rsp_line;
+  logic                         fill_open;
+  logic  [CACHE_LINE_IDX_W-1:0] fill_prev;
 
   // Track one response per context until its release
   always_ff @(posedge clk) begin
@@ -71,6 +93,98 @@ module ukv_tx_chk
   a_mismatch_even :
   assert property (@(posedge clk) disable iff (!rst_n) resp_valid && resp_status == ST_MISMATCH |->
       !resp_version_odd);
+
+  // Record what each context's answer should pass to the cache
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_want <= '0;
+    end else if (resp_valid) begin
+      fill_want[resp_ctx] <= resp_fill.valid && (resp_status == ST_OK);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resp_valid) begin
+      fill_sent[resp_ctx] <= resp_fill;
+      fill_lines[resp_ctx] <= (OBJ_LINES_W + 1)'((16'(resp_value_len) + 16'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >> LINE_SHIFT);
+    end
+  end
+
+  a_fill_value_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_valid && resp_fill.valid && (resp_status == ST_OK) |->
+      (resp_value_len != '0) && (resp_value_len <= VALUE_LEN_W'(CACHE_LINES * LINE_BYTES - OBJ_VALUE_OFFSET)));
+
+  // Follow each line read from its request to its data
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_wptr <= '0;
+      flight_rptr <= '0;
+    end else begin
+      if (value_req_valid && value_req_ready) begin
+        flight_wptr <= flight_wptr + 1'b1;
+      end
+      if (value_rsp_valid) begin
+        flight_rptr <= flight_rptr + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (value_req_valid && value_req_ready) begin
+      flight_ctx[flight_wptr]  <= value_req_ctx;
+      flight_line[flight_wptr] <= value_req_line;
+    end
+  end
+
+  assign rsp_ctx  = flight_ctx[flight_rptr];
+  assign rsp_line = flight_line[flight_rptr];
+
+  // Track the answer whose fill lines are passing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_open <= 1'b0;
+    end else if (fill_valid) begin
+      fill_open <= !fill_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_valid) begin
+      fill_prev <= fill_line;
+    end
+  end
+
+  // Every line read for an answer with a fill goes to the cache as it returns, and no other
+  a_fill_every_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      value_rsp_valid |-> fill_valid == fill_want[rsp_ctx]);
+  a_fill_with_data :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> value_rsp_valid);
+
+  // Lines of one fill run from 0 to the value's last line, in order and unmixed with others
+  a_fill_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> (LINE_IDX_W'(fill_line) == rsp_line) && (rsp_line < LINE_IDX_W'(CACHE_LINES)) &&
+      (fill_first == (rsp_line == '0)) &&
+      (fill_last == ((OBJ_LINES_W + 1)'(rsp_line) + 1'b1 == fill_lines[rsp_ctx])));
+  a_fill_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid |-> (fill_first != fill_open) && (fill_first || (fill_line == fill_prev + 1'b1)));
+  a_fill_unmixed :
+  assert property (@(posedge clk) disable iff (!rst_n) value_rsp_valid && fill_open |-> fill_valid);
+
+  // The first line carries the answer's own fill request
+  a_fill_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid && fill_first |-> fill_fill.valid && (fill_fill == fill_sent[rsp_ctx]));
+  a_fill_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> fill_head_valid);
+
+  c_fill_four_lines :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_valid && fill_last && (fill_line == 2'd3));
+  c_fill_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_open && !value_rsp_valid);
 
   // Find the first beat of each frame
   always_ff @(posedge clk) begin
@@ -182,6 +296,7 @@ bind ukv_tx ukv_tx_chk u_ukv_tx_chk (
     .resp_status     (resp.resp.status),
     .resp_value_len  (resp.resp.value_len),
     .resp_version_odd(resp.resp.version[0]),
+    .resp_fill       (resp.resp.fill),
     .done_valid      (resp.done_valid),
     .done_ctx        (resp.done_ctx),
     .reply_req       (reply_rd.req_valid),
@@ -191,6 +306,12 @@ bind ukv_tx ukv_tx_chk u_ukv_tx_chk (
     .value_req_ctx   (value_rd.req_ctx),
     .value_req_line  (value_rd.req_line),
     .value_rsp_valid (value_rd.rsp_valid),
+    .fill_valid      (fill.valid),
+    .fill_first      (fill.first),
+    .fill_last       (fill.last),
+    .fill_line       (fill.line),
+    .fill_fill       (fill.fill),
+    .fill_head_valid (u_fetch.fill_head_valid),
     .inflight        (5'(u_fetch.inflight)),
     .ring_used       (7'(u_fetch.ring_used)),
     .queue_count     (8'(u_fetch.queue_count)),

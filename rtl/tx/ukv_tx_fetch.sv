@@ -6,7 +6,7 @@ module ukv_tx_fetch
     parameter int unsigned QUEUE_DEPTH = 16,
     parameter int unsigned RING_LINES = 64,
     localparam int unsigned RING_W = $clog2(RING_LINES),
-    localparam int unsigned DESC_W = $bits(resp_t) + REPLY_W
+    localparam int unsigned DESC_W = $bits(resp_t) - $bits(fill_t) + REPLY_W
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -23,7 +23,8 @@ module ukv_tx_fetch
     output logic            [RING_W-1:0] ring_waddr,
     output logic            [DATA_W-1:0] ring_wdata,
            ukv_ctxrd_if.src              reply_rd,
-           ukv_bufrd_if.src              value_rd
+           ukv_bufrd_if.src              value_rd,
+           ukv_fill_if.tx                fill
 );
 
   localparam int unsigned RESP_COUNT_W = $clog2(NUM_CTX + 2);
@@ -36,17 +37,21 @@ module ukv_tx_fetch
   localparam int unsigned REM_W = 7;
   localparam int unsigned WORDS = DATA_W / 16;
   localparam int unsigned LINE_SUM_W = 22;
+  localparam int unsigned FILL_W = $bits(fill_t) - 1;
 
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
     logic [OBJ_LINES_W-1:0] lines;
     logic [VALUE_LEN_W-1:0] value_len;
+    logic                   fill;
   } read_t;
 
   typedef struct packed {
-    logic             first;
-    logic             last;
-    logic [REM_W-1:0] bytes;
+    logic                        first;
+    logic                        last;
+    logic [REM_W-1:0]            bytes;
+    logic                        fill;
+    logic [CACHE_LINE_IDX_W-1:0] line;
   } line_tag_t;
 
   typedef struct packed {
@@ -91,6 +96,16 @@ module ukv_tx_fetch
   logic      [   TAG_PTR_W-1:0]       tag_wptr;
   logic      [   TAG_PTR_W-1:0]       tag_rptr;
   line_tag_t                          rsp_tag;
+
+  // Fill requests of the answers whose lines are read
+  logic                               fill_push;
+  logic                               fill_pop;
+  logic                               fill_head_valid;
+  logic      [      FILL_W-1:0]       fill_head;
+  // Occupancy is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [     COUNT_W-1:0]       fill_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Line sums
   side_t                              mask_side;
@@ -155,20 +170,23 @@ module ukv_tx_fetch
       .DEPTH(QUEUE_DEPTH),
       .WIDTH(DESC_W)
   ) u_desc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (reply_wait),
-      .push_data ({reply_resp, reply}),
-      .pop       (desc_pop),
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(reply_wait),
+      .push_data({
+        reply_resp.ctx, reply_resp.status, reply_resp.value_len, reply_resp.version, reply
+      }),
+      .pop(desc_pop),
       .head_valid(desc_valid),
-      .head_data (desc),
-      .count     (desc_count)
+      .head_data(desc),
+      .count(desc_count)
   );
 
   assign read_entry = '{
           ctx: reply_resp.ctx,
           lines: value_lines,
-          value_len: reply_resp.value_len
+          value_len: reply_resp.value_len,
+          fill: reply_resp.fill.valid
       };
 
   ukv_fifo #(
@@ -199,7 +217,9 @@ module ukv_tx_fetch
   assign issue_tag = '{
           first: (read_line == '0),
           last: issue_last,
-          bytes: (line_end > (REM_W + 3)'(LINE_BYTES)) ? REM_W'(LINE_BYTES) : REM_W'(line_end)
+          bytes: (line_end > (REM_W + 3)'(LINE_BYTES)) ? REM_W'(LINE_BYTES) : REM_W'(line_end),
+          fill: read_head.fill,
+          line: CACHE_LINE_IDX_W'(read_line)
       };
 
   always_ff @(posedge clk) begin
@@ -242,6 +262,34 @@ module ukv_tx_fetch
       ring_waddr <= ring_waddr + 1'b1;
     end
   end
+
+  // Keep the fill request of each answer whose lines are read, until its last line returns.
+  // Answers between the reply read and their last line hold descriptor credits, so the queue
+  // needs no more places than there are credits.
+  assign fill_push = reply_wait && has_value && reply_resp.fill.valid;
+  assign fill_pop  = value_rd.rsp_valid && rsp_tag.fill && rsp_tag.last;
+
+  ukv_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(FILL_W)
+  ) u_fill (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (fill_push),
+      .push_data (reply_resp.fill[FILL_W-1:0]),
+      .pop       (fill_pop),
+      .head_valid(fill_head_valid),
+      .head_data (fill_head),
+      .count     (fill_count)
+  );
+
+  // Pass the unmasked lines of a fill to the cache as they return
+  assign fill.valid = value_rd.rsp_valid && rsp_tag.fill;
+  assign fill.first = rsp_tag.first;
+  assign fill.last  = rsp_tag.last;
+  assign fill.line  = rsp_tag.line;
+  assign fill.data  = value_rd.rsp_data;
+  assign fill.fill  = {fill_head_valid, fill_head};
 
   // Mask each line to the value bytes
   always_ff @(posedge clk) begin

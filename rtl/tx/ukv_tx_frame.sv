@@ -5,7 +5,7 @@ module ukv_tx_frame
 #(
     parameter int unsigned RING_LINES = 64,
     localparam int unsigned RING_W = $clog2(RING_LINES),
-    localparam int unsigned DESC_W = $bits(resp_t) + REPLY_W
+    localparam int unsigned DESC_W = $bits(resp_t) - $bits(fill_t) + REPLY_W
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -40,9 +40,17 @@ module ukv_tx_frame
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 2);
   localparam logic [15:0] IP_CONST = 16'h4500 + 16'h4000 + {RESP_IP_TTL, IP_PROTO_UDP};
 
+  // Answer fields of resp_t, without the fill request
   typedef struct packed {
-    resp_t  resp;
-    reply_t reply;
+    logic [CTX_W-1:0]       ctx;
+    status_e                status;
+    logic [VALUE_LEN_W-1:0] value_len;
+    logic [VERSION_W-1:0]   version;
+  } answer_t;
+
+  typedef struct packed {
+    answer_t resp;
+    reply_t  reply;
   } desc_t;
 
   // Fields of a response once its sums are known

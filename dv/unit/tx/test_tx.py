@@ -6,7 +6,7 @@ import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
-TESTS = ("answer_fields", "multiget_answers")
+TESTS = ("answer_fields", "multiget_answers", "fill_lines")
 
 
 def sources():

@@ -12,11 +12,12 @@ module ukv_tx_tb
     input logic [15:0] engine_port,
 
     // Responses from the context unit
-    input logic                   resp_valid,
-    input logic [      CTX_W-1:0] resp_ctx,
-    input logic [            2:0] resp_status,
-    input logic [VALUE_LEN_W-1:0] resp_value_len,
-    input logic [  VERSION_W-1:0] resp_version,
+    input logic                     resp_valid,
+    input logic [        CTX_W-1:0] resp_ctx,
+    input logic [              2:0] resp_status,
+    input logic [  VALUE_LEN_W-1:0] resp_value_len,
+    input logic [    VERSION_W-1:0] resp_version,
+    input logic [$bits(fill_t)-1:0] resp_fill,
 
     // Reply fields and object lines, written by the test and read back as the context unit and
     // the request data buffer do
@@ -27,6 +28,7 @@ module ukv_tx_tb
     input logic [     CTX_W-1:0] line_ctx,
     input logic [LINE_IDX_W-1:0] line_index,
     input logic [    DATA_W-1:0] line_data,
+    input logic                  value_ready,
 
     // MAC transmit stream and releases
     output logic [DATA_W-1:0] mac_tx_tdata,
@@ -36,7 +38,15 @@ module ukv_tx_tb
     input  logic              mac_tx_tready,
     output logic              done_valid,
     output logic [ CTX_W-1:0] done_ctx,
-    output logic              stat_tx_frames
+    output logic              stat_tx_frames,
+
+    // Lines offered to the cache
+    output logic                        fill_valid,
+    output logic                        fill_first,
+    output logic                        fill_last,
+    output logic [CACHE_LINE_IDX_W-1:0] fill_line,
+    output logic [          DATA_W-1:0] fill_data,
+    output logic [   $bits(fill_t)-1:0] fill_fill
 );
 
   // Hold the clock until the bench drives reset, so that random initial values never meet a
@@ -68,6 +78,10 @@ module ukv_tx_tb
       .clk  (core_clk),
       .rst_n(rst_n)
   );
+  ukv_fill_if fill_bus (
+      .clk  (core_clk),
+      .rst_n(rst_n)
+  );
   ukv_event_if evt_bus (
       .clk  (core_clk),
       .rst_n(rst_n)
@@ -89,6 +103,7 @@ module ukv_tx_tb
     resp_bus.resp.status    = status_e'(resp_status);
     resp_bus.resp.value_len = resp_value_len;
     resp_bus.resp.version   = resp_version;
+    resp_bus.resp.fill      = fill_t'(resp_fill);
   end
 
   assign done_valid = resp_bus.done_valid;
@@ -128,11 +143,17 @@ module ukv_tx_tb
     if (!rst_n) begin
       value_bus.rsp_valid <= 1'b0;
     end else begin
-      value_bus.rsp_valid <= value_bus.req_valid;
+      value_bus.rsp_valid <= value_bus.req_valid && value_bus.req_ready;
     end
   end
 
-  assign value_bus.req_ready = 1'b1;
+  assign value_bus.req_ready = value_ready;
+  assign fill_valid = fill_bus.valid;
+  assign fill_first = fill_bus.first;
+  assign fill_last = fill_bus.last;
+  assign fill_line = fill_bus.line;
+  assign fill_data = fill_bus.data;
+  assign fill_fill = fill_bus.fill;
   assign stat_tx_frames = evt_bus.stat_inc[STAT_TX_FRAMES];
 
   ukv_tx u_tx (
@@ -142,6 +163,7 @@ module ukv_tx_tb
       .resp         (resp_bus.tx),
       .reply_rd     (reply_bus.src),
       .value_rd     (value_bus.src),
+      .fill         (fill_bus.tx),
       .mac_tx_tdata (mac_tx_tdata),
       .mac_tx_tkeep (mac_tx_tkeep),
       .mac_tx_tlast (mac_tx_tlast),
