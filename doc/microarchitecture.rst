@@ -2241,8 +2241,36 @@ write above 24 is stored as 24, so that ``cfg_t`` is plain registers.
 ``ERROR_BUDGET`` is stored as written, 0 included. In the one-table build the
 descriptors of tables 1 to 7 are not built. The PUT enable (bit 1) and the
 DELETE enable (bit 3) of ``TBL_CTRL`` are stored only in a build with the PUT
-path, so they read as zero without it, and ``ID`` reads 0x554B0102 from the
-release number in ``ukv_pkg``.
+path, so they read as zero without it. The cache enable (bit 4) is stored in
+every build and is clear at reset. ``ID`` reads 0x554B0103 from the release
+number in ``ukv_pkg``, and ``CACHE_CAP`` reads ``CACHE_ENTRIES`` in bits 15:0
+and ``CACHE_LINES`` in bits 23:16 (0x00040080).
+
+Cache flushes
+~~~~~~~~~~~~~
+
+Each table keeps a 16-bit flush generation, zero at reset, in
+``cfg.tables[t].flush_gen``. The writes below step the generation of a table
+by one and pulse ``cfg.cache_flush[t]`` for one cycle. The pulse and the new
+generation are registered at the same edge as the written register, so all
+three reach ``cfg`` in the same cycle, one cycle after the write is decoded.
+
+.. list-table:: Writes that flush
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Write
+     - Tables flushed
+   * - ``TBL_CTRL`` that leaves ``CACHE`` or ``ENABLE`` clear
+     - That table, whatever the bits held before
+   * - ``BASE_LO``, ``BASE_HI``, ``GEOMETRY``, ``REQ_ID``
+     - That table
+   * - ``LIFETIME``
+     - Every table of the build, in one cycle
+
+A write that the map ignores (a read-only or absent descriptor register)
+flushes nothing. The tables absent from the one-table build have no
+generation and never pulse.
 
 The registers of ``ukv_csr`` are reset from a registered copy of ``rst_n``,
 which takes the statistics and the error log off the reset tree. The request
@@ -2292,10 +2320,16 @@ counter's snapshot, which +4 returns.
    * - ``MMIO_UNSUPP``
      - rxq
      - Unsupported host request
+   * - ``CACHE_HITS``, ``CACHE_STALE``
+     - ctx
+     - Answer from a copy, cached attempt sent to its bucket read
+   * - ``CACHE_FILLS``, ``CACHE_FILL_DROPS``
+     - cache
+     - Fill committed, fill dropped
 
 The error log takes at most one report per source per cycle. Reports are
-registered, the lowest source wins (rx, ctx, val, lock, rd, rxq, tx, then
-``ukv_csr`` itself), every report adds to ``ERR_COUNT``, and a second report
+registered, the lowest source wins (rx, ctx, val, lock, rd, rxq, tx, cache,
+then ``ukv_csr`` itself), every report adds to ``ERR_COUNT``, and a second report
 in the capture cycle sets ``OVERFLOW``. A capture with ``MSI_CTRL.ENABLE``
 set raises one MSI request toward ``ukv_wr``. Captures whose MSI has not yet
 been taken are counted (up to 255), so a capture made while ``ukv_wr`` still

@@ -21,10 +21,11 @@ module ukv_csr
     ukv_event_if.csr lock_evt,
     ukv_event_if.csr rd_evt,
     ukv_event_if.csr rxq_evt,
-    ukv_event_if.csr tx_evt
+    ukv_event_if.csr tx_evt,
+    ukv_event_if.csr cache_evt
 );
 
-  localparam int unsigned SOURCES = 7;
+  localparam int unsigned SOURCES = 8;
   localparam int unsigned ERR_SOURCES = SOURCES + 1;
   localparam int unsigned ERR_SOURCE_CSR = SOURCES;
   localparam int unsigned STRIDE_SHIFT = $clog2(REG_TABLE_STRIDE);
@@ -36,6 +37,8 @@ module ukv_csr
       (BAR_OFFSET_W + 1)'(NUM_STATS * REG_STAT_STRIDE);
   localparam logic [31:0] BUILD_VALUE = (TABLES << BUILD_TABLES_LSB) |
       (32'(IDO_EN) << BUILD_IDO) | (32'(PUT_EN) << BUILD_PUT);
+  localparam logic [31:0] CACHE_CAP_VALUE = (32'(CACHE_ENTRIES) << CACHE_CAP_ENTRIES_LSB) |
+      (32'(CACHE_LINES) << CACHE_CAP_LINES_LSB);
 
   // Check the map shape
   if ((REG_TABLE_STRIDE & (REG_TABLE_STRIDE - 1)) != 0 || (REG_STAT_STRIDE != 8)) begin : g_bad_map
@@ -55,6 +58,7 @@ module ukv_csr
   logic [    SOURCES-1:0][  TABLE_W-1:0] dec_table;
 
   assign stat_inc = {
+    cache_evt.stat_inc,
     tx_evt.stat_inc,
     rxq_evt.stat_inc,
     rd_evt.stat_inc,
@@ -64,6 +68,7 @@ module ukv_csr
     rx_evt.stat_inc
   };
   assign err_valid[SOURCES-1:0] = {
+    cache_evt.err_valid,
     tx_evt.err_valid,
     rxq_evt.err_valid,
     rd_evt.err_valid,
@@ -73,9 +78,17 @@ module ukv_csr
     rx_evt.err_valid
   };
   assign err_report[SOURCES-1:0] = {
-    tx_evt.err, rxq_evt.err, rd_evt.err, lock_evt.err, val_evt.err, ctx_evt.err, rx_evt.err
+    cache_evt.err,
+    tx_evt.err,
+    rxq_evt.err,
+    rd_evt.err,
+    lock_evt.err,
+    val_evt.err,
+    ctx_evt.err,
+    rx_evt.err
   };
   assign inc_valid = {
+    cache_evt.inflight_inc,
     tx_evt.inflight_inc,
     rxq_evt.inflight_inc,
     rd_evt.inflight_inc,
@@ -85,6 +98,7 @@ module ukv_csr
     rx_evt.inflight_inc
   };
   assign inc_table = {
+    cache_evt.inflight_inc_table,
     tx_evt.inflight_inc_table,
     rxq_evt.inflight_inc_table,
     rd_evt.inflight_inc_table,
@@ -94,6 +108,7 @@ module ukv_csr
     rx_evt.inflight_inc_table
   };
   assign dec_valid = {
+    cache_evt.inflight_dec,
     tx_evt.inflight_dec,
     rxq_evt.inflight_dec,
     rd_evt.inflight_dec,
@@ -103,6 +118,7 @@ module ukv_csr
     rx_evt.inflight_dec
   };
   assign dec_table = {
+    cache_evt.inflight_dec_table,
     tx_evt.inflight_dec_table,
     rxq_evt.inflight_dec_table,
     rd_evt.inflight_dec_table,
@@ -139,6 +155,7 @@ module ukv_csr
   logic [BAR_OFFSET_W-1:0] req_addr_q;
   logic [            31:0] req_wdata_q;
   logic [             3:0] req_be_q;
+  logic                    lifetime_write;
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
@@ -197,6 +214,10 @@ module ukv_csr
       REG_CTRL:           global_word[CTRL_ENABLE] = engine_enable_q;
       REG_BUILD: begin
         global_word      = BUILD_VALUE;
+        global_read_only = 1'b1;
+      end
+      REG_CACHE_CAP: begin
+        global_word      = CACHE_CAP_VALUE;
         global_read_only = 1'b1;
       end
       REG_MAC_LO:         global_word = mac_q[31:0];
@@ -348,6 +369,9 @@ module ukv_csr
     end
   end
 
+  // A LIFETIME write flushes the cache entries of every table
+  assign lifetime_write = write_en && global_hit && (req_addr_q == REG_LIFETIME);
+
   // Clear the error status
   logic status_write;
   logic clear_valid;
@@ -361,6 +385,7 @@ module ukv_csr
 
   // Table descriptors
   table_cfg_t [NUM_TABLES-1:0] table_cfgs;
+  logic       [NUM_TABLES-1:0] table_flush;
 
   for (genvar t = 0; t < NUM_TABLES; t++) begin : g_table
     if (t < TABLES) begin : g_present
@@ -385,11 +410,14 @@ module ukv_csr
           .read_word   (table_words[t]),
           .inflight_inc(table_inc),
           .inflight_dec(table_dec),
-          .table_cfg   (table_cfgs[t])
+          .flush_all   (lifetime_write),
+          .table_cfg   (table_cfgs[t]),
+          .flush       (table_flush[t])
       );
     end else begin : g_absent
       assign table_words[t] = '0;
       assign table_cfgs[t]  = '0;
+      assign table_flush[t] = 1'b0;
     end
   end
 
@@ -499,7 +527,8 @@ module ukv_csr
           error_budget: error_budget_q,
           lifetime: lifetime_q,
           quarantine_max: quarantine_max_q,
-          completer_id: pcie_completer_id
+          completer_id: pcie_completer_id,
+          cache_flush: table_flush
       };
 
 endmodule

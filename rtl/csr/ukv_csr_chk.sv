@@ -28,7 +28,16 @@ module ukv_csr_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        log_valid,
     input logic        clear_valid,
-    input logic [31:0] log_count
+    input logic [31:0] log_count,
+
+    // Register writes that flush cache entries
+    input logic                    write_en,
+    input logic                    global_hit,
+    input logic                    table_hit,
+    input logic [     TABLE_W-1:0] table_index,
+    input logic [BAR_OFFSET_W-1:0] req_addr,
+    input logic [BAR_OFFSET_W-1:0] table_reg,
+    input logic [            31:0] merged
 );
 
   default clocking cb @(posedge clk);
@@ -74,12 +83,58 @@ module ukv_csr_chk
     assert property (cfg.tables[t].geom <= GEOM_W'(GEOM_MAX));
     if (t >= TABLES) begin : g_absent
       a_absent_zero :
-      assert property (cfg.tables[t] == '0);
+      assert property (cfg.tables[t] == '0 && !cfg.cache_flush[t]);
     end
     if (!PUT_EN) begin : g_no_put
       a_no_put_enables :
       assert property (!cfg.tables[t].put_enable && !cfg.tables[t].delete_enable);
     end
+  end
+
+  // Step a table's flush generation exactly with its flush pulse, and pulse with every write
+  // that flushes it, in the cycle the written values reach cfg
+  logic lifetime_write;
+  logic table_write;
+  logic ctrl_clears;
+
+  assign lifetime_write = write_en && global_hit && (req_addr == REG_LIFETIME);
+  assign table_write = write_en && table_hit && (table_reg inside {
+      REG_TBL_BASE_LO, REG_TBL_BASE_HI, REG_TBL_GEOMETRY, REG_TBL_REQ_ID, REG_TBL_CTRL
+  });
+  assign ctrl_clears = !merged[TBL_CTRL_CACHE] || !merged[TBL_CTRL_ENABLE];
+
+  logic [NUM_TABLES-1:0] flush_cause;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      flush_cause[t] = (t < TABLES) && (lifetime_write || (table_write &&
+          (table_index == TABLE_W'(t)) && ((table_reg != REG_TBL_CTRL) || ctrl_clears)));
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TABLES; t++) begin : g_flush
+    a_flush_steps_generation :
+    assert property ($past(
+        rst_n
+    ) |-> cfg.tables[t].flush_gen == $past(
+        cfg.tables[t].flush_gen
+    ) + FLUSH_GEN_W'(cfg.cache_flush[t]));
+    a_flush_with_write :
+    assert property (flush_cause[t] |=> cfg.cache_flush[t]);
+    a_flush_only_with_write :
+    assert property ($past(rst_n) && cfg.cache_flush[t] |-> $past(flush_cause[t]));
+    a_flush_with_ctrl :
+    assert property (flush_cause[t] && table_write && (table_reg == REG_TBL_CTRL) |=>
+        cfg.cache_flush[t] && (cfg.tables[t].cache_enable == $past(
+        merged[TBL_CTRL_CACHE]
+    )) && (cfg.tables[t].enable == $past(
+        merged[TBL_CTRL_ENABLE]
+    )));
+    a_flush_with_base :
+    assert property (flush_cause[t] && table_write && (table_reg == REG_TBL_BASE_LO) |=>
+        cfg.cache_flush[t] && (cfg.tables[t].base[31:LINE_SHIFT] == $past(
+        merged[31:LINE_SHIFT]
+    )));
   end
 
   // Keep a captured error until cleared
@@ -109,5 +164,12 @@ bind ukv_csr ukv_csr_chk #(
     .cfg           (cfg.cfg),
     .log_valid     (log_valid),
     .clear_valid   (clear_valid),
-    .log_count     (log_count)
+    .log_count     (log_count),
+    .write_en      (write_en),
+    .global_hit    (global_hit),
+    .table_hit     (table_hit),
+    .table_index   (table_index),
+    .req_addr      (req_addr_q),
+    .table_reg     (table_reg),
+    .merged        (merged)
 );

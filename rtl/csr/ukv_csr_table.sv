@@ -16,26 +16,34 @@ module ukv_csr_table
     input  logic [            31:0] write_data,
     output logic [            31:0] read_word,
 
+    // LIFETIME write, which flushes every table
+    input logic flush_all,
+
     // In-flight count pulses for this table
     input logic [SOURCES-1:0] inflight_inc,
     input logic [SOURCES-1:0] inflight_dec,
 
-    output table_cfg_t table_cfg
+    output table_cfg_t table_cfg,
+    output logic       flush
 );
 
   localparam int unsigned BASE_LOW_W = 32 - LINE_SHIFT;
   localparam int unsigned AMOUNT_W = $clog2(SOURCES + 1);
   localparam int unsigned INFLIGHT_W = CTX_W + 1;
 
-  logic [BASE_LOW_W-1:0] base_low_q;
-  logic [          31:0] base_high_q;
-  logic [    GEOM_W-1:0] geom_q;
-  logic [          15:0] req_id_q;
-  logic                  enable_q;
-  logic                  put_q;
-  logic                  ido_q;
-  logic                  delete_q;
-  logic [INFLIGHT_W-1:0] inflight_q;
+  logic [ BASE_LOW_W-1:0] base_low_q;
+  logic [           31:0] base_high_q;
+  logic [     GEOM_W-1:0] geom_q;
+  logic [           15:0] req_id_q;
+  logic                   enable_q;
+  logic                   put_q;
+  logic                   ido_q;
+  logic                   delete_q;
+  logic                   cache_q;
+  logic [FLUSH_GEN_W-1:0] flush_gen_q;
+  logic                   flush_q;
+  logic                   flush_write;
+  logic [ INFLIGHT_W-1:0] inflight_q;
 
   // Read the addressed word
   always_comb begin
@@ -50,6 +58,7 @@ module ukv_csr_table
         read_word[TBL_CTRL_PUT]    = put_q;
         read_word[TBL_CTRL_IDO]    = ido_q;
         read_word[TBL_CTRL_DELETE] = delete_q;
+        read_word[TBL_CTRL_CACHE]  = cache_q;
       end
       REG_TBL_INFLIGHT: read_word = 32'(inflight_q);
       default:          read_word = '0;
@@ -68,6 +77,7 @@ module ukv_csr_table
       put_q       <= 1'b0;
       ido_q       <= 1'b0;
       delete_q    <= 1'b0;
+      cache_q     <= 1'b0;
     end else if (write_en) begin
       case (reg_offset)
         REG_TBL_BASE_LO: base_low_q <= write_data[31:LINE_SHIFT];
@@ -81,11 +91,38 @@ module ukv_csr_table
           put_q    <= PUT_EN && write_data[TBL_CTRL_PUT];
           ido_q    <= IDO_EN && write_data[TBL_CTRL_IDO];
           delete_q <= PUT_EN && write_data[TBL_CTRL_DELETE];
+          cache_q  <= write_data[TBL_CTRL_CACHE];
         end
         default: ;
       endcase
     end
   end
+
+  // Flush the table's cache entries when a write leaves them describing another table. The
+  // pulse and the new generation come from registers written at the same edge as the
+  // descriptor, so both reach cfg in the cycle of the new values.
+  always_comb begin
+    flush_write = 1'b0;
+    case (reg_offset)
+      REG_TBL_BASE_LO, REG_TBL_BASE_HI, REG_TBL_GEOMETRY, REG_TBL_REQ_ID: flush_write = 1'b1;
+      REG_TBL_CTRL: begin
+        flush_write = !write_data[TBL_CTRL_CACHE] || !write_data[TBL_CTRL_ENABLE];
+      end
+      default: flush_write = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_q     <= 1'b0;
+      flush_gen_q <= '0;
+    end else begin
+      flush_q     <= flush_all || (write_en && flush_write);
+      flush_gen_q <= flush_gen_q + FLUSH_GEN_W'(flush_all || (write_en && flush_write));
+    end
+  end
+
+  assign flush = flush_q;
 
   // Count requests in flight
   logic [ SOURCES-1:0] inc_q;
@@ -121,7 +158,9 @@ module ukv_csr_table
           enable: enable_q,
           put_enable: put_q,
           delete_enable: delete_q,
-          ido_enable: ido_q
+          ido_enable: ido_q,
+          cache_enable: cache_q,
+          flush_gen: flush_gen_q
       };
 
 endmodule

@@ -1,5 +1,5 @@
 """Unit tests of the register block: new counters, the multi-GET counters, counter wrap and snapshot, error log,
-MSI, error budget, table control, one-table and no-PUT builds."""
+MSI, error budget, table control, the cache registers and flushes, one-table and no-PUT builds."""
 
 import os
 
@@ -10,13 +10,18 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from common import ukv_tables as k
 
-SOURCE = {"rx": 0, "ctx": 1, "val": 2, "lock": 3, "rd": 4, "rxq": 5, "tx": 6}
-# table_cfg_t from its last field: delete_enable, ido_enable, put_enable, enable, req_id, geom, base
-CFG_DELETE = 0
-CFG_IDO = 1
-CFG_PUT = 2
-CFG_ENABLE = 3
-TABLE_CFG_W = 64 + 5 + 16 + 4
+SOURCE = {"rx": 0, "ctx": 1, "val": 2, "lock": 3, "rd": 4, "rxq": 5, "tx": 6, "cache": 7}
+# table_cfg_t from its last field: flush_gen, cache_enable, delete_enable, ido_enable, put_enable, enable, req_id,
+# geom, base
+CFG_FLUSH_GEN = 0
+FLUSH_GEN_W = 16
+CFG_CACHE = 16
+CFG_DELETE = 17
+CFG_IDO = 18
+CFG_PUT = 19
+CFG_ENABLE = 20
+CFG_BASE = CFG_ENABLE + 1 + 16 + 5
+TABLE_CFG_W = 64 + 5 + 16 + 5 + FLUSH_GEN_W
 STAT_LIMIT = 1 << k.STAT_W
 # Width of the low part of a counter inside ukv_csr_stats
 STAT_LOW_W = 16
@@ -232,7 +237,7 @@ async def multiget_counters(dut):
 
     dut._log.info("reading past the last counter")
     end = k.REG_STAT_BASE + k.REG_STAT_STRIDE * k.NUM_STATS
-    expect(end == 0x570, f"the counters end at {end:#x}")
+    expect(end == 0x590, f"the counters end at {end:#x}")
     got = await bench.access(end)
     expect(got == 0, f"{end:#x} reads {got:#x}, expected zero")
     status = await bench.access(k.REG_ERR_STATUS)
@@ -487,18 +492,18 @@ async def identity_and_table_control(dut):
     put_built = int(os.environ.get("CSR_PUT", "1"))
     ident = await bench.access(k.REG_ID)
     expect(ident == k.ID_VALUE, f"ID reads {ident:#010x}, expected {k.ID_VALUE:#010x}")
-    expect(ident == 0x554B0102, f"ID reads {ident:#010x}, expected release 1.2")
+    expect(ident == 0x554B0103, f"ID reads {ident:#010x}, expected release 1.3")
     build = await bench.access(k.REG_BUILD)
     expect((build >> k.BUILD_PUT) & 1 == put_built, f"BUILD {build:#x}, PUT built expected {put_built}")
 
-    # Every combination of the four bits, with a bit above them that must read zero
+    # Every combination of the five bits, with a bit above them that must read zero
     bits = {k.TBL_CTRL_ENABLE: CFG_ENABLE, k.TBL_CTRL_PUT: CFG_PUT, k.TBL_CTRL_IDO: CFG_IDO,
-            k.TBL_CTRL_DELETE: CFG_DELETE}
+            k.TBL_CTRL_DELETE: CFG_DELETE, k.TBL_CTRL_CACHE: CFG_CACHE}
     for table in range(k.NUM_TABLES):
         dut._log.info("writing TBL_CTRL of table %d", table)
         base = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table
-        for value in range(16):
-            written = value | 0x10
+        for value in range(32):
+            written = value | 0x20
             await bench.access(base + k.REG_TBL_CTRL, write=True, data=written)
             got = await bench.access(base + k.REG_TBL_CTRL)
             want = value if table < tables else 0
@@ -517,3 +522,167 @@ async def identity_and_table_control(dut):
         expect((cfg >> CFG_DELETE) & 1 == want, f"table {table} keeps delete_enable {(cfg >> CFG_DELETE) & 1}")
         expect((cfg >> CFG_PUT) & 1 == 0, f"table {table} put_enable set by a DELETE enable write")
     expect(await bench.access(k.REG_ERR_STATUS) == 0, "a TBL_CTRL access was logged")
+
+
+class ConfigWatch:
+    """Records the flush pulses and the table fields of cfg in every cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.samples = []
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.samples.append((int(dut.cfg_cache_flush.value),
+                                 [table_cfg(dut, table) for table in range(k.NUM_TABLES)]))
+
+    def mark(self):
+        return len(self.samples)
+
+    def pulses(self, since):
+        """(sample index, flush vector) of every cycle with a pulse since the mark."""
+        return [(index, flush) for index, (flush, _) in enumerate(self.samples) if index >= since and flush]
+
+
+def flush_gen(cfg):
+    return (cfg >> CFG_FLUSH_GEN) & ((1 << FLUSH_GEN_W) - 1)
+
+
+@cocotb.test()
+async def cache_registers(dut):
+    """CACHE_CAP, the cache bit of TBL_CTRL, the flush pulse and generation of each listed write, and the cache
+    counters and error source."""
+    bench = Bench(dut)
+    await bench.start()
+    tables = int(os.environ.get("CSR_TABLES", "8"))
+    watch = ConfigWatch(dut)
+    cocotb.start_soon(watch.run())
+
+    dut._log.info("reading CACHE_CAP")
+    cap = await bench.access(k.REG_CACHE_CAP)
+    want = (4 << k.CACHE_CAP_LINES_LSB) | (128 << k.CACHE_CAP_ENTRIES_LSB)
+    expect(cap == want, f"CACHE_CAP reads {cap:#010x}, expected {want:#010x} (128 entries of 4 lines)")
+    await bench.access(k.REG_CACHE_CAP, write=True, data=0xFFFF_FFFF)
+    expect(await bench.access(k.REG_CACHE_CAP) == want, "a write changed CACHE_CAP")
+    expect(await bench.access(k.REG_ERR_STATUS) == 1 << k.ERR_STATUS_VALID, "the CACHE_CAP write was not logged")
+    expect(await bench.access(k.REG_ERR_CODE) == k.ERR_MMIO, "the CACHE_CAP write logged another code")
+    await bench.access(k.REG_ERR_STATUS, write=True, data=1 << k.ERR_STATUS_VALID)
+
+    for table in range(k.NUM_TABLES):
+        cfg = table_cfg(dut, table)
+        expect((cfg >> CFG_CACHE) & 1 == 0 and flush_gen(cfg) == 0,
+               f"table {table} leaves reset with cfg {cfg:#x}, expected cache bit and generation zero")
+
+    enable, cache = 1 << k.TBL_CTRL_ENABLE, 1 << k.TBL_CTRL_CACHE
+    # Register, value and whether the write flushes the table
+    writes = [(k.REG_TBL_CTRL, enable | cache, False), (k.REG_TBL_CTRL, enable | cache | (1 << k.TBL_CTRL_IDO), False),
+              (k.REG_TBL_CTRL, enable, True), (k.REG_TBL_CTRL, enable | cache, False), (k.REG_TBL_CTRL, cache, True),
+              (k.REG_TBL_CTRL, 0, True), (k.REG_TBL_CTRL, enable | cache, False),
+              (k.REG_TBL_BASE_LO, 0x1234_5640, True), (k.REG_TBL_BASE_HI, 0xAB, True),
+              (k.REG_TBL_GEOMETRY, 12, True), (k.REG_TBL_REQ_ID, 0x0123, True), (k.REG_TBL_CTRL, enable | cache, False)]
+    generations = [0] * k.NUM_TABLES
+    for table in range(k.NUM_TABLES):
+        present = table < tables
+        dut._log.info("writing the descriptor of table %d%s", table, "" if present else ", absent in this build")
+        offset = k.REG_TABLE_BASE + k.REG_TABLE_STRIDE * table
+        for reg, value, flushes in writes:
+            before = [cfg for _, cfg in watch.samples[-1:]][0][table]
+            mark = watch.mark()
+            await bench.access(offset + reg, write=True, data=value)
+            await bench.cycles(4)
+            pulses = watch.pulses(mark)
+            if flushes and present:
+                generations[table] += 1
+                expect(len(pulses) == 1 and pulses[0][1] == 1 << table,
+                       f"table {table} register {reg:#x} written {value:#x}: pulses {pulses}, expected one for "
+                       f"table {table} alone")
+                index = pulses[0][0]
+                now = watch.samples[index][1][table]
+                earlier = watch.samples[index - 1][1][table]
+                expect(earlier == before, f"table {table} register {reg:#x}: cfg changed before the pulse")
+                if reg == k.REG_TBL_BASE_LO:
+                    base_low = (now >> CFG_BASE) & 0xFFFF_FFFF
+                    expect(base_low == value, f"table {table}: BASE_LO in cfg reads {base_low:#x} in the pulse "
+                                              f"cycle, expected {value:#x}")
+                if reg == k.REG_TBL_CTRL:
+                    expect((now >> CFG_CACHE) & 1 == bool(value & cache) and
+                           (now >> CFG_ENABLE) & 1 == bool(value & enable),
+                           f"table {table}: TBL_CTRL {value:#x} not in cfg in the pulse cycle")
+            else:
+                expect(not pulses, f"table {table} register {reg:#x} written {value:#x}: unexpected pulses {pulses}")
+            cfg = table_cfg(dut, table)
+            expect(flush_gen(cfg) == generations[table],
+                   f"table {table} generation {flush_gen(cfg)} after register {reg:#x} written {value:#x}, "
+                   f"expected {generations[table]}")
+        got = await bench.access(offset + k.REG_TBL_CTRL)
+        want = enable | cache if present else 0
+        expect(got == want, f"table {table} TBL_CTRL reads {got:#x}, expected {want:#x}")
+
+    dut._log.info("writing other registers, which flush nothing")
+    mark = watch.mark()
+    await bench.access(k.REG_LEASE, write=True, data=5000)
+    await bench.access(k.REG_CPL_TIMEOUT, write=True, data=300000)
+    await bench.access(k.REG_TABLE_BASE + k.REG_TBL_INFLIGHT, write=True, data=3)
+    await bench.cycles(4)
+    expect(not watch.pulses(mark), f"pulses {watch.pulses(mark)} without a flushing write")
+    await bench.access(k.REG_ERR_STATUS, write=True, data=1 << k.ERR_STATUS_VALID)
+
+    dut._log.info("writing LIFETIME, which flushes every table at once")
+    mark = watch.mark()
+    await bench.access(k.REG_LIFETIME, write=True, data=1 << 20)
+    await bench.cycles(4)
+    pulses = watch.pulses(mark)
+    every = (1 << tables) - 1
+    expect(len(pulses) == 1 and pulses[0][1] == every, f"LIFETIME pulses {pulses}, expected one of {every:#x}")
+    for table in range(k.NUM_TABLES):
+        if table < tables:
+            generations[table] += 1
+        got = flush_gen(table_cfg(dut, table))
+        expect(got == generations[table], f"table {table} generation {got} after LIFETIME, "
+                                          f"expected {generations[table]}")
+    dut._log.info("generations %s", generations)
+
+    dut._log.info("counting the cache events")
+    expected = {k.STAT_CACHE_HITS: 0, k.STAT_CACHE_STALE: 0, k.STAT_CACHE_FILLS: 0, k.STAT_CACHE_FILL_DROPS: 0}
+    for _ in range(3):
+        await bench.pulse([("ctx", k.STAT_CACHE_HITS), ("cache", k.STAT_CACHE_FILLS)])
+        expected[k.STAT_CACHE_HITS] += 1
+        expected[k.STAT_CACHE_FILLS] += 1
+    for _ in range(2):
+        await bench.pulse([("ctx", k.STAT_CACHE_STALE)])
+        await bench.pulse([("cache", k.STAT_CACHE_FILL_DROPS), ("rx", k.STAT_GET_REQUESTS)])
+        expected[k.STAT_CACHE_STALE] += 1
+        expected[k.STAT_CACHE_FILL_DROPS] += 1
+    await bench.pulse([("ctx", k.STAT_CACHE_HITS), ("ctx", k.STAT_CACHE_STALE), ("cache", k.STAT_CACHE_FILLS),
+                       ("cache", k.STAT_CACHE_FILL_DROPS)])
+    for index in expected:
+        expected[index] += 1
+    await bench.cycles(5)
+    for index, want in expected.items():
+        got = await bench.read_stat(index)
+        offset = k.REG_STAT_BASE + k.REG_STAT_STRIDE * index
+        expect(got == want, f"counter {index} at {offset:#x} reads {got}, expected {want}")
+        dut._log.info("counter %d at %#x reads %d", index, offset, got)
+    got = await bench.read_stat(k.STAT_GET_REQUESTS)
+    expect(got == 2, f"GET_REQUESTS reads {got}, expected 2")
+
+    dut._log.info("logging an error from the cache, after tx in priority")
+    await bench.report("cache", k.ERR_MMIO, 0x40, 0x77)
+    await bench.cycles(10)
+    expect(await bench.access(k.REG_ERR_INFO) == 0x77, "the cache's report was not captured")
+    await bench.access(k.REG_ERR_STATUS, write=True, data=1 << k.ERR_STATUS_VALID)
+    index_tx, index_cache = SOURCE["tx"], SOURCE["cache"]
+    dut.err_valid.value = (1 << index_tx) | (1 << index_cache)
+    dut.err_code.value = (k.ERR_MMIO << (4 * index_tx)) | (k.ERR_MMIO << (4 * index_cache))
+    dut.err_addr.value = 0
+    dut.err_info.value = (0x11 << (32 * index_tx)) | (0x22 << (32 * index_cache))
+    await RisingEdge(dut.clk)
+    dut.err_valid.value = 0
+    await bench.cycles(10)
+    info = await bench.access(k.REG_ERR_INFO)
+    expect(info == 0x11, f"ERR_INFO {info:#x} with tx and cache reporting at once, expected tx's 0x11")
+    status = await bench.access(k.REG_ERR_STATUS)
+    expect(status == (1 << k.ERR_STATUS_VALID) | (1 << k.ERR_STATUS_OVERFLOW), f"ERR_STATUS {status:#x}")

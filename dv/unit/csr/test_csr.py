@@ -7,7 +7,7 @@ from cocotb_tools.runner import get_results, get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 TESTS = ("new_counters", "multiget_counters", "counter_wrap", "counter_snapshot", "malformed_error_log_and_msi", "error_budget",
-         "table_descriptors", "identity_and_table_control")
+         "table_descriptors", "identity_and_table_control", "cache_registers")
 
 
 def sources():
@@ -77,7 +77,7 @@ def built_one_table():
 
 
 @pytest.mark.model("csr sim_onetable", lambda: build(1))
-@pytest.mark.parametrize("testcase", ("table_descriptors", "identity_and_table_control"))
+@pytest.mark.parametrize("testcase", ("table_descriptors", "identity_and_table_control", "cache_registers"))
 def test_csr_one_table(built_one_table, testcase):
     runner, build_dir = built_one_table
     run(runner, build_dir, testcase, 1)

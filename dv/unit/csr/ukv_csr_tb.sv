@@ -26,16 +26,17 @@ module ukv_csr_tb
     output logic [63:0] msi_addr,
     output logic [31:0] msi_data,
 
-    // Event sources in the order rx, ctx, val, lock, rd, rxq, tx
-    input logic [6:0][NUM_STATS-1:0] stat_inc,
-    input logic [6:0]                err_valid,
-    input logic [6:0][          3:0] err_code,
-    input logic [6:0][         63:0] err_addr,
-    input logic [6:0][         31:0] err_info,
+    // Event sources in the order rx, ctx, val, lock, rd, rxq, tx, cache
+    input logic [7:0][NUM_STATS-1:0] stat_inc,
+    input logic [7:0]                err_valid,
+    input logic [7:0][          3:0] err_code,
+    input logic [7:0][         63:0] err_addr,
+    input logic [7:0][         31:0] err_info,
 
     // Configuration fields the tests look at
     output logic [ERR_BUDGET_W-1:0]                         cfg_error_budget,
-    output logic [  NUM_TABLES-1:0][$bits(table_cfg_t)-1:0] cfg_tables
+    output logic [  NUM_TABLES-1:0][$bits(table_cfg_t)-1:0] cfg_tables,
+    output logic [  NUM_TABLES-1:0]                         cfg_cache_flush
 );
 
   // Hold the clock until the bench drives reset. The bench raises the clock at
@@ -51,7 +52,7 @@ module ukv_csr_tb
 
   assign core_clk = clk & (reset_seen | !rst_n);
 
-  localparam int unsigned SOURCES = 7;
+  localparam int unsigned SOURCES = 8;
 
   ukv_mmio_if mmio_bus (
       .clk  (core_clk),
@@ -101,6 +102,7 @@ module ukv_csr_tb
 
   // Show the configuration
   assign cfg_error_budget = cfg_bus.cfg.error_budget;
+  assign cfg_cache_flush  = cfg_bus.cfg.cache_flush;
   for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_table
     assign cfg_tables[table_index] = cfg_bus.cfg.tables[table_index];
   end
@@ -122,7 +124,8 @@ module ukv_csr_tb
       .lock_evt         (evt_bus[3].csr),
       .rd_evt           (evt_bus[4].csr),
       .rxq_evt          (evt_bus[5].csr),
-      .tx_evt           (evt_bus[6].csr)
+      .tx_evt           (evt_bus[6].csr),
+      .cache_evt        (evt_bus[7].csr)
   );
 
 endmodule
