@@ -1849,7 +1849,10 @@ A copy write is not held. Its ready is high only in the cycle that the line is
 written into its bank, so ``ukv_cache`` knows that every line of a copy is in
 the region once its last ready has been seen. The staging and reader readies
 therefore depend on the copy's valid and line in the same cycle, and
-``ukv_cache`` must drive ``valid``, ``ctx`` and ``line`` from registers. The
+``ukv_cache`` must drive ``valid``, ``ctx`` and ``line`` from registers. In
+the synthesis of ``ukv_rd`` alone, this path from the copy port to the reader
+readies is the longest, and it meets the clock within the port budgets of the
+constraints. The
 priority between staging and copy flips whenever both want the same bank and
 one of them is granted, so either waits at most one such turn behind the
 other, and a completion write can still hold either back. Between staging and
