@@ -112,13 +112,16 @@ module ukv_csr_table
     endcase
   end
 
+  // Step the generation with an enable, so the late write decode does not pass the adder
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_q     <= 1'b0;
       flush_gen_q <= '0;
     end else begin
-      flush_q     <= flush_all || (write_en && flush_write);
-      flush_gen_q <= flush_gen_q + FLUSH_GEN_W'(flush_all || (write_en && flush_write));
+      flush_q <= flush_all || (write_en && flush_write);
+      if (flush_all || (write_en && flush_write)) begin
+        flush_gen_q <= flush_gen_q + 1'b1;
+      end
     end
   end
 
