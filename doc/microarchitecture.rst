@@ -1719,7 +1719,8 @@ end of each command to ``ukv_val``.
        of each piece against the bytes still expected, placement and the
        validator channel
    * - ``ukv_rd_buf``
-     - Four banks and their per-bank arbiter
+     - Four banks and their per-bank arbiter, with the staging and cache copy
+       write ports
 
 Requests
 ~~~~~~~~
@@ -1868,13 +1869,51 @@ from the context of the completion.
 Buffer
 ~~~~~~
 
-The buffer arbiter gives each bank, in order, to the completion write, the
-staging write from ``ukv_rx`` and the two readers (``ukv_tx`` and ``ukv_wr``)
-in alternating priority. Completion writes are never held. Their bank is
-decoded a cycle ahead, and that register selects each bank's write data. The
-grants decode the bank again from the completion's line, so they do not wait
-for the buffer tree of the 512-bit select. Staging and each reader hold one
-request, and read data returns two cycles after the grant.
+The buffer arbiter gives each bank, in order, to the completion write, then
+to the staging write from ``ukv_rx`` and the copy write from ``ukv_cache`` in
+alternating priority, then to the two readers (``ukv_tx`` and ``ukv_wr``) in
+alternating priority. Completion writes are never held. Their bank is decoded
+a cycle ahead, and that register selects each bank's write data. The grants
+decode the bank again from the completion's line, so they do not wait for the
+buffer tree of the 512-bit select. Staging and each reader hold one request,
+and read data returns two cycles after the grant.
+
+A copy write is not held. Its ready is high only in the cycle that the line is
+written into its bank, so ``ukv_cache`` knows that every line of a copy is in
+the region once its last ready has been seen. The staging and reader readies
+therefore depend on the copy's valid and line in the same cycle, and
+``ukv_cache`` must drive ``valid``, ``ctx`` and ``line`` from registers. In
+the synthesis of ``ukv_rd`` alone, this path from the copy port to the reader
+readies is the longest, and it meets the clock within the port budgets of the
+constraints. The
+priority between staging and copy flips whenever both want the same bank and
+one of them is granted, so either waits at most one such turn behind the
+other, and a completion write can still hold either back. Between staging and
+copy the write data is selected by the copy's own bank and the priority flag,
+without the completion term, because the completion's decoded bank selects
+ahead of both.
+
+.. list-table:: Buffer ports
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Port
+     - Source
+     - Rank and handshake
+   * - Completion write
+     - ``ukv_rd_place``
+     - First, never held
+   * - ``stage``
+     - ``ukv_rx``
+     - Second, alternating with ``copy_wr``. Holds one write, ready while the
+       holding register is free or being granted
+   * - ``copy_wr``
+     - ``ukv_cache``
+     - Second, alternating with ``stage``. Ready only in the cycle of the bank
+       write, valid and fields held until then
+   * - ``value_rd``, ``image_rd``
+     - ``ukv_tx``, ``ukv_wr``
+     - Last, alternating with each other. Hold one read each
 
 Reset, events and build options
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1892,7 +1931,8 @@ each with the tag and the request address from the address RAM, one per cycle
 with completion errors first.
 
 With ``PUT_EN`` 0 the staging write and the image reader are left out, and
-their ready and response outputs are tied low. With ``TABLES`` 1 the
+their ready and response outputs are tied low. The copy write is in every
+build, because the cache serves GETs. With ``TABLES`` 1 the
 requester ID and IDO enable of table 0 are used without a table select, and
 one quarantine count serves every read.
 
@@ -2185,6 +2225,45 @@ context, and the descriptor, line read and sum queues are bounded by the 16
 descriptor credits. The checksum pipeline stalls only while
 F4 waits for the emitter.
 
+The response queue holds the whole ``resp_t``, fill request included, in its
+register-file FIFO. The descriptor queue leaves the fill request out, because
+the frame does not use it.
+
+Fill lines
+~~~~~~~~~~
+
+A value's lines are read from region line 0, since the value starts at byte 40
+of line 0, to the line that holds its last byte, which is
+ceil((40 + value length) / 64) lines. For an answer with status OK and
+``resp.fill.valid``, every line read for it is also passed on ``fill`` to
+``ukv_cache``, unmasked, in the cycle its data returns from the buffer. The
+fill port has no ready, so it never stalls ``ukv_tx``.
+
+.. list-table:: Fill port
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Signal
+     - Value
+   * - ``valid``
+     - A line of an answer with a fill request is returning on ``value_rd``
+   * - ``first``, ``last``
+     - Line 0, and the value's last line
+   * - ``line``
+     - Region line index, 0 to 3
+   * - ``data``
+     - The region line as read, before masking
+   * - ``fill``
+     - The answer's fill request, with ``valid`` set
+
+Each line read carries a fill flag and its index in the tag that already
+carries its first, last and byte count. The fill request itself waits in a
+16-entry queue from the reply read until the answer's last line returns.
+Every answer in that span holds a descriptor credit, so the queue cannot
+overflow. Lines of one answer can be spread over several cycles when the
+buffer arbiter holds a read back, but no line of another answer comes between
+them, because lines return in read order.
+
 ukv_csr
 -------
 
@@ -2198,8 +2277,36 @@ write above 24 is stored as 24, so that ``cfg_t`` is plain registers.
 ``ERROR_BUDGET`` is stored as written, 0 included. In the one-table build the
 descriptors of tables 1 to 7 are not built. The PUT enable (bit 1) and the
 DELETE enable (bit 3) of ``TBL_CTRL`` are stored only in a build with the PUT
-path, so they read as zero without it, and ``ID`` reads 0x554B0102 from the
-release number in ``ukv_pkg``.
+path, so they read as zero without it. The cache enable (bit 4) is stored in
+every build and is clear at reset. ``ID`` reads 0x554B0103 from the release
+number in ``ukv_pkg``, and ``CACHE_CAP`` reads ``CACHE_ENTRIES`` in bits 15:0
+and ``CACHE_LINES`` in bits 23:16 (0x00040080).
+
+Cache flushes
+~~~~~~~~~~~~~
+
+Each table keeps a 16-bit flush generation, zero at reset, in
+``cfg.tables[t].flush_gen``. The writes below step the generation of a table
+by one and pulse ``cfg.cache_flush[t]`` for one cycle. The pulse and the new
+generation are registered at the same edge as the written register, so all
+three reach ``cfg`` in the same cycle, one cycle after the write is decoded.
+
+.. list-table:: Writes that flush
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Write
+     - Tables flushed
+   * - ``TBL_CTRL`` that leaves ``CACHE`` or ``ENABLE`` clear
+     - That table, whatever the bits held before
+   * - ``BASE_LO``, ``BASE_HI``, ``GEOMETRY``, ``REQ_ID``
+     - That table
+   * - ``LIFETIME``
+     - Every table of the build, in one cycle
+
+A write that the map ignores (a read-only or absent descriptor register)
+flushes nothing. The tables absent from the one-table build have no
+generation and never pulse.
 
 The registers of ``ukv_csr`` are reset from a registered copy of ``rst_n``,
 which takes the statistics and the error log off the reset tree. The request
@@ -2249,10 +2356,16 @@ counter's snapshot, which +4 returns.
    * - ``MMIO_UNSUPP``
      - rxq
      - Unsupported host request
+   * - ``CACHE_HITS``, ``CACHE_STALE``
+     - ctx
+     - Answer from a copy, cached attempt sent to its bucket read
+   * - ``CACHE_FILLS``, ``CACHE_FILL_DROPS``
+     - cache
+     - Fill committed, fill dropped
 
 The error log takes at most one report per source per cycle. Reports are
-registered, the lowest source wins (rx, ctx, val, lock, rd, rxq, tx, then
-``ukv_csr`` itself), every report adds to ``ERR_COUNT``, and a second report
+registered, the lowest source wins (rx, ctx, val, lock, rd, rxq, tx, cache,
+then ``ukv_csr`` itself), every report adds to ``ERR_COUNT``, and a second report
 in the capture cycle sets ``OVERFLOW``. A capture with ``MSI_CTRL.ENABLE``
 set raises one MSI request toward ``ukv_wr``. Captures whose MSI has not yet
 been taken are counted (up to 255), so a capture made while ``ukv_wr`` still
