@@ -627,23 +627,28 @@ async def test_fill_pinned(dut):
         await bench.wait_for(lambda: 30 in bench.results, 400, "the copy")
         copy = bench.results.pop(30)
         fill = await bench.fill_outcome(new)
+
+        # A fill that commits before the re-check is the one copied
+        moved = "refused"
         if copy.copied:
-            bench.check_copy(copy, old)
-        outcomes[offset] = (copy.copied, fill)
+            moved = "new" if fill == "commit" and copy.fields["copy_lines"] == new.count else "old"
+            bench.check_copy(copy, new if moved == "new" else old)
+        outcomes[offset] = (moved, fill)
         dut._log.info("fill %d cycles after the copy request: copy %s, fill %s", offset,
-                      "moved the old lines" if copy.copied else "refused", fill)
+                      {"old": "moved the old lines", "new": "moved the new fill", "refused": "refused"}[moved],
+                      fill)
 
         # A drop on the pin leaves the entry as it was. A fill that meets the re-check in its own cycle may
         # instead clear the entry and lose the data port to the copy's first read.
-        if copy.copied and fill == "drop":
+        if moved == "old" and fill == "drop":
             kept = await bench.admit(31, table, hash_value)
             if kept:
                 bench.check_copy(await bench.copy(32, table, hash_value), old)
                 outcomes[offset] += ("kept",)
         elif fill == "commit":
             bench.check_copy(await bench.copy(32, table, hash_value), new)
-        assert (copy.copied, fill) != (False, "drop"), "a refused copy pins nothing, yet the fill was dropped"
-    pinned = [offset for offset, outcome in outcomes.items() if outcome == (True, "drop", "kept")]
+        assert (moved, fill) != ("refused", "drop"), "a refused copy pins nothing, yet the fill was dropped"
+    pinned = [offset for offset, outcome in outcomes.items() if outcome == ("old", "drop", "kept")]
     assert pinned, f"no fill was dropped on a pinned entry, leaving it, at any offset: {outcomes}"
     dut._log.info("fills dropped on the pinned entry, which kept its lines, at offsets %s", pinned)
     bench.report("test_fill_pinned")

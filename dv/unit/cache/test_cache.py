@@ -34,8 +34,8 @@ def sources():
     files += sorted((ROOT / "rtl" / "if").glob("*.sv"))
     files += [ROOT / "rtl" / "ram" / "ukv_ram_1p.sv", ROOT / "rtl" / "ram" / "ukv_ram_1r1w.sv"]
     files += sorted((ROOT / "rtl" / "ram" / "models").glob("*.sv"))
-    for listing in ("cache.f", "cache_chk.f"):
-        for line in (ROOT / "rtl" / "cache" / listing).read_text().split():
+    for listing in ("common/common.f", "common/common_chk.f", "cache/cache.f", "cache/cache_chk.f"):
+        for line in (ROOT / "rtl" / listing).read_text().split():
             files.append(ROOT / line)
     files.append(Path(__file__).parent / "ukv_cache_tb.sv")
     return files
