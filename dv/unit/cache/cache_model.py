@@ -56,39 +56,65 @@ class Snapshot:
 
 @dataclass
 class Transition:
+    """A change of an entry: a new set of states, or a clear of the states that match, or either."""
+
     early: int
     late: int
-    states: tuple
+    states: tuple = None
+    clear: object = None
+    maybe: bool = False
     note: str = ""
+
+    def apply(self, current):
+        if self.clear is not None:
+            return tuple(dict.fromkeys(None if state is not None and self.clear(state) else state
+                                       for state in current))
+        if self.maybe:
+            return tuple(dict.fromkeys(current + (None,)))
+        return self.states
 
 
 class Timeline:
-    """States of one entry over time, each change visible between its early and late cycle."""
+    """States of one entry over time, each change visible between its early and late cycle.
+
+    Changes are kept in order of their early cycle. A commit learnt late is placed before the flushes
+    and expiries that followed its last line, and those then clear it as they would have."""
 
     def __init__(self):
-        self.changes = [Transition(-FOREVER, -FOREVER, (None,), "start")]
+        self.changes = [Transition(-FOREVER, -FOREVER, (None,), note="start")]
 
-    def add(self, early, late, states, note=""):
-        """Place a change in order of its early cycle, after any change with the same early cycle."""
-        change = Transition(early, max(early, late), tuple(dict.fromkeys(states)), note)
+    def add(self, early, late, states=None, note="", clear=None, maybe=False):
+        change = Transition(early, max(early, late), None if states is None else tuple(dict.fromkeys(states)),
+                            clear, maybe, note)
         position = len(self.changes)
         while position > 1 and self.changes[position - 1].early > early:
             position -= 1
         self.changes.insert(position, change)
         if len(self.changes) > 64:
+            base = self.folded()[16]
             del self.changes[1:17]
+            self.changes[0] = Transition(-FOREVER, -FOREVER, base, note="start")
         return change
 
+    def folded(self):
+        current = ()
+        states = []
+        for change in self.changes:
+            current = change.apply(current)
+            states.append(current)
+        return states
+
     def latest(self):
-        return self.changes[-1].states
+        return self.folded()[-1]
 
     def possible(self, first, last):
         """Every state the entry may have held at some cycle of [first, last]."""
         found = []
+        folded = self.folded()
         for position, change in enumerate(self.changes):
             following = self.changes[position + 1].late if position + 1 < len(self.changes) else FOREVER
             if change.early <= last and following > first:
-                found.extend(change.states)
+                found.extend(folded[position])
         return list(dict.fromkeys(found))
 
 
@@ -211,6 +237,7 @@ class CacheModel:
         for timeline in self.timelines:
             if timeline.latest() != (None,):
                 timeline.add(cycle, cycle + 1, (None,), "reset")
+        self.fills = []
         self.copies = {}
         self.recent_copies = []
         self.fill = None
@@ -264,26 +291,28 @@ class CacheModel:
             if (obs["cache_flush"] >> table) & 1:
                 self.flush_table(cycle, table)
 
+    def pending(self):
+        return {index_of(fill.hash) for fill in self.fills if fill.outcome == "open"}
+
     def flush_table(self, cycle, table):
-        self.flushes[table].append(cycle)
-        del self.flushes[table][:-16]
-        for timeline in self.timelines:
-            states = timeline.latest()
-            kept = tuple(None if state is not None and state.table == table else state for state in states)
-            if kept != states:
-                timeline.add(cycle, cycle + 1, kept, f"flush of table {table}")
+        pending = self.pending()
+        for index, timeline in enumerate(self.timelines):
+            if index in pending or any(state is not None and state.table == table for state in timeline.latest()):
+                timeline.add(cycle, cycle + 1, note=f"flush of table {table}",
+                             clear=lambda state, table=table: state.table == table)
 
     def track_expiry(self, cycle, stamp):
         now = quadrant(stamp)
         if now == self.last_quadrant:
             return
         self.last_quadrant = now
-        for timeline in self.timelines:
-            states = timeline.latest()
-            kept = tuple(None if state is not None and (quadrant(state.stamp) + 2) % 4 == now else state
-                         for state in states)
-            if kept != states:
-                timeline.add(cycle, cycle + 1, kept, "expiry")
+        pending = self.pending()
+
+        def expired(state):
+            return (quadrant(state.stamp) + 2) % 4 == now
+        for index, timeline in enumerate(self.timelines):
+            if index in pending or any(state is not None and expired(state) for state in timeline.latest()):
+                timeline.add(cycle, cycle + 1, note="expiry", clear=expired)
 
     def enable_possible(self, table, first, last):
         return self.enable[table].possible(first - EDGE_SLACK, last + EDGE_SLACK)
@@ -311,10 +340,17 @@ class CacheModel:
             self.counts["misses"] += 1
         if got and not may:
             self.fail(f"hint for ctx {ctx} table {table} hash {hash_value:#010x} admitted in cycle {admitted}, "
-                      f"but the entry holds {self.describe(states)} and cache_enable was {enables}")
+                      f"but the entry holds {self.describe(states)} and cache_enable was {enables}; "
+                      f"{self.history(hash_value)}")
         if must and not got:
             self.fail(f"no hint for ctx {ctx} table {table} hash {hash_value:#010x} admitted in cycle "
                       f"{admitted}, though the entry holds {self.describe(states)}")
+
+    def history(self, hash_value):
+        timeline = self.timelines[index_of(hash_value)]
+        changes = list(zip(timeline.changes, timeline.folded()))[-6:]
+        return "latest changes: " + "; ".join(f"{change.early}..{change.late} {change.note}: "
+                                               f"{self.describe(states)}" for change, states in changes)
 
     @staticmethod
     def describe(states):
@@ -497,9 +533,8 @@ class CacheModel:
             states = timeline.possible(copy.cycle - EDGE_SLACK, cycle + EDGE_SLACK)
             if any(state is not None and state.matches(copy.table, copy.hash) for state in states):
                 fill.pin_possible = True
-        states = timeline.latest()
         if fill.pin_possible:
-            fill.clearing = timeline.add(cycle, cycle + 1, states + (None,), f"fill #{fill.serial} or its pin drop")
+            fill.clearing = timeline.add(cycle, cycle + 1, note=f"fill #{fill.serial} or its pin drop", maybe=True)
         else:
             fill.clearing = timeline.add(cycle, cycle + 1, (None,), f"fill #{fill.serial} starts")
 
@@ -559,6 +594,7 @@ class CacheModel:
             return
         self.counts["fills"] += 1
         # A commit shows the fill was not pinned, so its first line cleared the entry
+        fill.clearing.maybe = False
         fill.clearing.states = (None,)
         snapshot = Snapshot(fill.serial, fill.table, fill.hash, fill.line_addr, fill.slot_lines, fill.stamp,
                             tuple(fill.lines))
@@ -566,9 +602,6 @@ class CacheModel:
         if (quadrant(snapshot.stamp) + 2) % 4 == quadrant(self.stamp_at(cycle)):
             states = (None,)
         timeline.add(fill.last, cycle + COMMIT_SLACK, states, f"fill #{fill.serial} commits")
-        flushed = [when for when in self.flushes[fill.table] if when >= fill.last - EDGE_SLACK]
-        if flushed:
-            timeline.add(min(flushed), cycle + COMMIT_SLACK, (None,), "flush after the last line")
 
     def check_limits(self, cycle):
         if cycle % 256 == 0:
