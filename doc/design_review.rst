@@ -539,3 +539,94 @@ than a single request may.
        and with ``ERROR_BUDGET`` 1 a second failed read answers ERROR for
        the key that sent it, leader or follower. ukv_ctx unit tests
        ``test_batch_leader_read_error`` and ``test_batch_leader_read_timeout``
+
+Hot-object cache
+----------------
+
+The design of the object cache, whose copies are revalidated by a single
+version read, was worked through across the whole engine before its RTL was
+written. Six cases were found. DR-25 and DR-26 are rated low because the
+first leaves a copy that is still revalidated and the second only a stated
+bound that the reset value of ``LIFETIME`` already covered.
+
+.. list-table:: Cases of the object cache review
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - The entry recorded the object's line count, but the answer reads only
+       the lines that hold the value. K's 16-byte value is cached, and host
+       software replaces K by an object with an empty value. A clean GET of
+       it passes no line, yet its fill commits over the old line 0, so the
+       next GET copies the old key and length, re-reads version 0 and answers
+       the old value. A 4-line slot with a 2-line value copies lines 2 and 3
+       of an older fill, and a fill after reset leaves lines never written.
+     - High
+     - An empty value never fills. The entry records the lines passed with
+       the answer as its copied lines, and a copy moves exactly those. The
+       slot size is kept apart for the header check.
+     - Top-level ``test_cache_dr21_empty_value`` (replacement by an empty
+       value after a fill, a 4-line slot with a 2-line value cached and
+       hit, a fill right after reset). The ukv_cache proof that a copy
+       never sends lines of two fills
+   * - DR-22
+     - Entry (A, 10, X). GET H uses the hint, and GET G of the same key
+       enters the locked path. G's CAS from 10 to 11 leaves ahead of H's
+       version read, which returns 11 and is excused by G's lock record. The
+       plan answered 10, so a conditional PUT with 10 gets
+       VERSION_MISMATCH after G's release of 12.
+     - Medium
+     - A hit answers with the verdict's version: the cached one, or v+2 when
+       a record of the engine's own read-only lock excused the version read.
+     - Top-level ``test_cache_dr22_read_only_lock``: a hit whose version read
+       meets the engine's own read-only lock, then a conditional PUT with the
+       reported version answered OK
+   * - DR-23
+     - K1 and K2 share a CRC-32C and the entry holds K1. GET K2 copies it,
+       and its version read completes with an error status. Recovery as for
+       any version read restarts at an object read, which finds a key
+       mismatch and takes the next candidate from a candidate mask left by
+       an earlier request of the context, and answers NOT_FOUND while K2 is
+       linked. The restarted read also falls outside the ``LIFETIME`` check.
+     - High
+     - A failed or refused version read of a cached attempt is stale. It is
+       charged one error restart, and the GET goes to its bucket read, never
+       to an object read.
+     - Top-level ``test_cache_dr23_read_fails``: error-status and timed-out
+       version reads of a cached attempt, with and without a hash collision,
+       and with ``ERROR_BUDGET`` 0. ``test_cache_hash_collision``
+   * - DR-24
+     - K at A, version 0, value X, filled at t0. Host software deletes K and,
+       after ``LIFETIME``, reuses A for key Q with version 0. The entry of a
+       quiet index stays valid, and at t0 + 2\ :sup:`32` cycles its 32-bit
+       stamp looks young again, so a GET of K copies X, re-reads 0 at A and
+       answers X for a deleted key.
+     - High
+     - An entry expires between 2\ :sup:`30` and 2\ :sup:`31` cycles after
+       its fill stamp, cleared by the top stamp bits kept in flops, as lock
+       records are.
+     - ukv_cache unit tests with the stamp deposited near each boundary.
+       Top-level ``test_cache_dr24_deleted_reused`` with a small
+       ``LIFETIME``
+   * - DR-25
+     - A write of ``LIFETIME`` flushed every entry but stepped no flush
+       generation, so a fill in flight at the write commits afterwards and is
+       aged against the new value.
+     - Low
+     - A write of ``LIFETIME`` steps every table's flush generation.
+     - Top-level ``test_cache_dr25_lifetime_during_fill``: ``LIFETIME``
+       written while a fill is in flight, then a GET of that key is not
+       answered from the cache
+   * - DR-26
+     - The lifetime sum of host rule 5 left out the cached attempt, its copy
+       and a version read of up to T + 260 cycles, so the stated bound no
+       longer held.
+     - Low
+     - The sum of host rule 5 gains one cached attempt.
+     - The interface specification's host rule 5, and top-level
+       ``test_cache_dr26_cached_attempt_lifetime``
