@@ -1,0 +1,1 @@
+rtl/cache/ukv_cache_chk.sv
