@@ -50,18 +50,19 @@ module ukv_cache_chk
     input entry_meta_t                        commit_meta,
 
     // Copy engine
-    input logic                    pin_take,
-    input logic        [IDX_W-1:0] pin_idx,
-    input entry_meta_t             pin_meta,
-    input logic                    unpin,
-    input logic        [IDX_W-1:0] unpin_idx,
-    input logic                    read_valid,
-    input logic        [IDX_W-1:0] read_idx,
-    input copy_read_t              read_tag,
-    input logic                    fail_valid,
-    input logic                    engine_busy,
-    input logic                    r_valid,
-    input logic        [IDX_W-1:0] r_idx
+    input logic                               pin_take,
+    input logic        [           IDX_W-1:0] pin_idx,
+    input entry_meta_t                        pin_meta,
+    input logic                               unpin,
+    input logic        [           IDX_W-1:0] unpin_idx,
+    input logic                               read_valid,
+    input logic        [           IDX_W-1:0] read_idx,
+    input logic        [CACHE_LINE_IDX_W-1:0] read_line,
+    input logic        [  CACHE_LINE_IDX_W:0] read_lines,
+    input logic                               fail_valid,
+    input logic                               engine_busy,
+    input logic                               r_valid,
+    input logic        [           IDX_W-1:0] r_idx
 );
 
   localparam int unsigned SEQ_W = 32;
@@ -262,13 +263,13 @@ module ukv_cache_chk
 
   a_copy_one_fill :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |->
-      line_seq[read_idx][read_tag.line] == copy_seq)
-  else $error("copy of entry %0d read line %0d of another fill", read_idx, read_tag.line);
+      line_seq[read_idx][read_line] == copy_seq)
+  else $error("copy of entry %0d read line %0d of another fill", read_idx, read_line);
 
   a_copy_lines :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |->
-      {1'b0, read_tag.line} < read_tag.meta.copy_lines)
-  else $error("copy read line %0d past its %0d lines", read_tag.line, read_tag.meta.copy_lines);
+      {1'b0, read_line} < read_lines)
+  else $error("copy read line %0d past its %0d lines", read_line, read_lines);
 
   // Expiry clears an entry in the cycle after its stamp bits come round
   logic [ENTRIES-1:0] expire_vec;
@@ -355,7 +356,8 @@ bind ukv_cache ukv_cache_chk #(
     .unpin_idx(u_copy.unpin_idx),
     .read_valid(u_copy.read_valid),
     .read_idx(u_copy.read_idx),
-    .read_tag(u_copy.read_tag),
+    .read_line(u_copy.read_tag.line),
+    .read_lines(u_copy.read_tag.meta.copy_lines),
     .fail_valid(u_copy.fail_valid),
     .engine_busy (u_copy.queue_count != '0 || u_copy.b_valid || u_copy.c_valid ||
         u_copy.r_valid || u_out.ret_valid || u_out.line_count != '0 || u_out.build_valid ||
