@@ -10,8 +10,8 @@ interface ukv_hint_if
 );
   // One cycle after an admission whose table and hash have a valid entry
   logic             valid;
-  logic [CTX_W-1:0] ctx;
-  modport cache(output valid, output ctx);
-  modport ctx(input valid, input ctx);
-  modport mon(input valid, input ctx);
+  logic [CTX_W-1:0] hint_ctx;
+  modport cache(output valid, output hint_ctx);
+  modport ctx(input valid, input hint_ctx);
+  modport mon(input valid, input hint_ctx);
 endinterface
