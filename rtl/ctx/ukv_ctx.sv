@@ -15,6 +15,8 @@ module ukv_ctx
 
     ukv_cfg_if.unit    cfg,
     ukv_admit_if.ctx   admit,
+    ukv_hint_if.ctx    hint,
+    ukv_copy_if.ctx    copy,
     ukv_ctxrd_if.dst   key_rd,
     ukv_ctxrd_if.dst   reply_rd,
     ukv_rdcmd_if.src   rdcmd,
@@ -46,6 +48,7 @@ module ukv_ctx
   ctx_ctrl_t                            ctrl              [  NUM_CTX];
   logic         [            CTX_W-1:0] next_ctx          [  NUM_CTX];
   logic         [       CONFLICT_W-1:0] ctx_entry         [  NUM_CTX];
+  logic         [          NUM_CTX-1:0] hint_q;
 
   // Admission
   logic                                 admit_take;
@@ -92,6 +95,8 @@ module ukv_ctx
   logic                                 s1_from_share;
   logic                                 s1_retry_spent;
   logic                                 s1_share_busy;
+  logic         [          STAMP_W-1:0] s1_admit_stamp;
+  logic         [      FLUSH_GEN_W-1:0] s1_flush_gen;
 
   logic                                 s2_valid;
   logic         [            CTX_W-1:0] s2_ctx;
@@ -118,6 +123,9 @@ module ukv_ctx
   logic                                 s2_share_busy;
   logic                                 s2_group_valid;
   logic         [            CTX_W-1:0] s2_group_leader;
+  logic                                 s2_hinted;
+  logic         [          STAMP_W-1:0] s2_admit_stamp;
+  logic         [      FLUSH_GEN_W-1:0] s2_flush_gen;
   update_t                              s2_update;
 
   logic                                 s3_valid;
@@ -144,6 +152,8 @@ module ukv_ctx
   logic         [          STAMP_W-1:0] stamp_q;
   logic         [          STAMP_W-1:0] lifetime_ahead_q;
   logic         [          STAMP_W-1:0] admit_deadline_q;
+  logic         [      FLUSH_GEN_W-1:0] flush_gen_q       [   TABLES];
+  logic         [      FLUSH_GEN_W-1:0] admit_flush_gen;
 
   // Release records of woken contexts
   release_rec_t                         s1_release_rec;
@@ -182,6 +192,7 @@ module ukv_ctx
     for (int t = 0; t < TABLES; t++) begin
       tbl_base_q[t] <= cfg.cfg.tables[t].base[ADDR_W-1:LINE_SHIFT];
       tbl_mask_q[t] <= ~({GEOM_MAX{1'b1}} << cfg.cfg.tables[t].geom);
+      flush_gen_q[t] <= cfg.cfg.tables[t].flush_gen;
     end
     backoff_base_q <= cfg.cfg.backoff_base;
     backoff_max_q  <= cfg.cfg.backoff_max;
@@ -248,18 +259,44 @@ module ukv_ctx
         };
   end
 
+  // Take the table's flush generation for a fill from the registered settings, so that a flush
+  // in the cycle of the admission leaves the fill with the older generation, which cannot commit
+  if (TABLES == 1) begin : g_one_gen
+    assign admit_flush_gen = flush_gen_q[0];
+  end else begin : g_gens
+    assign admit_flush_gen = flush_gen_q[admit.admit.table_id];
+  end
+
+  // Keep the admission stamp and flush generation beside the deadline, for the fill request
   ukv_ram_1r1w #(
       .DEPTH(NUM_CTX),
-      .WIDTH(STAMP_W + INFO_W)
+      .WIDTH(2 * STAMP_W + FLUSH_GEN_W + INFO_W)
   ) u_info_ram (
       .clk  (clk),
       .we   (admit_take),
       .waddr(admit.admit.ctx),
-      .wdata({admit_deadline_q, info_wdata}),
+      .wdata({admit_deadline_q, stamp, admit_flush_gen, info_wdata}),
       .re   (s0_go),
       .raddr(s0_ctx),
-      .rdata({s1_deadline, info_rdata})
+      .rdata({s1_deadline, s1_admit_stamp, s1_flush_gen, info_rdata})
   );
+
+  // Record the cache hint of each admission. It comes in the cycle after the admission, and S1
+  // reads it two cycles after the admission at the earliest, so the flop needs no forwarding.
+  // Every decision of the context clears it, and the first one after an admission is the
+  // admission's own.
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      hint_q <= '0;
+    end else begin
+      if (s3_valid) begin
+        hint_q[s3_ctx] <= 1'b0;
+      end
+      if (hint.valid) begin
+        hint_q[hint.hint_ctx] <= 1'b1;
+      end
+    end
+  end
 
   // Keep the conflict index of each context for the event pick
   always_ff @(posedge clk) begin
@@ -538,6 +575,9 @@ module ukv_ctx
     s2_span          <= s1_span;
     s2_jitter_mask   <= s1_jitter_mask;
     s2_share_busy    <= s1_share_busy;
+    s2_hinted        <= hint_q[s1_ctx];
+    s2_admit_stamp   <= s1_admit_stamp;
+    s2_flush_gen     <= s1_flush_gen;
   end
 
   // Find the leader of an admitted key's group among the keys of its batch decided so far. The
@@ -605,6 +645,9 @@ module ukv_ctx
       .group_valid  (s2_group_valid),
       .group_leader (s2_group_leader),
       .share_busy   (s2_share_busy),
+      .hinted       (s2_hinted),
+      .admit_stamp  (s2_admit_stamp),
+      .flush_gen    (s2_flush_gen),
       .update       (s2_update)
   );
 
@@ -673,6 +716,8 @@ module ukv_ctx
   assign lock.cmd         = s3_update.lock;
   assign resp.valid       = rst_n && s3_valid && s3_update.resp_valid;
   assign resp.resp        = s3_update.resp;
+  assign copy.valid       = rst_n && s3_valid && s3_update.copy_valid;
+  assign copy.cmd         = s3_update.copy;
 
   // Count responses and conflict events
   logic lifetime_answer;
@@ -696,6 +741,8 @@ module ukv_ctx
     evt.stat_inc[STAT_LOCKED_PATH] = s3_valid && s3_update.locked_path;
     evt.stat_inc[STAT_CONFLICT_WAIT] = s3_valid && s3_update.append;
     evt.stat_inc[STAT_LIFETIME_EXPIRED] = lifetime_answer;
+    evt.stat_inc[STAT_CACHE_HITS] = s3_valid && s3_update.cache_hit;
+    evt.stat_inc[STAT_CACHE_STALE] = s3_valid && s3_update.cache_stale;
 
     // A request with an error restart that answers anything but ERROR has
     // recovered; one with a failed read that answers ERROR has not, unless
@@ -797,6 +844,7 @@ module ukv_ctx
           locked: 1'b0,
           is_put: 1'b0,
           charge: 1'b0,
+          cached: 1'b0,
           new_lines: '0,
           sig: replay_sig
       };

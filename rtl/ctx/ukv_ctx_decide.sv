@@ -37,6 +37,11 @@ module ukv_ctx_decide
     input logic [CTX_W-1:0] group_leader,
     input logic             share_busy,
 
+    // Cache hint of an admitted key, and the admission's stamp and flush generation for a fill
+    input logic                   hinted,
+    input logic [    STAMP_W-1:0] admit_stamp,
+    input logic [FLUSH_GEN_W-1:0] flush_gen,
+
     output update_t update
 );
 
@@ -55,6 +60,8 @@ module ukv_ctx_decide
   logic                   owned_after;
   logic                   share_release;
   logic                   share_resume;
+  logic                   cached_phase;
+  logic                   fill_fits;
 
   // The payloads carry their context again, the attempt count has scaled the
   // span in S1, and the jitter needs only the span's width
@@ -96,6 +103,14 @@ module ukv_ctx_decide
   // A plain GET waits only behind its own key
   assign busy = entry.flags.owned || entry.flags.handoff;
   assign same_key = busy && (entry.fields.owner_hash == info.hash);
+
+  // A cached attempt waits for the verdict on its copy or on its version re-read
+  assign cached_phase = ctrl.phase == PH_COPY || ctrl.phase == PH_CACHED;
+
+  // Fill only a value that ends within the cached lines, from a slot the entry can hold
+  assign fill_fits = (verdict.value_len != '0) &&
+      (verdict.value_len <= VALUE_LEN_W'(FILL_VALUE_MAX)) && (verdict.lines != '0) &&
+      (verdict.lines <= OBJ_LINES_W'(CACHE_LINES));
 
   // End a request past its deadline at every step after admission. LE_ERROR
   // keeps its own answer and log entry, and LE_EXPIRED is the lock's side of
@@ -142,6 +157,7 @@ module ukv_ctx_decide
     logic rd_locked;
     logic rd_fresh;
     logic rd_charge;
+    logic rd_cached;
     logic delete_writes;
     logic issue_lock;
     lock_op_e lock_op;
@@ -160,6 +176,8 @@ module ukv_ctx_decide
     logic leave_chain;
     logic pass_wake;
     logic read_failed;
+    logic stale_failed;
+    logic fill;
 
     ctrl_next = ctrl;
     data_next = data;
@@ -167,6 +185,7 @@ module ukv_ctx_decide
     issue_rd = 1'b0;
     rd_kind = RD_BUCKET;
     rd_locked = 1'b0;
+    rd_cached = 1'b0;
     issue_lock = 1'b0;
     lock_op = LK_ACQUIRE;
     lock_lines = '0;
@@ -185,6 +204,8 @@ module ukv_ctx_decide
     leave_chain = 1'b0;
     pass_wake = 1'b0;
     read_failed = 1'b0;
+    stale_failed = 1'b0;
+    fill = 1'b0;
     update = '0;
 
     // Decide by source
@@ -218,6 +239,11 @@ module ukv_ctx_decide
             resp_status = info.status;
           end else if (is_put ? busy : same_key) begin
             append = 1'b1;
+          end else if (hinted && !is_put) begin
+            // Copy the cached object instead of reading the bucket. A batch key that does so
+            // neither leads nor follows its group.
+            ctrl_next.phase = PH_COPY;
+            update.copy_valid = 1'b1;
           end else if (info.batch.multi && group_valid) begin
             // Follow the group's leader, without a read of its own
             ctrl_next.phase = PH_SHARE;
@@ -256,6 +282,13 @@ module ukv_ctx_decide
               data_next.value_len = verdict.value_len;
               if (ctrl.phase == PH_LINE0) begin
                 acquire = 1'b1;
+              end else if (ctrl.phase == PH_COPY) begin
+                // Re-read the version of the copied object, which has no candidate of its own
+                data_next.line_addr = verdict.line_addr;
+                data_next.lines = verdict.lines;
+                issue_rd = 1'b1;
+                rd_kind = RD_VERSION;
+                rd_cached = 1'b1;
               end else begin
                 issue_rd = 1'b1;
                 rd_kind  = RD_VERSION;
@@ -271,6 +304,24 @@ module ukv_ctx_decide
               resp_status = ST_OK;
               resp_value_len = verdict.value_len;
               resp_version = verdict.version;
+              update.cache_hit = ctrl.phase == PH_CACHED;
+              fill = verdict.clean && ctrl.phase == PH_VERSION && !ctrl.writer && fill_fits;
+            end
+            VD_STALE, VD_STALE_ERR: begin
+              // Go on to the bucket read at once, a failed re-read charged as an error restart.
+              // Outside a cached attempt the code is undefined and ends the request.
+              if (cached_phase) begin
+                update.cache_stale = 1'b1;
+                if (verdict.verdict == VD_STALE_ERR) begin
+                  stale_failed = 1'b1;
+                end else begin
+                  issue_rd = 1'b1;
+                  rd_kind  = RD_BUCKET;
+                end
+              end else begin
+                exit_now = 1'b1;
+                exit_status = ST_ERROR;
+              end
             end
             VD_RETRY: begin
               // A PUT keeps its entry through the backoff and reads the
@@ -444,9 +495,22 @@ module ukv_ctx_decide
           // A PUT goes back to the bucket, because its object may have
           // moved during the backoff
           update.backoff = 1'b1;
-          ctrl_next.phase = (ctrl.phase == PH_BUCKET || ctrl.phase == PH_SHARE || is_put) ?
-              PH_BACKOFF : PH_ERR_WAIT;
+          ctrl_next.phase = (ctrl.phase == PH_BUCKET || ctrl.phase == PH_SHARE || cached_phase ||
+                             is_put) ? PH_BACKOFF : PH_ERR_WAIT;
         end
+      end else begin
+        ctrl_next.err_seen = 1'b1;
+        exit_now = 1'b1;
+        exit_status = ST_ERROR;
+      end
+    end
+
+    // Charge a failed re-read of a cached attempt and read the bucket at once, without backoff
+    if (stale_failed) begin
+      if (restart_left) begin
+        ctrl_next.err_count = ctrl.err_count + 1'b1;
+        issue_rd = 1'b1;
+        rd_kind = RD_BUCKET;
       end else begin
         ctrl_next.err_seen = 1'b1;
         exit_now = 1'b1;
@@ -608,7 +672,7 @@ module ukv_ctx_decide
       case (rd_kind)
         RD_BUCKET: ctrl_next.phase = rd_locked ? PH_CHECK : PH_BUCKET;
         RD_OBJECT: ctrl_next.phase = rd_locked ? PH_CHECK : PH_OBJECT;
-        RD_VERSION: ctrl_next.phase = PH_VERSION;
+        RD_VERSION: ctrl_next.phase = rd_cached ? PH_CACHED : PH_VERSION;
         default: ctrl_next.phase = rd_locked ? PH_CHECK : PH_LINE0;
       endcase
     end
@@ -639,6 +703,7 @@ module ukv_ctx_decide
             locked: rd_locked,
             is_put: is_put,
             charge: rd_charge,
+            cached: rd_cached,
             new_lines: new_lines,
             sig: info.hash[HASH_W-1-:SIG_W]
         }
@@ -670,8 +735,23 @@ module ukv_ctx_decide
         ctx: ctx,
         status: resp_status,
         value_len: resp_value_len,
-        version: resp_version
+        version: resp_version,
+        fill: '0
     };
+    if (respond && fill) begin
+      update.resp.fill = '{
+          valid: 1'b1,
+          table_id: info.table_id,
+          hash: info.hash,
+          line_addr: verdict.line_addr,
+          slot_lines: verdict.lines,
+          stamp: admit_stamp,
+          flush_gen: flush_gen
+      };
+    end
+
+    // Ask the cache for a copy of the hinted object
+    update.copy = '{ctx: ctx, table_id: info.table_id, hash: info.hash};
 
     update.ctrl = ctrl_next;
     update.data = data_next;

@@ -4,23 +4,25 @@ package ukv_ctx_pkg;
   import ukv_pkg::*;
 
   // Request phase of one context
-  typedef enum logic [3:0] {
-    PH_IDLE    = 4'd0,
-    PH_WAIT    = 4'd1,
-    PH_BUCKET  = 4'd2,
-    PH_OBJECT  = 4'd3,
-    PH_VERSION = 4'd4,
-    PH_BACKOFF = 4'd5,
-    PH_LINE0   = 4'd6,
-    PH_ACQUIRE = 4'd7,
-    PH_CHECK   = 4'd8,
-    PH_RELEASE = 4'd9,
-    PH_RESTART = 4'd10,
-    PH_RESPOND = 4'd11,
-    PH_ERR_WAIT = 4'd12,
-    PH_RETRY   = 4'd13,
-    PH_HOLD    = 4'd14,
-    PH_SHARE   = 4'd15
+  typedef enum logic [4:0] {
+    PH_IDLE     = 5'd0,
+    PH_WAIT     = 5'd1,
+    PH_BUCKET   = 5'd2,
+    PH_OBJECT   = 5'd3,
+    PH_VERSION  = 5'd4,
+    PH_BACKOFF  = 5'd5,
+    PH_LINE0    = 5'd6,
+    PH_ACQUIRE  = 5'd7,
+    PH_CHECK    = 5'd8,
+    PH_RELEASE  = 5'd9,
+    PH_RESTART  = 5'd10,
+    PH_RESPOND  = 5'd11,
+    PH_ERR_WAIT = 5'd12,
+    PH_RETRY    = 5'd13,
+    PH_HOLD     = 5'd14,
+    PH_SHARE    = 5'd15,
+    PH_COPY     = 5'd16,
+    PH_CACHED   = 5'd17
   } phase_e;
 
   // Event sources into the pipeline
@@ -41,6 +43,9 @@ package ukv_ctx_pkg;
   localparam int unsigned ROUNDS_W = DELAY_W - WHEEL_SLOT_W;
   localparam int unsigned SHIFT_MAX = 6;
   localparam int unsigned SPAN_W = 16 + SHIFT_MAX;
+
+  // Largest value a fill may carry, which ends within the last cached line
+  localparam int unsigned FILL_VALUE_MAX = CACHE_LINES * LINE_BYTES - OBJ_VALUE_OFFSET;
 
   // Jitter generator, a right-shifting Galois LFSR stepped once per backoff
   localparam int unsigned LFSR_W = 32;
@@ -180,6 +185,10 @@ package ukv_ctx_pkg;
     logic               locked_path;
     logic               lifetime;
     share_update_t      share;
+    logic               copy_valid;
+    copy_cmd_t          copy;
+    logic               cache_hit;
+    logic               cache_stale;
   } update_t;
 
 endpackage

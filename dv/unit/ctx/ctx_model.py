@@ -142,6 +142,8 @@ class Outcome:
     err: dict = None
     share: list = field(default_factory=list)
     replays: list = field(default_factory=list)
+    copy: dict = None
+    fill: dict = None
 
 
 class SeqModel:
@@ -178,7 +180,7 @@ class SeqModel:
         return (self.bases[req.table] & ~0x3F) + (index << 6)
 
     # Command builders
-    def _read(self, out, ctx, kind, locked=False):
+    def _read(self, out, ctx, kind, locked=False, cached=False):
         state = self.ctx[ctx]
         req = state.req
         fresh = False
@@ -199,7 +201,7 @@ class SeqModel:
         out.rd = dict(ctx=ctx, kind=kind, table=req.table, addr=addr,
                       lines=state.lines if kind == RD_OBJECT else 1,
                       fresh=fresh, locked=locked, is_put=req.writes,
-                      new_lines=req.new_lines, charge=charge)
+                      new_lines=req.new_lines, charge=charge, cached=cached)
 
     def _lock(self, out, ctx, op, lines=0, slot=None):
         """Lock command; slot names the bucket slot of a DELETE's writes."""

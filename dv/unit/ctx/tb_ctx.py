@@ -25,7 +25,8 @@ RETRY_BUDGET = 4
 LIFETIME_RESET = 7340032
 KEY_REC_BITS = 264
 VERDICT_DEFAULTS = dict(verdict=VD_ERROR, line_addr=0, lines=1, version=0, value_len=0, attempt=0,
-                        slot=0)
+                        slot=0, clean=False)
+FILL_FIELDS = ("table", "hash", "line_addr", "slot_lines", "stamp", "flush_gen")
 
 
 def sig(handle):
@@ -46,6 +47,7 @@ class Bench:
         self.backoff_max = backoff_max
         self.lifetime = lifetime
         self.stamp_start = stamp_start
+        self.flush_gens = [0] * 8
         self.model = SeqModel(self.bases, self.geoms, backoff_base, backoff_max)
         self.cycle = 0
         self.in_reset = False
@@ -111,6 +113,7 @@ class Bench:
             geom |= self.geoms[t] << (5 * t)
         dut.table_base.value = base
         dut.table_geom.value = geom
+        dut.table_flush_gen.value = sum(g << (16 * t) for t, g in enumerate(self.flush_gens))
         dut.backoff_base.value = self.backoff_base
         dut.backoff_max.value = self.backoff_max
         dut.error_budget.value = getattr(self, "error_budget", 0)
@@ -132,6 +135,7 @@ class Bench:
         dut.key_req_valid.value = 0
         dut.reply_req_valid.value = 0
         dut.replay_ready.value = 0
+        dut.hint_valid.value = 0
 
     async def start(self):
         self.drive_config()
@@ -143,6 +147,7 @@ class Bench:
                      "key_req_ctx", "reply_req_ctx",
                      "verdict_ctx", "verdict_kind", "verdict_line_addr", "verdict_lines",
                      "verdict_version", "verdict_value_len", "verdict_attempt", "verdict_slot",
+                     "verdict_clean", "hint_ctx",
                      "lock_evt_ctx", "lock_evt_kind", "lock_evt_version", "done_ctx"):
             getattr(self.dut, name).value = 0
         self.dut.rst_n.value = 0
@@ -235,7 +240,7 @@ class Bench:
 
     def quiet_check(self, when):
         dut = self.dut
-        busy = [n for n in ("free_valid", "rd_valid", "lock_valid", "resp_valid")
+        busy = [n for n in ("free_valid", "rd_valid", "lock_valid", "resp_valid", "copy_valid")
                 if sig(getattr(dut, n))]
         if self.cycle > 2 and busy:
             raise AssertionError(f"cycle {self.cycle}: {busy} asserted {when}")
@@ -270,7 +275,7 @@ class Bench:
                        addr=sig(dut.rd_addr), lines=sig(dut.rd_lines),
                        fresh=bool(sig(dut.rd_fresh)), locked=bool(sig(dut.rd_locked)),
                        is_put=bool(sig(dut.rd_is_put)), new_lines=sig(dut.rd_new_lines),
-                       charge=bool(sig(dut.rd_charge)))
+                       charge=bool(sig(dut.rd_charge)), cached=bool(sig(dut.rd_cached)))
             if got != want:
                 raise AssertionError(f"cycle {self.cycle}: read {got}, model {want}")
 
@@ -304,6 +309,24 @@ class Bench:
                        value_len=sig(dut.resp_value_len), version=sig(dut.resp_version))
             if got != want:
                 raise AssertionError(f"cycle {self.cycle}: response {got}, model {want}")
+
+        # Compare the fill request, whose fields are zero without it
+        fill_valid = bool(sig(dut.resp_fill_valid))
+        got = {k: sig(getattr(dut, f"resp_fill_{k}")) for k in FILL_FIELDS}
+        want = out.fill if out else None
+        if fill_valid != (want is not None) or (want is not None and not resp_valid):
+            raise AssertionError(f"cycle {self.cycle}: fill valid {fill_valid}, model {want}")
+        if got != (want or {k: 0 for k in FILL_FIELDS}):
+            raise AssertionError(f"cycle {self.cycle}: fill {got}, model {want}")
+
+        # Compare the cache copy request
+        want = out.copy if out else None
+        if bool(sig(dut.copy_valid)) != (want is not None):
+            raise AssertionError(f"cycle {self.cycle}: copy valid {sig(dut.copy_valid)}, model {want}")
+        if want:
+            got = dict(ctx=sig(dut.copy_ctx), table=sig(dut.copy_table), hash=sig(dut.copy_hash))
+            if got != want:
+                raise AssertionError(f"cycle {self.cycle}: copy {got}, model {want}")
 
         # Check the in-flight counts, which drop with the response
         answered = bool(out and out.resp)
@@ -527,6 +550,7 @@ class Bench:
             dut.verdict_value_len.value = verdict["value_len"]
             dut.verdict_attempt.value = verdict["attempt"]
             dut.verdict_slot.value = verdict["slot"]
+            dut.verdict_clean.value = int(verdict["clean"])
             self.pending[ctx] = SRC_VERDICT
             self.payload[ctx] = verdict
             if verdict["verdict"] == VD_FALLBACK:

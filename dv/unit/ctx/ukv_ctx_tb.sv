@@ -11,12 +11,13 @@ module ukv_ctx_tb
     input logic rst_n,
 
     // Configuration
-    input logic [NUM_TABLES*ADDR_W-1:0] table_base,
-    input logic [NUM_TABLES*GEOM_W-1:0] table_geom,
-    input logic [                 15:0] backoff_base,
-    input logic [                  3:0] backoff_max,
-    input logic [     ERR_BUDGET_W-1:0] error_budget,
-    input logic [                 31:0] lifetime,
+    input logic [     NUM_TABLES*ADDR_W-1:0] table_base,
+    input logic [     NUM_TABLES*GEOM_W-1:0] table_geom,
+    input logic [                      15:0] backoff_base,
+    input logic [                       3:0] backoff_max,
+    input logic [          ERR_BUDGET_W-1:0] error_budget,
+    input logic [                      31:0] lifetime,
+    input logic [NUM_TABLES*FLUSH_GEN_W-1:0] table_flush_gen,
 
     // Stamp counter, loaded in reset
     input  logic [STAMP_W-1:0] stamp_start,
@@ -45,6 +46,21 @@ module ukv_ctx_tb
     input  logic [BATCH_IDX_W-1:0] admit_group,
     output logic [        CTX_W:0] free_count,
 
+    // Cache hint, copy requests and fill requests
+    input  logic                   hint_valid,
+    input  logic [      CTX_W-1:0] hint_ctx,
+    output logic                   copy_valid,
+    output logic [      CTX_W-1:0] copy_ctx,
+    output logic [    TABLE_W-1:0] copy_table,
+    output logic [     HASH_W-1:0] copy_hash,
+    output logic                   resp_fill_valid,
+    output logic [    TABLE_W-1:0] resp_fill_table,
+    output logic [     HASH_W-1:0] resp_fill_hash,
+    output logic [LINE_ADDR_W-1:0] resp_fill_line_addr,
+    output logic [OBJ_LINES_W-1:0] resp_fill_slot_lines,
+    output logic [    STAMP_W-1:0] resp_fill_stamp,
+    output logic [FLUSH_GEN_W-1:0] resp_fill_flush_gen,
+
     // Record reads
     input  logic                key_req_valid,
     input  logic [   CTX_W-1:0] key_req_ctx,
@@ -67,6 +83,7 @@ module ukv_ctx_tb
     output logic                   rd_is_put,
     output logic [OBJ_LINES_W-1:0] rd_new_lines,
     output logic                   rd_charge,
+    output logic                   rd_cached,
 
     // Verdicts
     input logic                   verdict_valid,
@@ -78,6 +95,7 @@ module ukv_ctx_tb
     input logic [VALUE_LEN_W-1:0] verdict_value_len,
     input logic [  ATTEMPT_W-1:0] verdict_attempt,
     input logic [ SLOT_IDX_W-1:0] verdict_slot,
+    input logic                   verdict_clean,
 
     // Replays
     output logic             replay_valid,
@@ -192,14 +210,25 @@ module ukv_ctx_tb
       .clk  (core_clk),
       .rst_n(rst_n)
   );
+  ukv_hint_if hint_bus (
+      .clk  (core_clk),
+      .rst_n(rst_n)
+  );
+  ukv_copy_if copy_bus (
+      .clk  (core_clk),
+      .rst_n(rst_n)
+  );
 
   // Drive the configuration
   always_comb begin
     cfg_bus.cfg = '0;
     for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
-      cfg_bus.cfg.tables[table_index].base   = table_base[table_index*ADDR_W+:ADDR_W];
-      cfg_bus.cfg.tables[table_index].geom   = table_geom[table_index*GEOM_W+:GEOM_W];
+      cfg_bus.cfg.tables[table_index].base = table_base[table_index*ADDR_W+:ADDR_W];
+      cfg_bus.cfg.tables[table_index].geom = table_geom[table_index*GEOM_W+:GEOM_W];
       cfg_bus.cfg.tables[table_index].enable = 1'b1;
+      cfg_bus.cfg.tables[table_index].cache_enable = 1'b1;
+      cfg_bus.cfg.tables[table_index].flush_gen =
+          table_flush_gen[table_index*FLUSH_GEN_W+:FLUSH_GEN_W];
     end
     cfg_bus.cfg.backoff_base = backoff_base;
     cfg_bus.cfg.backoff_max  = backoff_max;
@@ -265,6 +294,7 @@ module ukv_ctx_tb
   assign rd_is_put = rdcmd_bus.cmd.meta.is_put;
   assign rd_new_lines = rdcmd_bus.cmd.meta.new_lines;
   assign rd_charge = rdcmd_bus.cmd.meta.charge;
+  assign rd_cached = rdcmd_bus.cmd.meta.cached;
 
   assign verdict_bus.valid = verdict_valid;
   assign verdict_bus.verdict = '{
@@ -275,7 +305,8 @@ module ukv_ctx_tb
           version: verdict_version,
           value_len: verdict_value_len,
           attempt: verdict_attempt,
-          slot: verdict_slot
+          slot: verdict_slot,
+          clean: verdict_clean
       };
 
   assign lock_valid = lock_bus.cmd_valid;
@@ -303,7 +334,21 @@ module ukv_ctx_tb
   assign resp_status = resp_bus.resp.status;
   assign resp_value_len = resp_bus.resp.value_len;
   assign resp_version = resp_bus.resp.version;
+  assign resp_fill_valid = resp_bus.resp.fill.valid;
+  assign resp_fill_table = resp_bus.resp.fill.table_id;
+  assign resp_fill_hash = resp_bus.resp.fill.hash;
+  assign resp_fill_line_addr = resp_bus.resp.fill.line_addr;
+  assign resp_fill_slot_lines = resp_bus.resp.fill.slot_lines;
+  assign resp_fill_stamp = resp_bus.resp.fill.stamp;
+  assign resp_fill_flush_gen = resp_bus.resp.fill.flush_gen;
   assign resp_bus.done_valid = done_valid;
+
+  assign hint_bus.valid = hint_valid;
+  assign hint_bus.hint_ctx = hint_ctx;
+  assign copy_valid = copy_bus.valid;
+  assign copy_ctx = copy_bus.cmd.ctx;
+  assign copy_table = copy_bus.cmd.table_id;
+  assign copy_hash = copy_bus.cmd.hash;
   assign resp_bus.done_ctx = done_ctx;
 
   assign stat_inc = evt_bus.stat_inc;
@@ -338,6 +383,8 @@ module ukv_ctx_tb
       .stamp   (stamp),
       .cfg     (cfg_bus.unit),
       .admit   (admit_bus.ctx),
+      .hint    (hint_bus.ctx),
+      .copy    (copy_bus.ctx),
       .key_rd  (key_rd_bus.dst),
       .reply_rd(reply_rd_bus.dst),
       .rdcmd   (rdcmd_bus.src),
