@@ -190,8 +190,8 @@ module ukv_ctx
   // in flight one cycle later, which the register contract allows.
   always_ff @(posedge clk) begin
     for (int t = 0; t < TABLES; t++) begin
-      tbl_base_q[t] <= cfg.cfg.tables[t].base[ADDR_W-1:LINE_SHIFT];
-      tbl_mask_q[t] <= ~({GEOM_MAX{1'b1}} << cfg.cfg.tables[t].geom);
+      tbl_base_q[t]  <= cfg.cfg.tables[t].base[ADDR_W-1:LINE_SHIFT];
+      tbl_mask_q[t]  <= ~({GEOM_MAX{1'b1}} << cfg.cfg.tables[t].geom);
       flush_gen_q[t] <= cfg.cfg.tables[t].flush_gen;
     end
     backoff_base_q <= cfg.cfg.backoff_base;

@@ -29,6 +29,7 @@ module ukv_ctx_chk
     input logic   [           31:0] admit_request,
     input batch_t                   admit_batch,
     input logic   [      SIG_W-1:0] admit_sig,
+    input logic   [     HASH_W-1:0] admit_hash,
     input logic   [    NUM_CTX-1:0] free_map,
 
     // In-flight count pulses
@@ -42,6 +43,8 @@ module ukv_ctx_chk
     input logic     [  CTX_W-1:0] rd_ctx,
     input rd_kind_e               rd_kind,
     input logic                   rd_charge,
+    input logic                   rd_fresh,
+    input logic                   rd_cached,
     input logic                   verdict_valid,
     input logic     [  CTX_W-1:0] verdict_ctx,
     input logic                   lock_cmd_valid,
@@ -52,8 +55,16 @@ module ukv_ctx_chk
     input logic     [  CTX_W-1:0] lock_evt_ctx,
     input logic                   resp_valid,
     input logic     [  CTX_W-1:0] resp_ctx,
+    input fill_t                  resp_fill,
     input logic                   done_valid,
     input logic     [  CTX_W-1:0] done_ctx,
+
+    // Cache hints and copy requests, and the flush generations of the tables
+    input logic                        hint_valid,
+    input logic       [     CTX_W-1:0] hint_ctx,
+    input logic                        copy_valid,
+    input copy_cmd_t                   copy_cmd,
+    input table_cfg_t [NUM_TABLES-1:0] tables,
 
     // Event buffers
     input logic [NUM_CTX-1:0] pend_admit,
@@ -94,6 +105,7 @@ module ukv_ctx_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input update_t                    s2_update,
     input batch_t                     s2_batch,
+    input logic                       s2_hinted,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       s3_valid,
     input logic      [CONFLICT_W-1:0] s3_entry,
@@ -232,6 +244,26 @@ module ukv_ctx_chk
   logic last_last;
   logic [BATCH_IDX_W-1:0] last_index;
 
+  // Cached attempts: a hint seen since admission, a copy sent, a cached re-read sent, a cached
+  // attempt decided, and any command or chain entry since admission. The hash, stamp and
+  // registered flush generation of each admission are kept for the copy and the fill.
+  logic [NUM_CTX-1:0] hint_seen;
+  logic [NUM_CTX-1:0] copy_sent;
+  logic [NUM_CTX-1:0] cached_read_sent;
+  logic [NUM_CTX-1:0] cache_decided;
+  logic [NUM_CTX-1:0] stepped;
+  logic [NUM_CTX-1:0] bucket_read_sent;
+  logic [HASH_W-1:0] ctx_hash[NUM_CTX];
+  logic [STAMP_W-1:0] ctx_stamp[NUM_CTX];
+  logic [FLUSH_GEN_W-1:0] ctx_flush_gen[NUM_CTX];
+  logic [FLUSH_GEN_W-1:0] flush_gen_q[NUM_TABLES];
+  logic s2_cached_phase;
+  logic s2_cache_verdict;
+  logic s2_stale_err_restart;
+  logic s2_restart_left;
+  logic s2_get;
+  logic s2_fill_due;
+
   // Classify the decision in S2. A failed optimistic attempt is a retry or
   // the fallback verdict. A request enters the locked path at its fallback
   // (a GET) or at its first acquire (a PUT); the acquire that follows a GET's
@@ -249,8 +281,13 @@ module ukv_ctx_chk
   assign s2_new_entry = s2_fallback || (s2_first_acquire && !acquire_due[s2_ctx]);
   assign s2_release = s2_valid && s2_source == SRC_SHARE && s2_ctrl.phase == PH_SHARE;
   assign s2_resume_free = s2_valid && s2_source == SRC_SHARE && s2_ctrl.phase == PH_RESPOND;
-  assign s2_err_restart = ((s2_decides && s2_verdict.verdict == VD_ERROR) || s2_release) &&
-      (s2_update.backoff || (s2_update.lock_valid && s2_update.lock.op == LK_RETRY));
+  assign s2_cached_phase = s2_ctrl.phase == PH_COPY || s2_ctrl.phase == PH_CACHED;
+  assign s2_cache_verdict = s2_decides && s2_cached_phase && !s2_update.lifetime;
+  assign s2_stale_err_restart = s2_cache_verdict && s2_verdict.verdict == VD_STALE_ERR &&
+      s2_update.rd_valid;
+  assign s2_err_restart = (((s2_decides && s2_verdict.verdict == VD_ERROR) || s2_release) &&
+      (s2_update.backoff || (s2_update.lock_valid && s2_update.lock.op == LK_RETRY))) ||
+      s2_stale_err_restart;
   assign fail_next = fail_count[s2_ctx] + 1'b1;
   assign restart_next = restart_count[s2_ctx] + 1'b1;
 
@@ -469,6 +506,9 @@ module ukv_ctx_chk
       end
       if (rd_valid) begin
         rd_out[rd_ctx] <= 1'b1;
+      end
+      if (copy_valid) begin
+        rd_out[copy_cmd.ctx] <= 1'b1;
       end
       if (replay_valid && replay_ready) begin
         rd_out[replay_follower] <= 1'b1;
@@ -928,7 +968,7 @@ module ukv_ctx_chk
         if (batch_last[s2_ctx]) begin
           batch_waiting <= '0;
         end
-        if (s2_update.append || s2_update.resp_valid) begin
+        if (s2_update.append || s2_update.resp_valid || s2_update.copy_valid) begin
           batch_waiting[s2_ctx] <= 1'b0;
         end
       end
@@ -1146,6 +1186,231 @@ module ukv_ctx_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       rd_valid && rd_kind == RD_BUCKET && deleted_open[rd_ctx] && !request_delete[rd_ctx]);
 
+  // Follow the cached attempt of each request
+  assign s2_restart_left = s2_ctrl.err_count < error_budget;
+  assign s2_get = !request_put[s2_ctx] && !request_delete[s2_ctx];
+  assign s2_fill_due = s2_decides && !s2_update.lifetime && s2_verdict.verdict == VD_HIT &&
+      s2_verdict.clean && s2_ctrl.phase == PH_VERSION && s2_get && !s2_ctrl.writer &&
+      s2_verdict.value_len != '0 && s2_verdict.value_len <= VALUE_LEN_W'(FILL_VALUE_MAX) &&
+      s2_verdict.lines != '0 && s2_verdict.lines <= OBJ_LINES_W'(CACHE_LINES);
+
+  always_ff @(posedge clk) begin
+    for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
+      flush_gen_q[table_index] <= tables[table_index].flush_gen;
+    end
+    if (admit_valid && !admit_drop) begin
+      ctx_hash[admit_ctx]      <= admit_hash;
+      ctx_stamp[admit_ctx]     <= stamp;
+      ctx_flush_gen[admit_ctx] <= flush_gen_q[admit_table];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hint_seen        <= '0;
+      copy_sent        <= '0;
+      cached_read_sent <= '0;
+      cache_decided    <= '0;
+      stepped          <= '0;
+      bucket_read_sent <= '0;
+    end else begin
+      if (admit_valid && !admit_drop) begin
+        hint_seen[admit_ctx]        <= 1'b0;
+        copy_sent[admit_ctx]        <= 1'b0;
+        cached_read_sent[admit_ctx] <= 1'b0;
+        cache_decided[admit_ctx]    <= 1'b0;
+        stepped[admit_ctx]          <= 1'b0;
+        bucket_read_sent[admit_ctx] <= 1'b0;
+      end
+      if (hint_valid) begin
+        hint_seen[hint_ctx] <= 1'b1;
+      end
+      if (copy_valid) begin
+        copy_sent[copy_cmd.ctx] <= 1'b1;
+        stepped[copy_cmd.ctx]   <= 1'b1;
+      end
+      if (rd_valid) begin
+        stepped[rd_ctx] <= 1'b1;
+        if (rd_kind == RD_BUCKET) begin
+          bucket_read_sent[rd_ctx] <= 1'b1;
+        end
+        if (rd_cached) begin
+          cached_read_sent[rd_ctx] <= 1'b1;
+        end
+      end
+      if (lock_cmd_valid) begin
+        stepped[lock_cmd_ctx] <= 1'b1;
+      end
+      if (resp_valid) begin
+        stepped[resp_ctx] <= 1'b1;
+      end
+      if (s3_valid && s3_update.append) begin
+        stepped[s3_ctx] <= 1'b1;
+      end
+      if (s2_valid && (s2_update.cache_hit || s2_update.cache_stale)) begin
+        cache_decided[s2_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  // The hint of an admission comes in the next cycle
+  a_hint_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) hint_valid |-> $past(
+      admit_valid && !admit_drop && admit_ctx == hint_ctx
+  ))
+  else $error("hint for context %0d without its admission in the cycle before", hint_ctx);
+
+  // A copy is the first step of a hinted GET, once per request, with no command out
+  a_copy_once :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_valid |-> !copy_sent[copy_cmd.ctx])
+  else $error("second copy request for context %0d", copy_cmd.ctx);
+
+  a_copy_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_valid |-> admitted[copy_cmd.ctx] && hint_seen[copy_cmd.ctx] && !stepped[copy_cmd.ctx] &&
+          !request_put[copy_cmd.ctx] && !request_delete[copy_cmd.ctx] && !rd_out[copy_cmd.ctx] &&
+          !lock_out[copy_cmd.ctx] && !resp_out[copy_cmd.ctx])
+  else
+    $error("copy request of context %0d that is not the first step of a hinted GET", copy_cmd.ctx);
+
+  a_copy_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_valid |-> copy_cmd.table_id == ctx_table[copy_cmd.ctx] &&
+          copy_cmd.hash == ctx_hash[copy_cmd.ctx])
+  else $error("copy request of context %0d names another table or hash", copy_cmd.ctx);
+
+  a_copy_admission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.copy_valid |-> s2_source == SRC_ADMIT && !s2_update.append &&
+          !s2_update.rd_valid && !s2_update.resp_valid && s2_update.ctrl.phase == PH_COPY)
+  else $error("copy request of context %0d outside its admission", s2_ctx);
+
+  // Every hinted GET that waits in no chain and answers nothing at admission uses its hint, so
+  // the admission decision sees the hint however soon it is decided
+  a_hint_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_source == SRC_ADMIT && hint_seen[s2_ctx] && s2_get &&
+          !s2_update.append && !s2_update.resp_valid |-> s2_update.copy_valid)
+  else $error("hinted GET of context %0d admitted without its copy", s2_ctx);
+
+  a_hint_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_source == SRC_ADMIT |-> s2_hinted == hint_seen[s2_ctx])
+  else $error("admission of context %0d decided with hint %0d", s2_ctx, s2_hinted);
+
+  a_hint_not_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_source == SRC_ADMIT && (s2_update.share.lead || s2_update.share.follow ||
+          s2_update.share.hold) |-> !hint_seen[s2_ctx] && !s2_update.copy_valid)
+  else $error("hinted batch key of context %0d leads or follows its group", s2_ctx);
+
+  // Verdicts of a cached attempt
+  a_cache_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_decides && s2_cached_phase |->
+          (s2_ctrl.phase == PH_COPY) ? s2_verdict.verdict inside {VD_OBJECT_OK, VD_STALE} :
+                                       s2_verdict.verdict inside {VD_HIT, VD_STALE, VD_STALE_ERR})
+  else $error("verdict %0d for context %0d in a cached attempt", s2_verdict.verdict, s2_ctx);
+
+  a_cached_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_cached |-> rd_kind == RD_VERSION && copy_sent[rd_ctx] &&
+          !cached_read_sent[rd_ctx] && !cache_decided[rd_ctx])
+  else $error("cached version re-read of context %0d without its copy", rd_ctx);
+
+  a_cached_read_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_cache_verdict && s2_ctrl.phase == PH_COPY && s2_verdict.verdict == VD_OBJECT_OK |->
+          s2_update.rd_valid && s2_update.rd.kind == RD_VERSION && s2_update.rd.meta.cached &&
+          s2_update.rd.addr == ADDR_W'({s2_verdict.line_addr, LINE_SHIFT'(0)}) &&
+          !s2_update.cache_hit && !s2_update.cache_stale)
+  else $error("copy of context %0d not followed by its cached re-read", s2_ctx);
+
+  a_cache_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && (s2_update.cache_hit || s2_update.cache_stale) |->
+          s2_cache_verdict && !cache_decided[s2_ctx] && copy_sent[s2_ctx] &&
+          !(s2_update.cache_hit && s2_update.cache_stale))
+  else $error("context %0d decides a second cached attempt", s2_ctx);
+
+  // A stale copy reads the bucket fresh at once, without backoff or a failed attempt
+  a_stale_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_cache_verdict && s2_verdict.verdict == VD_STALE |-> s2_update.cache_stale &&
+          s2_update.rd_valid && s2_update.rd.kind == RD_BUCKET && s2_update.rd.meta.fresh &&
+          !s2_update.rd.meta.charge && !s2_update.rd.meta.cached && !s2_update.backoff &&
+          s2_update.ctrl.err_count == s2_ctrl.err_count && !s2_update.resp_valid)
+  else $error("stale copy of context %0d does not read its bucket fresh at once", s2_ctx);
+
+  // A failed cached re-read is charged one error restart
+  a_stale_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_cache_verdict && s2_verdict.verdict == VD_STALE_ERR |-> s2_update.cache_stale &&
+          !s2_update.backoff && (s2_restart_left ?
+              (s2_update.rd_valid && s2_update.rd.kind == RD_BUCKET && s2_update.rd.meta.fresh &&
+               !s2_update.resp_valid) :
+              (!s2_update.rd_valid && s2_update.resp_valid &&
+               s2_update.resp.status == ST_ERROR && s2_update.ctrl.err_seen)))
+  else $error("failed cached re-read of context %0d decided wrongly", s2_ctx);
+
+  a_stale_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_kind == RD_BUCKET && copy_sent[rd_ctx] && !bucket_read_sent[rd_ctx] |-> rd_fresh)
+  else $error("first bucket read of context %0d after its copy is not fresh", rd_ctx);
+
+  a_cache_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_cache_verdict && s2_verdict.verdict == VD_HIT |-> s2_update.cache_hit &&
+          s2_update.resp_valid && s2_update.resp.status == ST_OK &&
+          s2_update.resp.version == s2_verdict.version &&
+          s2_update.resp.value_len == s2_verdict.value_len && !s2_update.resp.fill.valid)
+  else $error("cached hit of context %0d answered wrongly", s2_ctx);
+
+  // A fill goes only with the OK answer of a clean, uncached GET within the cache's sizes
+  a_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.resp_valid |-> s2_update.resp.fill.valid == s2_fill_due)
+  else $error("context %0d answers with fill %0d", s2_ctx, s2_update.resp.fill.valid);
+
+  a_fill_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.resp_valid && s2_update.resp.fill.valid |->
+          s2_update.resp.status == ST_OK && s2_update.resp.fill.table_id == ctx_table[s2_ctx] &&
+          s2_update.resp.fill.hash == ctx_hash[s2_ctx] &&
+          s2_update.resp.fill.line_addr == s2_verdict.line_addr &&
+          s2_update.resp.fill.slot_lines == s2_verdict.lines &&
+          s2_update.resp.fill.stamp == ctx_stamp[s2_ctx] &&
+          s2_update.resp.fill.flush_gen == ctx_flush_gen[s2_ctx])
+  else $error("fill request of context %0d with wrong fields", s2_ctx);
+
+  a_fill_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_valid && !resp_fill.valid |-> resp_fill == '0)
+  else $error("answer of context %0d carries fill fields without a fill", resp_ctx);
+
+  c_cache_copy :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_valid);
+  c_cache_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_update.cache_hit);
+  c_cache_stale :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_cache_verdict && s2_verdict.verdict == VD_STALE);
+  c_cache_stale_err :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_cache_verdict && s2_verdict.verdict == VD_STALE_ERR);
+  c_hint_in_chain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_source == SRC_ADMIT && hint_seen[s2_ctx] && s2_update.append);
+  c_hint_batch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_source == SRC_ADMIT && s2_batch.multi && s2_update.copy_valid);
+  c_cache_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_cached_phase && s2_update.lifetime);
+  c_fill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_update.resp_valid && s2_update.resp.fill.valid);
+
 endmodule
 
 bind ukv_ctx ukv_ctx_chk #(
@@ -1167,6 +1432,7 @@ bind ukv_ctx ukv_ctx_chk #(
     .admit_request(admit.reply.request_id),
     .admit_batch(admit.admit.batch),
     .admit_sig(admit.admit.hash[HASH_W-1-:SIG_W]),
+    .admit_hash(admit.admit.hash),
     .free_map(free_map),
     .inflight_inc(evt.inflight_inc),
     .inflight_inc_table(evt.inflight_inc_table),
@@ -1176,6 +1442,8 @@ bind ukv_ctx ukv_ctx_chk #(
     .rd_ctx(rdcmd.cmd.ctx),
     .rd_kind(rdcmd.cmd.kind),
     .rd_charge(rdcmd.cmd.meta.charge),
+    .rd_fresh(rdcmd.cmd.meta.fresh),
+    .rd_cached(rdcmd.cmd.meta.cached),
     .verdict_valid(verdict.valid),
     .verdict_ctx(verdict.verdict.ctx),
     .lock_cmd_valid(lock.cmd_valid),
@@ -1186,8 +1454,14 @@ bind ukv_ctx ukv_ctx_chk #(
     .lock_evt_ctx(lock.evt.ctx),
     .resp_valid(resp.valid),
     .resp_ctx(resp.resp.ctx),
+    .resp_fill(resp.resp.fill),
     .done_valid(resp.done_valid),
     .done_ctx(resp.done_ctx),
+    .hint_valid(hint.valid),
+    .hint_ctx(hint.hint_ctx),
+    .copy_valid(copy.valid),
+    .copy_cmd(copy.cmd),
+    .tables(cfg.cfg.tables),
     .pend_admit(pend_admit),
     .pend_verdict(pend_verdict),
     .pend_lock(pend_lock),
@@ -1220,6 +1494,7 @@ bind ukv_ctx ukv_ctx_chk #(
     .s2_lock(s2_lock),
     .s2_update(s2_update),
     .s2_batch(s2_info.batch),
+    .s2_hinted(s2_hinted),
     .s3_valid(s3_valid),
     .s3_entry(s3_entry),
     .s3_ctx(s3_ctx),

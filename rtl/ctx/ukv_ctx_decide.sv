@@ -242,7 +242,7 @@ module ukv_ctx_decide
           end else if (hinted && !is_put) begin
             // Copy the cached object instead of reading the bucket. A batch key that does so
             // neither leads nor follows its group.
-            ctrl_next.phase = PH_COPY;
+            ctrl_next.phase   = PH_COPY;
             update.copy_valid = 1'b1;
           end else if (info.batch.multi && group_valid) begin
             // Follow the group's leader, without a read of its own
@@ -751,10 +751,10 @@ module ukv_ctx_decide
     end
 
     // Ask the cache for a copy of the hinted object
-    update.copy = '{ctx: ctx, table_id: info.table_id, hash: info.hash};
+    update.copy  = '{ctx: ctx, table_id: info.table_id, hash: info.hash};
 
-    update.ctrl = ctrl_next;
-    update.data = data_next;
+    update.ctrl  = ctrl_next;
+    update.data  = data_next;
     update.entry = entry_next;
     update.delay = delay;
   end
