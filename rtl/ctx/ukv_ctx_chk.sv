@@ -1256,8 +1256,10 @@ module ukv_ctx_chk
   // The hint of an admission comes in the next cycle
   a_hint_timing :
   assert property (@(posedge clk) disable iff (!rst_n) hint_valid |-> $past(
-      admit_valid && !admit_drop && admit_ctx == hint_ctx
-  ))
+      admit_valid && !admit_drop
+  ) && $past(
+      admit_ctx
+  ) == hint_ctx)
   else $error("hint for context %0d without its admission in the cycle before", hint_ctx);
 
   // A copy is the first step of a hinted GET, once per request, with no command out

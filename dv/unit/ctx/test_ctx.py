@@ -72,6 +72,16 @@ BATCH_TESTS = [
     "test_case_pipe_share_replay_race",
     "test_case_pipe_share_no_hold",
 ]
+CACHE_TESTS = [
+    "test_cache_hint_copy",
+    "test_cache_stale",
+    "test_cache_stale_err_restart",
+    "test_cache_stale_err_spent",
+    "test_cache_batch",
+    "test_cache_hint_in_chain",
+    "test_cache_fill",
+    "test_cache_late",
+]
 
 
 def sources():
@@ -157,6 +167,19 @@ def test_ctx_batch(runner, name):
     runner.test(
         hdl_toplevel="ukv_ctx_tb",
         test_module="tb_ctx_batch",
+        testcase=name,
+        build_dir=BUILD,
+        test_dir=Path(__file__).parent,
+        seed=1,
+        results_xml=str(BUILD / f"results_{name}.xml"),
+    )
+
+
+@pytest.mark.parametrize("name", CACHE_TESTS)
+def test_ctx_cache(runner, name):
+    runner.test(
+        hdl_toplevel="ukv_ctx_tb",
+        test_module="tb_ctx_cache",
         testcase=name,
         build_dir=BUILD,
         test_dir=Path(__file__).parent,
