@@ -25,12 +25,21 @@ module ukv_ctx_decide_formal
     input logic                   release_newer,
     input logic                   group_valid,
     input logic      [CTX_W-1:0]  group_leader,
-    input logic                   share_busy
+    input logic                   share_busy,
+    input logic                   hinted,
+    input logic      [STAMP_W-1:0] admit_stamp,
+    input logic      [FLUSH_GEN_W-1:0] flush_gen
 );
 
   update_t update;
   entry_t  entry_after;
   logic    entry_mine;
+  logic    cached_phase;
+  logic    fill_fits;
+
+  assign cached_phase = ctrl.phase == PH_COPY || ctrl.phase == PH_CACHED;
+  assign fill_fits = verdict.value_len != '0 && verdict.value_len <= VALUE_LEN_W'(FILL_VALUE_MAX) &&
+      verdict.lines != '0 && verdict.lines <= OBJ_LINES_W'(CACHE_LINES);
 
   ukv_ctx_decide u_decide (
       .source      (source),
@@ -55,6 +64,9 @@ module ukv_ctx_decide_formal
       .group_valid  (group_valid),
       .group_leader (group_leader),
       .share_busy   (share_busy),
+      .hinted       (hinted),
+      .admit_stamp  (admit_stamp),
+      .flush_gen    (flush_gen),
       .update       (update)
   );
 
@@ -63,9 +75,9 @@ module ukv_ctx_decide_formal
 
   // Environment: the invariants that the context table keeps between events, checked there in
   // simulation. An owner is the recorded owner of its entry, owned and handoff exclude each
-  // other, only the head of a chain on an unowned entry is woken, and a check verdict comes
-  // under a held lock. The decision treats an undefined source code as a wake-up, so the
-  // source is held to the defined codes.
+  // other, only the head of a chain on an unowned entry is woken, a check verdict comes under a
+  // held lock, and a cached attempt holds no lock, entry or batch role. The decision treats an
+  // undefined source code as a wake-up, so the source is held to the defined codes.
   always_comb begin
     assume (source <= SRC_SHARE);
     if (ctrl.owner) begin
@@ -77,6 +89,10 @@ module ukv_ctx_decide_formal
     end
     if (source == SRC_VERDICT && verdict.verdict inside {VD_CHECK_OK, VD_CHECK_FAIL}) begin
       assume (ctrl.held);
+    end
+    if (ctrl.phase == PH_COPY || ctrl.phase == PH_CACHED) begin
+      assume (!ctrl.held && !ctrl.lock_path && !ctrl.owner && !ctrl.writer && !ctrl.lead &&
+              !ctrl.parked && !share_busy);
     end
   end
 
@@ -112,6 +128,70 @@ module ukv_ctx_decide_formal
     if (source == SRC_WAKE && release_rec.deleted) begin
       assert (!(update.lock_valid && update.lock.op == LK_ACQUIRE));
     end
+
+    // A copy request is the admission step of a hinted GET that joins no chain, and such a GET
+    // always sends one, without a read and outside its batch group
+    if (update.copy_valid) begin
+      assert (source == SRC_ADMIT && hinted && !info.is_put && info.status == ST_OK &&
+              !update.append && !update.rd_valid && !update.resp_valid && !update.lock_valid &&
+              !update.share.lead && !update.share.follow && !update.share.hold &&
+              update.ctrl.phase == PH_COPY && update.copy.ctx == ctx &&
+              update.copy.hash == info.hash && update.copy.table_id == info.table_id);
+    end
+    if (source == SRC_ADMIT && hinted && !info.is_put && info.status == ST_OK && !update.append)
+    begin
+      assert (update.copy_valid);
+    end
+
+    // The verdict on a copy sends the cached re-read at the verdict's line
+    if (source == SRC_VERDICT && !past_deadline && ctrl.phase == PH_COPY &&
+        verdict.verdict == VD_OBJECT_OK) begin
+      assert (update.rd_valid && update.rd.kind == RD_VERSION && update.rd.meta.cached &&
+              update.rd.addr == ADDR_W'({verdict.line_addr, LINE_SHIFT'(0)}) &&
+              update.ctrl.phase == PH_CACHED);
+    end
+    if (update.rd_valid && update.rd.meta.cached) begin
+      assert (source == SRC_VERDICT && ctrl.phase == PH_COPY && verdict.verdict == VD_OBJECT_OK);
+    end
+
+    // A stale cached attempt reads the bucket at once, and only a failed re-read is charged
+    if (source == SRC_VERDICT && !past_deadline && cached_phase && verdict.verdict == VD_STALE)
+    begin
+      assert (update.rd_valid && update.rd.kind == RD_BUCKET && update.rd.meta.fresh == ctrl.fresh &&
+              !update.backoff && update.ctrl.err_count == ctrl.err_count && update.cache_stale &&
+              !update.resp_valid && !update.lock_valid);
+    end
+    if (source == SRC_VERDICT && !past_deadline && ctrl.phase == PH_CACHED &&
+        verdict.verdict == VD_STALE_ERR) begin
+      assert (!update.backoff && update.cache_stale && !update.lock_valid);
+      if (ctrl.err_count < error_budget) begin
+        assert (update.rd_valid && update.rd.kind == RD_BUCKET &&
+                update.ctrl.err_count == ctrl.err_count + 1'b1 && !update.resp_valid);
+      end else begin
+        assert (!update.rd_valid && update.resp_valid && update.resp.status == ST_ERROR &&
+                update.ctrl.err_seen);
+      end
+    end
+
+    // A cached hit answers the verdict's version and length without a fill
+    if (source == SRC_VERDICT && !past_deadline && ctrl.phase == PH_CACHED &&
+        verdict.verdict == VD_HIT) begin
+      assert (update.resp_valid && update.resp.status == ST_OK && update.cache_hit &&
+              update.resp.version == verdict.version &&
+              update.resp.value_len == verdict.value_len && !update.resp.fill.valid);
+    end
+
+    // A fill goes only with the OK answer of a clean, uncached GET within the cache's sizes
+    if (update.resp.fill.valid) begin
+      assert (update.resp_valid && update.resp.status == ST_OK && source == SRC_VERDICT &&
+              !past_deadline && verdict.verdict == VD_HIT && verdict.clean &&
+              ctrl.phase == PH_VERSION && !ctrl.writer && !info.is_put && fill_fits &&
+              update.resp.fill.stamp == admit_stamp && update.resp.fill.flush_gen == flush_gen &&
+              update.resp.fill.hash == info.hash && update.resp.fill.line_addr == verdict.line_addr &&
+              update.resp.fill.slot_lines == verdict.lines);
+    end else begin
+      assert (update.resp.fill == '0);
+    end
   end
 
   // Reachability
@@ -121,6 +201,12 @@ module ukv_ctx_decide_formal
     cover (source == SRC_WAKE && update.lifetime && update.wake);
     cover (update.lock_valid && update.lock.delete_writes);
     cover (source == SRC_WAKE && release_rec.deleted && update.ctrl.owner && update.rd_valid);
+    cover (update.copy_valid && info.batch.multi);
+    cover (update.rd_valid && update.rd.meta.cached);
+    cover (update.cache_hit);
+    cover (update.cache_stale && update.rd_valid);
+    cover (update.cache_stale && update.resp_valid);
+    cover (update.resp.fill.valid);
   end
 
 endmodule

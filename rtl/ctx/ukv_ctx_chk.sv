@@ -1254,6 +1254,21 @@ module ukv_ctx_chk
   end
 
   // The hint of an admission comes in the next cycle
+  // A cached attempt holds no lock, conflict entry or batch role
+  logic [NUM_CTX-1:0] cached_bad;
+
+  always_comb begin
+    for (int index = 0; index < NUM_CTX; index++) begin
+      cached_bad[index] = (ctrl[index].phase inside {PH_COPY, PH_CACHED}) &&
+          (ctrl[index].held || ctrl[index].lock_path || ctrl[index].owner || ctrl[index].writer ||
+           ctrl[index].lead || ctrl[index].parked || share_busy[index] || !copy_sent[index]);
+    end
+  end
+
+  a_cached_plain :
+  assert property (@(posedge clk) disable iff (!rst_n) cached_bad == '0)
+  else $error("cached attempt with a lock, entry or batch role: %h", cached_bad);
+
   a_hint_timing :
   assert property (@(posedge clk) disable iff (!rst_n) hint_valid |-> $past(
       admit_valid && !admit_drop

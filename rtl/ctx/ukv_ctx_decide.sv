@@ -305,7 +305,7 @@ module ukv_ctx_decide
               resp_value_len = verdict.value_len;
               resp_version = verdict.version;
               update.cache_hit = ctrl.phase == PH_CACHED;
-              fill = verdict.clean && ctrl.phase == PH_VERSION && !ctrl.writer && fill_fits;
+              fill = verdict.clean && ctrl.phase == PH_VERSION && !ctrl.writer && !is_put && fill_fits;
             end
             VD_STALE, VD_STALE_ERR: begin
               // Go on to the bucket read at once, a failed re-read charged as an error restart.
