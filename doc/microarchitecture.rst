@@ -632,6 +632,15 @@ younger event instead of forwarding the older one's result, so the candidate
 RAM, written in S3, is read in S0 only after every older event of the context
 has written it.
 
+The cache hint of an admission (``hint``) comes in the cycle after the
+admission and sets a flop of its context. S1 reads that flop with the control
+state, two cycles after the admission at the earliest (a directly taken
+admission is in S0 one cycle after it arrives), so every admission decision
+sees its hint without a hold or a forwarding path. Every decision in S3 clears
+the flop of its context, and the first decision after an admission is the
+admission's own, so the hint is cleared when it is used or skipped and again
+when the context is freed.
+
 Admissions and ``VD_FALLBACK`` verdicts are decided in the order they arrive,
 so that requests that meet on a conflict entry are decided in arrival order.
 They are the only events that join a chain or take ownership of an entry, so
@@ -661,8 +670,9 @@ every group and would otherwise lie ahead of both selects. The grant clears the
 pending bit of the context in every source.
 
 The settings the pipeline uses (table bases and index masks, backoff,
-``ERROR_BUDGET``, ``LIFETIME``) are registered at the unit's edge, so a change
-reaches requests in flight one cycle later, and an admission two cycles later.
+``ERROR_BUDGET``, ``LIFETIME``, the flush generation of each table) are
+registered at the unit's edge, so a change reaches requests in flight one
+cycle later, and an admission two cycles later.
 
 The lifetime limit of a request is kept as a deadline, the stamp of
 ``ukv_lock`` at admission plus ``LIFETIME``, which is written with the
@@ -716,6 +726,10 @@ lifetime decisions below shows.
      - A batch leader, the decision of its batch's last admission
    * - ``PH_SHARE``
      - A batch follower, the verdict on its leader's line or its release
+   * - ``PH_COPY``
+     - The verdict on the cache copy of a hinted GET
+   * - ``PH_CACHED``
+     - The verdict on the version re-read of a cached attempt
 
 Besides the phase, a context keeps ``writer`` (a PUT, a DELETE or a GET that
 reached the locked path), ``owner`` (it owns its conflict entry),
@@ -726,9 +740,10 @@ is recorded), ``expired`` (the lifetime limit decided the final release),
 ``charge`` (the next bucket read follows an ``LE_CHANGED``), ``lead`` (a batch
 leader before the decision on its first bucket read) and ``parked`` (a
 leader's bucket read or free waits for its followers).
-The phase and flags are flops that reset clears, and the done of the
-response clears them again. The admission fields with the deadline, the
-candidate and the release record are in RAMs.
+The phase (5 bits) and flags are flops that reset clears, and the done of the
+response clears them again. The hint flops are kept beside them. The admission
+fields with the deadline, the admission stamp and the table's flush generation
+at admission, the candidate and the release record are in RAMs.
 
 The admission fields hold the request kind: ``is_put`` for a PUT or a DELETE,
 which are both writers from admission, and ``is_delete`` and ``conditional``
@@ -751,7 +766,12 @@ stored in the upper bits of the key record, where the validator compares it.
    * - admit
      - PUT or DELETE and the entry is owned or handing off, or GET and the
        owner's hash equals the request's
-     - Append to the chain, ``CONFLICT_WAIT`` counted
+     - Append to the chain, ``CONFLICT_WAIT`` counted. The hint is not used
+   * - admit
+     - GET or batch key, hinted
+     - ``copy.cmd`` with context, table and hash instead of the bucket read,
+       phase ``PH_COPY``. The key keeps ``fresh`` and has no part in its
+       batch group
    * - admit
      - otherwise
      - ``RD_BUCKET`` marked fresh. A PUT or DELETE becomes the owner
@@ -763,7 +783,8 @@ stored in the upper bits of the key record, where the validator compares it.
      - restart left, lock held
      - Count the restart, ``LK_RETRY``, final status ERROR
    * - ``VD_ERROR``
-     - restart left, phase ``PH_BUCKET``
+     - restart left, phase ``PH_BUCKET`` (or a cached phase, which the
+       validator never answers so)
      - Count the restart, backoff of the verdict's attempt count,
        ``RD_BUCKET`` at expiry
    * - ``VD_ERROR``
@@ -786,11 +807,36 @@ stored in the upper bits of the key record, where the validator compares it.
      - phase ``PH_LINE0``
      - ``LK_ACQUIRE`` with the verdict's version
    * - ``VD_OBJECT_OK``
+     - phase ``PH_COPY``
+     - ``RD_VERSION`` at the verdict's line address with ``meta.cached`` set,
+       phase ``PH_CACHED``. The line address is kept, but no candidate is
+       recorded
+   * - ``VD_OBJECT_OK``
      - otherwise
      - ``RD_VERSION``
    * - ``VD_HIT``
-     -
-     - Respond OK with the verdict's value length and version
+     - phase ``PH_CACHED``
+     - Respond OK with the verdict's value length and version, without a
+       fill, ``CACHE_HITS`` counted
+   * - ``VD_HIT``
+     - otherwise
+     - Respond OK with the verdict's value length and version, and with a fill
+       request under the rule of the cached attempts below
+   * - ``VD_STALE``
+     - cached phase
+     - ``RD_BUCKET`` marked fresh at once, ``CACHE_STALE`` counted. No
+       backoff, failed attempt or error restart
+   * - ``VD_STALE_ERR``
+     - cached phase, restart left
+     - Count the restart and ``CACHE_STALE``, ``RD_BUCKET`` marked fresh at
+       once
+   * - ``VD_STALE_ERR``
+     - cached phase, no restart left
+     - ``CACHE_STALE`` counted, answer ERROR as a ``VD_ERROR`` with no
+       restart left does
+   * - ``VD_STALE``, ``VD_STALE_ERR``
+     - any other phase
+     - Undefined there, answer ERROR
    * - ``VD_RETRY``
      -
      - Backoff on the wheel, ``RD_BUCKET`` at expiry. A PUT keeps its entry
@@ -975,7 +1021,8 @@ another status than ERROR, ``ERR_FAILED`` when a read of the request failed
 and it answers ERROR other than at its lifetime limit, whatever failed last,
 and ``LIFETIME_EXPIRED`` with its error log report at the lifetime limit.
 ``RESP_MISMATCH`` counts the VERSION_MISMATCH answers, those at admission
-included. Every answer carries version 0 except OK and VERSION_MISMATCH. It
+included. ``CACHE_HITS`` and ``CACHE_STALE`` are counted with the decisions
+that the table of decisions names. Every answer carries version 0 except OK and VERSION_MISMATCH. It
 raises the in-flight increment one cycle after an admission and the
 decrement with the response. The done arrives only after the frame has
 left, and a host that reads ``INFLIGHT`` once it has seen the frame must not
@@ -1031,6 +1078,22 @@ Note these points when you test it:
   ``c_mismatch``, ``c_changed_restart``, ``c_changed_busy``,
   ``c_delete_found``, ``c_delete_not_found`` and ``c_deleted_wake`` cover
   those flows.
+- The checker follows the cached attempt of every request. It asserts that a
+  hint comes in the cycle after its admission (``a_hint_timing``), that the
+  admission decision of a hinted GET that joins no chain and answers nothing
+  sends its copy request (``a_hint_used``, ``a_hint_recorded``), and that a
+  copy request is the first step of a hinted GET with no command out, once
+  per request, with the admitted table and hash (``a_copy_once``,
+  ``a_copy_first``, ``a_copy_fields``, ``a_copy_admission``). A cached attempt
+  holds no lock, entry or batch role (``a_cached_plain``), and a hinted key
+  never leads or follows its group (``a_hint_not_shared``). The verdicts of a
+  cached attempt are checked against the table of decisions
+  (``a_cache_verdict``, ``a_cached_read``, ``a_cached_read_sent``,
+  ``a_cache_once``, ``a_stale_fresh``, ``a_stale_err``, ``a_stale_read``,
+  ``a_cache_hit``), and so is the fill request of every answer (``a_fill``,
+  ``a_fill_fields``, ``a_fill_zero``). ``c_cache_copy``, ``c_cache_hit``,
+  ``c_cache_stale``, ``c_cache_stale_err``, ``c_hint_in_chain``,
+  ``c_hint_batch``, ``c_cache_late`` and ``c_fill`` cover those flows.
 - ``PUT_EN`` = 0 leaves the PUT and DELETE flags and new lines out of the
   admission RAM and ties them to zero in ``ukv_ctx_decide``, so the PUT and
   DELETE branches fold away. ``TABLES`` = 1 keeps one table descriptor and names table 0 in every
@@ -1044,9 +1107,10 @@ admissions are decided in arrival order, so the keys of one batch reach S2 one
 after another with no key of another batch in between. S2 keeps, for the batch
 being decided, the leader of each group in an 8-entry table indexed by
 ``batch.group``, which the key of index 0 clears. A batch key that answers at
-admission or joins a conflict chain has no part in sharing, and a chained key
-reads its own bucket when woken. The first other key of a group becomes its
-leader, and the group's later keys become its followers.
+admission, joins a conflict chain or uses a cache hint has no part in
+sharing. A chained key reads its own bucket when woken, and a hinted key reads
+its own bucket when its cached attempt turns stale. The first other key of a
+group becomes its leader, and the group's later keys become its followers.
 
 A leader that is not its batch's last key is held in ``PH_HOLD`` without a
 read. The decision of the last key's admission starts every held leader, so
@@ -1172,13 +1236,98 @@ release and asserts that:
 - a replay goes only to a follower of its leader whose line was shared and not
   yet replayed, with the meta above (``a_replay_follower``, ``a_replay_meta``)
 - a replay stays valid and unchanged until it is taken (``a_replay_stable``)
-- no batch key that waits in no chain sends a bucket read or gets a replay
-  before the decision of its batch's last admission (``a_batch_hold``)
+- no batch key that waits in no chain and uses no hint sends a bucket read or
+  gets a replay before the decision of its batch's last admission
+  (``a_batch_hold``). A hinted key may read its bucket earlier, because no
+  other key shares that read
 
 The in-flight balance counts batch keys at their admission in place of
 ``ukv_rx``, and the error restart count includes the releases.
 ``c_replay``, ``c_replay_stall``, ``c_release`` and ``c_park`` cover the
 flows.
+
+Cached attempts
+~~~~~~~~~~~~~~~
+
+A GET or batch key whose object ``ukv_cache`` holds is answered from the copy
+after one version read. The cache hints the admission in the next cycle, and
+the admission decision sends ``copy.cmd`` from S3 in place of the bucket
+read. ``ukv_cache`` writes the copied lines into the context's region and
+presents line 0 to ``ukv_val``, whose verdict on the copy is
+``VD_OBJECT_OK`` or ``VD_STALE``. On ``VD_OBJECT_OK`` the context sends
+``RD_VERSION`` at the verdict's line address with ``meta.cached`` set, and the
+verdict on that re-read is ``VD_HIT``, ``VD_STALE`` or ``VD_STALE_ERR``. The
+table of decisions gives the action on each.
+
+Only a GET or batch key with early status OK that joins no conflict chain
+uses its hint, and only at its admission, so a request makes one cached
+attempt at most. A key that waits in a chain reads its bucket when woken and
+never copies. A hinted PUT or DELETE ignores the hint. A stale attempt goes
+on to the bucket read marked fresh, as a request that never had a hint, and a
+cached attempt records no candidate, so a lifetime answer during one logs
+address zero. A late cached attempt is decided by the table of lifetime
+decisions and counts neither ``CACHE_HITS`` nor ``CACHE_STALE``.
+
+.. list-table:: Cache ports of ``ukv_ctx``
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``hint.valid``, ``hint.hint_ctx``
+     - in
+     - The admission of the previous cycle has a valid cache entry
+   * - ``copy.valid``, ``copy.cmd``
+     - out
+     - Copy request of a hinted key: context, table and hash. There is no
+       ready, because the cache queues one request per context
+   * - ``resp.resp.fill``
+     - out
+     - Fill request of a clean answer, zero on every other answer
+
+An answer carries a fill request when it is decided by a ``VD_HIT`` with
+``clean`` set in phase ``PH_VERSION`` (not a cached attempt), for a GET or
+batch key that is not a writer, with a value length of 1 to 216 bytes (the
+value ends within line 3) and a slot of 1 to 4 lines. The fields are
+taken as follows.
+
+.. list-table:: Fill request
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``table_id``, ``hash``
+     - The request's table (table 0 in a one-table build) and hash
+   * - ``line_addr``, ``slot_lines``
+     - The verdict's line address and lines
+   * - ``stamp``
+     - The stamp of ``ukv_lock`` in the admission cycle
+   * - ``flush_gen``
+     - The table's flush generation at admission, from the registered
+       settings
+
+The admission stamp and flush generation are written into the admission field
+RAM with the deadline (48 more bits). The generation is selected by the
+admission's table from the registered settings, so a flush in the admission's
+own cycle leaves the fill with the older generation, and the cache drops it.
+An older generation can only drop a fill, never commit a stale one.
+
+The new decisions sit in ``ukv_ctx_decide`` in S2, and the stages keep their
+depth. The value length and slot size compares of the fill run beside the
+verdict decode, and the copy request is a field of the S3 register, as the
+read command is. The phase grew to 5 bits for ``PH_COPY`` and ``PH_CACHED``.
+
+Note these points when you test it:
+
+- ``VD_STALE`` and ``VD_STALE_ERR`` outside a cached attempt are undefined
+  and answer ERROR, as codes above ``VD_MISMATCH`` did before.
+- A hinted batch key that turns stale may read its bucket before its batch's
+  last key is decided, and its bucket read is never shared.
+- The unit tests of the cached attempt play the cache in the testbench: it
+  raises the hint one cycle after a hinted admission and answers copy
+  requests with verdicts of the test's choice.
 
 ukv_val
 -------
