@@ -310,14 +310,17 @@ class Bench:
             if got != want:
                 raise AssertionError(f"cycle {self.cycle}: response {got}, model {want}")
 
-        # Compare the fill request, whose fields are zero without it
-        fill_valid = bool(sig(dut.resp_fill_valid))
-        got = {k: sig(getattr(dut, f"resp_fill_{k}")) for k in FILL_FIELDS}
-        want = out.fill if out else None
-        if fill_valid != (want is not None) or (want is not None and not resp_valid):
-            raise AssertionError(f"cycle {self.cycle}: fill valid {fill_valid}, model {want}")
-        if got != (want or {k: 0 for k in FILL_FIELDS}):
-            raise AssertionError(f"cycle {self.cycle}: fill {got}, model {want}")
+        # Compare the fill request of a response, whose fields are zero without it
+        if resp_valid:
+            fill_valid = bool(sig(dut.resp_fill_valid))
+            got = {k: sig(getattr(dut, f"resp_fill_{k}")) for k in FILL_FIELDS}
+            want = out.fill
+            if fill_valid != (want is not None):
+                raise AssertionError(f"cycle {self.cycle}: fill valid {fill_valid}, model {want}")
+            if got != (want or {k: 0 for k in FILL_FIELDS}):
+                raise AssertionError(f"cycle {self.cycle}: fill {got}, model {want}")
+        elif out and out.fill:
+            raise AssertionError(f"cycle {self.cycle}: model fills without a response")
 
         # Compare the cache copy request
         want = out.copy if out else None
@@ -437,7 +440,7 @@ class Bench:
             ctx = sig(dut.rd_ctx)
             rd = dict(kind=sig(dut.rd_kind), locked=bool(sig(dut.rd_locked)),
                       fresh=bool(sig(dut.rd_fresh)), is_put=bool(sig(dut.rd_is_put)),
-                      charge=bool(sig(dut.rd_charge)))
+                      charge=bool(sig(dut.rd_charge)), cached=bool(sig(dut.rd_cached)))
             self.rd_log.append((self.cycle, ctx, rd))
             self.key_q.append(ctx)
             decision = self.read_policy(ctx, rd)

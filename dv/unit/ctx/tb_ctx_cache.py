@@ -9,7 +9,9 @@ from ctx_model import (
     Outcome,
 )
 from tb_ctx import claim_contexts, get_req, put_req, sig
-from tb_ctx_batch import BatchBench, BatchModel, batch_requests, decided, one_bucket_hashes
+from tb_ctx_batch import (
+    BatchBench, BatchModel, BatchTraffic, batch_requests, decided, one_bucket_hashes,
+)
 from tb_ctx_recovery import answers
 
 VD_STALE = 12
@@ -136,7 +138,12 @@ class CacheBench(BatchBench):
         self.copy_log = []
         self.fill_log = []
 
+        # Random runs hint a share of the admissions and answer copies by a policy
+        self.hint_rate = 0.0
+        self.copy_policy = None
+
     def admit(self, ctx, req, latency=1, drop=False, hint=False):
+        hint = hint or self.rng.random() < self.hint_rate
         self.hint_for[ctx] = hint and not drop
         super().admit(ctx, req, latency, drop)
 
@@ -146,7 +153,14 @@ class CacheBench(BatchBench):
         if sig(dut.copy_valid):
             ctx = sig(dut.copy_ctx)
             self.copy_log.append((self.cycle, ctx))
-            self.held_reads[ctx] = dict(kind="COPY")
+            decision = self.copy_policy(ctx) if self.copy_policy else None
+            if decision is None:
+                self.held_reads[ctx] = dict(kind="COPY")
+            else:
+                latency, verdict = decision
+                base = dict(tb_ctx.VERDICT_DEFAULTS)
+                base.update(verdict)
+                self.verdict_q.append((self.cycle + latency, ctx, base))
         if sig(dut.resp_valid) and sig(dut.resp_fill_valid):
             self.fill_log.append(sig(dut.resp_ctx))
 
@@ -473,3 +487,80 @@ async def wait_late(bench, ctx):
     def late():
         return bool(((deadline - sig(bench.dut.stamp)) & STAMP_MASK) >> 31)
     await bench.wait_until(late, 1 << 16, f"deadline of ctx {ctx}")
+
+
+class CacheTraffic(BatchTraffic):
+    """Random batches and single requests with hints, copies and cached re-reads."""
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.stale_sent = 0
+
+    def install(self):
+        super().install()
+        self.bench.hint_rate = 0.4
+        self.bench.copy_policy = self.copy
+
+    def copy(self, ctx):
+        rng = self.rng
+        latency = rng.randint(2, 30)
+        if rng.random() < 0.25:
+            self.stale_sent += 1
+            return latency, dict(verdict=VD_STALE)
+        return latency, dict(verdict=VD_OBJECT_OK, line_addr=rng.getrandbits(44),
+                             lines=rng.randint(1, 4), version=rng.getrandbits(31) * 2,
+                             value_len=rng.randint(1, FILL_VALUE_MAX))
+
+    def read(self, ctx, rd):
+        rng = self.rng
+        if rd.get("cached"):
+            latency = rng.randint(1, 30)
+            choice = self.pick([("hit", 60), ("stale", 25), ("err", 15)])
+            if choice != "hit":
+                self.stale_sent += 1
+                return latency, dict(verdict=VD_STALE if choice == "stale" else VD_STALE_ERR)
+            return latency, dict(verdict=VD_HIT, version=rng.getrandbits(31) * 2,
+                                 value_len=rng.randint(1, FILL_VALUE_MAX), clean=rng.random() < 0.5)
+        latency, verdict = super().read(ctx, rd)
+        if verdict["verdict"] == VD_HIT:
+            verdict = dict(verdict, line_addr=rng.getrandbits(44), lines=rng.randint(1, 6),
+                           value_len=rng.randint(0, 300), clean=rng.random() < 0.7)
+        return latency, verdict
+
+
+async def cache_random(dut, seed, budget, cycles, lifetime=None):
+    kwargs = {} if lifetime is None else dict(lifetime=lifetime)
+    bench = await new_bench(dut, seed=seed, error_budget=budget, **kwargs)
+    traffic = CacheTraffic(bench)
+    traffic.install()
+    bench.done_policy = lambda ctx: traffic.rng.randint(1, 20)
+    await bench.wait_cycles(cycles)
+    traffic.admitting = False
+    await bench.wait_until(lambda: not traffic.unit, 2000, "the last batch's claims")
+    await bench.drain(limit=40000)
+    if bench.admitted_total != bench.responded_total:
+        raise AssertionError("admitted and answered counts differ")
+    cached = [c for c, _, rd in bench.rd_log if rd.get("cached")]
+    bench.log.info("%d requests, %d copies, %d cached re-reads, %d stale verdicts, %d fills, "
+                   "%d replays, %d lifetime answers", bench.admitted_total, len(bench.copy_log),
+                   len(cached), traffic.stale_sent, len(bench.fill_log), len(bench.replay_log),
+                   len(bench.err_log))
+    if not (bench.copy_log and cached and traffic.stale_sent and bench.fill_log
+            and bench.replay_log):
+        raise AssertionError("random run made no copy, cached re-read, stale verdict, fill or replay")
+    await bench.check_free_list_full()
+    return bench
+
+
+@cocotb.test()
+async def test_cache_random(dut):
+    """Random hinted traffic with batches, chains and failed reads against the model."""
+    await cache_random(dut, 69, 2, 8000)
+
+
+@cocotb.test()
+async def test_cache_random_lifetime(dut):
+    """Random hinted traffic with a lifetime short enough to end cached attempts."""
+    bench = await cache_random(dut, 70, 1, 8000, lifetime=1200)
+    if not bench.err_log:
+        raise AssertionError("no answer at the lifetime limit")

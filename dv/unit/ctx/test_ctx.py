@@ -81,6 +81,8 @@ CACHE_TESTS = [
     "test_cache_hint_in_chain",
     "test_cache_fill",
     "test_cache_late",
+    "test_cache_random",
+    "test_cache_random_lifetime",
 ]
 
 
