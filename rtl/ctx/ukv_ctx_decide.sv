@@ -305,6 +305,8 @@ module ukv_ctx_decide
               resp_value_len = verdict.value_len;
               resp_version = verdict.version;
               update.cache_hit = ctrl.phase == PH_CACHED;
+
+              // Fill from a clean answer of an uncached GET
               fill = verdict.clean && ctrl.phase == PH_VERSION && !ctrl.writer && !is_put && fill_fits;
             end
             VD_STALE, VD_STALE_ERR: begin
@@ -738,7 +740,7 @@ module ukv_ctx_decide
         version: resp_version,
         fill: '0
     };
-    if (respond && fill) begin
+    if (fill) begin
       update.resp.fill = '{
           valid: 1'b1,
           table_id: info.table_id,
