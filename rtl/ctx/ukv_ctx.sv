@@ -284,13 +284,16 @@ module ukv_ctx
   // Record the cache hint of each admission. It comes in the cycle after the admission, and S1
   // reads it two cycles after the admission at the earliest, so the flop needs no forwarding.
   // Every decision of the context clears it, and the first one after an admission is the
-  // admission's own.
+  // admission's own. The admission clears it as well, so that no hint outlives a dropped one.
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       hint_q <= '0;
     end else begin
       if (s3_valid) begin
         hint_q[s3_ctx] <= 1'b0;
+      end
+      if (admit.admit_valid) begin
+        hint_q[admit.admit.ctx] <= 1'b0;
       end
       if (hint.valid) begin
         hint_q[hint.hint_ctx] <= 1'b1;

@@ -327,6 +327,7 @@ async def stale_err(dut, error_budget, seed):
         raise AssertionError(f"answered {answers(bench, ctx, start)}, expected {want}")
     if decided(bench, ctx, SRC_EXPIRY, start):
         raise AssertionError("backed off after a failed cached re-read")
+    bench.log.info("failed cached re-read with error budget %d answered %s", error_budget, want)
     return bench
 
 
@@ -380,6 +381,8 @@ async def test_cache_batch(dut):
         raise AssertionError(f"bucket reads by {bucket}")
     if [answers(bench, ctx, start) for ctx in ctxs] != [[ST_OK]] + [[ST_NOT_FOUND]] * 4:
         raise AssertionError(f"answers {[answers(bench, ctx, start) for ctx in ctxs]}")
+    bench.log.info("leader %d served followers %s, hinted keys %d and %d read alone", leader,
+                   followers, ctxs[0], ctxs[2])
     await bench.check_free_list_full()
 
 
@@ -404,6 +407,7 @@ async def test_cache_hint_in_chain(dut):
         raise AssertionError(f"woken GET: copies {copies(bench, waiter, start)}, read {rd}")
     if answers(bench, owner, start) != [ST_BUSY] or answers(bench, waiter, start) != [ST_NOT_FOUND]:
         raise AssertionError("chain answered wrongly")
+    bench.log.info("hinted GET waited behind the PUT and read its bucket when woken")
     await bench.check_free_list_full()
 
 
@@ -477,6 +481,7 @@ async def test_cache_late(dut):
             raise AssertionError(f"ctx {ctx} logged no lifetime error")
     if [rd["kind"] for _, rd in reads(bench, at_copy, start)]:
         raise AssertionError("late copy verdict sent a read")
+    bench.log.info("late copy and late cached re-read answered ERROR at the lifetime limit")
     await bench.check_free_list_full()
 
 
