@@ -6,20 +6,22 @@ module ukv_val
 #(
     parameter bit PUT_EN = 1'b1
 ) (
-    input logic              clk,
-    input logic              rst_n,
-          ukv_cfg_if.unit    cfg,
-          ukv_rdval_if.dst   rdval,
-          ukv_replay_if.val  replay,
-          ukv_ctxrd_if.src   key_rd,
-          ukv_lockrec_if.val lockrec,
-          ukv_verdict_if.src verdict,
-          ukv_event_if.src   evt
+    input logic               clk,
+    input logic               rst_n,
+          ukv_cfg_if.unit     cfg,
+          ukv_rdval_if.dst    rdval,
+          ukv_replay_if.val   replay,
+          ukv_cacheval_if.val cacheval,
+          ukv_ctxrd_if.src    key_rd,
+          ukv_lockrec_if.val  lockrec,
+          ukv_verdict_if.src  verdict,
+          ukv_event_if.src    evt
 );
 
   localparam int unsigned OBJ_VLEN_W = 16;
   localparam int unsigned SIZE_W = OBJ_VLEN_W + 1;
   localparam int unsigned KEY_CHUNKS = KEY_W / 32;
+  localparam int unsigned LINE_COUNT_W = VALUE_LEN_W + 1;
 
   localparam int unsigned LINE_RES_W = $bits(line_res_t);
 
@@ -60,35 +62,48 @@ module ukv_val
   endfunction
 
   // Per-context decision state
-  logic [SLOTS_PER_BUCKET-1:0] remaining_q[NUM_CTX];
-  logic [      SLOT_IDX_W-1:0] cur_idx_q  [NUM_CTX];
-  logic [     OBJ_LINES_W-1:0] cur_lines_q[NUM_CTX];
-  logic [       ATTEMPT_W-1:0] attempt_q  [NUM_CTX];
+  logic [SLOTS_PER_BUCKET-1:0] remaining_q  [NUM_CTX];
+  logic [      SLOT_IDX_W-1:0] cur_idx_q    [NUM_CTX];
+  logic [     OBJ_LINES_W-1:0] cur_lines_q  [NUM_CTX];
+  logic [       ATTEMPT_W-1:0] attempt_q    [NUM_CTX];
   logic [         NUM_CTX-1:0] seen_q;
 
-  // Read the request key for line 0 and bucket lines
-  assign key_rd.req_valid = rst_n && rdval.valid && rdval.msg.line_valid &&
-      (rdval.msg.kind != RD_VERSION);
-  assign key_rd.req_ctx = rdval.msg.ctx;
-
-  // Take replays on the input cycles the read engine leaves free
-  // The replay enters as a bucket line of the follower whose data is still in the candidate RAM,
-  // so the read engine never waits for it.
-  // The port opens from a register a cycle after reset, which keeps the reset tree off the
-  // combinational path from rdval.valid to replay.ready.
-  logic replay_open_q;
-  logic replay_take;
+  // Take replays and copies on the input cycles the read engine leaves free
+  // A replay enters as a bucket line of the follower whose data is still in the candidate RAM, and
+  // a copy as line 0 and done of an object read, so the read engine never waits for either.
+  // The inputs open from a register a cycle after reset, which keeps the reset tree off the
+  // combinational paths from rdval.valid to the two readies. When both wait, the one not taken
+  // last goes first, so neither starves.
+  logic                        spare_open_q;
+  logic                        copy_first_q;
+  logic                        spare;
+  logic                        replay_take;
+  logic                        copy_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      replay_open_q <= 1'b0;
+      spare_open_q <= 1'b0;
+      copy_first_q <= 1'b0;
     end else begin
-      replay_open_q <= 1'b1;
+      spare_open_q <= 1'b1;
+      if (replay_take) begin
+        copy_first_q <= 1'b1;
+      end else if (copy_take) begin
+        copy_first_q <= 1'b0;
+      end
     end
   end
 
-  assign replay.ready = replay_open_q && !rdval.valid;
-  assign replay_take  = replay.valid && replay.ready;
+  assign spare = spare_open_q && !rdval.valid;
+  assign replay_take = spare && replay.valid && !(cacheval.valid && copy_first_q);
+  assign copy_take = spare && cacheval.valid && !(replay.valid && !copy_first_q);
+  assign replay.ready = replay_take;
+  assign cacheval.ready = copy_take;
+
+  // Read the request key for line 0, bucket lines and a copied line 0
+  assign key_rd.req_valid = rst_n && ((rdval.valid && rdval.msg.line_valid &&
+      (rdval.msg.kind != RD_VERSION)) || (copy_take && cacheval.msg.copied));
+  assign key_rd.req_ctx = rdval.valid ? rdval.msg.ctx : cacheval.msg.ctx;
 
   // Keep the bucket line as the candidate list
   // Lines of a failed read are kept out of the candidate RAM and the line results, so that
@@ -131,6 +146,10 @@ module ukv_val
   rd_val_t                   p3_msg;
   rd_val_t                   p3_rd_msg;
   logic                      p3_replay;
+  logic                      p3_copy;
+  logic      [    CTX_W-1:0] p3_copy_ctx;
+  logic                      p3_copied;
+  copy_obj_t                 p3_copy_obj;
   logic      [    CTX_W-1:0] p3_follower;
   logic      [    CTX_W-1:0] p3_leader;
   val_meta_t                 p3_replay_meta;
@@ -141,22 +160,38 @@ module ukv_val
     if (!rst_n) begin
       p3_valid  <= 1'b0;
       p3_replay <= 1'b0;
+      p3_copy   <= 1'b0;
     end else begin
-      p3_valid  <= rdval.valid || replay_take;
+      p3_valid  <= rdval.valid || replay_take || copy_take;
       p3_replay <= replay_take;
+      p3_copy   <= copy_take;
     end
   end
 
+  // Load the copied line into the message data in a cycle without a read message
+  // The data select is rdval.valid alone, so the arbitration stays off the 512 data bits.
   always_ff @(posedge clk) begin
-    p3_rd_msg      <= rdval.msg;
-    p3_follower    <= replay.follower;
-    p3_leader      <= replay.leader;
+    p3_rd_msg <= rdval.msg;
+    if (!rdval.valid) begin
+      p3_rd_msg.data <= cacheval.msg.data;
+    end
+    p3_follower <= replay.follower;
+    p3_leader <= replay.leader;
     p3_replay_meta <= replay.meta;
-    p3_stamp       <= lockrec.stamp;
+    p3_stamp <= lockrec.stamp;
+    p3_copy_ctx <= cacheval.msg.ctx;
+    p3_copied <= cacheval.msg.copied;
+    p3_copy_obj <= '{
+        line_addr: cacheval.msg.line_addr,
+        slot_lines: cacheval.msg.slot_lines,
+        copy_lines: cacheval.msg.copy_lines,
+        stamp: cacheval.msg.stamp
+    };
   end
 
   // Turn a replay into a good bucket line of the follower after the input register
-  // The select stays off rdval.valid, which also drives replay.ready.
+  // The select stays off rdval.valid, which also drives replay.ready. A copy becomes line 0 and
+  // done of an object read, with no line when nothing was copied.
   always_comb begin
     p3_msg = p3_rd_msg;
     if (p3_replay) begin
@@ -164,6 +199,13 @@ module ukv_val
       p3_msg.kind       = RD_BUCKET;
       p3_msg.meta       = p3_replay_meta;
       p3_msg.line_valid = 1'b1;
+      p3_msg.done       = 1'b1;
+      p3_msg.status     = RS_OK;
+    end else if (p3_copy) begin
+      p3_msg.ctx        = p3_copy_ctx;
+      p3_msg.kind       = RD_OBJECT;
+      p3_msg.meta       = '0;
+      p3_msg.line_valid = p3_copied;
       p3_msg.done       = 1'b1;
       p3_msg.status     = RS_OK;
     end
@@ -192,6 +234,7 @@ module ukv_val
   logic [            7:0] p3_obj_flags;
   logic [ OBJ_VLEN_W-1:0] p3_obj_vlen;
   logic [OBJ_LINES_W-1:0] p3_cur_lines;
+  logic [OBJ_LINES_W-1:0] p3_slot_lines;
   logic [ KEY_CHUNKS-1:0] p3_chunk_eq;
   logic                   p3_len_eq;
   logic                   p3_vlen_ok;
@@ -202,6 +245,7 @@ module ukv_val
   assign p3_obj_flags = p3_msg.data[8*OBJ_FLAGS_OFFSET+:8];
   assign p3_obj_vlen = p3_msg.data[8*OBJ_VALUE_LEN_OFFSET+:OBJ_VLEN_W];
   assign p3_cur_lines = cur_lines_q[p3_msg.ctx];
+  assign p3_slot_lines = p3_copy ? p3_copy_obj.slot_lines : p3_cur_lines;
 
   always_comb begin
     for (int chunk = 0; chunk < KEY_CHUNKS; chunk++) begin
@@ -212,28 +256,34 @@ module ukv_val
   assign p3_len_eq = p3_obj_key_len == p3_key[KEY_W+:8];
   assign p3_vlen_ok = p3_obj_vlen <= OBJ_VLEN_W'(VALUE_MAX_BYTES);
   assign p3_size_ok = (SIZE_W'(p3_obj_vlen) + SIZE_W'(OBJ_VALUE_OFFSET)) <=
-      SIZE_W'({p3_cur_lines, LINE_SHIFT'(0)});
+      SIZE_W'({p3_slot_lines, LINE_SHIFT'(0)});
   assign p3_sig = p3_msg.meta.sig;
 
   // Slot match stage
-  logic  [         STAMP_W-1:0] p4_stamp;
-  logic  [           SIG_W-1:0] p4_sig;
-  logic  [      KEY_CHUNKS-1:0] p4_chunk_eq;
-  logic                         p4_len_eq;
-  logic                         p4_live;
-  logic                         p4_vlen_ok;
-  logic                         p4_size_ok;
-  logic  [     VALUE_LEN_W-1:0] p4_vlen;
-  logic  [SLOTS_PER_BUCKET-1:0] p4_mask;
-  slot_t [SLOTS_PER_BUCKET-1:0] p4_slots;
+  logic      [         STAMP_W-1:0] p4_stamp;
+  logic      [           SIG_W-1:0] p4_sig;
+  logic      [      KEY_CHUNKS-1:0] p4_chunk_eq;
+  logic                             p4_len_eq;
+  logic                             p4_live;
+  logic                             p4_vlen_ok;
+  logic                             p4_size_ok;
+  logic      [     VALUE_LEN_W-1:0] p4_vlen;
+  logic      [SLOTS_PER_BUCKET-1:0] p4_mask;
+  slot_t     [SLOTS_PER_BUCKET-1:0] p4_slots;
+  logic                             p4_copy;
+  copy_obj_t                        p4_copy_obj;
+  logic      [    LINE_COUNT_W-1:0] p4_value_lines;
+  logic                             p4_copy_header_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p4_valid  <= 1'b0;
       p4_replay <= 1'b0;
+      p4_copy   <= 1'b0;
     end else begin
       p4_valid  <= p3_valid;
       p4_replay <= p3_replay;
+      p4_copy   <= p3_copy;
     end
   end
 
@@ -248,11 +298,19 @@ module ukv_val
     p4_vlen_ok  <= p3_vlen_ok;
     p4_size_ok  <= p3_size_ok;
     p4_vlen     <= p3_obj_vlen[VALUE_LEN_W-1:0];
+    p4_copy_obj <= p3_copy_obj;
   end
 
   assign p4_slots = p4_msg.data;
 
-  assign p4_mask  = slot_mask(p4_slots, p4_sig);
+  // Check the copied lines against the header, from line 0 to the value's last line
+  // A length over 472 fails the length check, so nine bits of it are enough here.
+  assign p4_value_lines = (LINE_COUNT_W'(p4_vlen) +
+      LINE_COUNT_W'(OBJ_VALUE_OFFSET + LINE_BYTES - 1)) >> LINE_SHIFT;
+  assign p4_copy_header_ok = (p4_vlen != '0) &&
+      (p4_value_lines == LINE_COUNT_W'(p4_copy_obj.copy_lines));
+
+  assign p4_mask = slot_mask(p4_slots, p4_sig);
 
   // Line results kept per context
   logic                       res_we;
@@ -307,16 +365,24 @@ module ukv_val
   logic                             p5_window_data;
   window_t                          p5_v1_window;
   window_t                          p5_v2_window;
+  logic                             p5_copy;
+  logic                             p5_copy_line;
+  logic      [     LINE_ADDR_W-1:0] p5_copy_line_addr;
+  logic      [     OBJ_LINES_W-1:0] p5_copy_slot_lines;
+  logic      [         STAMP_W-1:0] p5_copy_stamp;
+  logic                             p5_held;
 
   // Decode the merge selects a stage early, since the version decrement follows the merge
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p5_valid      <= 1'b0;
       p5_replay     <= 1'b0;
+      p5_copy       <= 1'b0;
       p5_bypass_hit <= 1'b0;
     end else begin
       p5_valid      <= p4_valid;
       p5_replay     <= p4_replay;
+      p5_copy       <= p4_copy;
       p5_bypass_hit <= res_we && (res_waddr == p4_msg.ctx);
     end
   end
@@ -326,7 +392,7 @@ module ukv_val
     p5_stamp <= p4_stamp;
     p5_mask <= p4_mask;
     p5_key_match <= (&p4_chunk_eq) && p4_len_eq;
-    p5_sane <= p4_live && p4_len_eq && p4_vlen_ok && p4_size_ok;
+    p5_sane <= p4_live && p4_len_eq && p4_vlen_ok && p4_size_ok && (!p4_copy || p4_copy_header_ok);
     p5_live <= p4_live;
     p5_vlen <= p4_vlen;
     p5_cur_idx <= cur_idx_q[p4_msg.ctx];
@@ -335,6 +401,10 @@ module ukv_val
     p5_is_version <= p4_msg.kind == RD_VERSION;
     p5_line_direct <= p4_msg.line_valid && (p4_msg.status == RS_OK) &&
         (p4_msg.kind == RD_BUCKET) && !(PUT_EN && p4_msg.meta.locked) && !p4_replay;
+    p5_copy_line <= p4_copy && p4_msg.line_valid;
+    p5_copy_line_addr <= p4_copy_obj.line_addr;
+    p5_copy_slot_lines <= p4_copy_obj.slot_lines;
+    p5_copy_stamp <= p4_copy_obj.stamp;
   end
 
   // Split the new versions ahead of the merge, with their own copies of the line selects
@@ -359,6 +429,13 @@ module ukv_val
       p5_res_line.key_match = p5_key_match;
       p5_res_line.sane      = p5_sane;
       p5_res_line.live      = p5_live;
+      p5_res_line.cached    = 1'b0;
+    end
+    if (p5_copy_line) begin
+      p5_res_line.cached     = 1'b1;
+      p5_res_line.line_addr  = p5_copy_line_addr;
+      p5_res_line.lines      = p5_copy_slot_lines;
+      p5_res_line.fill_stamp = p5_copy_stamp;
     end
     if (p5_line_v2) begin
       p5_res_line.v2 = p5_msg.data[31:0];
@@ -459,14 +536,22 @@ module ukv_val
   assign p5_line_mask   = p5_replay ? p5_replay_mask : p5_mask;
 
   logic p6_replay;
+  logic p6_copy;
+  logic p6_copied;
+  logic [STAMP_W-1:0] p6_age;
+
+  // Take the object of a copy or of a cached re-read from the line results
+  assign p5_held = p5_copy || (p5_is_version && p5_msg.meta.cached);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p6_valid  <= 1'b0;
       p6_replay <= 1'b0;
+      p6_copy   <= 1'b0;
     end else begin
       p6_valid  <= p5_valid && p5_msg.done;
       p6_replay <= p5_replay;
+      p6_copy   <= p5_copy;
     end
   end
 
@@ -478,8 +563,11 @@ module ukv_val
     p6_seen <= p5_seen;
     p6_v1_window <= p5_v1_window;
     p6_vb_window <= p5_is_version ? p5_v2_window : p5_v1_window;
-    p6_cur.line_addr <= p5_cand_slots[p5_cur_idx].line_addr;
-    p6_cur.lines <= p5_cand_slots[p5_cur_idx].lines;
+    p6_cur.line_addr <= p5_held ? p5_res.line_addr : p5_cand_slots[p5_cur_idx].line_addr;
+    p6_cur.lines <= p5_held ? p5_res.lines : p5_cand_slots[p5_cur_idx].lines;
+    // Age of the copy at the re-read, compared with LIFETIME in the next stage
+    p6_age <= p5_stamp - p5_res_old.fill_stamp;
+    p6_copied <= p5_copy_line;
     for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
       p6_cands[slot].line_addr <= p5_cand_slots[slot].line_addr;
       p6_cands[slot].lines     <= p5_cand_slots[slot].lines;
@@ -582,14 +670,19 @@ module ukv_val
   logic      [       VERSION_W-1:0] p7_rec_version;
 
   logic                             p7_replay;
+  logic                             p7_copy;
+  logic                             p7_copied;
+  logic                             p7_young;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p7_valid  <= 1'b0;
       p7_replay <= 1'b0;
+      p7_copy   <= 1'b0;
     end else begin
       p7_valid  <= p6_valid;
       p7_replay <= p6_replay;
+      p7_copy   <= p6_copy;
     end
   end
 
@@ -606,6 +699,8 @@ module ukv_val
     p7_rec_step  <= p6_rec_step;
     p7_v1_plus1  <= p6_res.v1 + 1'b1;
     p7_v1_plus2  <= p6_res.v1 + VERSION_W'(2);
+    p7_young     <= p6_age < cfg.cfg.lifetime;
+    p7_copied    <= p6_copied;
   end
 
   assign p7_rec_ok = |p7_rec_hit;
@@ -633,6 +728,9 @@ module ukv_val
       .PUT_EN(PUT_EN)
   ) u_decide (
       .p7_msg           (p7_msg),
+      .p7_copy          (p7_copy),
+      .p7_copied        (p7_copied),
+      .p7_young         (p7_young),
       .p7_res           (p7_res),
       .p7_read_ok       (p7_read_ok),
       .p7_cur           (p7_cur),

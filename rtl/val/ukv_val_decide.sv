@@ -11,6 +11,9 @@ module ukv_val_decide
     input  msg_ctl_t                   p7_msg,
     input  line_res_t                  p7_res,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       p7_copy,
+    input  logic                       p7_copied,
+    input  logic                       p7_young,
     input  logic                       p7_read_ok,
     input  cand_t                      p7_cur,
     input  cand_t                      p7_next,
@@ -41,6 +44,11 @@ module ukv_val_decide
   logic [ATTEMPT_W-1:0] p7_budget;
   logic [  ATTEMPT_W:0] p7_attempt_next;
   logic                 p7_fallback;
+  logic                 p7_version_hit;
+  logic                 p7_cached;
+  logic                 p7_copy_ok;
+  logic                 p7_cached_ok;
+  logic                 p7_held_ok;
 
   // Count the failed CAS of a charged bucket read before deciding it
   // A bucket read never fails an attempt, so the one increment serves both cases.
@@ -68,6 +76,13 @@ module ukv_val_decide
     assign p7_mismatch = 1'b0;
     assign p7_charge = 1'b0;
   end
+
+  // Judge a copy as a whole object read, and a cached re-read against the copy
+  assign p7_version_hit = (p7_res.v2 == p7_res.v1 && !p7_res.v1[0]) || p7_rec_ok;
+  assign p7_cached = (p7_msg.kind == RD_VERSION) && p7_msg.meta.cached;
+  assign p7_copy_ok = p7_copied && p7_res.key_match && p7_res.sane && !p7_res.v1[0];
+  assign p7_cached_ok = p7_read_ok && p7_version_hit && p7_res.cached && p7_young;
+  assign p7_held_ok = p7_copy ? p7_copy_ok : p7_cached_ok;
 
   // Choose the verdict
   always_comb begin
@@ -110,9 +125,10 @@ module ukv_val_decide
         end
 
         RD_VERSION: begin
-          if ((p7_res.v2 == p7_res.v1 && !p7_res.v1[0]) || p7_rec_ok) begin
+          if (p7_version_hit) begin
             p7_verdict.verdict = VD_HIT;
             p7_verdict.version = p7_rec_ok ? p7_rec_version : p7_res.v1;
+            p7_verdict.clean   = !p7_rec_ok && !p7_msg.meta.locked && !p7_msg.meta.cached;
           end else begin
             p7_action = ACT_FAIL;
           end
@@ -171,6 +187,20 @@ module ukv_val_decide
         end
       end else begin
         p7_verdict.verdict = VD_RETRY;
+      end
+    end
+
+    // End a copy or a cached re-read that fails as stale
+    // Stale is never a failed attempt or a key mismatch, so no count moves. A re-read that failed
+    // is told apart, because it costs an error restart.
+    if (p7_copy || p7_cached) begin
+      p7_action       = ACT_NONE;
+      p7_key_mismatch = 1'b0;
+      if (!p7_held_ok) begin
+        p7_verdict         = '0;
+        p7_verdict.ctx     = p7_msg.ctx;
+        p7_verdict.attempt = p7_attempt_stored;
+        p7_verdict.verdict = (p7_cached && !p7_read_ok) ? VD_STALE_ERR : VD_STALE;
       end
     end
   end

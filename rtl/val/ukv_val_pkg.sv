@@ -5,7 +5,8 @@ package ukv_val_pkg;
 
   // Results of a line message kept until the done of its command
   // A conditional first-line read keeps the version it will report in v1, which is the
-  // expected version when the first version is odd.
+  // expected version when the first version is odd. A copy from the cache also keeps the
+  // object's line address and slot size and the fill stamp for its version re-read.
   typedef struct packed {
     logic [VERSION_W-1:0]   v1;
     logic [VERSION_W-1:0]   v2;
@@ -16,6 +17,10 @@ package ukv_val_pkg;
     logic                   live;
     logic                   fits;
     logic                   mismatch;
+    logic                   cached;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [OBJ_LINES_W-1:0] lines;
+    logic [STAMP_W-1:0]     fill_stamp;
   } line_res_t;
 
   typedef struct packed {
@@ -29,6 +34,14 @@ package ukv_val_pkg;
     val_meta_t        meta;
     rd_status_e       status;
   } msg_ctl_t;
+
+  // Object fields of a copy message, which the line results keep for the re-read
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0]    line_addr;
+    logic [OBJ_LINES_W-1:0]    slot_lines;
+    logic [CACHE_LINE_IDX_W:0] copy_lines;
+    logic [STAMP_W-1:0]        stamp;
+  } copy_obj_t;
 
   // Step of the decision stage
   typedef enum logic [1:0] {
