@@ -14,6 +14,7 @@ module ukv_val_chk
     input logic                            rdval_is_put,
     input logic                            rdval_locked,
     input logic                            rdval_charge,
+    input logic                            rdval_cached,
     input logic                            rdval_line_valid,
     input logic                            rdval_done,
     input rd_status_e                      rdval_status,
@@ -27,25 +28,43 @@ module ukv_val_chk
     input logic       [         CTX_W-1:0] replay_follower,
     input logic       [         CTX_W-1:0] replay_leader,
     input val_meta_t                       replay_meta,
+    input logic                            copy_valid,
+    input logic                            copy_ready,
+    input copy_val_t                       copy_msg,
     input logic                            cand_we,
     input logic       [         CTX_W-1:0] cand_waddr,
     input logic                            cand_re,
     input logic       [         CTX_W-1:0] cand_raddr,
     input logic                            verdict_valid,
     input verdict_t                        verdict,
-    input logic                            stat_shared
+    input logic                            stat_shared,
+    input logic                            stat_fail,
+    input logic                            stat_mismatch,
+    input logic                            p7_valid,
+    input logic                            p7_copy,
+    input logic                            p7_cached,
+    input logic                            p7_read_ok,
+    input logic                            p7_key_match,
+    input logic                            p7_sane,
+    input logic       [     VERSION_W-1:0] p7_v1,
+    input logic       [     VERSION_W-1:0] p7_v2,
+    input logic                            p7_rec_ok,
+    input logic                            p7_young,
+    input verdict_e                        p7_verdict
 );
 
   // The candidate RAM is written at P5, three cycles after the input
   localparam int unsigned CAND_WRITE_STAGE = 3;
 
   logic             replay_take;
+  logic             copy_take;
   logic             in_done;
   logic [CTX_W-1:0] in_ctx;
 
   assign replay_take = replay_valid && replay_ready;
-  assign in_done = (rdval_valid && rdval_done) || replay_take;
-  assign in_ctx = rdval_valid ? rdval_ctx : replay_follower;
+  assign copy_take = copy_valid && copy_ready;
+  assign in_done = (rdval_valid && rdval_done) || replay_take || copy_take;
+  assign in_ctx = rdval_valid ? rdval_ctx : replay_take ? replay_follower : copy_msg.ctx;
 
   // Count cycles since reset so that history before it is ignored
   localparam int unsigned COUNT_W = $clog2(LATENCY + 2);
@@ -87,12 +106,45 @@ module ukv_val_chk
   a_verdict_done :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> $past(in_done, LATENCY));
 
-  // Replays take only the cycles that the read engine leaves free, and every free cycle is offered
+  // Replays and copies take only the cycles that the read engine leaves free, each ready is high
+  // only when its message is taken, and every free cycle takes one that waits
   a_replay_free :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_ready |-> !rdval_valid);
-  a_replay_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_ready |-> !rdval_valid && replay_valid);
+  a_copy_free :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_ready |-> !rdval_valid && copy_valid);
+  a_one_spare_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !(replay_ready && copy_ready));
+  a_spare_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !rdval_valid && (since_reset != '0) |-> replay_ready);
+      !rdval_valid && (since_reset != '0) && (replay_valid || copy_valid) |-> replay_take || copy_take);
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset == '0 |-> !replay_ready && !copy_ready);
+
+  // Replays and copies that both wait are taken in turn
+  logic copy_turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_turn <= 1'b0;
+    end else if (replay_take) begin
+      copy_turn <= 1'b1;
+    end else if (copy_take) begin
+      copy_turn <= 1'b0;
+    end
+  end
+
+  a_spare_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rdval_valid && (since_reset != '0) && replay_valid && copy_valid |->
+      (copy_turn ? copy_take : replay_take));
+
+  // A waiting copy holds its message
+  a_copy_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_valid && !copy_ready |=> copy_valid && $stable(
+      copy_msg
+  ));
 
   // A waiting replay holds its fields
   a_replay_hold :
@@ -129,12 +181,14 @@ module ukv_val_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cand_we && cand_re |-> cand_waddr != cand_raddr);
 
-  // A failed read ends in VD_ERROR and passes on nothing of its data
+  // A failed read ends in VD_ERROR, or VD_STALE_ERR for a cached re-read, and passes on nothing of
+  // its data
   a_failed_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdval_valid && rdval_done && (rdval_status != RS_OK) |-> ##LATENCY
-      verdict.verdict == VD_ERROR && verdict.line_addr == '0 && verdict.lines == '0 &&
-      verdict.version == '0 && verdict.value_len == '0);
+      verdict.verdict == ((rdval_kind == RD_VERSION && rdval_cached) ? VD_STALE_ERR : VD_ERROR) &&
+      verdict.line_addr == '0 && verdict.lines == '0 && verdict.version == '0 &&
+      verdict.value_len == '0 && !verdict.clean);
 
   a_verdict_known :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> !$isunknown(verdict));
@@ -212,23 +266,57 @@ module ukv_val_chk
   a_replay_line_known :
   assert property (@(posedge clk) disable iff (!rst_n) replay_take |-> line_known[replay_leader]);
 
+  // Judge a copy's line 0 by the header rules, all but the key
+  typedef struct packed {
+    logic                   copied;
+    logic                   header_ok;
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [OBJ_LINES_W-1:0] slot_lines;
+    logic [VERSION_W-1:0]   version;
+    logic [VALUE_LEN_W-1:0] value_len;
+  } copy_seen_t;
+
+  logic [15:0] copy_value_len;
+  logic [17:0] copy_value_end;
+  logic        copy_header_ok;
+
+  assign copy_value_len = copy_msg.data[8*OBJ_VALUE_LEN_OFFSET+:16];
+  assign copy_value_end = 18'(copy_value_len) + 18'(OBJ_VALUE_OFFSET);
+  assign copy_header_ok = copy_msg.copied && copy_msg.data[8*OBJ_FLAGS_OFFSET+OBJ_FLAG_LIVE] &&
+      !copy_msg.data[0] && (copy_value_len != '0) && (copy_value_len <= 16'(VALUE_MAX_BYTES)) &&
+      (copy_value_end <= 18'(copy_msg.slot_lines) * 18'(LINE_BYTES)) &&
+      ((copy_value_end + 18'(LINE_BYTES - 1)) / 18'(LINE_BYTES) == 18'(copy_msg.copy_lines));
+
   // Carry the kind of each done message to its verdict
-  rd_kind_e                        verdict_kind  [LATENCY];
-  logic                            verdict_put   [LATENCY];
-  logic                            verdict_lock  [LATENCY];
-  logic     [SLOTS_PER_BUCKET-1:0] verdict_match [LATENCY];
-  logic                            verdict_replay[LATENCY];
-  logic                            replay_found  [LATENCY];
-  cand_t                           replay_first  [LATENCY];
+  rd_kind_e                          verdict_kind  [LATENCY];
+  logic                              verdict_put   [LATENCY];
+  logic                              verdict_lock  [LATENCY];
+  logic       [SLOTS_PER_BUCKET-1:0] verdict_match [LATENCY];
+  logic                              verdict_replay[LATENCY];
+  logic                              replay_found  [LATENCY];
+  cand_t                             replay_first  [LATENCY];
+  logic                              verdict_copy  [LATENCY];
+  logic                              verdict_cached[LATENCY];
+  copy_seen_t                        copy_sent     [LATENCY];
 
   always_ff @(posedge clk) begin
-    verdict_kind[0]   <= rdval_valid ? rdval_kind : RD_BUCKET;
-    verdict_put[0]    <= rdval_valid ? rdval_is_put : replay_meta.is_put;
-    verdict_lock[0]   <= rdval_valid ? rdval_locked : replay_meta.locked;
-    verdict_match[0]  <= hold_match;
+    verdict_kind[0] <= rdval_valid ? rdval_kind : copy_take ? RD_OBJECT : RD_BUCKET;
+    verdict_put[0] <= rdval_valid ? rdval_is_put : replay_take && replay_meta.is_put;
+    verdict_lock[0] <= rdval_valid ? rdval_locked : replay_take && replay_meta.locked;
+    verdict_match[0] <= hold_match;
     verdict_replay[0] <= replay_take;
-    replay_found[0]   <= |leader_mask;
-    replay_first[0]   <= leader_first;
+    replay_found[0] <= |leader_mask;
+    replay_first[0] <= leader_first;
+    verdict_copy[0] <= copy_take;
+    verdict_cached[0] <= rdval_valid && rdval_kind == RD_VERSION && rdval_cached;
+    copy_sent[0] <= '{
+        copied: copy_msg.copied,
+        header_ok: copy_header_ok,
+        line_addr: copy_msg.line_addr,
+        slot_lines: copy_msg.slot_lines,
+        version: copy_msg.data[VERSION_W-1:0],
+        value_len: copy_msg.data[8*OBJ_VALUE_LEN_OFFSET+:VALUE_LEN_W]
+    };
     for (int stage = 1; stage < LATENCY; stage++) begin
       verdict_kind[stage] <= verdict_kind[stage-1];
       verdict_put[stage] <= verdict_put[stage-1];
@@ -237,8 +325,76 @@ module ukv_val_chk
       verdict_replay[stage] <= verdict_replay[stage-1];
       replay_found[stage] <= replay_found[stage-1];
       replay_first[stage] <= replay_first[stage-1];
+      verdict_copy[stage] <= verdict_copy[stage-1];
+      verdict_cached[stage] <= verdict_cached[stage-1];
+      copy_sent[stage] <= copy_sent[stage-1];
     end
   end
+
+  // Each copy gets one verdict under its context: VD_OBJECT_OK with the copy's object when the
+  // header passes, and VD_STALE otherwise
+  logic       held_verdict;
+  copy_seen_t copy_out;
+
+  assign held_verdict = verdict_copy[LATENCY-1] || verdict_cached[LATENCY-1];
+  assign copy_out = copy_sent[LATENCY-1];
+
+  a_copy_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_take |-> ##LATENCY verdict_valid && verdict.ctx == $past(
+      copy_msg.ctx, LATENCY
+  ) && verdict.verdict inside {VD_OBJECT_OK, VD_STALE});
+  a_copy_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_copy[LATENCY-1] && verdict.verdict == VD_OBJECT_OK |->
+      copy_out.header_ok && verdict.line_addr == copy_out.line_addr &&
+      verdict.lines == copy_out.slot_lines && verdict.version == copy_out.version &&
+      verdict.value_len == copy_out.value_len);
+  a_copy_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_copy[LATENCY-1] && !copy_out.header_ok |->
+      verdict.verdict == VD_STALE);
+
+  // A cached re-read hits or goes stale, never to a retry, the locked path or an error
+  a_cached_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_cached[LATENCY-1] |->
+      verdict.verdict inside {VD_HIT, VD_STALE, VD_STALE_ERR});
+
+  // A copy or cached re-read counts no failed attempt or key mismatch and keeps the attempt count
+  logic [ATTEMPT_W-1:0] attempt_seen[NUM_CTX];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        attempt_seen[ctx] <= '0;
+      end
+    end else if (verdict_valid) begin
+      attempt_seen[verdict.ctx] <= verdict.attempt;
+    end
+  end
+
+  a_held_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && held_verdict |-> !stat_fail && !stat_mismatch &&
+      verdict.attempt == attempt_seen[verdict.ctx]);
+
+  // Only the version re-read of an unlocked, uncached object read can be clean, and only with its
+  // own even version
+  logic [VERSION_W-1:0] line_second[NUM_CTX];
+
+  always_ff @(posedge clk) begin
+    if (rdval_valid && rdval_line_valid && rdval_kind == RD_VERSION) begin
+      line_second[rdval_ctx] <= rdval_data[VERSION_W-1:0];
+    end
+  end
+
+  a_clean_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict.clean |-> verdict.verdict == VD_HIT &&
+      verdict_kind[LATENCY-1] == RD_VERSION && !verdict_lock[LATENCY-1] && !held_verdict &&
+      !verdict_replay[LATENCY-1] && !verdict.version[0] &&
+      verdict.version == line_second[verdict.ctx]);
 
   // A replay is decided as the follower's own bucket read of the leader's line would be
   a_replay_decided :
@@ -393,12 +549,52 @@ module ukv_val_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       rdval_valid && rdval_done && rdval_kind == RD_BUCKET && rdval_charge);
 
+  // Copies taken, and copies that wait behind a replay or a read message
+  c_copy_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_take);
+  c_copy_wait_replay :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      copy_valid && !copy_ready && (since_reset != '0) && (replay_take || rdval_valid));
+
+  // Stale copies: nothing copied, another key under the same hash, a bad header
+  c_copy_stale_nocopy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_copy[LATENCY-1] && !copy_out.copied && verdict.verdict == VD_STALE);
+  c_copy_stale_key :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p7_valid && p7_copy && p7_read_ok && !p7_key_match && p7_verdict == VD_STALE);
+  c_copy_stale_header :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p7_valid && p7_copy && p7_read_ok && p7_key_match && !p7_sane &&
+      p7_verdict == VD_STALE);
+
+  // Cached re-reads: hit, hit under a read-only record, stale by version, by age, by a failed read
+  logic p7_versions_ok;
+
+  assign p7_versions_ok = (p7_v2 == p7_v1 && !p7_v1[0]) || p7_rec_ok;
+
+  c_cached_hit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p7_valid && p7_cached && p7_verdict == VD_HIT && !p7_rec_ok);
+  c_cached_hit_excused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p7_valid && p7_cached && p7_verdict == VD_HIT && p7_rec_ok);
+  c_cached_stale_version :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p7_valid && p7_cached && p7_read_ok && p7_young && !p7_versions_ok && p7_verdict == VD_STALE);
+  c_cached_stale_lifetime :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p7_valid && p7_cached && p7_read_ok && !p7_young && p7_versions_ok && p7_verdict == VD_STALE);
+  c_cached_stale_err :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_cached[LATENCY-1] && verdict.verdict == VD_STALE_ERR);
+
   // Per-context state is written late, so a context sends nothing until its verdict is out
-  // A replay counts as the follower's message here.
+  // A replay or a copy counts as its context's message here.
   for (genvar gap = 1; gap <= LATENCY; gap++) begin : g_gap
     a_quiet_after_done :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (rdval_valid || replay_take) && (since_reset >= COUNT_W'(gap)) && $past(
+        (rdval_valid || replay_take || copy_take) && (since_reset >= COUNT_W'(gap)) && $past(
         in_done, gap
     ) |-> in_ctx != $past(
         in_ctx, gap
@@ -416,6 +612,7 @@ bind ukv_val ukv_val_chk u_val_chk (
     .rdval_is_put    (rdval.msg.meta.is_put),
     .rdval_locked    (rdval.msg.meta.locked),
     .rdval_charge    (rdval.msg.meta.charge),
+    .rdval_cached    (rdval.msg.meta.cached),
     .rdval_line_valid(rdval.msg.line_valid),
     .rdval_done      (rdval.msg.done),
     .rdval_status    (rdval.msg.status),
@@ -429,11 +626,27 @@ bind ukv_val ukv_val_chk u_val_chk (
     .replay_follower (replay.follower),
     .replay_leader   (replay.leader),
     .replay_meta     (replay.meta),
+    .copy_valid      (cacheval.valid),
+    .copy_ready      (cacheval.ready),
+    .copy_msg        (cacheval.msg),
     .cand_we         (cand_we),
     .cand_waddr      (p5_msg.ctx),
     .cand_re         (p4_valid && p4_msg.done),
     .cand_raddr      (cand_raddr),
     .verdict_valid   (verdict.valid),
     .verdict         (verdict.verdict),
-    .stat_shared     (evt.stat_inc[STAT_BUCKET_SHARED])
+    .stat_shared     (evt.stat_inc[STAT_BUCKET_SHARED]),
+    .stat_fail       (evt.stat_inc[STAT_ATTEMPT_FAIL]),
+    .stat_mismatch   (evt.stat_inc[STAT_KEY_MISMATCH]),
+    .p7_valid        (p7_valid),
+    .p7_copy         (p7_copy),
+    .p7_cached       (p7_msg.kind == RD_VERSION && p7_msg.meta.cached),
+    .p7_read_ok      (p7_read_ok),
+    .p7_key_match    (p7_res.key_match),
+    .p7_sane         (p7_res.sane),
+    .p7_v1           (p7_res.v1),
+    .p7_v2           (p7_res.v2),
+    .p7_rec_ok       (p7_rec_ok),
+    .p7_young        (p7_young),
+    .p7_verdict      (p7_verdict.verdict)
 );

@@ -34,6 +34,7 @@ OBJ_MAX_LINES = NAMES["OBJ_MAX_LINES"]
 REC_W = 2 + LINE_ADDR_W + VERSION_W + STAMP_W
 HOLD_W = 1 + CTX_W + LINE_ADDR_W
 REPLAY_FIELDS = ("follower", "leader", "fresh", "locked", "is_put", "charge", "new_lines", "sig")
+COPY_FIELDS = ("valid", "ctx", "copied", "line_addr", "slot_lines", "lines", "stamp", "data")
 
 
 def put_enabled():
@@ -104,7 +105,8 @@ class Bench:
         for name in ("rd_valid", "rd_ctx", "rd_kind", "rd_fresh", "rd_locked", "rd_is_put", "rd_charge",
                      "rd_new_lines", "rd_sig", "rd_line_valid", "rd_done", "rd_status", "rd_data", "key_we", "key_ctx",
                      "key_rec", "key_delete", "key_conditional", "key_expected", "records", "holds", "stamp",
-                     "replay_valid") + tuple("replay_" + field for field in REPLAY_FIELDS):
+                     "replay_valid", "lifetime") + tuple("replay_" + field for field in REPLAY_FIELDS) \
+                + tuple("copy_" + field for field in COPY_FIELDS):
             getattr(dut, name).value = 0
         for _ in range(5):
             await RisingEdge(dut.clk)

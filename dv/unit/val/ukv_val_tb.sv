@@ -10,6 +10,7 @@ module ukv_val_tb
 
     // Settings
     input logic [ATTEMPT_W-1:0] retry_budget,
+    input logic [         31:0] lifetime,
 
     // Line and done messages from the read engine
     input logic                   rd_valid,
@@ -38,6 +39,17 @@ module ukv_val_tb
     input  logic [OBJ_LINES_W-1:0] replay_new_lines,
     input  logic [      SIG_W-1:0] replay_sig,
 
+    // Copies from the cache
+    input  logic                      copy_valid,
+    output logic                      copy_ready,
+    input  logic [         CTX_W-1:0] copy_ctx,
+    input  logic                      copy_copied,
+    input  logic [   LINE_ADDR_W-1:0] copy_line_addr,
+    input  logic [   OBJ_LINES_W-1:0] copy_slot_lines,
+    input  logic [CACHE_LINE_IDX_W:0] copy_lines,
+    input  logic [       STAMP_W-1:0] copy_stamp,
+    input  logic [        DATA_W-1:0] copy_data,
+
     // Request keys and conditions, written by the test and read back as the context unit does
     input logic                 key_we,
     input logic [    CTX_W-1:0] key_ctx,
@@ -61,6 +73,7 @@ module ukv_val_tb
     output logic [VALUE_LEN_W-1:0] verdict_value_len,
     output logic [  ATTEMPT_W-1:0] verdict_attempt,
     output logic [ SLOT_IDX_W-1:0] verdict_slot,
+    output logic                   verdict_clean,
     output logic                   stat_attempt_fail,
     output logic                   stat_key_mismatch,
     output logic                   stat_bucket_shared
@@ -112,11 +125,16 @@ module ukv_val_tb
       .clk  (core_clk),
       .rst_n(rst_n)
   );
+  ukv_cacheval_if cacheval_bus (
+      .clk  (core_clk),
+      .rst_n(rst_n)
+  );
 
   // Build the settings
   always_comb begin
     cfg_bus.cfg              = '0;
     cfg_bus.cfg.retry_budget = retry_budget;
+    cfg_bus.cfg.lifetime     = lifetime;
   end
 
   // Drive the read messages
@@ -176,6 +194,7 @@ module ukv_val_tb
   assign verdict_value_len  = verdict_bus.verdict.value_len;
   assign verdict_attempt    = verdict_bus.verdict.attempt;
   assign verdict_slot       = verdict_bus.verdict.slot;
+  assign verdict_clean      = verdict_bus.verdict.clean;
   assign stat_attempt_fail  = evt_bus.stat_inc[STAT_ATTEMPT_FAIL];
   assign stat_key_mismatch  = evt_bus.stat_inc[STAT_KEY_MISMATCH];
   assign stat_bucket_shared = evt_bus.stat_inc[STAT_BUCKET_SHARED];
@@ -196,18 +215,33 @@ module ukv_val_tb
 
   assign replay_ready = replay_bus.ready;
 
+  // Drive the copies
+  always_comb begin
+    cacheval_bus.valid          = copy_valid;
+    cacheval_bus.msg.ctx        = copy_ctx;
+    cacheval_bus.msg.copied     = copy_copied;
+    cacheval_bus.msg.line_addr  = copy_line_addr;
+    cacheval_bus.msg.slot_lines = copy_slot_lines;
+    cacheval_bus.msg.copy_lines = copy_lines;
+    cacheval_bus.msg.stamp      = copy_stamp;
+    cacheval_bus.msg.data       = copy_data;
+  end
+
+  assign copy_ready = cacheval_bus.ready;
+
   ukv_val #(
       .PUT_EN(PUT_EN)
   ) u_val (
-      .clk    (core_clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg_bus.unit),
-      .rdval  (rdval_bus.dst),
-      .replay (replay_bus.val),
-      .key_rd (key_bus.src),
-      .lockrec(lockrec_bus.val),
-      .verdict(verdict_bus.src),
-      .evt    (evt_bus.src)
+      .clk     (core_clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg_bus.unit),
+      .rdval   (rdval_bus.dst),
+      .replay  (replay_bus.val),
+      .cacheval(cacheval_bus.val),
+      .key_rd  (key_bus.src),
+      .lockrec (lockrec_bus.val),
+      .verdict (verdict_bus.src),
+      .evt     (evt_bus.src)
   );
 
 endmodule
