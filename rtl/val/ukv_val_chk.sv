@@ -181,15 +181,6 @@ module ukv_val_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cand_we && cand_re |-> cand_waddr != cand_raddr);
 
-  // A failed read ends in VD_ERROR, or VD_STALE_ERR for a cached re-read, and passes on nothing of
-  // its data
-  a_failed_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rdval_valid && rdval_done && (rdval_status != RS_OK) |-> ##LATENCY
-      verdict.verdict == ((rdval_kind == RD_VERSION && rdval_cached) ? VD_STALE_ERR : VD_ERROR) &&
-      verdict.line_addr == '0 && verdict.lines == '0 && verdict.version == '0 &&
-      verdict.value_len == '0 && !verdict.clean);
-
   a_verdict_known :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> !$isunknown(verdict));
 
@@ -360,6 +351,15 @@ module ukv_val_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_valid && verdict_cached[LATENCY-1] |->
       verdict.verdict inside {VD_HIT, VD_STALE, VD_STALE_ERR});
+
+  // A failed read ends in VD_ERROR, or VD_STALE_ERR for a cached re-read, and passes on nothing of
+  // its data
+  a_failed_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdval_valid && rdval_done && (rdval_status != RS_OK) |-> ##LATENCY
+      verdict.verdict == (verdict_cached[LATENCY-1] ? VD_STALE_ERR : VD_ERROR) &&
+      verdict.line_addr == '0 && verdict.lines == '0 && verdict.version == '0 &&
+      verdict.value_len == '0 && !verdict.clean);
 
   // A copy or cached re-read counts no failed attempt or key mismatch and keeps the attempt count
   logic [ATTEMPT_W-1:0] attempt_seen[NUM_CTX];

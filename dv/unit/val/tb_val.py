@@ -102,11 +102,12 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, 2604, unit="ps").start())
         dut.rst_n.value = 0
         dut.retry_budget.value = budget
-        for name in ("rd_valid", "rd_ctx", "rd_kind", "rd_fresh", "rd_locked", "rd_is_put", "rd_charge",
-                     "rd_new_lines", "rd_sig", "rd_line_valid", "rd_done", "rd_status", "rd_data", "key_we", "key_ctx",
-                     "key_rec", "key_delete", "key_conditional", "key_expected", "records", "holds", "stamp",
-                     "replay_valid", "lifetime") + tuple("replay_" + field for field in REPLAY_FIELDS) \
-                + tuple("copy_" + field for field in COPY_FIELDS):
+        inputs = ("rd_valid", "rd_ctx", "rd_kind", "rd_fresh", "rd_locked", "rd_is_put", "rd_charge", "rd_cached",
+                  "rd_new_lines", "rd_sig", "rd_line_valid", "rd_done", "rd_status", "rd_data", "key_we", "key_ctx",
+                  "key_rec", "key_delete", "key_conditional", "key_expected", "records", "holds", "stamp",
+                  "replay_valid", "lifetime")
+        inputs += tuple("replay_" + field for field in REPLAY_FIELDS) + tuple("copy_" + field for field in COPY_FIELDS)
+        for name in inputs:
             getattr(dut, name).value = 0
         for _ in range(5):
             await RisingEdge(dut.clk)
@@ -143,6 +144,7 @@ class Bench:
             self.drive_idle()
             return
         dut.rd_valid.value = 1
+        dut.rd_cached.value = 0
         self.rd_cycles.append(self.cycle)
         for name, value in message.items():
             if name != "tag":
@@ -162,7 +164,7 @@ class Bench:
         dut.rd_sig.value = rng.getrandbits(SIG_W)
         dut.rd_status.value = rng.randrange(5)
         dut.rd_data.value = rng.getrandbits(512)
-        for name in ("rd_fresh", "rd_locked", "rd_is_put", "rd_charge", "rd_line_valid", "rd_done"):
+        for name in ("rd_fresh", "rd_locked", "rd_is_put", "rd_charge", "rd_cached", "rd_line_valid", "rd_done"):
             getattr(dut, name).value = rng.getrandbits(1)
 
     def drive_replay(self):
@@ -209,11 +211,11 @@ class Bench:
         await self.wait(2)
 
     async def read(self, ctx, kind, line=None, status="RS_OK", split=False, fresh=0, locked=0, is_put=0,
-                   new_lines=0, sig=0, charge=0):
+                   new_lines=0, sig=0, charge=0, cached=0):
         """Send one command's messages and return its verdict and the line's stamp."""
         tag = {}
         common = {"ctx": ctx, "kind": KIND[kind], "fresh": fresh, "locked": locked, "is_put": is_put,
-                  "charge": charge, "new_lines": new_lines, "sig": sig, "tag": tag}
+                  "charge": charge, "cached": cached, "new_lines": new_lines, "sig": sig, "tag": tag}
         if split and line is not None:
             self.messages.append(dict(common, line_valid=1, done=0, status=STATUS["RS_OK"], data=line))
             self.messages.append(dict(common, line_valid=0, done=1, status=STATUS[status], data=0))

@@ -11,6 +11,8 @@ TESTS = ("put_not_live", "put_not_found", "put_budget", "odd_first_version", "re
          "replay_back_to_back", "replay_next_candidate", "replay_counter")
 TESTS_NO_PUT = ("odd_first_version", "record_window", "failed_reads", "get_version_report", "replay_found",
                 "replay_back_to_back", "replay_next_candidate")
+CACHE_TESTS = ("copy_header", "cached_reread", "cached_lifetime", "cached_record", "clean_flag", "copy_arbitration",
+               "copy_reset")
 FULL = {"PUT_EN": 1}
 NO_PUT = {"PUT_EN": 0}
 
@@ -43,14 +45,14 @@ def build(parameters):
     return runner, build_dir, parameters
 
 
-def run(built, testcase):
+def run(built, testcase, module="tb_val"):
     runner, build_dir, parameters = built
     results = build_dir / f"{testcase}.result.xml"
     if results.exists():
         results.unlink()
     runner.test(
         hdl_toplevel="ukv_val_tb",
-        test_module="tb_val",
+        test_module=module,
         testcase=testcase,
         build_dir=build_dir,
         test_dir=ROOT / "dv" / "unit" / "val",
@@ -82,3 +84,13 @@ def test_val(built, testcase):
 @pytest.mark.parametrize("testcase", TESTS_NO_PUT)
 def test_val_no_put(built_no_put, testcase):
     run(built_no_put, testcase)
+
+
+@pytest.mark.parametrize("testcase", CACHE_TESTS)
+def test_val_cache(built, testcase):
+    run(built, testcase, "tb_val_cache")
+
+
+@pytest.mark.parametrize("testcase", CACHE_TESTS)
+def test_val_cache_no_put(built_no_put, testcase):
+    run(built_no_put, testcase, "tb_val_cache")

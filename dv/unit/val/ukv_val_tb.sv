@@ -20,6 +20,7 @@ module ukv_val_tb
     input logic                   rd_locked,
     input logic                   rd_is_put,
     input logic                   rd_charge,
+    input logic                   rd_cached,
     input logic [OBJ_LINES_W-1:0] rd_new_lines,
     input logic [      SIG_W-1:0] rd_sig,
     input logic                   rd_line_valid,
@@ -147,6 +148,7 @@ module ukv_val_tb
     rdval_bus.msg.meta.locked    = rd_locked;
     rdval_bus.msg.meta.is_put    = rd_is_put;
     rdval_bus.msg.meta.charge    = rd_charge;
+    rdval_bus.msg.meta.cached    = rd_cached;
     rdval_bus.msg.meta.new_lines = rd_new_lines;
     rdval_bus.msg.meta.sig       = rd_sig;
     rdval_bus.msg.line_valid     = rd_line_valid;
