@@ -157,7 +157,7 @@ module ukv_val_tb
     rdval_bus.msg.data           = rd_data;
   end
 
-  // Answer key reads one cycle later, as the key RAM does
+  // Answer key reads one cycle later, as the key RAM does, and only when asked
   logic  [KEY_RD_W-1:0] key_mem  [NUM_CTX];
   cond_t                key_cond;
 
@@ -171,7 +171,9 @@ module ukv_val_tb
     if (key_we) begin
       key_mem[key_ctx] <= KEY_RD_W'({key_cond, key_rec});
     end
-    key_bus.rsp_data <= key_mem[key_bus.req_ctx];
+    if (key_bus.req_valid) begin
+      key_bus.rsp_data <= key_mem[key_bus.req_ctx];
+    end
   end
 
   always_ff @(posedge core_clk) begin
