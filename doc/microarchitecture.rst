@@ -1186,18 +1186,32 @@ ukv_val
 ``ukv_val`` receives line 0 of every read and one done message per command
 from ``ukv_rd``. It keeps the bucket line of each context as its candidate
 list and the results of line 0 until the command is done, and sends one
-verdict per done message and one per replay.
+verdict per done message, one per replay and one per copy message.
+
+Replays from ``ukv_ctx`` and copy messages from ``ukv_cache`` share the input
+cycles in which ``rdval.valid`` is low, so the read engine never waits for
+either of them. Each ready is high only in a cycle that takes its message,
+and never in reset or in the first cycle after it, because the spare input
+opens from a register. When a replay and a copy both wait, the one that was
+not taken last goes first, so a stream of either cannot starve the other.
 
 A replay on ``ukv_replay_if`` decides the stored bucket line of a leader
-context for a follower context with the follower's signature and meta. It is
-taken only in a cycle in which ``rdval.valid`` is low, so ``replay.ready`` is
-``!rdval.valid`` (low in reset and in the first cycle after it), and the read
-engine never waits for it. From P3 on it is a bucket line of the follower
-with status ``RS_OK`` and its done, except that P4 reads the leader's entry
-of the candidate RAM and P5 writes that line to the follower's entry and
-matches the follower's signature against it. Its verdict leaves six cycles
-after it was taken, like that of a done message, and ``BUCKET_SHARED`` is
-counted with it.
+context for a follower context with the follower's signature and meta. From
+P3 on it is a bucket line of the follower with status ``RS_OK`` and its done,
+except that P4 reads the leader's entry of the candidate RAM and P5 writes
+that line to the follower's entry and matches the follower's signature
+against it. Its verdict leaves six cycles after it was taken, like that of a
+done message, and ``BUCKET_SHARED`` is counted with it.
+
+A copy message on ``ukv_cacheval_if`` tells the outcome of a cache copy for a
+context. From P3 on it is line 0 and done of an unlocked object read, with
+no line when nothing was copied. Its line is judged against the slot size and
+copied line count of the message instead of the current candidate, and P5
+also writes the message's line address, slot size and fill stamp to the line
+results with a cached flag, for the version re-read that follows. Its
+verdict leaves six cycles after it was taken. A version re-read that
+``ukv_ctx`` marks ``meta.cached`` is decided against these results, as the
+tables below give.
 
 .. list-table:: Validator pipeline
    :header-rows: 1
@@ -1207,24 +1221,28 @@ counted with it.
      - Work
    * - in
      - The message from ``ukv_rd``, not registered. Requests the key record
-       for line messages other than ``RD_VERSION``, and takes a replay when
-       no message is present
+       for line messages other than ``RD_VERSION`` and for a copy with its
+       line, and takes a replay or a copy when no message is present. The
+       copy's line is loaded into the message data register under
+       ``rdval.valid`` alone
    * - P3
      - Input register, samples the lock stamp, and turns a replay into a
-       bucket line of the follower. Splits the object header,
+       bucket line of the follower and a copy into line 0 and done of an
+       object read. Splits the object header,
        compares the key field in eight 32-bit chunks and the key length as
        the key record leaves the RAM, checks value length at most 472, 40 plus
-       value length within the slot size, and the new PUT object within the
-       slot size. Compares the first version s with the expected version e
-       of the key record, and selects the line address of the lock that the
-       context holds
+       value length within the slot size (the message's slot size for a
+       copy), and the new PUT object within the slot size. Compares the first
+       version s with the expected version e of the key record, and selects
+       the line address of the lock that the context holds
    * - P4
      - Slot match over the eight slots (signature equal, size 1 to 8), and
        the line address of each slot against the held line address. Reads
        the line results and the current candidate index, the candidate RAM
        for a done message (the leader's entry for a replay), and decodes the
        merge selects of P5. Picks the version a conditional first line
-       reports and its mismatch bit
+       reports and its mismatch bit. Checks a copy's value length against
+       zero and its line count against the copied lines
    * - P5
      - Merges the message into the line results with a one-cycle write
        bypass. Line 0 of an object or first line sets v1, stamp, value
@@ -1233,12 +1251,16 @@ counted with it.
        line with status ``RS_OK`` to the candidate RAM (for a replay, the
        leader's line to the follower's entry), takes the candidates of a
        bucket line from the line itself and matches a replay's signature
-       against the leader's line. Selects the current candidate and prepares
-       v1 and the compared version for the record match
+       against the leader's line. Selects the current candidate, or the
+       object of the line results for a copy and a cached re-read, and
+       prepares v1 and the compared version for the record match. Merges a
+       copy's line address, slot size, fill stamp and cached flag, and
+       subtracts the fill stamp from the stamp of the message
    * - P6
      - Picks the lowest remaining candidate and the lowest slot that links
        the held object, matches the 16 lock records and marks the read good
-       when its status is ``RS_OK`` and a line arrived. Adds 1 and 2 to v1
+       when its status is ``RS_OK`` and a line arrived. Adds 1 and 2 to v1,
+       and compares the age of the copy with ``LIFETIME``
    * - P7
      - Decides the verdict in ``ukv_val_decide``, updates the attempt count,
        remaining mask and current candidate
@@ -1283,10 +1305,20 @@ counted with it.
      - ``VD_HIT`` with the record's version + 2
    * - ``RD_VERSION``
      - v2 equals v1 and v1 is even, no record excuses them
-     - ``VD_HIT`` with v1
+     - ``VD_HIT`` with v1, clean
    * - ``RD_VERSION``
      - otherwise
      - failed attempt
+   * - ``RD_VERSION`` cached
+     - status not ``RS_OK``, or no line arrived
+     - ``VD_STALE_ERR`` with the context and attempt count only
+   * - ``RD_VERSION`` cached
+     - versions pass as for ``RD_VERSION``, the line results hold a copy,
+       and the age of the copy is below ``LIFETIME``
+     - ``VD_HIT`` with v1, or the record's version + 2
+   * - ``RD_VERSION`` cached
+     - otherwise
+     - ``VD_STALE``
    * - ``RD_LINE0`` locked
      - key match and live, or not
      - ``VD_CHECK_OK`` or ``VD_CHECK_FAIL``
@@ -1311,6 +1343,22 @@ counted with it.
    * - ``RD_LINE0``
      - otherwise
      - ``VD_OBJECT_OK`` with v1 made even
+
+.. list-table:: Verdicts on a copy message
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Outcome
+     - Verdict
+   * - nothing copied
+     - ``VD_STALE``
+   * - key match, live, v1 even, value length 1 to 472, 40 plus value
+       length within the slot size, and the lines from line 0 to the value's
+       last line equal to the copied lines
+     - ``VD_OBJECT_OK`` with the message's line address and slot size, v1
+       and the value length
+   * - otherwise
+     - ``VD_STALE``
 
 A failed attempt increments the attempt count and pulses ``ATTEMPT_FAIL``.
 It gives ``VD_RETRY`` until the count reaches ``RETRY_BUDGET``, and then
@@ -1365,6 +1413,26 @@ one is taken. A hit record lies 0 to 2 below v1, so its version + 2 is
 v1 + 2 less that distance. P6 registers v1 + 1, v1 + 2 and the distance to
 each record, and P7 only selects, so no adder follows the record match.
 
+A copy and a cached re-read are never failed attempts. They pulse neither
+``ATTEMPT_FAIL`` nor ``KEY_MISMATCH``, and their verdicts carry the stored
+attempt count unchanged, because the bucket read that follows a stale verdict
+is fresh. A ``VD_STALE`` or ``VD_STALE_ERR`` verdict carries zero line
+address, lines, version and value length. Note that a record never excuses an
+odd v1 of a copy.
+
+The age of a copy is the stamp sampled at P3 of the re-read's done message
+less the fill stamp of the copy message, as an unsigned 32-bit difference,
+and the re-read hits only when the age is below ``LIFETIME``. P5 registers
+the difference and P6 the compare, to keep both 32-bit carry chains out of
+the loaded stages. The record match of a cached re-read uses the line address
+of the copy and, as line 0 stamp, the stamp at which the copy message entered
+P3. That stamp is no earlier than the filling read of line 0, so a record
+released between the fill and the copy excuses nothing.
+
+``verdict.clean`` is set only on a ``VD_HIT`` of an unlocked, uncached
+``RD_VERSION`` whose v1 and v2 are equal and even with no record excusing
+them. ``ukv_ctx`` fills the cache only from such a hit.
+
 In a build without PUT, the new-object size check, the conditional check,
 the locked bucket search, the charge, ``VD_TOO_LARGE``, ``VD_MISMATCH`` and
 the locked first-line check are left out. The unlocked first-line read
@@ -1392,7 +1460,8 @@ excuse.
 
 The stages are named after the signal prefixes in the RTL, and the submodules
 keep the prefixes of the stages they work in. A verdict leaves six cycles after
-its done message arrives.
+its done message arrives, or after its replay or copy message is taken. A copy
+message waits only while ``rdval.valid`` is high or a replay has its turn.
 
 ``ukv_val`` has no queue. It takes one message per cycle, and its per-context
 state is written before the next command of the context can arrive.
@@ -1407,8 +1476,9 @@ those of the DELETE search is placed in ``ukv_val``.
    * - File
      - Content
    * - ``ukv_val.sv``
-     - Pipeline, candidate and line result RAMs, slot and record match,
-       per-context state, verdict register
+     - Pipeline, spare input arbitration, candidate and line result RAMs
+       (the line results are 191 bits wide, three register-file macros),
+       slot and record match, per-context state, verdict register
    * - ``ukv_val_search.sv``
      - ``ukv_val_search``, the search of a DELETE's locked bucket line for
        the held object from P3 to P7, with its own registers. It is
