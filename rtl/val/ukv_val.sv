@@ -565,7 +565,7 @@ module ukv_val
     p6_vb_window <= p5_is_version ? p5_v2_window : p5_v1_window;
     p6_cur.line_addr <= p5_held ? p5_res.line_addr : p5_cand_slots[p5_cur_idx].line_addr;
     p6_cur.lines <= p5_held ? p5_res.lines : p5_cand_slots[p5_cur_idx].lines;
-    // Age of the copy at the re-read, compared with LIFETIME in the next stage
+    // Subtract the fill stamp here and compare with LIFETIME in the next stage
     p6_age <= p5_stamp - p5_res_old.fill_stamp;
     p6_copied <= p5_copy_line;
     for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin

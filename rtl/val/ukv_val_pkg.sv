@@ -35,7 +35,7 @@ package ukv_val_pkg;
     rd_status_e       status;
   } msg_ctl_t;
 
-  // Object fields of a copy message, which the line results keep for the re-read
+  // Object fields of a copy message
   typedef struct packed {
     logic [LINE_ADDR_W-1:0]    line_addr;
     logic [OBJ_LINES_W-1:0]    slot_lines;
