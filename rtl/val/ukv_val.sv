@@ -101,8 +101,9 @@ module ukv_val
   assign cacheval.ready = copy_take;
 
   // Read the request key for line 0, bucket lines and a copied line 0
-  assign key_rd.req_valid = rst_n && ((rdval.valid && rdval.msg.line_valid &&
-      (rdval.msg.kind != RD_VERSION)) || (copy_take && cacheval.msg.copied));
+  // A copy is never taken in reset, so its term needs no reset gating.
+  assign key_rd.req_valid = (rst_n && rdval.valid && rdval.msg.line_valid &&
+      (rdval.msg.kind != RD_VERSION)) || (copy_take && cacheval.msg.copied);
   assign key_rd.req_ctx = rdval.valid ? rdval.msg.ctx : cacheval.msg.ctx;
 
   // Keep the bucket line as the candidate list
@@ -150,6 +151,7 @@ module ukv_val
   logic      [    CTX_W-1:0] p3_copy_ctx;
   logic                      p3_copied;
   copy_obj_t                 p3_copy_obj;
+  logic      [   DATA_W-1:0] p3_copy_data;
   logic      [    CTX_W-1:0] p3_follower;
   logic      [    CTX_W-1:0] p3_leader;
   val_meta_t                 p3_replay_meta;
@@ -168,13 +170,12 @@ module ukv_val
     end
   end
 
-  // Load the copied line into the message data in a cycle without a read message
-  // The data select is rdval.valid alone, so the arbitration stays off the 512 data bits.
+  // Keep the copied line in a register of its own
+  // A data select on rdval.valid would load that input with 512 more sinks, and it also drives
+  // key_rd.req_ctx through the port budgets.
   always_ff @(posedge clk) begin
     p3_rd_msg <= rdval.msg;
-    if (!rdval.valid) begin
-      p3_rd_msg.data <= cacheval.msg.data;
-    end
+    p3_copy_data <= cacheval.msg.data;
     p3_follower <= replay.follower;
     p3_leader <= replay.leader;
     p3_replay_meta <= replay.meta;
@@ -208,6 +209,7 @@ module ukv_val
       p3_msg.line_valid = p3_copied;
       p3_msg.done       = 1'b1;
       p3_msg.status     = RS_OK;
+      p3_msg.data       = p3_copy_data;
     end
   end
 
@@ -566,7 +568,9 @@ module ukv_val
     p6_cur.line_addr <= p5_held ? p5_res.line_addr : p5_cand_slots[p5_cur_idx].line_addr;
     p6_cur.lines <= p5_held ? p5_res.lines : p5_cand_slots[p5_cur_idx].lines;
     // Subtract the fill stamp here and compare with LIFETIME in the next stage
-    p6_age <= p5_stamp - p5_res_old.fill_stamp;
+    // The fill stamp skips the write bypass, because only a copy writes it and the next message of
+    // the context comes at least six cycles later.
+    p6_age <= p5_stamp - p5_res_read.fill_stamp;
     p6_copied <= p5_copy_line;
     for (int slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
       p6_cands[slot].line_addr <= p5_cand_slots[slot].line_addr;
