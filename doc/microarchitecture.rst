@@ -1223,8 +1223,8 @@ tables below give.
      - The message from ``ukv_rd``, not registered. Requests the key record
        for line messages other than ``RD_VERSION`` and for a copy with its
        line, and takes a replay or a copy when no message is present. The
-       copy's line is loaded into the message data register under
-       ``rdval.valid`` alone
+       copy's line has an input register of its own, which keeps 512 sinks
+       off ``rdval.valid``
    * - P3
      - Input register, samples the lock stamp, and turns a replay into a
        bucket line of the follower and a copy into line 0 and done of an
@@ -1424,7 +1424,9 @@ The age of a copy is the stamp sampled at P3 of the re-read's done message
 less the fill stamp of the copy message, as an unsigned 32-bit difference,
 and the re-read hits only when the age is below ``LIFETIME``. P5 registers
 the difference and P6 the compare, to keep both 32-bit carry chains out of
-the loaded stages. The record match of a cached re-read uses the line address
+the loaded stages. The fill stamp is taken from the line result RAM without
+the write bypass, because only a copy writes it and the next message of the
+context comes at least six cycles later. The record match of a cached re-read uses the line address
 of the copy and, as line 0 stamp, the stamp at which the copy message entered
 P3. That stamp is no earlier than the filling read of line 0, so a record
 released between the fill and the copy excuses nothing.
