@@ -170,18 +170,21 @@ module ukv_val
     end
   end
 
-  // Keep the copied line in a register of its own
-  // A data select on rdval.valid would load that input with 512 more sinks, and it also drives
-  // key_rd.req_ctx through the port budgets.
   always_ff @(posedge clk) begin
-    p3_rd_msg <= rdval.msg;
-    p3_copy_data <= cacheval.msg.data;
-    p3_follower <= replay.follower;
-    p3_leader <= replay.leader;
+    p3_rd_msg      <= rdval.msg;
+    p3_follower    <= replay.follower;
+    p3_leader      <= replay.leader;
     p3_replay_meta <= replay.meta;
-    p3_stamp <= lockrec.stamp;
+    p3_stamp       <= lockrec.stamp;
+  end
+
+  // Register the copy message apart from the read message
+  // A data select on rdval.valid would load that input with 512 more sinks, and it also drives
+  // key_rd.req_ctx within the port budgets.
+  always_ff @(posedge clk) begin
     p3_copy_ctx <= cacheval.msg.ctx;
     p3_copied <= cacheval.msg.copied;
+    p3_copy_data <= cacheval.msg.data;
     p3_copy_obj <= '{
         line_addr: cacheval.msg.line_addr,
         slot_lines: cacheval.msg.slot_lines,
