@@ -10,6 +10,7 @@ module ukv_val_tb
 
     // Settings
     input logic [ATTEMPT_W-1:0] retry_budget,
+    input logic [         31:0] lifetime,
 
     // Line and done messages from the read engine
     input logic                   rd_valid,
@@ -19,6 +20,7 @@ module ukv_val_tb
     input logic                   rd_locked,
     input logic                   rd_is_put,
     input logic                   rd_charge,
+    input logic                   rd_cached,
     input logic [OBJ_LINES_W-1:0] rd_new_lines,
     input logic [      SIG_W-1:0] rd_sig,
     input logic                   rd_line_valid,
@@ -37,6 +39,17 @@ module ukv_val_tb
     input  logic                   replay_charge,
     input  logic [OBJ_LINES_W-1:0] replay_new_lines,
     input  logic [      SIG_W-1:0] replay_sig,
+
+    // Copies from the cache
+    input  logic                      copy_valid,
+    output logic                      copy_ready,
+    input  logic [         CTX_W-1:0] copy_ctx,
+    input  logic                      copy_copied,
+    input  logic [   LINE_ADDR_W-1:0] copy_line_addr,
+    input  logic [   OBJ_LINES_W-1:0] copy_slot_lines,
+    input  logic [CACHE_LINE_IDX_W:0] copy_lines,
+    input  logic [       STAMP_W-1:0] copy_stamp,
+    input  logic [        DATA_W-1:0] copy_data,
 
     // Request keys and conditions, written by the test and read back as the context unit does
     input logic                 key_we,
@@ -61,6 +74,7 @@ module ukv_val_tb
     output logic [VALUE_LEN_W-1:0] verdict_value_len,
     output logic [  ATTEMPT_W-1:0] verdict_attempt,
     output logic [ SLOT_IDX_W-1:0] verdict_slot,
+    output logic                   verdict_clean,
     output logic                   stat_attempt_fail,
     output logic                   stat_key_mismatch,
     output logic                   stat_bucket_shared
@@ -112,11 +126,16 @@ module ukv_val_tb
       .clk  (core_clk),
       .rst_n(rst_n)
   );
+  ukv_cacheval_if cacheval_bus (
+      .clk  (core_clk),
+      .rst_n(rst_n)
+  );
 
   // Build the settings
   always_comb begin
     cfg_bus.cfg              = '0;
     cfg_bus.cfg.retry_budget = retry_budget;
+    cfg_bus.cfg.lifetime     = lifetime;
   end
 
   // Drive the read messages
@@ -129,6 +148,7 @@ module ukv_val_tb
     rdval_bus.msg.meta.locked    = rd_locked;
     rdval_bus.msg.meta.is_put    = rd_is_put;
     rdval_bus.msg.meta.charge    = rd_charge;
+    rdval_bus.msg.meta.cached    = rd_cached;
     rdval_bus.msg.meta.new_lines = rd_new_lines;
     rdval_bus.msg.meta.sig       = rd_sig;
     rdval_bus.msg.line_valid     = rd_line_valid;
@@ -137,7 +157,7 @@ module ukv_val_tb
     rdval_bus.msg.data           = rd_data;
   end
 
-  // Answer key reads one cycle later, as the key RAM does
+  // Answer key reads one cycle later, as the key RAM does, and only when asked
   logic  [KEY_RD_W-1:0] key_mem  [NUM_CTX];
   cond_t                key_cond;
 
@@ -151,7 +171,9 @@ module ukv_val_tb
     if (key_we) begin
       key_mem[key_ctx] <= KEY_RD_W'({key_cond, key_rec});
     end
-    key_bus.rsp_data <= key_mem[key_bus.req_ctx];
+    if (key_bus.req_valid) begin
+      key_bus.rsp_data <= key_mem[key_bus.req_ctx];
+    end
   end
 
   always_ff @(posedge core_clk) begin
@@ -176,6 +198,7 @@ module ukv_val_tb
   assign verdict_value_len  = verdict_bus.verdict.value_len;
   assign verdict_attempt    = verdict_bus.verdict.attempt;
   assign verdict_slot       = verdict_bus.verdict.slot;
+  assign verdict_clean      = verdict_bus.verdict.clean;
   assign stat_attempt_fail  = evt_bus.stat_inc[STAT_ATTEMPT_FAIL];
   assign stat_key_mismatch  = evt_bus.stat_inc[STAT_KEY_MISMATCH];
   assign stat_bucket_shared = evt_bus.stat_inc[STAT_BUCKET_SHARED];
@@ -196,18 +219,33 @@ module ukv_val_tb
 
   assign replay_ready = replay_bus.ready;
 
+  // Drive the copies
+  always_comb begin
+    cacheval_bus.valid          = copy_valid;
+    cacheval_bus.msg.ctx        = copy_ctx;
+    cacheval_bus.msg.copied     = copy_copied;
+    cacheval_bus.msg.line_addr  = copy_line_addr;
+    cacheval_bus.msg.slot_lines = copy_slot_lines;
+    cacheval_bus.msg.copy_lines = copy_lines;
+    cacheval_bus.msg.stamp      = copy_stamp;
+    cacheval_bus.msg.data       = copy_data;
+  end
+
+  assign copy_ready = cacheval_bus.ready;
+
   ukv_val #(
       .PUT_EN(PUT_EN)
   ) u_val (
-      .clk    (core_clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg_bus.unit),
-      .rdval  (rdval_bus.dst),
-      .replay (replay_bus.val),
-      .key_rd (key_bus.src),
-      .lockrec(lockrec_bus.val),
-      .verdict(verdict_bus.src),
-      .evt    (evt_bus.src)
+      .clk     (core_clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg_bus.unit),
+      .rdval   (rdval_bus.dst),
+      .replay  (replay_bus.val),
+      .cacheval(cacheval_bus.val),
+      .key_rd  (key_bus.src),
+      .lockrec (lockrec_bus.val),
+      .verdict (verdict_bus.src),
+      .evt     (evt_bus.src)
   );
 
 endmodule
