@@ -1469,7 +1469,7 @@ message waits only while ``rdval.valid`` is high or a replay has its turn.
 state is written before the next command of the context can arrive.
 
 The validator is contained in ``rtl/val/``. Every pipeline register other than
-those of the DELETE search is placed in ``ukv_val``.
+those of the input stage and the DELETE search is placed in ``ukv_val``.
 
 .. list-table:: Validator files
    :header-rows: 1
@@ -1481,6 +1481,10 @@ those of the DELETE search is placed in ``ukv_val``.
      - Pipeline, spare input arbitration, candidate and line result RAMs
        (the line results are 191 bits wide, three register-file macros),
        slot and record match, per-context state, verdict register
+   * - ``ukv_val_input.sv``
+     - ``ukv_val_input``, the spare input arbitration, the key record
+       request and the P3 input registers, which turn a replay or a copy into
+       a message of the pipeline
    * - ``ukv_val_search.sv``
      - ``ukv_val_search``, the search of a DELETE's locked bucket line for
        the held object from P3 to P7, with its own registers. It is

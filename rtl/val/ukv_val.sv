@@ -62,49 +62,11 @@ module ukv_val
   endfunction
 
   // Per-context decision state
-  logic [SLOTS_PER_BUCKET-1:0] remaining_q  [NUM_CTX];
-  logic [      SLOT_IDX_W-1:0] cur_idx_q    [NUM_CTX];
-  logic [     OBJ_LINES_W-1:0] cur_lines_q  [NUM_CTX];
-  logic [       ATTEMPT_W-1:0] attempt_q    [NUM_CTX];
-  logic [         NUM_CTX-1:0] seen_q;
-
-  // Take replays and copies on the input cycles the read engine leaves free
-  // A replay enters as a bucket line of the follower whose data is still in the candidate RAM, and
-  // a copy as line 0 and done of an object read, so the read engine never waits for either.
-  // The inputs open from a register a cycle after reset, which keeps the reset tree off the
-  // combinational paths from rdval.valid to the two readies. When both wait, the one not taken
-  // last goes first, so neither starves.
-  logic                        spare_open_q;
-  logic                        copy_first_q;
-  logic                        spare;
-  logic                        replay_take;
-  logic                        copy_take;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spare_open_q <= 1'b0;
-      copy_first_q <= 1'b0;
-    end else begin
-      spare_open_q <= 1'b1;
-      if (replay_take) begin
-        copy_first_q <= 1'b1;
-      end else if (copy_take) begin
-        copy_first_q <= 1'b0;
-      end
-    end
-  end
-
-  assign spare = spare_open_q && !rdval.valid;
-  assign replay_take = spare && replay.valid && !(cacheval.valid && copy_first_q);
-  assign copy_take = spare && cacheval.valid && !(replay.valid && !copy_first_q);
-  assign replay.ready = replay_take;
-  assign cacheval.ready = copy_take;
-
-  // Read the request key for line 0, bucket lines and a copied line 0
-  // A copy is never taken in reset, so its term needs no reset gating.
-  assign key_rd.req_valid = (rst_n && rdval.valid && rdval.msg.line_valid &&
-      (rdval.msg.kind != RD_VERSION)) || (copy_take && cacheval.msg.copied);
-  assign key_rd.req_ctx = rdval.valid ? rdval.msg.ctx : cacheval.msg.ctx;
+  logic    [SLOTS_PER_BUCKET-1:0] remaining_q  [NUM_CTX];
+  logic    [      SLOT_IDX_W-1:0] cur_idx_q    [NUM_CTX];
+  logic    [     OBJ_LINES_W-1:0] cur_lines_q  [NUM_CTX];
+  logic    [       ATTEMPT_W-1:0] attempt_q    [NUM_CTX];
+  logic    [         NUM_CTX-1:0] seen_q;
 
   // Keep the bucket line as the candidate list
   // Lines of a failed read are kept out of the candidate RAM and the line results, so that
@@ -112,18 +74,18 @@ module ukv_val
   // as well, because a restart after it must go on from the candidates found before the lock.
   // Every message writes in its own P5 cycle and reads in its own P4 cycle, so a replay, which
   // reads the leader's entry and writes the follower's, never meets a line on either port.
-  logic    [DATA_W-1:0] cand_rdata;
-  logic                 cand_we;
-  logic    [ CTX_W-1:0] cand_raddr;
-  logic    [DATA_W-1:0] cand_wdata;
-  logic                 p4_valid;
-  rd_val_t              p4_msg;
-  logic                 p4_replay;
-  logic    [ CTX_W-1:0] p4_leader;
-  logic                 p5_valid;
-  rd_val_t              p5_msg;
-  logic                 p5_replay;
-  logic                 p5_bucket_ok;
+  logic    [          DATA_W-1:0] cand_rdata;
+  logic                           cand_we;
+  logic    [           CTX_W-1:0] cand_raddr;
+  logic    [          DATA_W-1:0] cand_wdata;
+  logic                           p4_valid;
+  rd_val_t                        p4_msg;
+  logic                           p4_replay;
+  logic    [           CTX_W-1:0] p4_leader;
+  logic                           p5_valid;
+  rd_val_t                        p5_msg;
+  logic                           p5_replay;
+  logic                           p5_bucket_ok;
 
   assign cand_we = p5_valid && p5_bucket_ok;
   assign cand_raddr = p4_replay ? p4_leader : p4_msg.ctx;
@@ -142,79 +104,40 @@ module ukv_val
       .rdata(cand_rdata)
   );
 
-  // Input register, key compare on the key record as it leaves the RAM
+  // Input stage, key compare on the key record as it leaves the RAM
   logic                      p3_valid;
   rd_val_t                   p3_msg;
-  rd_val_t                   p3_rd_msg;
   logic                      p3_replay;
   logic                      p3_copy;
-  logic      [    CTX_W-1:0] p3_copy_ctx;
-  logic                      p3_copied;
   copy_obj_t                 p3_copy_obj;
-  logic      [   DATA_W-1:0] p3_copy_data;
-  logic      [    CTX_W-1:0] p3_follower;
   logic      [    CTX_W-1:0] p3_leader;
-  val_meta_t                 p3_replay_meta;
   logic      [  STAMP_W-1:0] p3_stamp;
   logic      [KEY_REC_W-1:0] p3_key;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p3_valid  <= 1'b0;
-      p3_replay <= 1'b0;
-      p3_copy   <= 1'b0;
-    end else begin
-      p3_valid  <= rdval.valid || replay_take || copy_take;
-      p3_replay <= replay_take;
-      p3_copy   <= copy_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    p3_rd_msg      <= rdval.msg;
-    p3_follower    <= replay.follower;
-    p3_leader      <= replay.leader;
-    p3_replay_meta <= replay.meta;
-    p3_stamp       <= lockrec.stamp;
-  end
-
-  // Register the copy message apart from the read message
-  // A data select on rdval.valid would load that input with 512 more sinks, and it also drives
-  // key_rd.req_ctx within the port budgets.
-  always_ff @(posedge clk) begin
-    p3_copy_ctx <= cacheval.msg.ctx;
-    p3_copied <= cacheval.msg.copied;
-    p3_copy_data <= cacheval.msg.data;
-    p3_copy_obj <= '{
-        line_addr: cacheval.msg.line_addr,
-        slot_lines: cacheval.msg.slot_lines,
-        copy_lines: cacheval.msg.copy_lines,
-        stamp: cacheval.msg.stamp
-    };
-  end
-
-  // Turn a replay into a good bucket line of the follower after the input register
-  // The select stays off rdval.valid, which also drives replay.ready. A copy becomes line 0 and
-  // done of an object read, with no line when nothing was copied.
-  always_comb begin
-    p3_msg = p3_rd_msg;
-    if (p3_replay) begin
-      p3_msg.ctx        = p3_follower;
-      p3_msg.kind       = RD_BUCKET;
-      p3_msg.meta       = p3_replay_meta;
-      p3_msg.line_valid = 1'b1;
-      p3_msg.done       = 1'b1;
-      p3_msg.status     = RS_OK;
-    end else if (p3_copy) begin
-      p3_msg.ctx        = p3_copy_ctx;
-      p3_msg.kind       = RD_OBJECT;
-      p3_msg.meta       = '0;
-      p3_msg.line_valid = p3_copied;
-      p3_msg.done       = 1'b1;
-      p3_msg.status     = RS_OK;
-      p3_msg.data       = p3_copy_data;
-    end
-  end
+  ukv_val_input u_input (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rdval_valid    (rdval.valid),
+      .rdval_msg      (rdval.msg),
+      .replay_valid   (replay.valid),
+      .replay_follower(replay.follower),
+      .replay_leader  (replay.leader),
+      .replay_meta    (replay.meta),
+      .replay_ready   (replay.ready),
+      .copy_valid     (cacheval.valid),
+      .copy_msg       (cacheval.msg),
+      .copy_ready     (cacheval.ready),
+      .stamp          (lockrec.stamp),
+      .key_req_valid  (key_rd.req_valid),
+      .key_req_ctx    (key_rd.req_ctx),
+      .p3_valid       (p3_valid),
+      .p3_replay      (p3_replay),
+      .p3_copy        (p3_copy),
+      .p3_msg         (p3_msg),
+      .p3_leader      (p3_leader),
+      .p3_stamp       (p3_stamp),
+      .p3_copy_obj    (p3_copy_obj)
+  );
 
   assign p3_key = key_rd.rsp_data[KEY_REC_W-1:0];
 
