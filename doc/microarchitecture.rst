@@ -1478,8 +1478,8 @@ those of the input stage and the DELETE search is placed in ``ukv_val``.
    * - File
      - Content
    * - ``ukv_val.sv``
-     - Pipeline from P4, candidate and line result RAMs (the line results
-       are 191 bits wide, three register-file macros),
+     - Pipeline after the input registers, candidate and line result RAMs
+       (the line results are 191 bits wide, three register-file macros),
        slot and record match, per-context state, verdict register
    * - ``ukv_val_input.sv``
      - ``ukv_val_input``, the spare input arbitration, the key record
