@@ -3,7 +3,7 @@
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-UNITS = ("rx", "ctx", "val", "lock", "wr", "rd", "txq", "rxq", "tx", "csr")
+UNITS = ("rx", "ctx", "val", "lock", "wr", "rd", "txq", "rxq", "tx", "cache", "csr")
 
 
 class SourceListError(RuntimeError):
