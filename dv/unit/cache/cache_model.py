@@ -170,6 +170,7 @@ class Fill:
     first: int = None
     last: int = None
     pin_possible: bool = False
+    unstarted_possible: bool = False
     clearing: Transition = None
     outcome: str = "open"
 
@@ -533,7 +534,9 @@ class CacheModel:
             states = timeline.possible(copy.cycle - EDGE_SLACK, cycle + EDGE_SLACK)
             if any(state is not None and state.matches(copy.table, copy.hash) for state in states):
                 fill.pin_possible = True
-        if fill.pin_possible:
+        # A table whose cache bit is clear at the first line starts no fill
+        fill.unstarted_possible = 0 in self.enable_possible(fill.table, cycle, cycle)
+        if fill.pin_possible or fill.unstarted_possible:
             fill.clearing = timeline.add(cycle, cycle + 1, note=f"fill #{fill.serial} or its pin drop", maybe=True)
         else:
             fill.clearing = timeline.add(cycle, cycle + 1, (None,), f"fill #{fill.serial} starts")
@@ -577,6 +580,7 @@ class CacheModel:
             taken.add(id(chosen))
             self.resolve(chosen, kind, cycle)
         self.fills = [fill for fill in self.fills if fill.outcome == "open"]
+        self.counts["fills_unstarted"] = sum(1 for _, kind, _ in self.fill_results if kind == "unstarted")
 
     def fill_state(self, fill):
         text = f"#{fill.serial} table {fill.table} hash {fill.hash:#010x} lines {fill.first}..{fill.last}"
@@ -610,6 +614,10 @@ class CacheModel:
                     self.fail(f"ctx {copy.ctx}: copy asked in cycle {copy.cycle} not answered")
         for fill in self.fills:
             if fill.last is not None and cycle - fill.last > FILL_EVENT_LIMIT:
+                if fill.unstarted_possible:
+                    fill.outcome = "unstarted"
+                    self.fill_results.append((fill, "unstarted", cycle))
+                    continue
                 self.fail(f"fill {self.fill_state(fill)} raised no counter event in {FILL_EVENT_LIMIT} cycles")
 
     def open_copies(self):

@@ -951,14 +951,25 @@ async def test_counters(dut):
     await bench.drain()
     seen = {kind: sum(1 for _, event in bench.fill_events if event == kind) for kind in expected}
     assert seen == expected, f"counter events {seen}, expected {expected}"
-    bench.set_enable(table, False)
-    spec = bench.make_fill(table, 0x0F0F_0070, 2)
+    spec = bench.make_fill(table, 0x0F0F_0070, 4)
     bench.fill_queue.append(spec)
+    await bench.wait_for(lambda: spec.started is not None, 50, "the fill's first line")
+    bench.set_enable(table, False)
     assert await bench.fill_outcome(spec) == "drop"
     seen = {kind: sum(1 for _, event in bench.fill_events if event == kind) for kind in expected}
     assert seen == {"commit": expected["commit"], "drop": expected["drop"] + 1}, f"counter events {seen}"
-    dut._log.info("12 back-to-back fills and one with the cache bit clear: %d CACHE_FILLS, %d CACHE_FILL_DROPS",
-                  seen["commit"], seen["drop"])
+    dut._log.info("12 back-to-back fills and one whose cache bit cleared before its last line: %d CACHE_FILLS, "
+                  "%d CACHE_FILL_DROPS", seen["commit"], seen["drop"])
+
+    # A fill of a table whose cache bit is clear at its first line starts nothing
+    await bench.cycles(4)
+    spec = bench.make_fill(table, 0x0F0F_0071, 2)
+    bench.fill_queue.append(spec)
+    await bench.wait_for(lambda: any(fill.serial == spec.serial for fill, _, _ in bench.model.fill_results),
+                         60, "the fill's outcome")
+    outcome = next(kind for fill, kind, _ in bench.model.fill_results if fill.serial == spec.serial)
+    dut._log.info("fill with the cache bit clear at its first line: %s", outcome)
+    assert outcome in ("unstarted", "drop"), f"fill with the cache bit clear {outcome}"
     bench.report("test_counters")
 
 
