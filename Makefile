@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 PYTHON ?= python3
 BUILDS := full noput noido onetable
-UNITS := rx ctx val lock wr rd txq rxq tx csr
+UNITS := rx ctx val lock wr rd txq rxq tx cache csr
 LINT_WAIVERS := rtl/lint/verilator.vlt
 PYTEST := $(PYTHON) -m pytest -p no:cacheprovider
 export PYTHONPATH := $(CURDIR)/dv:$(PYTHONPATH)
