@@ -640,7 +640,8 @@ sees its hint without a hold or a forwarding path. Every decision in S3 clears
 the flop of its context, and the first decision after an admission is the
 admission's own, so the hint is cleared when it is used or skipped and again
 when the context is freed. An admission, dropped or not, also clears the flop
-of its context.
+of its context, from registers in the next cycle, where the hint wins, so
+that the clear stays off the admission port's fan-out.
 
 Admissions and ``VD_FALLBACK`` verdicts are decided in the order they arrive,
 so that requests that meet on a conflict entry are decided in arrival order.

@@ -285,6 +285,20 @@ module ukv_ctx
   // reads it two cycles after the admission at the earliest, so the flop needs no forwarding.
   // Every decision of the context clears it, and the first one after an admission is the
   // admission's own. The admission clears it as well, so that no hint outlives a dropped one.
+  // That clear is taken from registers in the hint's own cycle, where the hint wins, to keep
+  // it off the admission port's fan-out.
+  logic             hint_clear_q;
+  logic [CTX_W-1:0] hint_clear_ctx_q;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      hint_clear_q <= 1'b0;
+    end else begin
+      hint_clear_q <= admit.admit_valid;
+    end
+    hint_clear_ctx_q <= admit.admit.ctx;
+  end
+
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       hint_q <= '0;
@@ -292,8 +306,8 @@ module ukv_ctx
       if (s3_valid) begin
         hint_q[s3_ctx] <= 1'b0;
       end
-      if (admit.admit_valid) begin
-        hint_q[admit.admit.ctx] <= 1'b0;
+      if (hint_clear_q) begin
+        hint_q[hint_clear_ctx_q] <= 1'b0;
       end
       if (hint.valid) begin
         hint_q[hint.hint_ctx] <= 1'b1;
