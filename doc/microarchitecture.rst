@@ -1319,12 +1319,12 @@ An older generation can only drop a fill, never commit a stale one.
 The new decisions sit in ``ukv_ctx_decide`` in S2, and the stages keep their
 depth. The value length and slot size compares of the fill run beside the
 verdict decode, and the copy request is a field of the S3 register, as the
-read command is. The phase grew to 5 bits for ``PH_COPY`` and ``PH_CACHED``.
+read command is.
 
 Note these points when you test it:
 
 - ``VD_STALE`` and ``VD_STALE_ERR`` outside a cached attempt are undefined
-  and answer ERROR, as codes above ``VD_MISMATCH`` did before.
+  there and answer ERROR, as the codes above ``VD_STALE_ERR`` do.
 - A hinted batch key that turns stale may read its bucket before its batch's
   last key is decided, and its bucket read is never shared.
 - The unit tests of the cached attempt play the cache in the testbench: it
