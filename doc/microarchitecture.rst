@@ -673,7 +673,8 @@ sees its hint without a hold or a forwarding path. Every decision in S3 clears
 the flop of its context, and the first decision after an admission is the
 admission's own, so the hint is cleared when it is used or skipped and again
 when the context is freed. An admission, dropped or not, also clears the flop
-of its context.
+of its context, from registers in the next cycle, where the hint wins, so
+that the clear stays off the admission port's fan-out.
 
 Admissions and ``VD_FALLBACK`` verdicts are decided in the order they arrive,
 so that requests that meet on a conflict entry are decided in arrival order.
@@ -1351,12 +1352,12 @@ An older generation can only drop a fill, never commit a stale one.
 The new decisions sit in ``ukv_ctx_decide`` in S2, and the stages keep their
 depth. The value length and slot size compares of the fill run beside the
 verdict decode, and the copy request is a field of the S3 register, as the
-read command is. The phase grew to 5 bits for ``PH_COPY`` and ``PH_CACHED``.
+read command is.
 
 Note these points when you test it:
 
 - ``VD_STALE`` and ``VD_STALE_ERR`` outside a cached attempt are undefined
-  and answer ERROR, as codes above ``VD_MISMATCH`` did before.
+  there and answer ERROR, as the codes above ``VD_STALE_ERR`` do.
 - A hinted batch key that turns stale may read its bucket before its batch's
   last key is decided, and its bucket read is never shared.
 - The unit tests of the cached attempt play the cache in the testbench: it
