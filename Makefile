@@ -79,7 +79,7 @@ include model/model.mk
 # Formal proofs and covers, each with its engine and depth in its .sby file
 FORMAL_RUNS := txq/txq:bmc txq/txq:cover txq/txq_flow:delivery txq/txq_flow:progress txq/txq_flow:cover \
   ctx/ctx_free:prove ctx/ctx_free:cover ctx/ctx_decide:prove ctx/ctx_decide:cover ctx/ctx_share:prove ctx/ctx_share:cover \
-  rd/rd_tags:prove rd/rd_tags:cover lock/lock:bmc lock/lock:cover
+  rd/rd_tags:prove rd/rd_tags:cover lock/lock:bmc lock/lock:cover cache/cache:bmc cache/cache:cover
 
 FORMAL_JOBS ?= $(JOBS)
 

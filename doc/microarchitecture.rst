@@ -414,6 +414,21 @@ writer must bound the occupancy.
      - 64 x 512
      - 1R1W
      - 8 x ``fakeregfile_64x64``
+   * - cache
+     - Copy queue (``ukv_fifo``)
+     - 128 x 42
+     - 1R1W
+     - 1 x ``fakeregfile_128x64``
+   * - cache
+     - Entry fields (line address, slot size, copied lines, fill stamp)
+     - 128 x 83
+     - 1R1W
+     - 2 x ``fakeregfile_128x64``
+   * - cache
+     - Entry data, two banks
+     - 2 x 256 x 512
+     - 1P
+     - 4 x ``fakeram7_256x256``
 
 The request data buffer is 64 KB. Context c owns region lines 8c to 8c+7, and
 line l of a region is in bank l mod 4 at address {c, l div 4}. The remaining
@@ -429,8 +444,9 @@ per-context command state of ``ukv_rd``, the 32 x 32 dependency and age
 matrices of ``ukv_txq``, the receive FIFOs of ``ukv_rxq``, the 36 counters of
 ``ukv_csr`` (48 bits plus a 16-bit snapshot each), and the shallow wide FIFOs
 that the wrapper keeps in flops (the staging and admission FIFOs of ``ukv_rx``,
-the line buffer and command queue of ``ukv_wr``, and the descriptor and output
-FIFOs of ``ukv_tx``).
+the line buffer and command queue of ``ukv_wr``, the descriptor and output
+FIFOs of ``ukv_tx``, and the entry tags, line FIFO and message registers of
+``ukv_cache``).
 
 ukv_rx
 ------
@@ -2184,6 +2200,161 @@ The context is reported done one cycle after the MAC takes the last beat, and
 context, and the descriptor, line read and sum queues are bounded by the 16
 descriptor credits. The checksum pipeline stalls only while
 F4 waits for the emitter.
+
+ukv_cache
+---------
+
+``ukv_cache`` keeps copies of small objects in ``ENTRIES`` entries (128,
+a power of two), direct-mapped by the low hash bits. The valid bit, table,
+the hash bits above the index, the top two bits of the fill stamp and the
+pin of each entry are flops, so that a flush, an expiry or reset clears
+entries in one cycle. The line address, slot size, copied lines and fill
+stamp are in a register file. The data array holds 4 lines per entry in two
+one-port banks. Entry e keeps line l in bank e mod 2 at address
+{e div 2, l}.
+
+.. list-table:: Ports
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Port
+     - Type
+     - Use
+   * - ``stamp``
+     - 32 bits in
+     - The lock unit's free-running stamp
+   * - ``cfg``
+     - ``ukv_cfg_if.unit``
+     - Cache bits, flush generations, flush pulses and ``lifetime``
+   * - ``admit``
+     - ``ukv_admit_if.mon``
+     - Table and hash of every admission that is not dropped
+   * - ``hint``
+     - ``ukv_hint_if.cache``
+     - The admitted context, one cycle after the admission, when its entry
+       is valid, of its table and hash, and the table's cache bit is set
+   * - ``copy``
+     - ``ukv_copy_if.cache``
+     - Copy requests, one per context, never refused
+   * - ``region``
+     - ``ukv_bufwr_if.src``
+     - Copied lines into the context's region, valid held until ready
+   * - ``val``
+     - ``ukv_cacheval_if.cache``
+     - One message per copy request, held until ready
+   * - ``fill``
+     - ``ukv_fill_if.cache``
+     - Answer lines of a clean GET, taken or dropped, never stalled
+   * - ``evt``
+     - ``ukv_event_if.src``
+     - ``CACHE_FILLS`` and ``CACHE_FILL_DROPS``, registered. Every other
+       field is tied low
+
+Copy
+~~~~
+
+Copy requests wait in a FIFO of one place per context. A request is taken
+from the FIFO only when the decision stage will be free as it arrives
+there, so the stages below never hold two requests.
+
+.. list-table:: Copy pipeline
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - pop
+     - Takes the FIFO head and reads the entry's fields from the register
+       file
+   * - B
+     - Compares valid bit, table and hash bits of the entry. Subtracts the
+       fill stamp from ``stamp`` and compares the age with ``lifetime``
+   * - C
+     - Decides. The copy passes when the entry matched, is younger than
+       ``lifetime``, its table's cache bit is set, the entry is still valid,
+       no fill starts on it in the same cycle, and no commit reached the
+       entry since its fields were read. A pass pins the entry and enters R
+       as R frees. A failure loads the failed-check register at once
+   * - R
+     - Reads one line a cycle from the entry's bank, at most 4 lines
+       between the read and the region write. Unpins after the last read
+   * - return
+     - Catches the bank's read data into a 4-line FIFO
+   * - region
+     - Writes the FIFO head into the region. Line 0 is kept with the
+       entry's fields as the copy's message, and the message moves to
+       ``val`` after the last line was accepted
+
+A copy passes C with a pin only as R frees, so exactly one copy holds a pin
+and the pin of an entry is a flag. The decision stage waits for R, not the
+request FIFO, so the next copy's re-check overlaps the current copy's reads,
+and the region writes of one copy overlap the reads of the next. A 4-line
+copy takes 4 cycles of the data port, and with the region and ``val``
+always ready the unit copies one 4-line entry every 4 cycles. A request
+meets these latencies with nothing ahead of it and the region and ``val``
+ready:
+
+.. list-table:: Latencies
+   :header-rows: 1
+   :widths: 60 40
+
+   * - From, to
+     - Cycles
+   * - Admission to hint
+     - 1
+   * - Copy request to first region write
+     - 8
+   * - Copy request to message, 4 lines
+     - 13
+   * - Copy request to failed-check message
+     - 6
+   * - Last fill line to a valid entry
+     - 2
+
+The message of a failed check has ``copied`` clear and its other fields
+zero. The failed-check register and the message of a finished copy take
+turns for ``val``. Line 0 of a copy is held back from the region while the
+message of the copy ahead has not moved on, so two messages at most wait.
+
+Fill
+~~~~
+
+Answer lines are registered once and handled in the next cycle. At the
+first line the entry's pin is read. A pinned entry drops the fill,
+otherwise the valid bit clears and the line is written. A later line is
+written only while the fill is alive. A line is dropped, and its whole fill
+with it, when a copy reads the same bank in that cycle, when its index is
+not the next one, or when line 3 is not the last. At the last line the fill
+commits when the table's cache bit is set, its flush generation equals the
+fill's, and no flush pulse or clear cache bit of the table was seen since
+the first line. The commit sets the valid bit, table, hash bits and stamp
+bits, and writes the register file in the same cycle as the last data line.
+A commit that reaches an entry between a copy's field read and its decision
+fails that copy's check.
+
+A flush pulse of a table clears every valid entry of the table. An entry
+expires when the stamp's top two bits, registered, equal its stored bits
+plus 2, so between 2\ :sup:`30` and 2\ :sup:`31` cycles after its fill
+stamp. Reset clears every valid bit, pin, queued request and stage.
+
+Checks
+~~~~~~
+
+``ukv_cache_chk`` is bound to the unit. It holds every handshake stable
+until it is taken, allows one queued copy per context and one message per
+request, and numbers each fill to check that a copy reads only lines of the
+fill that committed its entry, with that fill's fields. It also checks that
+pins follow the reading copy, that no fill line meets a pin or a copy read,
+that a commit follows every copied line and no flush since the first line,
+and that an entry clears in the cycle after its expiry.
+
+The proof in ``formal/cache/`` runs the entry control (entries, register
+file and copy stages, without the data RAM) at 4 entries, so that two share
+a bank, and a queue of 2, with free inputs. It checks the copy, pin, flush
+and expiry properties above as a bounded proof of 16 cycles, which covers a
+4-line fill, a copy of it and a second fill meeting the copy. It is not an
+unbounded proof. k-induction fails on unreachable states of the copy stages,
+whose invariants are not written.
 
 ukv_csr
 -------

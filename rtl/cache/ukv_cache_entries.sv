@@ -154,6 +154,9 @@ module ukv_cache_entries
   assign line_ok = in_order && !bank_lost;
   assign line_we = alive && line_ok;
 
+  // Drop a fill whose line 3 is not its last, which would wrap the line index
+  assign overrun = line_we && !f0_last && (f0_line == '1);
+
   // Commit after the last line while the table keeps its generation and cache bit. The
   // generation compare alone would pass a fill across 65,536 flushes, so a flush or a
   // clear cache bit seen during the fill also stops it.
@@ -171,13 +174,13 @@ module ukv_cache_entries
 
   assign count_fill = commit;
   assign count_drop = (start && start_pinned) || (alive && !line_ok) ||
-      (line_we && f0_last && !commit_ok);
+      (line_we && f0_last && !commit_ok) || overrun;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_active <= 1'b0;
     end else if (f0_valid) begin
-      fill_active <= line_we && !f0_last;
+      fill_active <= line_we && !f0_last && !overrun;
     end
   end
 
