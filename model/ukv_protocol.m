@@ -30,6 +30,19 @@ const
   -- a host move keeps the version (0) or gives the copy any even version (1)
   MOVE_NEW_VERSION: 0;
 
+  -- release 1.3: hot-object cache entry of the key, filled at start (1)
+  CACHE: 0;
+
+  -- the host reuses the deleted object for another key (1) or the key (0)
+  REUSE_OTHER_KEY: 0;
+
+  -- cache flushes of the table, and LIFETIME writes that may raise it
+  CACHE_FLUSHES: 0;
+  LIFETIME_WRITES: 0;
+
+  -- a cached attempt decided after a flush since its admission is stale (1)
+  STALE_AFTER_FLUSH: 0;
+
   -- rules under test (1 is the specified behaviour)
   MOVE_LOCK_RULE: 1;
   RECORD_SAMPLED_BEFORE_RELEASE: 1;
@@ -54,7 +67,8 @@ const
   V_HOST: 3;
   V_PUT: V_HOST + HOST_WRITES;
   V_INS: V_PUT + NPUT;
-  NVAL: V_INS + HOST_INSERTS;
+  V_OTHER: V_INS + HOST_INSERTS;
+  NVAL: V_OTHER + REUSE_OTHER_KEY;
 
 type
   Ver: 0..NVER-1;
@@ -96,6 +110,7 @@ type
     C_PW1,      -- PUT issues line 1 write
     C_PREL,     -- PUT issues release
     C_DBKT,     -- DELETE bucket read under the lock
+    C_COPY,     -- copy of the cache entry requested
     C_DONE
   };
 
@@ -122,6 +137,17 @@ type
     live0: boolean;           -- line 0 had the live bit
     quiet: boolean;           -- ghost: no writer but a read-only lock since line 0
     held: array [Ver] of boolean;  -- ghost: versions the linked key held with val0 since line 0
+    cached: boolean;          -- attempt answers from a copy of the cache entry
+    flushed: boolean;         -- the table was flushed since admission
+  end;
+
+  -- cache entry, or a fill on its way from an answer to the entry
+  Entry: record
+    obj: Obj;                 -- line address
+    ver: Ver;
+    val: Val;
+    bumps: 0..NVER;           -- ghost: version steps since the filler's line 0
+    flushed: boolean;         -- fill only: table flushed since the filler's admission
   end;
 
   Object: record
@@ -177,6 +203,14 @@ var
   spare: array [Obj] of boolean;     -- unlinked and given up by the key
   old: array [Obj] of array [Ctx] of boolean;  -- requests alive at the unlink
 
+  -- release 1.3 cache state
+  ent_valid: boolean;
+  ent: Entry;
+  fill_valid: array [Ctx] of boolean;
+  fill: array [Ctx] of Entry;
+  reuse_obj: Obj;                  -- object reused for another key
+  revived: boolean;                -- LIFETIME raised after that reuse
+
 -- helpers
 
 function is_get(c: Ctx): boolean;
@@ -198,6 +232,27 @@ end;
 function active(c: Ctx): boolean;
 begin
   return ctx[c].ph != C_IDLE & ctx[c].ph != C_DONE;
+end;
+
+function is_cached(c: Ctx): boolean;
+begin
+  if CACHE = 0 then return false; endif;
+  return !isundefined(ctx[c].cached);
+end;
+
+-- A copy or entry passes the LIFETIME check while its fill stamp is young.
+-- Host software reuses an object at least LIFETIME cycles after its unlink,
+-- and every fill stamp of it is older than the unlink, so from the reuse on
+-- every copy, fill and entry of the object is past LIFETIME, until a LIFETIME
+-- write raises the limit. Under the wrap assumption, 2^VBITS - 2 version
+-- steps since the filler's line 0 also put it past LIFETIME.
+function young(o: Obj; b: 0..NVER): boolean;
+begin
+  if b >= NVER - 2 then return false; endif;
+  if REUSE_OTHER_KEY = 1 & host_reused & !revived then
+    return o != reuse_obj;
+  endif;
+  return true;
 end;
 
 function inc(v: Ver): Ver;
@@ -258,10 +313,26 @@ begin
   for c: Ctx do
     if active(c) & !isundefined(ctx[c].bumps) then
       if ctx[c].obj = o & ctx[c].bumps < NVER then
-        ctx[c].bumps := ctx[c].bumps + 1;
+        if !is_cached(c) | ctx[c].bumps < NVER - 2 then
+          ctx[c].bumps := ctx[c].bumps + 1;
+        endif;
       endif;
     endif;
   endfor;
+  if CACHE = 1 then
+    if ent_valid then
+      if ent.obj = o & ent.bumps < NVER - 2 then
+        ent.bumps := ent.bumps + 1;
+      endif;
+    endif;
+    for c: Ctx do
+      if fill_valid[c] then
+        if fill[c].obj = o & fill[c].bumps < NVER - 2 then
+          fill[c].bumps := fill[c].bumps + 1;
+        endif;
+      endif;
+    endfor;
+  endif;
 end;
 
 -- ghost: versions at which a GET's object held its value, and whether a
@@ -367,6 +438,7 @@ begin
   undefine ctx[c].live0;
   undefine ctx[c].quiet;
   undefine ctx[c].held;
+  undefine ctx[c].cached;
 end;
 
 procedure start_bucket(c: Ctx);
@@ -446,6 +518,7 @@ begin
   undefine ctx[c].e;
   undefine ctx[c].applied;
   undefine ctx[c].vseen;
+  undefine ctx[c].flushed;
 end;
 
 -- The version of a GET answered OK goes with its value. When no writer but an
@@ -531,6 +604,55 @@ begin
   answer(c, ABSENT, false);
 end;
 
+-- clean answer of an optimistic GET: hand its lines to the cache
+procedure start_fill(c: Ctx);
+var o: Obj;
+begin
+  o := ctx[c].obj;
+  if REUSE_OTHER_KEY = 1 & host_reused then
+    assert o != reuse_obj "fill from an object reused for another key";
+  endif;
+  fill_valid[c] := true;
+  fill[c].obj := o;
+  fill[c].ver := ctx[c].ver0;
+  fill[c].val := ctx[c].val0;
+  fill[c].bumps := ctx[c].bumps;
+  fill[c].flushed := ctx[c].flushed;
+end;
+
+procedure drop_fill(c: Ctx);
+begin
+  fill_valid[c] := false;
+  undefine fill[c];
+end;
+
+procedure clear_entry();
+begin
+  ent_valid := false;
+  undefine ent;
+end;
+
+-- flush of the table: entries cleared, flush generation stepped
+procedure flush_cache();
+begin
+  clear_entry();
+  for c: Ctx do
+    if fill_valid[c] then
+      fill[c].flushed := true;
+    endif;
+    if is_get(c) & active(c) then
+      ctx[c].flushed := true;
+    endif;
+  endfor;
+end;
+
+function flush_changes(): boolean;
+begin
+  return ent_valid |
+    (exists c: Ctx do fill_valid[c] & !fill[c].flushed endexists) |
+    (exists c: Ctx do is_get(c) & active(c) & !ctx[c].flushed endexists);
+end;
+
 startstate
 begin
   mem_slot := 0;
@@ -593,6 +715,21 @@ begin
   host_dels := 0;
   host_moves := 0;
   host_ins := 0;
+  -- the entry holds the initial value, filled before the first admission
+  assert CACHE = 0 | (EXT = 0 & HOST_MOVE = 0 & GET_VERSION = 1)
+    "cache runs take the GET version check and no release 1.1 host operation";
+  undefine ent;
+  ent_valid := CACHE = 1;
+  if CACHE = 1 then
+    ent.obj := 0;
+    ent.ver := 0;
+    ent.val := V_INIT;
+    ent.bumps := 0;
+  endif;
+  undefine fill;
+  for c: Ctx do fill_valid[c] := false; endfor;
+  undefine reuse_obj;
+  revived := false;
 end;
 
 -- admission
@@ -635,7 +772,14 @@ ruleset c: Ctx; m: 0..NE do
       ctx[c].fails := 0;
       for x: Val do ctx[c].seen[x] := false; endfor;
       ctx[c].seen[cur] := true;
-      if owner = NONE then
+      if CACHE = 1 then
+        ctx[c].flushed := false;
+      endif;
+      if owner = NONE & ent_valid then
+        -- the hint: first attempt from a copy of the entry
+        ctx[c].cached := true;
+        ctx[c].ph := C_COPY;
+      elsif owner = NONE then
         start_bucket(c);
       else
         chain[clen] := c;
@@ -761,6 +905,7 @@ ruleset i: QIdx do
   var r: Ver;
   var s: Ver;
   var ok: boolean;
+  var clean: boolean;
   begin
     t := q[i];
     qremove(i);
@@ -858,6 +1003,7 @@ ruleset i: QIdx do
       assert ctx[c].ph = C_VER "unexpected version completion";
       r := mem[o].ver;
       ok := ctx[c].ver0 = r & even(r);
+      clean := ok;
       s := r;
       if rec_valid & rec_obj = o & in_record(ctx[c].ver0) & in_record(r) then
         if RECORD_SAMPLED_BEFORE_RELEASE = 0 | !rec_released | ctx[c].elig then
@@ -871,8 +1017,26 @@ ruleset i: QIdx do
       if GET_VERSION = 1 & !ctx[c].live0 then
         ok := false;
       endif;
-      if ok then
+      if is_cached(c) then
+        -- cached attempt: LIFETIME check on the copy's fill stamp
+        if !young(o, ctx[c].bumps) then
+          ok := false;
+        endif;
+        if STALE_AFTER_FLUSH = 1 & ctx[c].flushed then
+          ok := false;
+        endif;
+        if ok then
+          check_report(c, s);
+          answer(c, ctx[c].val0, true);
+        else
+          -- stale: on to the bucket read, no failure counted
+          start_bucket(c);
+        endif;
+      elsif ok then
         check_report(c, s);
+        if CACHE = 1 & clean & !ctx[c].locked then
+          start_fill(c);
+        endif;
         answer(c, ctx[c].val0, true);
       else
         if ctx[c].fails + 1 < RETRY_BUDGET then
@@ -976,6 +1140,100 @@ ruleset i: QIdx do
       endif;
 
     endswitch;
+  endrule;
+endruleset;
+
+-- cached attempt: the cache re-checks the entry and copies it, and the
+-- validator takes the copy's line 0 as an object's first line
+
+ruleset c: Ctx do
+  rule "copy of the entry"
+    ctx[c].ph = C_COPY
+  ==>
+  var o: Obj;
+  begin
+    if ent_valid & young(ent.obj, ent.bumps) then
+      o := ent.obj;
+      assert even(ent.ver) "cache entry of an odd version";
+      ctx[c].obj := o;
+      ctx[c].ver0 := ent.ver;
+      ctx[c].val0 := ent.val;
+      ctx[c].val1 := ent.val;
+      ctx[c].bumps := ent.bumps;
+      ctx[c].elig := false;
+      ctx[c].live0 := true;
+      ctx[c].quiet := true;
+      for v: Ver do ctx[c].held[v] := false; endfor;
+      note_held(o);
+      ctx[c].ph := C_VER;
+      send(RD_VER, c, o, false, 0, 0);
+    else
+      start_bucket(c);
+    endif;
+  endrule;
+
+  -- a re-check that fails for a reason the model leaves open
+  rule "copy refused"
+    ctx[c].ph = C_COPY
+  ==>
+  begin
+    start_bucket(c);
+  endrule;
+endruleset;
+
+-- fill from a clean answer, committed unless the table was flushed since the
+-- filling GET was admitted, or dropped (entry pinned, data port taken)
+
+ruleset c: Ctx do
+  rule "fill commits"
+    CACHE = 1 & fill_valid[c]
+  ==>
+  begin
+    if !fill[c].flushed then
+      ent_valid := true;
+      ent := fill[c];
+      undefine ent.flushed;
+    endif;
+    drop_fill(c);
+  endrule;
+
+  rule "fill dropped"
+    CACHE = 1 & fill_valid[c]
+  ==>
+  begin
+    drop_fill(c);
+  endrule;
+endruleset;
+
+-- The entry is replaced by a fill of another key or expires at any time.
+-- Expiry keeps a fill stamp from wrapping into looking young, which the
+-- model takes as given: an entry past LIFETIME stays past it.
+rule "entry replaced or expired"
+  CACHE = 1 & ent_valid
+==>
+begin
+  clear_entry();
+endrule;
+
+rule "cache flushed"
+  CACHE = 1 & CACHE_FLUSHES = 1 & flush_changes()
+==>
+begin
+  flush_cache();
+endrule;
+
+-- A LIFETIME write flushes every table. One that raises the limit brings
+-- every fill stamp of the reused object back under it.
+ruleset raise: boolean do
+  rule "LIFETIME written"
+    CACHE = 1 & LIFETIME_WRITES = 1 &
+    (flush_changes() | raise & REUSE_OTHER_KEY = 1 & host_reused & !revived)
+  ==>
+  begin
+    flush_cache();
+    if raise & REUSE_OTHER_KEY = 1 & host_reused then
+      revived := true;
+    endif;
   endrule;
 endruleset;
 
@@ -1140,12 +1398,21 @@ ruleset nv: Ver do
   ==>
   begin
     mem[host_obj].ver := nv;
-    mem[host_obj].val0 := V_REUSE;
-    mem[host_obj].val1 := V_REUSE;
     mem[host_obj].live := true;
     host_reused := true;
     undefine host_old;
-    host_ph := H_RLINK;
+    if REUSE_OTHER_KEY = 1 then
+      -- another key's object, never linked by this key's slot
+      mem[host_obj].val0 := V_OTHER;
+      mem[host_obj].val1 := V_OTHER;
+      reuse_obj := host_obj;
+      host_ph := H_IDLE;
+      undefine host_obj;
+    else
+      mem[host_obj].val0 := V_REUSE;
+      mem[host_obj].val1 := V_REUSE;
+      host_ph := H_RLINK;
+    endif;
   endrule;
 endruleset;
 
@@ -1278,7 +1545,7 @@ endrule;
 -- about 2^31 writes during one request lifetime.
 assume "no wrap within an attempt"
   forall c: Ctx do
-    isundefined(ctx[c].bumps) | ctx[c].bumps < NVER - 2
+    isundefined(ctx[c].bumps) | ctx[c].bumps < NVER - 2 | is_cached(c)
   endforall;
 
 invariant "odd version exactly while a lock is held"
