@@ -26,6 +26,14 @@ R11_MOVE_ONLY := NGET=1,RETRY_BUDGET=2,HOST_WRITES=0,HOST_MOVES=1,SPARE=1,NPUT=0
 SHARE_SIZES := NCTX=2,NENT=2,BATCH=1
 SHARE_SINGLE_SIZES := NENT=2,BATCH=1,SINGLE_GETS=0,BATCH_LIMIT=1
 
+# release 1.3 cache: two GETs beside an engine PUT, a host writer and flushes;
+# three GETs so that a locked GET meets a hit on a later fill; and a delete
+# whose memory is reused for another key, with LIFETIME writes
+CACHE_SIZES := CACHE=1,GET_VERSION=1,NGET=2,NPUT=1,RETRY_BUDGET=1,CACHE_FLUSHES=1
+CACHE_THREE_GETS := CACHE=1,GET_VERSION=1,NGET=3,NPUT=0,HOST_WRITES=1,RETRY_BUDGET=1,CACHE_FLUSHES=1
+CACHE_REUSE := $(CACHE_SIZES),HOST_WRITES=1,HOST_REUSE=1,REUSE_OTHER_KEY=1
+CACHE_LIFETIME := $(CACHE_REUSE),LIFETIME_WRITES=1
+
 # run name, source, expected result (pass, or the failure text with dots for
 # spaces), constants. A source written as model+name is the model with the
 # test fault in model/planted/name.patch applied to its copy. A planted run
@@ -64,7 +72,16 @@ MODEL_RUNS := \
   planted_search_stored_line:ukv_protocol+search_stored_line:engine.cleared.a.slot.that.links.another.object:$(R11_DELETE) \
   planted_get_report_locked_v:ukv_protocol+get_report_locked_v:GET.reported.a.version.that.does.not.go.with.its.value:$(GET_VERSION_SIZES) \
   planted_get_report_first_version:ukv_protocol+get_report_first_version:GET.reported.a.version.that.does.not.go.with.its.value:$(GET_VERSION_SIZES) \
-  planted_mismatch_compare_value:ukv_protocol+mismatch_compare_value:VERSION_MISMATCH.other.than.the.version.of.the.linked.object:$(R11_MOVE_ONLY)
+  planted_mismatch_compare_value:ukv_protocol+mismatch_compare_value:VERSION_MISMATCH.other.than.the.version.of.the.linked.object:$(R11_MOVE_ONLY) \
+  cache:ukv_protocol:pass:$(CACHE_SIZES),HOST_WRITES=2 \
+  cache_three_gets:ukv_protocol:pass:$(CACHE_THREE_GETS) \
+  cache_reuse:ukv_protocol:pass:$(CACHE_REUSE) \
+  cache_lifetime_write:ukv_protocol:pass:$(CACHE_LIFETIME) \
+  cache_lifetime_write_stale:ukv_protocol:pass:$(CACHE_LIFETIME),STALE_AFTER_FLUSH=1 \
+  planted_cache_hit_no_compare:ukv_protocol+cache_hit_no_compare:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_SIZES),HOST_WRITES=1 \
+  planted_cache_hit_no_lifetime:ukv_protocol+cache_hit_no_lifetime:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_REUSE) \
+  planted_cache_hit_cached_version:ukv_protocol+cache_hit_cached_version:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_THREE_GETS) \
+  planted_cache_fill_across_flush:ukv_protocol+cache_fill_across_flush:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_LIFETIME),STALE_AFTER_FLUSH=1
 
 # run names to keep, empty for every run
 MODEL_ONLY ?=

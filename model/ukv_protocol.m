@@ -193,6 +193,7 @@ var
   host_moved: boolean;
   host_deleted: boolean;
   host_reused: boolean;
+  host_unlinked: boolean;
   host_old: array [Ctx] of boolean;  -- requests alive at the delete
 
   -- release 1.1 host state
@@ -209,7 +210,7 @@ var
   fill_valid: array [Ctx] of boolean;
   fill: array [Ctx] of Entry;
   reuse_obj: Obj;                  -- object reused for another key
-  revived: boolean;                -- LIFETIME raised after that reuse
+  revived: boolean;                -- LIFETIME raised since its unlink
 
 -- helpers
 
@@ -243,14 +244,15 @@ end;
 -- A copy or entry passes the LIFETIME check while its fill stamp is young.
 -- Host software reuses an object at least LIFETIME cycles after its unlink,
 -- and every fill stamp of it is older than the unlink, so from the reuse on
--- every copy, fill and entry of the object is past LIFETIME, until a LIFETIME
--- write raises the limit. Under the wrap assumption, 2^VBITS - 2 version
--- steps since the filler's line 0 also put it past LIFETIME.
+-- every copy, fill and entry of the object is past LIFETIME. A LIFETIME write
+-- after the unlink may raise the limit over the age of every fill stamp
+-- taken before it. Under the wrap assumption, 2^VBITS - 2 version steps since
+-- the filler's line 0 also put it past LIFETIME.
 function young(o: Obj; b: 0..NVER): boolean;
 begin
   if b >= NVER - 2 then return false; endif;
-  if REUSE_OTHER_KEY = 1 & host_reused & !revived then
-    return o != reuse_obj;
+  if REUSE_OTHER_KEY = 1 & host_reused then
+    return o != reuse_obj | revived;
   endif;
   return true;
 end;
@@ -710,6 +712,7 @@ begin
   host_moved := false;
   host_deleted := false;
   host_reused := false;
+  host_unlinked := false;
   undefine host_old;
   undefine host_dest;
   host_dels := 0;
@@ -1152,9 +1155,9 @@ ruleset c: Ctx do
   ==>
   var o: Obj;
   begin
-    if ent_valid & young(ent.obj, ent.bumps) then
+    -- the validator takes only an even first version
+    if ent_valid & young(ent.obj, ent.bumps) & even(ent.ver) then
       o := ent.obj;
-      assert even(ent.ver) "cache entry of an odd version";
       ctx[c].obj := o;
       ctx[c].ver0 := ent.ver;
       ctx[c].val0 := ent.val;
@@ -1222,16 +1225,17 @@ begin
   flush_cache();
 endrule;
 
--- A LIFETIME write flushes every table. One that raises the limit brings
--- every fill stamp of the reused object back under it.
+-- A LIFETIME write flushes every table. One that raises the limit after the
+-- unlink brings every fill stamp of the unlinked object back under it, and
+-- host software may still reuse the object once the old limit has passed.
 ruleset raise: boolean do
   rule "LIFETIME written"
     CACHE = 1 & LIFETIME_WRITES = 1 &
-    (flush_changes() | raise & REUSE_OTHER_KEY = 1 & host_reused & !revived)
+    (flush_changes() | raise & REUSE_OTHER_KEY = 1 & host_unlinked & !revived)
   ==>
   begin
     flush_cache();
-    if raise & REUSE_OTHER_KEY = 1 & host_reused then
+    if raise & REUSE_OTHER_KEY = 1 & host_unlinked then
       revived := true;
     endif;
   endrule;
@@ -1363,6 +1367,7 @@ rule "host unlinks"
 begin
   mem_slot := EMPTY;
   linearize(ABSENT);
+  host_unlinked := REUSE_OTHER_KEY = 1;
   for c: Ctx do
     host_old[c] := active(c);
   endfor;
