@@ -6,7 +6,9 @@ two Murphi models before their RTL is written. The message model
 (``model/ukv_protocol.m``) contains GETs, locked GETs, PUTs and, since release
 1.1, conditional PUTs and DELETEs of the engine, a host thread that writes,
 moves, deletes, inserts and reuses objects, and a fabric that reorders
-transactions as far as the ordering rules allow. The pipeline model
+transactions as far as the ordering rules allow. Since release 1.3 it also
+holds an entry of the hot-object cache, with the GETs that fill it and the
+GETs that answer from it after one version read. The pipeline model
 (``model/ukv_ctx_pipe.m``) runs the event pipeline of ``ukv_ctx`` cycle by
 cycle with its context table, its conflict table and its interlock, and since
 release 1.2 the follower bookkeeping of multi-GET batches. Both are checked by
@@ -16,7 +18,7 @@ Running the models
 ------------------
 
 You run both models with ``make model``, which is not part of CI because its
-runs take about 40 minutes at two threads. The target is defined in
+runs take about 47 minutes at two threads. The target is defined in
 ``model/model.mk`` and also works on its own as
 ``make -f model/model.mk model`` from the repository root. It installs the
 Debian package ``rumur`` when the tool is missing, writes each configuration
@@ -26,6 +28,8 @@ the verifier with all hardware threads (one for a planted run). You can set
 names to make only those runs. Each run either must pass or, for a planted
 fault, must fail with a named check. The target fails if any run does not end
 as expected, and it prints the states explored and the wall time of each run.
+It fails at present, because the cache_lifetime_write run finds a
+counterexample against the cache contract (see Findings).
 
 A configuration sets the constants at the top of a model. The planted runs
 of release 1.0 turn one rule of the protocol off with a constant, which shows
@@ -77,6 +81,25 @@ also deliberate test faults:
    * - ``share_no_hold``
      - A leader sends its first bucket read at its own admission instead of
        waiting for the last admission of its batch
+
+.. list-table:: Test faults of release 1.3
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Patch
+     - Deliberate fault
+   * - ``cache_hit_no_compare``
+     - A cached attempt is a hit on any even version that its re-read
+       returns, without comparing it with the cached version
+   * - ``cache_hit_no_lifetime``
+     - The verdict on a cached attempt's re-read leaves out the LIFETIME
+       check of the copy's fill stamp (the copy's re-check keeps it)
+   * - ``cache_hit_cached_version``
+     - A hit that a read-only lock record excused reports the cached version
+       instead of the record's v+2
+   * - ``cache_fill_across_flush``
+     - A fill commits even though its table was flushed after the filling
+       GET was admitted
 
 .. list-table:: Runs of ``make model``
    :header-rows: 1
@@ -263,6 +286,54 @@ also deliberate test faults:
      - VERSION_MISMATCH other than the linked object's version
      - 16,543
      - 0.4
+   * - cache
+     - 2 GETs, 1 PUT, 2 host writes, retry budget 1, flushes, cache entry
+     - pass
+     - 2,762,578
+     - 59.9
+   * - cache_three_gets
+     - 3 GETs, 1 host write, retry budget 1, flushes, cache entry
+     - pass
+     - 754,102
+     - 15.1
+   * - cache_reuse
+     - sizes of cache with 1 host write, one delete and reuse for another
+       key
+     - pass
+     - 2,067,761
+     - 40.4
+   * - cache_lifetime_write
+     - sizes of cache_reuse, LIFETIME writes
+     - pass (fails, see Findings)
+     - 38,656
+     - under 1
+   * - cache_lifetime_write_stale
+     - sizes of cache_lifetime_write, cached attempt stale after a flush
+     - pass
+     - 2,404,450
+     - 52.6
+   * - planted_cache_hit_no_compare
+     - test fault ``cache_hit_no_compare``, sizes of cache with 1 host
+       write
+     - GET version does not go with its value
+     - 3,072
+     - 0.1
+   * - planted_cache_hit_no_lifetime
+     - test fault ``cache_hit_no_lifetime``, sizes of cache_reuse
+     - GET version does not go with its value
+     - 17,637
+     - 0.4
+   * - planted_cache_hit_cached_version
+     - test fault ``cache_hit_cached_version``, sizes of cache_three_gets
+     - GET version does not go with its value
+     - 601,018
+     - 24.4
+   * - planted_cache_fill_across_flush
+     - test fault ``cache_fill_across_flush``, sizes of
+       cache_lifetime_write_stale
+     - GET version does not go with its value
+     - 476,373
+     - 16.6
 
 Times were measured by ``make model MODEL_THREADS=2`` on an 8-core machine
 that was shared with other jobs at the time, so a quiet machine runs faster.
@@ -276,7 +347,14 @@ has not been timed since. The six release 1.2 runs were measured together
 with ``make model MODEL_THREADS=2 MODEL_ONLY=...`` on the same shared
 machine. Their runs took 152 s, and 4 minutes 23 seconds with generation and
 compilation, which brings the estimate of the whole target to about 40
-minutes. A planted run uses one
+minutes. The nine release 1.3 runs were measured together in the same way.
+Their runs took about 210 s, and 6 minutes 31 seconds with generation and
+compilation, which brings the estimate to about 47 minutes. The state count
+of cache_lifetime_write is that of its first counterexample at two threads.
+To check that the cache constants leave the earlier runs as they were,
+protocol_get_version_reuse and planted_reuse_early were run again on the new
+model and explored the same 6,777,470 and 11,785 states as before. A planted
+run uses one
 thread and stops at its first error, which is the shortest counterexample, so
 its state count is the number explored up to that error.
 
@@ -497,6 +575,145 @@ a good first line is shared, so a failed or refused leader read gives the
 follower nothing it could not get from its own failed read.
 
 
+Hot-object cache
+~~~~~~~~~~~~~~~~
+
+With ``CACHE`` set, the message model holds one cache entry for the key. The
+entry keeps the object's line address, the version and the value that a
+clean GET read, and a ghost count of the object's version steps since that
+GET sampled line 0. A run starts with the entry holding the initial value at
+version 0, as if a GET before the first admission had filled it. The cache
+runs also set ``GET_VERSION``, because the copy's header check needs the live
+bit and a hit reports a version.
+
+A GET whose optimistic attempt sampled two equal even versions, with no lock
+record excusing them and the live bit set, answers OK and hands a fill to the
+cache with its answer. The fill carries line 0's version and value, and
+whether the table has been flushed since the GET was admitted. At any later
+point it commits into the entry, unless the table was flushed since that
+admission, or it is dropped, which stands for a pinned entry or a data port
+taken by a copy. The valid bit that a fill clears at its first line is
+covered by the entry's replacement, which may happen at any time.
+
+A GET admitted while the entry is valid and its conflict entry is free uses
+the entry for its first attempt. It requests a copy, and the cache re-checks
+the entry when it takes the request, so the entry may have been replaced,
+filled again or flushed since the hint. A valid entry whose fill stamp passes
+the LIFETIME check and whose version is even gives the validator its line 0,
+and the GET sends the version re-read to the entry's line address. A copy
+may also be refused at any time for a reason the model leaves open (cache bit
+clear, or a fill stamp that has aged without a reuse). The validator decides
+the re-read as it decides any GET: equal even versions, or versions that the
+read-only lock record excuses under its usual condition, and a fill stamp
+that still passes the LIFETIME check. The copy's arrival counts as the
+arrival of line 0 for the record's mark. A hit answers the cached value with
+the cached version, or with v+2 when the record excused it. Every other
+outcome is stale and sends the GET to its bucket read at once, with no
+failed attempt counted, and the GET then runs as an ordinary GET. A cached
+attempt never fills.
+
+Cycles are not counted, so the LIFETIME check is abstracted. A fill stamp
+fails it in two cases:
+
+- The object has been reused for another key. Host software reuses the
+  memory at least LIFETIME cycles after the unlink, and every fill stamp of
+  the object is the admission of a GET that read the object while it was
+  linked, which was before the unlink. From the reuse on, every entry, fill
+  and copy of the object is past LIFETIME. No GET admitted after the unlink
+  can fill from the object, because the slot is empty, and the model asserts
+  this.
+- The object's version has stepped 2\ :sup:`VBITS` - 2 times since the
+  filler sampled line 0. Under the wrap assumption this takes longer than
+  LIFETIME cycles.
+
+Expiry is modelled together with replacement as a clearing of the entry that
+may happen at any time. Clearing is always safe, so the time of expiry does
+not matter to the checks. What expiry must give is that a fill stamp past
+LIFETIME never looks young again, which a 32-bit stamp would do after
+2\ :sup:`32` cycles. The model takes that as given, because the entry is
+cleared within 2\ :sup:`31` cycles of its fill stamp. Once past LIFETIME, a
+stamp stays past it except after a LIFETIME write.
+
+With ``REUSE_OTHER_KEY`` set, the host delete of the release 1.0 reuse runs
+is followed by a reuse of the memory for another key. The object is written
+with another value, the live bit and any even version, and the key's slot
+stays empty. The reuse waits, as before, until every request alive at the
+unlink has answered and its last write has reached memory. The host's later
+writes to the other key are stood for by the free choice of the version.
+
+``CACHE_FLUSHES`` adds a flush of the table at any time. It clears the
+entry and marks every fill in flight and every GET in flight as flushed
+since admission. ``LIFETIME_WRITES`` adds a LIFETIME write, which flushes as
+well. When it comes after the unlink, it may raise the limit above the age of
+every fill stamp of the object, while host software may still reuse the
+object once the old limit has passed since the unlink. Every fill, entry and
+copy of the object then passes the LIFETIME check again.
+
+``STALE_AFTER_FLUSH`` turns on a rule that the cache contract does not have.
+A cached attempt whose table has been flushed since its admission is stale
+at its verdict. ``ukv_ctx`` can decide this from the flush generation it
+samples at admission for the fill.
+
+Versions have 3 bits, as in the other runs. The wrap assumption of a GET
+attempt is kept for ordinary attempts. A cached attempt is not cut by it,
+because its versions reach back to the filler's line 0, and instead fails the
+LIFETIME check after 2\ :sup:`VBITS` - 2 steps, as above.
+
+The checks are those of the GET version runs, and they apply to a hit as to
+any GET. The value of a hit is one that the key held at an instant within
+the hit's lifetime, and the version it reports goes with that value, or is
+the version that the engine's own read-only lock will release.
+
+.. list-table:: Cache runs
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - What it covers
+   * - cache
+     - 2 GETs, 1 PUT, 2 host writes, retry budget 1, flushes. Hits, stale
+       copies after a host write, an engine PUT or a read-only lock, fills
+       and refills, and a locked GET of a GET that failed once.
+   * - cache_three_gets
+     - 3 GETs, 1 host write, retry budget 1, flushes. One GET fills after a
+       host write while another takes the read-only lock, so that a third
+       GET's copy meets the lock (DR-22 of the design review).
+   * - cache_reuse
+     - 2 GETs, 1 PUT, 1 host write, retry budget 1, flushes, one delete and
+       reuse of the memory for another key at any even version.
+   * - cache_lifetime_write
+     - cache_reuse with LIFETIME writes, as the cache contract specifies
+       them. This run fails (see Findings).
+   * - cache_lifetime_write_stale
+     - cache_lifetime_write with ``STALE_AFTER_FLUSH``.
+
+The cache runs leave out the following:
+
+- There is one key, so hash collisions, a key mismatch in a copy and the
+  next candidate are not modelled (DR-23).
+- A value is one identifier in each of two lines, and a copy moves the
+  entry's value whole, so the copied line count of DR-21 is not modelled.
+- Re-reads do not fail, so ``VD_STALE_ERR`` and its error restart are
+  absent.
+- Pins, the data port, the hint's timing and the single-cycle flush are
+  replaced by free choices of the fill drop, the entry's clearing and the
+  copy's refusal. The SymbiYosys proof of ``ukv_cache`` covers them.
+- A fill stamp that ages without a reuse is modelled only as a refused copy,
+  not as a stale verdict after a matching re-read.
+- One entry, one table and one object. A move, an insert and the reuse of
+  the memory for the same key are not run with the cache, and the model
+  refuses the release 1.1 host operations with ``CACHE`` set.
+- MULTI_GET keys with hints, reset, and the request lifetime limit.
+- Liveness beyond deadlock freedom.
+
+While the runs were built, ``cover`` statements in a temporary copy of the
+model (not kept, because rumur fails a run whose cover point is never hit)
+showed that the passing runs reach hits on the cached version, stale copies
+whose re-read returned the cached version past LIFETIME, fills over a valid
+entry and fills dropped after a flush, and that cache_three_gets reaches a
+hit excused by a read-only lock (432 times).
+
+
 Pipeline model
 --------------
 
@@ -689,6 +906,41 @@ The release 1.1 runs fix these points as well.
 - A GET excused by a read-only lock record and the locked GET report v+2 of
   the record, and a GET checks the live bit of line 0.
 
+The cache runs fix these points.
+
+- A hit linearizes at the sample of its version re-read. The filler read the
+  value with that version while the object was live and linked, and no
+  version repeats within LIFETIME cycles, so the object still held the value
+  at that sample. Under the engine's own read-only lock the value is the same
+  and the hit reports v+2.
+- The wrap assumption reads: an object's version steps fewer than
+  2\ :sup:`32` - 2 times within LIFETIME cycles. For a hit, the span is from
+  the filler's line 0 sample to the hit's verdict, which the LIFETIME check
+  bounds by LIFETIME cycles from the filler's admission.
+- The arrival of a copy's line 0 at the validator is the arrival of line 0
+  for the read-only lock record's mark, so a record released before the copy
+  arrived never excuses it.
+- A copy whose first version is odd is stale. With that check, a fill from
+  an excused GET does not break the invariant in the model either: its line
+  0 was sampled at v, which the object held with the same value, or at the
+  odd v+1, which is stale at the copy. The rule that only clean answers fill
+  was kept as the contract gives it, and the three sizes above pass without
+  it.
+- A stale cached attempt sends the GET to its bucket read, never to an
+  object read, with no failed attempt counted.
+- Host rule 5 counts LIFETIME as the value in force at the unlink, and host
+  software may reuse the memory once that much has passed, whatever is
+  written to LIFETIME afterwards. The model keeps this reading. With it, a
+  LIFETIME write that raises the limit needs two rules of the engine: a fill
+  whose table was flushed since its GET's admission never commits (the
+  contract has this rule), and a cached attempt whose table was flushed since
+  its admission is stale at its verdict (the contract lacks this rule, see
+  Findings). The other way to close the gap is a driver rule: raise LIFETIME
+  only after every table's cache bit has been clear for the old LIFETIME, so
+  that no cached attempt is in flight.
+- An entry may be cleared at any time. Its expiry must only make sure that a
+  fill stamp past LIFETIME never passes the check again.
+
 Findings
 --------
 
@@ -831,6 +1083,60 @@ Findings
      - the leader's first read held until the last admission
      - ``model_pipe_share_no_hold``
 
+   * - A LIFETIME write that raises the limit lets a cached attempt that was
+       in flight across the reuse of its object answer the value of a
+       deleted key. The entry holds K at A with version 0 and value X. Host
+       software locks A (1) and empties K's slot. A GET of K is admitted
+       after the unlink, uses the hint and copies the entry while its fill
+       stamp is young. LIFETIME is raised, which flushes the entry but not
+       the copy in flight. Host software marks A not live, releases it (2)
+       and, once the old LIFETIME has passed since the unlink, reuses A for
+       another key at version 0. The GET's re-read returns 0, the copy's
+       fill stamp is under the new LIFETIME, and the GET answers X with
+       version 0 for a key that was deleted before it arrived. The trace has
+       9 steps at one thread.
+     - cache_lifetime_write (cache_lifetime_write_stale passes)
+     - open, the specification decides between the engine rule and the
+       driver rule above
+     - proposed ``model_cache_lifetime_raise``
+   * - Test fault. The entry holds K at version 0 with value X. A GET is
+       admitted and copies it, then a host write makes the version 2 with
+       value Y. The re-read returns 2, and the fault answers X with version
+       2. The trace has 7 steps.
+     - planted_cache_hit_no_compare (cache passes with the compare)
+     - a hit needs the re-read version equal to the cached one
+     - proposed ``model_cache_hit_no_compare``
+   * - Test fault. The entry holds K at A with version 0 and value X. Host
+       software locks A, empties the slot, and a GET admitted after the
+       unlink copies the entry. Host software marks A not live, releases it
+       (2) and reuses A for another key at version 0. The re-read returns 0
+       and the fault answers X for a deleted key, which DR-24 of the design
+       review prevents with the LIFETIME check. The trace has 8 steps.
+     - planted_cache_hit_no_lifetime (cache_reuse passes with the check)
+     - the verdict checks the copy's fill stamp against LIFETIME
+     - proposed ``model_cache_hit_no_lifetime``
+   * - Test fault. A GET of K is admitted with a hint, and the entry is
+       replaced before its copy. A second GET fails its attempt on a host
+       write (0 to 1, value Y, release 2) and takes the locked path with
+       CAS(2). A third GET reads Y at 2 twice and answers with a fill of
+       (A, 2, Y). The CAS takes the lock (3) and the fill commits. The
+       first GET copies (A, 2, Y) and its re-read returns 3, which the
+       record excuses, and the fault reports 2 where 4 is the version Y will
+       have. This is DR-22 of the design review. The trace has 20 steps.
+     - planted_cache_hit_cached_version (cache_three_gets passes)
+     - an excused hit reports v+2 of the record
+     - proposed ``model_cache_hit_locked``
+   * - Test fault. A GET's copy is refused, and it answers X at version 0
+       on the ordinary path with a fill. Host software locks A and empties
+       the slot, then LIFETIME is raised, which flushes the table while the
+       fill is in flight. The fault commits the fill, a second GET copies
+       it, host software releases A and reuses it for another key at version
+       0, and the second GET answers X for a deleted key. This is DR-25 of
+       the design review. The trace has 16 steps.
+     - planted_cache_fill_across_flush (cache_lifetime_write_stale passes)
+     - a fill commits only with the flush generation of its GET's admission
+     - proposed ``model_cache_fill_across_flush``
+
 The release 1.1 runs found no counterexample against the intended protocol,
 so every release 1.1 row above is a test fault. The three test faults of the
 GET version and the renumbering move have no case in ``dv/tests/cases/`` and
@@ -843,6 +1149,12 @@ the Verification guide describes. The test cases are in
 the expected outcome, and adds the outcome without the rule for reference.
 The two release 1.1 cases are replayed at the ports by
 ``test_case_cas_even_mismatch`` and ``test_case_search_stored_line``.
+
+The release 1.3 runs found one counterexample against the cache contract,
+the LIFETIME write above, and its run stays in ``make model`` and fails
+until the specification settles it. The other four release 1.3 rows are test
+faults. None of the five proposed cases has a file in ``dv/tests/cases/``
+yet, so none is replayed at the ports.
 
 The reference model of the top-level testbench holds the read-only lock
 record as the specification states it, in ``dv/model/lockrec.py``, with the
