@@ -97,6 +97,9 @@ also deliberate test faults:
    * - ``cache_hit_cached_version``
      - A hit that a read-only lock record excused reports the cached version
        instead of the record's v+2
+   * - ``cache_stale_object_read``
+     - A stale cached attempt goes on to an object read at the cached line
+       address instead of its bucket read
    * - ``cache_fill_across_flush``
      - A fill commits even though its table was flushed after the filling
        GET was admitted
@@ -328,6 +331,11 @@ also deliberate test faults:
      - GET version does not go with its value
      - 601,018
      - 24.4
+   * - planted_cache_stale_object_read
+     - test fault ``cache_stale_object_read``, sizes of cache_reuse
+     - GET version does not go with its value
+     - 94,602
+     - 2.3
    * - planted_cache_fill_across_flush
      - test fault ``cache_fill_across_flush``, sizes of
        cache_lifetime_write_stale
@@ -347,9 +355,10 @@ has not been timed since. The six release 1.2 runs were measured together
 with ``make model MODEL_THREADS=2 MODEL_ONLY=...`` on the same shared
 machine. Their runs took 152 s, and 4 minutes 23 seconds with generation and
 compilation, which brings the estimate of the whole target to about 40
-minutes. The nine release 1.3 runs were measured together in the same way.
+minutes. Nine of the ten release 1.3 runs were measured together in the same way.
 Their runs took about 210 s, and 6 minutes 31 seconds with generation and
-compilation, which brings the estimate to about 47 minutes. The state count
+compilation. The tenth, planted_cache_stale_object_read, was added later and
+took 20 seconds in all. This brings the estimate to about 47 minutes. The state count
 of cache_lifetime_write is that of its first counterexample at two threads.
 To check that the cache constants leave the earlier runs as they were,
 protocol_get_version_reuse and planted_reuse_early were run again on the new
@@ -1126,6 +1135,19 @@ Findings
      - planted_cache_hit_cached_version (cache_three_gets passes)
      - an excused hit reports v+2 of the record
      - proposed ``model_cache_hit_locked``
+   * - Test fault. Host software locks A (1) and empties K's slot. A GET
+       admitted after the unlink copies the entry (A, 0, X), and its
+       re-read returns 1, so the attempt is stale. The fault sends an object
+       read of A instead of the bucket read. Host software marks A not live,
+       releases it (2) and reuses it for another key at version 0, which
+       need not wait for this GET. The object read and the re-read return
+       the other key's value at 0, which the GET answers. The model has no
+       key field, so the key compare that the RTL would make on line 0 is
+       missing, and the RTL would go on to stale candidates as DR-23 of the
+       design review describes. The trace has 11 steps.
+     - planted_cache_stale_object_read (cache_reuse passes with the rule)
+     - a stale attempt goes to its bucket read
+     - proposed ``model_cache_stale_object_read``
    * - Test fault. A GET's copy is refused, and it answers X at version 0
        on the ordinary path with a fill. Host software locks A and empties
        the slot, then LIFETIME is raised, which flushes the table while the
@@ -1152,8 +1174,8 @@ The two release 1.1 cases are replayed at the ports by
 
 The release 1.3 runs found one counterexample against the cache contract,
 the LIFETIME write above, and its run stays in ``make model`` and fails
-until the specification settles it. The other four release 1.3 rows are test
-faults. None of the five proposed cases has a file in ``dv/tests/cases/``
+until the specification settles it. The other five release 1.3 rows are test
+faults. None of the six proposed cases has a file in ``dv/tests/cases/``
 yet, so none is replayed at the ports.
 
 The reference model of the top-level testbench holds the read-only lock

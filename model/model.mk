@@ -81,6 +81,7 @@ MODEL_RUNS := \
   planted_cache_hit_no_compare:ukv_protocol+cache_hit_no_compare:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_SIZES),HOST_WRITES=1 \
   planted_cache_hit_no_lifetime:ukv_protocol+cache_hit_no_lifetime:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_REUSE) \
   planted_cache_hit_cached_version:ukv_protocol+cache_hit_cached_version:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_THREE_GETS) \
+  planted_cache_stale_object_read:ukv_protocol+cache_stale_object_read:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_REUSE) \
   planted_cache_fill_across_flush:ukv_protocol+cache_fill_across_flush:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_LIFETIME),STALE_AFTER_FLUSH=1
 
 # run names to keep, empty for every run
