@@ -933,8 +933,9 @@ The cache runs fix these points.
   an excused GET does not break the invariant in the model either: its line
   0 was sampled at v, which the object held with the same value, or at the
   odd v+1, which is stale at the copy. The rule that only clean answers fill
-  was kept as the contract gives it, and the three sizes above pass without
-  it.
+  is kept as the contract gives it. A temporary copy of the model without it
+  passed at the sizes of cache, cache_three_gets and
+  cache_lifetime_write_stale.
 - A stale cached attempt sends the GET to its bucket read, never to an
   object read, with no failed attempt counted.
 - Host rule 5 counts LIFETIME as the value in force at the unlink, and host
