@@ -18,7 +18,7 @@ Running the models
 ------------------
 
 You run both models with ``make model``, which is not part of CI because its
-runs take about 47 minutes at two threads. The target is defined in
+runs take about 48 minutes at two threads. The target is defined in
 ``model/model.mk`` and also works on its own as
 ``make -f model/model.mk model`` from the repository root. It installs the
 Debian package ``rumur`` when the tool is missing, writes each configuration
@@ -293,18 +293,18 @@ also deliberate test faults:
      - 2 GETs, 1 PUT, 2 host writes, retry budget 1, flushes, cache entry
      - pass
      - 2,762,578
-     - 59.9
+     - 58.5
    * - cache_three_gets
      - 3 GETs, 1 host write, retry budget 1, flushes, cache entry
      - pass
      - 754,102
-     - 15.1
+     - 20.1
    * - cache_reuse
      - sizes of cache with 1 host write, one delete and reuse for another
        key
      - pass
      - 2,067,761
-     - 40.4
+     - 55.5
    * - cache_lifetime_write
      - sizes of cache_reuse, LIFETIME writes
      - pass (fails, see Findings)
@@ -314,7 +314,7 @@ also deliberate test faults:
      - sizes of cache_lifetime_write, cached attempt stale after a flush
      - pass
      - 2,404,450
-     - 52.6
+     - 68.2
    * - planted_cache_hit_no_compare
      - test fault ``cache_hit_no_compare``, sizes of cache with 1 host
        write
@@ -330,18 +330,18 @@ also deliberate test faults:
      - test fault ``cache_hit_cached_version``, sizes of cache_three_gets
      - GET version does not go with its value
      - 601,018
-     - 24.4
+     - 30.4
    * - planted_cache_stale_object_read
      - test fault ``cache_stale_object_read``, sizes of cache_reuse
      - GET version does not go with its value
      - 94,602
-     - 2.3
+     - 2.7
    * - planted_cache_fill_across_flush
      - test fault ``cache_fill_across_flush``, sizes of
        cache_lifetime_write_stale
      - GET version does not go with its value
      - 476,373
-     - 16.6
+     - 18.9
 
 Times were measured by ``make model MODEL_THREADS=2`` on an 8-core machine
 that was shared with other jobs at the time, so a quiet machine runs faster.
@@ -355,14 +355,16 @@ has not been timed since. The six release 1.2 runs were measured together
 with ``make model MODEL_THREADS=2 MODEL_ONLY=...`` on the same shared
 machine. Their runs took 152 s, and 4 minutes 23 seconds with generation and
 compilation, which brings the estimate of the whole target to about 40
-minutes. Nine of the ten release 1.3 runs were measured together in the same way.
-Their runs took about 210 s, and 6 minutes 31 seconds with generation and
-compilation. The tenth, planted_cache_stale_object_read, was added later and
-took 20 seconds in all. This brings the estimate to about 47 minutes. The state count
+minutes. The ten release 1.3 runs were measured together in the same way, with
+protocol_reuse after them. Their runs took about 255 s, and the whole
+command took 10 minutes 24 seconds, of which protocol_reuse took 110 s and
+its generation and compilation about 36 s. This brings the estimate of the
+whole target to about 48 minutes. The state count
 of cache_lifetime_write is that of its first counterexample at two threads.
 To check that the cache constants leave the earlier runs as they were,
-protocol_get_version_reuse and planted_reuse_early were run again on the new
-model and explored the same 6,777,470 and 11,785 states as before. A planted
+protocol_get_version_reuse, planted_reuse_early and protocol_reuse were run
+again on the new model and explored the same 6,777,470, 11,785 and
+6,580,445 states as before. A planted
 run uses one
 thread and stops at its first error, which is the shortest counterexample, so
 its state count is the number explored up to that error.
@@ -610,8 +612,9 @@ the entry when it takes the request, so the entry may have been replaced,
 filled again or flushed since the hint. A valid entry whose fill stamp passes
 the LIFETIME check and whose version is even gives the validator its line 0,
 and the GET sends the version re-read to the entry's line address. A copy
-may also be refused at any time for a reason the model leaves open (cache bit
-clear, or a fill stamp that has aged without a reuse). The validator decides
+may also be refused, and a re-read judged stale whatever it returns, at any
+time for a reason the model leaves open (cache bit clear, or a fill stamp
+that has aged without a reuse). The validator decides
 the re-read as it decides any GET: equal even versions, or versions that the
 read-only lock record excuses under its usual condition, and a fill stamp
 that still passes the LIFETIME check. The copy's arrival counts as the
@@ -707,8 +710,6 @@ The cache runs leave out the following:
 - Pins, the data port, the hint's timing and the single-cycle flush are
   replaced by free choices of the fill drop, the entry's clearing and the
   copy's refusal. The SymbiYosys proof of ``ukv_cache`` covers them.
-- A fill stamp that ages without a reuse is modelled only as a refused copy,
-  not as a stale verdict after a matching re-read.
 - One entry, one table and one object. A move, an insert and the reuse of
   the memory for the same key are not run with the cache, and the model
   refuses the release 1.1 host operations with ``CACHE`` set.

@@ -1184,6 +1184,21 @@ ruleset c: Ctx do
   endrule;
 endruleset;
 
+-- a cached attempt's re-read decided once its fill stamp is past LIFETIME
+-- for a reason the model leaves open, which is stale whatever it returns
+
+ruleset i: QIdx do
+  rule "cached re-read past LIFETIME"
+    CACHE = 1 & i < qlen & deliverable(i) & q[i].kind = RD_VER & is_cached(q[i].ctx)
+  ==>
+  var c: Ctx;
+  begin
+    c := q[i].ctx;
+    qremove(i);
+    start_bucket(c);
+  endrule;
+endruleset;
+
 -- fill from a clean answer, committed unless the table was flushed since the
 -- filling GET was admitted, or dropped (entry pinned, data port taken)
 
