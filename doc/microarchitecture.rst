@@ -2268,9 +2268,10 @@ there, so the stages below never hold two requests.
        file
    * - B
      - Compares valid bit, table and hash bits of the entry. Subtracts the
-       fill stamp from ``stamp`` and compares the age with ``lifetime``
+       fill stamp from ``stamp``
    * - C
-     - Decides. The copy passes when the entry matched, is younger than
+     - Compares the age with ``lifetime`` in its first cycle and decides
+       from its second. The copy passes when the entry matched, is younger than
        ``lifetime``, its table's cache bit is set, the entry is still valid,
        no fill starts on it in the same cycle, and no commit reached the
        entry since its fields were read. A pass pins the entry and enters R
@@ -2290,7 +2291,8 @@ and the pin of an entry is a flag. The decision stage waits for R, not the
 request FIFO, so the next copy's re-check overlaps the current copy's reads,
 and the region writes of one copy overlap the reads of the next. A 4-line
 copy takes 4 cycles of the data port, and with the region and ``val``
-always ready the unit copies one 4-line entry every 4 cycles. A request
+always ready the unit copies one 4-line entry every 4 cycles, and a
+re-check takes 3 cycles of the decision stage. A request
 meets these latencies with nothing ahead of it and the region and ``val``
 ready:
 
@@ -2303,11 +2305,11 @@ ready:
    * - Admission to hint
      - 1
    * - Copy request to first region write
-     - 8
+     - 9
    * - Copy request to message, 4 lines
-     - 13
+     - 14
    * - Copy request to failed-check message
-     - 6
+     - 7
    * - Last fill line to a valid entry
      - 2
 

@@ -67,13 +67,14 @@ module ukv_cache_copy
   logic                               b_disturbed;
   logic        [           IDX_W-1:0] b_idx;
   logic        [         STAMP_W-1:0] b_age;
-  logic                               b_young;
 
   // Decision stage
   logic                               c_valid;
   copy_cmd_t                          c_cmd;
   entry_meta_t                        c_meta;
   logic                               c_match;
+  logic        [         STAMP_W-1:0] c_age;
+  logic                               c_aged;
   logic                               c_young;
   logic                               c_disturbed;
   logic        [           IDX_W-1:0] c_idx;
@@ -131,13 +132,12 @@ module ukv_cache_copy
     end
   end
 
-  // Compare tag and age
+  // Compare the tag and take the entry's age
   assign b_idx = b_cmd.hash[IDX_W-1:0];
   assign check_idx = b_idx;
   assign check_table = b_cmd.table_id;
   assign check_tag = b_cmd.hash[HASH_W-1:IDX_W];
   assign b_age = stamp - meta_rdata.stamp;
-  assign b_young = b_age < lifetime;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,21 +152,35 @@ module ukv_cache_copy
       c_cmd       <= b_cmd;
       c_meta      <= meta_rdata;
       c_match     <= check_match;
-      c_young     <= b_young;
+      c_age       <= b_age;
       c_disturbed <= b_disturbed || (commit && (commit_idx == b_idx));
     end else if (c_valid && commit && (commit_idx == c_idx)) begin
       c_disturbed <= 1'b1;
     end
   end
 
+  // Compare the age with the lifetime in the first decision cycle and decide from the
+  // next one, so that the register-file output meets one subtract and no compare
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c_aged <= 1'b0;
+    end else begin
+      c_aged <= c_valid && !c_leave;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c_young <= c_age < lifetime;
+  end
+
   // Pin as the read stage frees, or report the failed re-check
   assign c_idx = c_cmd.hash[IDX_W-1:0];
-  assign c_good = c_match && c_young && !c_disturbed && cache_enable[c_cmd.table_id];
+  assign c_good = c_aged && c_match && c_young && !c_disturbed && cache_enable[c_cmd.table_id];
   assign r_free = !r_valid || r_finish;
   assign pin_req = c_valid && c_good && r_free;
   assign pin_idx = c_idx;
   assign c_pass = pin_req && pin_ok;
-  assign c_fail = c_valid && !(c_good && pin_ok) && fail_ready;
+  assign c_fail = c_aged && !(c_good && pin_ok) && fail_ready;
   assign c_leave = c_pass || c_fail;
   assign fail_valid = c_fail;
   assign fail_ctx = c_cmd.ctx;

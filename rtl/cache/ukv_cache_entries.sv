@@ -90,6 +90,7 @@ module ukv_cache_entries
   logic                         in_order;
   logic                         bank_lost;
   logic                         line_ok;
+  logic                         overrun;
   fill_t                        meta;
   logic                         commit_ok;
   logic  [         ENTRIES-1:0] set_vec;
