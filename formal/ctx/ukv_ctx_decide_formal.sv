@@ -4,31 +4,32 @@ module ukv_ctx_decide_formal
   import ukv_pkg::*;
   import ukv_ctx_pkg::*;
 (
-    input source_e                source,
-    input logic      [CTX_W-1:0]  ctx,
-    input ctx_info_t              info,
-    input ctx_ctrl_t              ctrl,
-    input ctx_data_t              data,
-    input logic      [CTX_W-1:0]  next,
-    input entry_t                 entry,
-    input verdict_t               verdict,
-    input lock_evt_t              lock_evt,
-    input logic      [ADDR_W-1:0] bucket_addr,
-    input logic      [SPAN_W-1:0] span,
-    input logic      [SPAN_W-1:0] jitter_mask,
-    input logic      [ERR_BUDGET_W-1:0] error_budget,
-    input logic      [LFSR_W-1:0] lfsr,
-    input logic                   retry_spent,
-    input logic                   past_deadline,
-    input logic      [STAMP_W-1:0] deadline,
-    input release_rec_t           release_rec,
-    input logic                   release_newer,
-    input logic                   group_valid,
-    input logic      [CTX_W-1:0]  group_leader,
-    input logic                   share_busy,
-    input logic                   hinted,
-    input logic      [STAMP_W-1:0] admit_stamp,
-    input logic      [FLUSH_GEN_W-1:0] flush_gen
+    input source_e                         source,
+    input logic         [       CTX_W-1:0] ctx,
+    input ctx_info_t                       info,
+    input ctx_ctrl_t                       ctrl,
+    input ctx_data_t                       data,
+    input logic         [       CTX_W-1:0] next,
+    input entry_t                          entry,
+    input verdict_t                        verdict,
+    input lock_evt_t                       lock_evt,
+    input logic         [      ADDR_W-1:0] bucket_addr,
+    input logic         [      SPAN_W-1:0] span,
+    input logic         [      SPAN_W-1:0] jitter_mask,
+    input logic         [ERR_BUDGET_W-1:0] error_budget,
+    input logic         [      LFSR_W-1:0] lfsr,
+    input logic                            retry_spent,
+    input logic                            past_deadline,
+    input logic         [     STAMP_W-1:0] deadline,
+    input release_rec_t                    release_rec,
+    input logic                            release_newer,
+    input logic                            group_valid,
+    input logic         [       CTX_W-1:0] group_leader,
+    input logic                            share_busy,
+    input logic                            hinted,
+    input logic         [     STAMP_W-1:0] admit_stamp,
+    input logic         [ FLUSH_GEN_W-1:0] flush_gen,
+    input logic                            gen_moved
 );
 
   update_t update;
@@ -42,18 +43,18 @@ module ukv_ctx_decide_formal
       verdict.lines != '0 && verdict.lines <= OBJ_LINES_W'(CACHE_LINES);
 
   ukv_ctx_decide u_decide (
-      .source      (source),
-      .ctx         (ctx),
-      .info        (info),
-      .ctrl        (ctrl),
-      .data        (data),
-      .next        (next),
-      .entry       (entry),
-      .verdict     (verdict),
-      .lock_evt    (lock_evt),
-      .bucket_addr (bucket_addr),
-      .span        (span),
-      .jitter_mask (jitter_mask),
+      .source       (source),
+      .ctx          (ctx),
+      .info         (info),
+      .ctrl         (ctrl),
+      .data         (data),
+      .next         (next),
+      .entry        (entry),
+      .verdict      (verdict),
+      .lock_evt     (lock_evt),
+      .bucket_addr  (bucket_addr),
+      .span         (span),
+      .jitter_mask  (jitter_mask),
       .error_budget (error_budget),
       .lfsr         (lfsr),
       .retry_spent  (retry_spent),
@@ -67,11 +68,12 @@ module ukv_ctx_decide_formal
       .hinted       (hinted),
       .admit_stamp  (admit_stamp),
       .flush_gen    (flush_gen),
+      .gen_moved    (gen_moved),
       .update       (update)
   );
 
   assign entry_after = update.entry_we ? update.entry : entry;
-  assign entry_mine = entry.flags.owned && entry.fields.owner == ctx;
+  assign entry_mine  = entry.flags.owned && entry.fields.owner == ctx;
 
   // Environment: the invariants that the context table keeps between events, checked there in
   // simulation. An owner is the recorded owner of its entry, owned and handoff exclude each
@@ -175,10 +177,17 @@ module ukv_ctx_decide_formal
 
     // A cached hit answers the verdict's version and length without a fill
     if (source == SRC_VERDICT && !past_deadline && ctrl.phase == PH_CACHED &&
-        verdict.verdict == VD_HIT) begin
+        verdict.verdict == VD_HIT && !gen_moved) begin
       assert (update.resp_valid && update.resp.status == ST_OK && update.cache_hit &&
               update.resp.version == verdict.version &&
               update.resp.value_len == verdict.value_len && !update.resp.fill.valid);
+    end
+
+    // A cached hit after a flush of its table is stale and reads the bucket at once
+    if (source == SRC_VERDICT && !past_deadline && ctrl.phase == PH_CACHED &&
+        verdict.verdict == VD_HIT && gen_moved) begin
+      assert (update.rd_valid && update.rd.kind == RD_BUCKET && update.cache_stale &&
+              !update.cache_hit && !update.resp_valid && !update.backoff);
     end
 
     // A fill goes only with the OK answer of a clean, uncached GET within the cache's sizes

@@ -126,6 +126,8 @@ module ukv_ctx
   logic                                 s2_hinted;
   logic         [          STAMP_W-1:0] s2_admit_stamp;
   logic         [      FLUSH_GEN_W-1:0] s2_flush_gen;
+  logic                                 s1_gen_moved;
+  logic                                 s2_gen_moved;
   update_t                              s2_update;
 
   logic                                 s3_valid;
@@ -506,9 +508,11 @@ module ukv_ctx
   if (TABLES == 1) begin : g_one_table
     assign s1_table_base = tbl_base_q[0];
     assign s1_index_mask = tbl_mask_q[0];
+    assign s1_gen_moved  = s1_flush_gen != flush_gen_q[0];
   end else begin : g_tables
     assign s1_table_base = tbl_base_q[s1_info.table_id];
     assign s1_index_mask = tbl_mask_q[s1_info.table_id];
+    assign s1_gen_moved  = s1_flush_gen != flush_gen_q[s1_info.table_id];
   end
 
   // Add the bucket index to the low base bits and increment the high base
@@ -595,6 +599,7 @@ module ukv_ctx
     s2_hinted        <= hint_q[s1_ctx];
     s2_admit_stamp   <= s1_admit_stamp;
     s2_flush_gen     <= s1_flush_gen;
+    s2_gen_moved     <= s1_gen_moved;
   end
 
   // Find the leader of an admitted key's group among the keys of its batch decided so far. The
@@ -665,6 +670,7 @@ module ukv_ctx
       .hinted       (s2_hinted),
       .admit_stamp  (s2_admit_stamp),
       .flush_gen    (s2_flush_gen),
+      .gen_moved    (s2_gen_moved),
       .update       (s2_update)
   );
 

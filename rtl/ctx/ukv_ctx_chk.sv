@@ -106,6 +106,7 @@ module ukv_ctx_chk
     input update_t                    s2_update,
     input batch_t                     s2_batch,
     input logic                       s2_hinted,
+    input logic                       s2_gen_moved,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       s3_valid,
     input logic      [CONFLICT_W-1:0] s3_entry,
@@ -1377,11 +1378,22 @@ module ukv_ctx_chk
 
   a_cache_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_cache_verdict && s2_verdict.verdict == VD_HIT |-> s2_update.cache_hit &&
+      s2_cache_verdict && s2_verdict.verdict == VD_HIT && !s2_gen_moved |-> s2_update.cache_hit &&
           s2_update.resp_valid && s2_update.resp.status == ST_OK &&
           s2_update.resp.version == s2_verdict.version &&
           s2_update.resp.value_len == s2_verdict.value_len && !s2_update.resp.fill.valid)
   else $error("cached hit of context %0d answered wrongly", s2_ctx);
+
+  // A flush since the admission turns a cached hit stale
+  a_cache_hit_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_cache_verdict && s2_verdict.verdict == VD_HIT && s2_gen_moved |-> s2_update.cache_stale &&
+          !s2_update.cache_hit && !s2_update.resp_valid && s2_update.rd_valid &&
+          s2_update.rd.kind == RD_BUCKET)
+  else $error("cached hit of context %0d after a flush is not stale", s2_ctx);
+  c_cache_hit_flushed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s2_cache_verdict && s2_verdict.verdict == VD_HIT && s2_gen_moved);
 
   // A fill goes only with the OK answer of a clean, uncached GET within the cache's sizes
   a_fill :
@@ -1512,6 +1524,7 @@ bind ukv_ctx ukv_ctx_chk #(
     .s2_update(s2_update),
     .s2_batch(s2_info.batch),
     .s2_hinted(s2_hinted),
+    .s2_gen_moved(s2_gen_moved),
     .s3_valid(s3_valid),
     .s3_entry(s3_entry),
     .s3_ctx(s3_ctx),

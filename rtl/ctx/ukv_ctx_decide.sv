@@ -41,6 +41,8 @@ module ukv_ctx_decide
     input logic                   hinted,
     input logic [    STAMP_W-1:0] admit_stamp,
     input logic [FLUSH_GEN_W-1:0] flush_gen,
+    // The table was flushed since the admission
+    input logic                   gen_moved,
 
     output update_t update
 );
@@ -300,14 +302,22 @@ module ukv_ctx_decide
               resp_version = verdict.version;
             end
             VD_HIT: begin
-              respond = 1'b1;
-              resp_status = ST_OK;
-              resp_value_len = verdict.value_len;
-              resp_version = verdict.version;
-              update.cache_hit = ctrl.phase == PH_CACHED;
+              // A hit whose table was flushed since the admission is stale, because a LIFETIME
+              // write may have let host software reuse the object's memory under its copy
+              if (ctrl.phase == PH_CACHED && gen_moved) begin
+                update.cache_stale = 1'b1;
+                issue_rd = 1'b1;
+                rd_kind = RD_BUCKET;
+              end else begin
+                respond = 1'b1;
+                resp_status = ST_OK;
+                resp_value_len = verdict.value_len;
+                resp_version = verdict.version;
+                update.cache_hit = ctrl.phase == PH_CACHED;
 
-              // Fill from a clean answer of an uncached GET
-              fill = verdict.clean && ctrl.phase == PH_VERSION && !ctrl.writer && !is_put && fill_fits;
+                // Fill from a clean answer of an uncached GET
+                fill = verdict.clean && ctrl.phase == PH_VERSION && !ctrl.writer && !is_put && fill_fits;
+              end
             end
             VD_STALE, VD_STALE_ERR: begin
               // Go on to the bucket read at once, a failed re-read charged as an error restart.
