@@ -873,14 +873,19 @@ Hit
    and the version v is even. The engine then sends one 4-byte read of the
    version at the copy's line address. No bucket or object read is sent.
 5. Decide. The GET is answered OK from the copy when the version read
-   returns v, and completes less than ``LIFETIME`` cycles after the
-   admission of the GET that filled the entry. The answer carries the copy's
+   returns v, completes less than ``LIFETIME`` cycles after the admission of
+   the GET that filled the entry, and the GET's table has not been flushed
+   since the GET's own admission. The answer carries the copy's
    value and version v, or v+2 when a read-only lock record of the engine
    excused the read as `GET`_ describes.
 
 Every other outcome of a cached attempt is stale: a failed re-check, a key
-mismatch (two keys with one hash), a bad header, another or odd version, or
-the ``LIFETIME`` limit above. A stale attempt is not a failed attempt. The
+mismatch (two keys with one hash), a bad header, another or odd version,
+the ``LIFETIME`` limit above, or a flush of the table since the GET's
+admission. The last rule matters for a write of ``LIFETIME``: without it, a
+copy taken before a write that raises ``LIFETIME`` could be judged against
+the new value after host software reused the object's memory under the old
+one. A stale attempt is not a failed attempt. The
 GET goes on to its bucket read at once, without a backoff, and its retry
 budget is untouched. A version read that fails (error status, malformed,
 timeout) or is refused is also stale, and it is charged one error restart as

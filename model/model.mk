@@ -28,9 +28,11 @@ SHARE_SINGLE_SIZES := NENT=2,BATCH=1,SINGLE_GETS=0,BATCH_LIMIT=1
 
 # release 1.3 cache: two GETs beside an engine PUT, a host writer and flushes;
 # three GETs so that a locked GET meets a hit on a later fill; and a delete
-# whose memory is reused for another key, with LIFETIME writes
-CACHE_SIZES := CACHE=1,GET_VERSION=1,NGET=2,NPUT=1,RETRY_BUDGET=1,CACHE_FLUSHES=1
-CACHE_THREE_GETS := CACHE=1,GET_VERSION=1,NGET=3,NPUT=0,HOST_WRITES=1,RETRY_BUDGET=1,CACHE_FLUSHES=1
+# whose memory is reused for another key, with LIFETIME writes. Every run keeps
+# the engine's rule that a hit after a flush of its table is stale, except the
+# run that shows why the rule is needed.
+CACHE_SIZES := CACHE=1,GET_VERSION=1,NGET=2,NPUT=1,RETRY_BUDGET=1,CACHE_FLUSHES=1,STALE_AFTER_FLUSH=1
+CACHE_THREE_GETS := CACHE=1,GET_VERSION=1,NGET=3,NPUT=0,HOST_WRITES=1,RETRY_BUDGET=1,CACHE_FLUSHES=1,STALE_AFTER_FLUSH=1
 CACHE_REUSE := $(CACHE_SIZES),HOST_WRITES=1,HOST_REUSE=1,REUSE_OTHER_KEY=1
 CACHE_LIFETIME := $(CACHE_REUSE),LIFETIME_WRITES=1
 
@@ -77,12 +79,12 @@ MODEL_RUNS := \
   cache_three_gets:ukv_protocol:pass:$(CACHE_THREE_GETS) \
   cache_reuse:ukv_protocol:pass:$(CACHE_REUSE) \
   cache_lifetime_write:ukv_protocol:pass:$(CACHE_LIFETIME) \
-  cache_lifetime_write_stale:ukv_protocol:pass:$(CACHE_LIFETIME),STALE_AFTER_FLUSH=1 \
+  cache_lifetime_write_no_rule:ukv_protocol:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_LIFETIME),STALE_AFTER_FLUSH=0 \
   planted_cache_hit_no_compare:ukv_protocol+cache_hit_no_compare:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_SIZES),HOST_WRITES=1 \
   planted_cache_hit_no_lifetime:ukv_protocol+cache_hit_no_lifetime:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_REUSE) \
   planted_cache_hit_cached_version:ukv_protocol+cache_hit_cached_version:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_THREE_GETS) \
   planted_cache_stale_object_read:ukv_protocol+cache_stale_object_read:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_REUSE) \
-  planted_cache_fill_across_flush:ukv_protocol+cache_fill_across_flush:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_LIFETIME),STALE_AFTER_FLUSH=1
+  planted_cache_fill_across_flush:ukv_protocol+cache_fill_across_flush:GET.reported.a.version.that.does.not.go.with.its.value:$(CACHE_LIFETIME)
 
 # run names to keep, empty for every run
 MODEL_ONLY ?=
