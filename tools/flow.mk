@@ -234,8 +234,9 @@ GATES_MAKER_syn := make synth
 GATES_MAKER_pnr := make pnr-top
 SIM_DIR := build/sim
 # Modules of the top-level tests, so that any of them can be named
-TOP_TEST_MODULES := dv.top.tb_mmio,dv.top.tb_paths,dv.top.tb_errors,dv.top.tb_resets,dv.top.tb_ordering,dv.top.tb_targets,dv.top.tb_builds
-GATES_TEST ?= PutThenGet
+TOP_TEST_MODULES := dv.top.tb_mmio,dv.top.tb_paths,dv.top.tb_errors,dv.top.tb_resets,dv.top.tb_ordering,dv.top.tb_targets,dv.top.tb_builds,\
+  dv.top.tb_multiget,dv.top.tb_cache
+GATES_TESTS ?= PutThenGet BatchOneBucket CacheHit
 GATES_TIMEOUT ?= 7200
 GATES_THREADS ?= 2
 RESET_X_TIMEOUT ?= 1800
@@ -243,6 +244,8 @@ RESET_X_TIMEOUT ?= 1800
 # Seeds of the top-level tests, as the test runner gives them
 SEED_GetBasic := 13
 SEED_PutThenGet := 15
+SEED_BatchOneBucket := 1202
+SEED_CacheHit := 701
 
 gates-top:
 	@test -n "$(GATES_NETLIST)" || { echo "gates-top: GATES_FROM is syn or pnr"; exit 1; }
@@ -252,9 +255,11 @@ gates-top:
 	@echo "gates-top: $(GATES_NETLIST)"
 	@printf '%s\n' rtl/ukv_pkg.sv $(CELL_MODELS) $(MACRO_MODELS) $(GATES_NETLIST) dv/top/ukv_top_tb.sv \
 	  > $(SIM_DIR)/gates_top_$(GATES_FROM)/files.f
-	python3 tools/poppy_cocotb.py --files $(SIM_DIR)/gates_top_$(GATES_FROM)/files.f --top ukv_top_tb --module $(TOP_TEST_MODULES) \
-	  --test $(GATES_TEST) --seed $(or $(SEED_$(GATES_TEST)),1) --out $(SIM_DIR)/gates_top_$(GATES_FROM) --timeout $(GATES_TIMEOUT) \
-	  -- -nospecify -DUKV_GATES --threads $(GATES_THREADS)
+	@failed=""; \
+	$(foreach test,$(GATES_TESTS),python3 tools/poppy_cocotb.py --files $(SIM_DIR)/gates_top_$(GATES_FROM)/files.f --top ukv_top_tb \
+	  --module $(TOP_TEST_MODULES) --test $(test) --seed $(or $(SEED_$(test)),1) --out $(SIM_DIR)/gates_top_$(GATES_FROM) \
+	  --timeout $(GATES_TIMEOUT) -- -nospecify -DUKV_GATES --threads $(GATES_THREADS) || failed="$$failed $(test)";) \
+	test -z "$$failed" || { echo "gates-top: failed:$$failed"; exit 1; }
 
 gates-reset:
 	@test -n "$(GATES_NETLIST)" || { echo "gates-reset: GATES_FROM is syn or pnr"; exit 1; }
@@ -270,7 +275,7 @@ gates-reset:
 	@grep -q "reset_x: PASS" $(SIM_DIR)/gates_reset_$(GATES_FROM)/sim.log || { echo "gates-reset: no pass line in the log"; exit 1; }
 
 # The concurrent assertions of the bound checkers on RTL top-level tests
-SVA_TESTS ?= GetBasic PutThenGet
+SVA_TESTS ?= GetBasic PutThenGet BatchOneBucket CacheHit
 SVA_TIMEOUT ?= 1800
 
 sva-top:
