@@ -28,8 +28,6 @@ the verifier with all hardware threads (one for a planted run). You can set
 names to make only those runs. Each run either must pass or, for a planted
 fault, must fail with a named check. The target fails if any run does not end
 as expected, and it prints the states explored and the wall time of each run.
-It fails at present, because the cache_lifetime_write run finds a
-counterexample against the cache contract (see Findings).
 
 A configuration sets the constants at the top of a model. The planted runs
 of release 1.0 turn one rule of the protocol off with a constant, which shows
@@ -307,14 +305,15 @@ also deliberate test faults:
      - 55.5
    * - cache_lifetime_write
      - sizes of cache_reuse, LIFETIME writes
-     - pass (fails, see Findings)
-     - 38,656
-     - under 1
-   * - cache_lifetime_write_stale
-     - sizes of cache_lifetime_write, cached attempt stale after a flush
      - pass
      - 2,404,450
-     - 68.2
+     - 64.8
+   * - cache_lifetime_write_no_rule
+     - cache_lifetime_write without the rule that a hit after a flush is
+       stale
+     - GET version does not go with its value
+     - 36,211
+     - 1.0
    * - planted_cache_hit_no_compare
      - test fault ``cache_hit_no_compare``, sizes of cache with 1 host
        write
@@ -338,7 +337,7 @@ also deliberate test faults:
      - 2.7
    * - planted_cache_fill_across_flush
      - test fault ``cache_fill_across_flush``, sizes of
-       cache_lifetime_write_stale
+       cache_lifetime_write
      - GET version does not go with its value
      - 476,373
      - 18.9
@@ -661,10 +660,15 @@ every fill stamp of the object, while host software may still reuse the
 object once the old limit has passed since the unlink. Every fill, entry and
 copy of the object then passes the LIFETIME check again.
 
-``STALE_AFTER_FLUSH`` turns on a rule that the cache contract does not have.
-A cached attempt whose table has been flushed since its admission is stale
-at its verdict. ``ukv_ctx`` can decide this from the flush generation it
-samples at admission for the fill.
+``STALE_AFTER_FLUSH`` turns on the engine's rule that a cached attempt whose
+table has been flushed since its admission is stale at its verdict.
+``ukv_ctx`` decides this from the flush generation it samples at admission
+for the fill. Every cache run sets it except cache_lifetime_write_no_rule,
+which shows the counterexample that made the rule part of the
+specification: a GET copies an entry of an unlinked object, a LIFETIME write
+raises the limit, host software reuses the memory once the old limit has
+passed, and the version read passes the new limit, so the GET answers the
+deleted key's value.
 
 Versions have 3 bits, as in the other runs. The wrap assumption of a GET
 attempt is kept for ordinary attempts. A cached attempt is not cut by it,
@@ -694,10 +698,9 @@ the version that the engine's own read-only lock will release.
      - 2 GETs, 1 PUT, 1 host write, retry budget 1, flushes, one delete and
        reuse of the memory for another key at any even version.
    * - cache_lifetime_write
-     - cache_reuse with LIFETIME writes, as the cache contract specifies
-       them. This run fails (see Findings).
-   * - cache_lifetime_write_stale
-     - cache_lifetime_write with ``STALE_AFTER_FLUSH``.
+     - cache_reuse with LIFETIME writes.
+   * - cache_lifetime_write_no_rule
+     - cache_lifetime_write without ``STALE_AFTER_FLUSH``, which must fail.
 
 The cache runs leave out the following:
 
