@@ -939,19 +939,20 @@ The cache runs fix these points.
   odd v+1, which is stale at the copy. The rule that only clean answers fill
   is kept as the contract gives it. A temporary copy of the model without it
   passed at the sizes of cache, cache_three_gets and
-  cache_lifetime_write_stale.
+  cache_lifetime_write.
 - A stale cached attempt sends the GET to its bucket read, never to an
   object read, with no failed attempt counted.
 - Host rule 5 counts LIFETIME as the value in force at the unlink, and host
   software may reuse the memory once that much has passed, whatever is
   written to LIFETIME afterwards. The model keeps this reading. With it, a
   LIFETIME write that raises the limit needs two rules of the engine: a fill
-  whose table was flushed since its GET's admission never commits (the
-  contract has this rule), and a cached attempt whose table was flushed since
-  its admission is stale at its verdict (the contract lacks this rule, see
-  Findings). The other way to close the gap is a driver rule: raise LIFETIME
-  only after every table's cache bit has been clear for the old LIFETIME, so
-  that no cached attempt is in flight.
+  whose table was flushed since its GET's admission never commits, and a
+  cached attempt whose table was flushed since its admission is stale at its
+  verdict. The second rule was added to the specification after
+  cache_lifetime_write found the case in the Findings. The other way to
+  close the gap would have been a driver rule (raise LIFETIME only after
+  every table's cache bit has been clear for the old LIFETIME), which puts
+  the burden on host software.
 - An entry may be cleared at any time. Its expiry must only make sure that a
   fill stamp past LIFETIME never passes the check again.
 
@@ -1109,9 +1110,10 @@ Findings
        fill stamp is under the new LIFETIME, and the GET answers X with
        version 0 for a key that was deleted before it arrived. The trace has
        9 steps at one thread.
-     - cache_lifetime_write (cache_lifetime_write_stale passes)
-     - open, the specification decides between the engine rule and the
-       driver rule above
+     - cache_lifetime_write_no_rule (cache_lifetime_write passes with the
+       rule)
+     - the engine rule: a cached hit whose table was flushed since the GET's
+       admission is stale
      - proposed ``model_cache_lifetime_raise``
    * - Test fault. The entry holds K at version 0 with value X. A GET is
        admitted and copies it, then a host write makes the version 2 with
@@ -1160,7 +1162,7 @@ Findings
        it, host software releases A and reuses it for another key at version
        0, and the second GET answers X for a deleted key. This is DR-25 of
        the design review. The trace has 16 steps.
-     - planted_cache_fill_across_flush (cache_lifetime_write_stale passes)
+     - planted_cache_fill_across_flush (cache_lifetime_write passes)
      - a fill commits only with the flush generation of its GET's admission
      - proposed ``model_cache_fill_across_flush``
 
