@@ -1573,6 +1573,46 @@ Cover points
        (``ukv_val`` checker)
      - A replay decided ``VD_CANDIDATE`` and one decided ``VD_NOT_FOUND``,
        and a replay that waits while a message from ``ukv_rd`` is present
+   * - ``c_hit_copy``, ``c_recheck_fail``, ``c_region_wait``
+       (``ukv_cache`` checker)
+     - A copy of a valid entry, a copy refused by its re-check, and a copied
+       line held behind completion writes
+   * - ``c_drop_pin``, ``c_drop_port``, ``c_commit``, ``c_flush_fill``,
+       ``c_last_is_last`` (``ukv_cache`` checker)
+     - A fill dropped on a pinned entry and on a busy data port, a committed
+       fill, a flush with a fill in flight, and a fill's last line
+   * - ``c_expiry`` (``ukv_cache`` checker)
+     - An entry cleared by expiry
+   * - ``c_cache_copy``, ``c_cache_hit``, ``c_cache_stale``,
+       ``c_cache_stale_err``, ``c_cache_late`` (``ukv_ctx`` checker)
+     - A copy request at admission, a hit answered from a copy, a stale
+       attempt sent to its bucket read, a failed version read charged one
+       error restart, and a cached attempt ended at its lifetime limit
+   * - ``c_cache_hit_flushed`` (``ukv_ctx`` checker)
+     - A cached hit made stale by a flush of its table since the GET's
+       admission
+   * - ``c_hint_in_chain``, ``c_hint_batch`` (``ukv_ctx`` checker)
+     - A hinted key that waits in a conflict chain and does not copy, and a
+       hinted key of a MULTI_GET group, which is neither leader nor follower
+   * - ``c_copy_taken``, ``c_copy_wait_replay`` (``ukv_val`` checker)
+     - A copy taken on a spare input cycle, and one delayed by a replay or by
+       return-path lines
+   * - ``c_copy_stale_nocopy``, ``c_copy_stale_key``,
+       ``c_copy_stale_header`` (``ukv_val`` checker)
+     - A copy message without a copy, a key mismatch of a copy after a hash
+       collision, and a copy with a bad header
+   * - ``c_cached_hit``, ``c_cached_hit_excused``,
+       ``c_cached_stale_version``, ``c_cached_stale_lifetime``,
+       ``c_cached_stale_err`` (``ukv_val`` checker)
+     - The verdicts of a cached version read: a hit, a hit excused by a
+       read-only lock record, stale on another version, stale past
+       ``LIFETIME``, and stale on a failed read
+   * - ``c_copy_behind_completion`` (``ukv_rd`` checker)
+     - A copied line held behind a completion write to its bank
+   * - ``c_fill``, ``c_fill_four_lines``, ``c_fill_gap`` (``ukv_tx``
+       checker)
+     - Lines of an answer passed to the cache, a four-line fill, and a fill
+       whose lines are spread over several cycles
 
 Measured coverage
 -----------------
