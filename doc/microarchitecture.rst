@@ -2270,9 +2270,10 @@ there, so the stages below never hold two requests.
      - Compares valid bit, table and hash bits of the entry. Subtracts the
        fill stamp from ``stamp``
    * - C
-     - Compares the age with ``lifetime`` in its first cycle and decides
-       from its second. The copy passes when the entry matched, is younger than
-       ``lifetime``, its table's cache bit is set, the entry is still valid,
+     - Compares the age with ``lifetime`` and reads the table's cache bit
+       in its first cycle, and decides from its second. The copy passes when
+       the entry matched, is younger than ``lifetime``, its table's cache bit
+       is set, the entry is still valid,
        no fill starts on it in the same cycle, and no commit reached the
        entry since its fields were read. A pass pins the entry and enters R
        as R frees. A failure loads the failed-check register at once

@@ -76,6 +76,7 @@ module ukv_cache_copy
   logic        [         STAMP_W-1:0] c_age;
   logic                               c_aged;
   logic                               c_young;
+  logic                               c_enabled;
   logic                               c_disturbed;
   logic        [           IDX_W-1:0] c_idx;
   logic                               c_good;
@@ -159,8 +160,10 @@ module ukv_cache_copy
     end
   end
 
-  // Compare the age with the lifetime in the first decision cycle and decide from the
-  // next one, so that the register-file output meets one subtract and no compare
+  // Compare the age with the lifetime and look up the cache bit in the first decision
+  // cycle, and decide from the next one, so that the register-file output meets one
+  // subtract and no compare. A cache bit cleared later also flushes, which the entry's
+  // valid bit shows at the decision.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       c_aged <= 1'b0;
@@ -170,12 +173,13 @@ module ukv_cache_copy
   end
 
   always_ff @(posedge clk) begin
-    c_young <= c_age < lifetime;
+    c_young   <= c_age < lifetime;
+    c_enabled <= cache_enable[c_cmd.table_id];
   end
 
   // Pin as the read stage frees, or report the failed re-check
   assign c_idx = c_cmd.hash[IDX_W-1:0];
-  assign c_good = c_aged && c_match && c_young && !c_disturbed && cache_enable[c_cmd.table_id];
+  assign c_good = c_aged && c_match && c_young && c_enabled && !c_disturbed;
   assign r_free = !r_valid || r_finish;
   assign pin_req = c_valid && c_good && r_free;
   assign pin_idx = c_idx;
