@@ -207,6 +207,16 @@ an error.
      - PDR (unbounded)
      - ``a_share_lookup``, ``a_share_count``, ``a_share_waiting``,
        ``a_share_replay_due``, ``a_share_replay_wait``, ``a_share_event``
+   * - A copy never sends lines of two fills, no fill commits into a pinned
+       entry or across a flush since its first line, no pin leaks, and an
+       entry clears in the cycle after its expiry
+     - ``ukv_cache`` entry control (entries, register file, copy stages,
+       without the data RAM)
+     - 4 entries in two banks, a copy queue of 2
+     - Bounded, depth 16. k-induction fails on unreachable states of the
+       copy stages, whose invariants are not written
+     - The copy, pin, commit, flush and expiry assertions of the
+       ``ukv_cache`` checker
    * - A read tag slot is allocated only while free, and the table agrees
        with the slots handed out and those in quarantine after a timeout or
        a malformed completion
@@ -1580,7 +1590,8 @@ Cover points
    * - ``c_drop_pin``, ``c_drop_port``, ``c_commit``, ``c_flush_fill``,
        ``c_last_is_last`` (``ukv_cache`` checker)
      - A fill dropped on a pinned entry and on a busy data port, a committed
-       fill, a flush with a fill in flight, and a fill's last line
+       fill, a flush with a fill in flight, and a committed fill of four
+       lines
    * - ``c_expiry`` (``ukv_cache`` checker)
      - An entry cleared by expiry
    * - ``c_cache_copy``, ``c_cache_hit``, ``c_cache_stale``,
