@@ -911,6 +911,34 @@ def test_mixed_cache_short():
     run_cocotb("MixedCacheShort", seed=11, module="dv.top.tb_regress")
 
 
+# Replays of the protocol model's cache cases
+CACHE_CASES = "dv.top.tb_cache_cases"
+
+
+def test_model_cache_lifetime_raise():
+    run_cocotb("CaseCacheLifetimeRaise", seed=741, module=CACHE_CASES)
+
+
+def test_model_cache_hit_no_compare():
+    run_cocotb("CaseCacheHitNoCompare", seed=742, module=CACHE_CASES)
+
+
+def test_model_cache_hit_no_lifetime():
+    run_cocotb("CaseCacheHitNoLifetime", seed=743, module=CACHE_CASES)
+
+
+def test_model_cache_hit_locked():
+    run_cocotb("CaseCacheHitLocked", seed=744, module=CACHE_CASES)
+
+
+def test_model_cache_stale_object_read():
+    run_cocotb("CaseCacheStaleObjectRead", seed=745, module=CACHE_CASES)
+
+
+def test_model_cache_fill_across_flush():
+    run_cocotb("CaseCacheFillAcrossFlush", seed=746, module=CACHE_CASES)
+
+
 # Targets of the object cache
 CACHE_TARGETS = "dv.top.tb_cache_targets"
 
