@@ -1114,14 +1114,16 @@ Findings
        rule)
      - the engine rule: a cached hit whose table was flushed since the GET's
        admission is stale
-     - proposed ``model_cache_lifetime_raise``
+     - ``model_cache_lifetime_raise``, replayed by
+       ``test_model_cache_lifetime_raise``
    * - Test fault. The entry holds K at version 0 with value X. A GET is
        admitted and copies it, then a host write makes the version 2 with
        value Y. The re-read returns 2, and the fault answers X with version
        2. The trace has 7 steps.
      - planted_cache_hit_no_compare (cache passes with the compare)
      - a hit needs the re-read version equal to the cached one
-     - proposed ``model_cache_hit_no_compare``
+     - ``model_cache_hit_no_compare``, replayed by
+       ``test_model_cache_hit_no_compare``
    * - Test fault. The entry holds K at A with version 0 and value X. Host
        software locks A, empties the slot, and a GET admitted after the
        unlink copies the entry. Host software marks A not live, releases it
@@ -1130,7 +1132,8 @@ Findings
        review prevents with the LIFETIME check. The trace has 8 steps.
      - planted_cache_hit_no_lifetime (cache_reuse passes with the check)
      - the verdict checks the copy's fill stamp against LIFETIME
-     - proposed ``model_cache_hit_no_lifetime``
+     - ``model_cache_hit_no_lifetime``, replayed by
+       ``test_model_cache_hit_no_lifetime``
    * - Test fault. A GET of K is admitted with a hint, and the entry is
        replaced before its copy. A second GET fails its attempt on a host
        write (0 to 1, value Y, release 2) and takes the locked path with
@@ -1141,7 +1144,8 @@ Findings
        have. This is DR-22 of the design review. The trace has 20 steps.
      - planted_cache_hit_cached_version (cache_three_gets passes)
      - an excused hit reports v+2 of the record
-     - proposed ``model_cache_hit_locked``
+     - ``model_cache_hit_locked``, replayed by
+       ``test_model_cache_hit_locked``
    * - Test fault. Host software locks A (1) and empties K's slot. A GET
        admitted after the unlink copies the entry (A, 0, X), and its
        re-read returns 1, so the attempt is stale. The fault sends an object
@@ -1154,7 +1158,8 @@ Findings
        design review describes. The trace has 11 steps.
      - planted_cache_stale_object_read (cache_reuse passes with the rule)
      - a stale attempt goes to its bucket read
-     - proposed ``model_cache_stale_object_read``
+     - ``model_cache_stale_object_read``, replayed by
+       ``test_model_cache_stale_object_read``
    * - Test fault. A GET's copy is refused, and it answers X at version 0
        on the ordinary path with a fill. Host software locks A and empties
        the slot, then LIFETIME is raised, which flushes the table while the
@@ -1164,7 +1169,8 @@ Findings
        the design review. The trace has 16 steps.
      - planted_cache_fill_across_flush (cache_lifetime_write passes)
      - a fill commits only with the flush generation of its GET's admission
-     - proposed ``model_cache_fill_across_flush``
+     - ``model_cache_fill_across_flush``, replayed by
+       ``test_model_cache_fill_across_flush``
 
 The release 1.1 runs found no counterexample against the intended protocol,
 so every release 1.1 row above is a test fault. The three test faults of the
@@ -1180,10 +1186,12 @@ The two release 1.1 cases are replayed at the ports by
 ``test_case_cas_even_mismatch`` and ``test_case_search_stored_line``.
 
 The release 1.3 runs found one counterexample against the cache contract,
-the LIFETIME write above, and its run stays in ``make model`` and fails
-until the specification settles it. The other five release 1.3 rows are test
-faults. None of the six proposed cases has a file in ``dv/tests/cases/``
-yet, so none is replayed at the ports.
+the LIFETIME write above, which the engine rule now closes. Its run
+cache_lifetime_write_no_rule stays in ``make model`` and must fail. The
+other five release 1.3 rows are test faults. Each of the six cases has a
+file in ``dv/tests/cases/`` and is replayed at the ports by the test that
+the table names, in ``dv/top/tb_cache_cases.py``, as the Verification guide
+describes.
 
 The reference model of the top-level testbench holds the read-only lock
 record as the specification states it, in ``dv/model/lockrec.py``, with the

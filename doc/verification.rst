@@ -1449,6 +1449,77 @@ testbench's comparison with its model before any check of the case itself.
        replays fail there too. The run stops at that read, so the leak of
        the case was not reached on the RTL
 
+The six cases of the object cache are replayed at the ports by the tests of
+``dv/top/tb_cache_cases.py``, one per case. Each replay fills the entry of
+key K at object A with a first GET, places the host steps of its case at the
+cycles where the case needs them, and holds a read at the fabric where the
+case orders a read after a host step. The replays that reuse A run with
+``LIFETIME`` 8,000, unlink A 1,500 cycles before the GET of the case is
+admitted, and reuse A for another key Q at version 0 exactly 8,020 cycles
+after the unlink. Each replay checks the answer of every GET (status, value
+and version), the kinds of reads that the case's GET sent, the value that its
+version read returned and when, and the rise of the four cache counters. It
+also fails when the race of its case was not placed, for example when the
+version read did not return after the reuse. Each test simulates 6,000 to
+20,000 cycles and takes under 20 seconds of wall time.
+
+.. list-table:: Cache case replays
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case and test
+     - Expected outcome at the ports
+   * - ``model_cache_lifetime_raise``,
+       ``test_model_cache_lifetime_raise``
+     - The GET's version read is held until after the reuse, and
+       ``LIFETIME`` is raised to its reset value while the read is in
+       flight. The read returns 0 more than the old ``LIFETIME`` after the
+       fill's admission. The GET sends a version read and a bucket read and
+       answers NOT_FOUND, with ``CACHE_STALE`` 1 and no hit or fill. A
+       copy of Q that is re-read later than the old ``LIFETIME`` after its
+       fill, with no flush since its admission, then hits, so that only the
+       flush made the first attempt stale
+   * - ``model_cache_hit_no_compare``,
+       ``test_model_cache_hit_no_compare``
+     - A host write (version 2, value Y) is made as the GET's version read
+       leaves. The read returns 2, the GET answers Y with version 2 after a
+       version, bucket, object and version read, and counts one stale
+       attempt and one fill. The next GET hits on Y at version 2
+   * - ``model_cache_hit_no_lifetime``,
+       ``test_model_cache_hit_no_lifetime``
+     - As the first case without the ``LIFETIME`` write. The GET answers
+       NOT_FOUND after a version read and a bucket read, within its own
+       lifetime, with ``CACHE_STALE`` 1
+   * - ``model_cache_hit_locked``,
+       ``test_model_cache_hit_locked``
+     - Line 1 of the failing GET's object read is held for 6,000 cycles, so
+       that it stays optimistic while the filling GET answers Y at version 2
+       and the hinted GET is admitted. The hinted GET's version read, held
+       for 6,000 cycles, returns 3 after the CAS of 2 to 3, and the release
+       follows it. The hinted GET and the locked GET both answer Y with
+       version 4, no bucket read is sent before the hit, one hit and one
+       fill are counted, and a conditional PUT on 4 answers OK with 6
+   * - ``model_cache_stale_object_read``,
+       ``test_model_cache_stale_object_read``
+     - The version read returns 1 under the host lock. The GET's bucket
+       read is held until after the reuse, and the GET answers NOT_FOUND
+       after a version read and a bucket read, with no read of A's object
+   * - ``model_cache_fill_across_flush``,
+       ``test_model_cache_fill_across_flush``
+     - ``LIFETIME`` is written as the filling GET's version re-read leaves
+       and has taken effect before the re-read is served. The GET answers
+       X at version 0, and its fill is dropped (``CACHE_FILL_DROPS`` 1,
+       ``CACHE_FILLS`` 0). The next GET, whose bucket read is held until
+       after the reuse, sends no version read and answers NOT_FOUND
+
+In the model the hinted GET of ``model_cache_hit_locked`` is admitted before
+the fill and copies after it. On the RTL a copy follows its hint within a
+few cycles, so the replay admits it after the fill. The replay of
+``model_cache_fill_across_flush`` starts from an empty entry where the
+model's trace has a refused copy, because both lead to the same ordinary
+attempt and fill. The model's faults were not applied to copies of the RTL,
+so no cache replay has been seen to fail on a faulty engine.
+
 Context unit ordering
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -107,7 +107,8 @@ class CaseCacheLifetimeRaise(CaseBase):
     """Protocol model case model_cache_lifetime_raise: g copies the entry of K after the host locked A and
     emptied K's slot. LIFETIME is raised while g's version read is in flight, and A is reused for Q at version
     0 once the old LIFETIME has passed since the unlink. The read returns 0, but the table was flushed since
-    g's admission, so the attempt is stale and g answers NOT_FOUND from its bucket read."""
+    g's admission, so the attempt is stale and g answers NOT_FOUND from its bucket read. A copy of Q re-read
+    past the old LIFETIME, with no flush since its admission, then hits."""
 
     async def scenario(self, tb):
         k = tb.k
@@ -153,7 +154,17 @@ class CaseCacheLifetimeRaise(CaseBase):
         # Check the outcome
         check(record.response.status == k.ST_NOT_FOUND, f"{what}: answered status {record.response.status}")
         check_path(what, kinds, ["version", "bucket"], counted, STALE_ONLY)
-        await self.after_reuse(tb, other, state)
+
+        # Q fills, and a copy of it re-read past the old LIFETIME hits, so only the flush made g stale
+        check("reused" in state, "the host never reused A")
+        tb.fabric.read_hooks.clear()
+        filler, kinds, counted = await lone_get(tb, other, expect=expect_current(tb, other))
+        check_path("Q, the key that reuses A", kinds, MISS, counted, FILLED)
+        serve_at = filler.accepted + self.lifetime + 500
+        hold_once(tb, lambda tlp: tlp.len_dw == 1 and tlp.addr == entry.addr, {"serve_at": serve_at})
+        _, kinds, counted = await lone_get(tb, other, expect=expect_current(tb, other))
+        check_path("Q re-read past the old LIFETIME with no flush since its admission", kinds, HIT, counted,
+                   HITTING)
 
 
 @pyuvm.test()
