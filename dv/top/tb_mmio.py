@@ -105,7 +105,7 @@ class MmioRegisters(UkvBase):
         addr = await tb.read_reg(k.REG_ERR_ADDR_LO)
         check(addr == 0x3000, f"ERR_ADDR_LO {addr:#x}, expected the unmapped offset 0x3000")
         count = await tb.read_reg(k.REG_ERR_COUNT)
-        check(count == 7, f"ERR_COUNT {count}, expected 7")
+        check(count == 8, f"ERR_COUNT {count}, expected 8")
         unsupported = await tb.read_stat(k.STAT_MMIO_UNSUPP)
         check(unsupported == 4, f"MMIO_UNSUPP {unsupported}, expected 4")
         await tb.write_reg(k.REG_ERR_STATUS, 0x3)
