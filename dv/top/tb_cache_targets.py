@@ -5,6 +5,7 @@ import statistics
 
 import pyuvm
 
+from dv.common.hostmem import LINE
 from dv.common.tlp import MRD
 from dv.top.tb_base import check, expect_current, get
 from dv.top.tb_cache import cache_keys, insert
@@ -48,27 +49,43 @@ class HotSetBase(TargetBase):
         return picks[:count]
 
 
-def hit_latencies(tb, records, entries):
-    """Engine latency of each hit beyond its one round trip, and the GETs not matched to exactly one version
-    read of their object and nothing else."""
-    reads = [tlp for tlp in tb.fabric.sent if tlp.ttype == MRD]
+def hit_latencies(tb, records, mark):
+    """Engine latency of each hit beyond its one round trip, and the problems found: a GET not answered OK,
+    a GET not given exactly one version read of its object within its time, or any other read since mark."""
+    image = tb.tables[0]
+    table_end = image.base + (LINE << image.geom)
+    objects = {image.entries[record.request.key].addr for record in records}
+    versions, problems = {}, []
+    for tlp in tb.fabric.sent[mark:]:
+        if tlp.ttype != MRD:
+            continue
+        if tlp.addr in objects and tlp.len_dw == 1:
+            versions.setdefault(tlp.addr, []).append(tlp)
+        else:
+            kind = "bucket" if image.base <= tlp.addr < table_end else "object"
+            problems.append((None, f"{kind} read at {tlp.addr:#x}, cycle {tlp.time}"))
+
+    # A hit sends one version read, so the n-th read of an object is the n-th GET of its key to be accepted
     by_object = {}
-    for tlp in reads:
-        by_object.setdefault(tlp.addr, []).append(tlp)
-    results, unmatched = [], []
-    for record in records:
-        entry = tb.tables[0].entries[record.request.key]
-        window = (record.accepted, record.first_response_beat)
-        if record.response is None or record.response.status != tb.k.ST_OK:
-            unmatched.append((record.request.request_id, "not answered OK"))
-            continue
-        own = [t for t in by_object.get(entry.addr, []) if window[0] <= t.time <= window[1]]
-        bucket = [t for t in by_object.get(entry.bucket_addr, []) if window[0] <= t.time <= window[1]]
-        if len(own) != 1 or own[0].len_dw != 1 or bucket or not getattr(own[0], "delivered", None):
-            unmatched.append((record.request.request_id, f"{len(own)} object and {len(bucket)} bucket reads"))
-            continue
-        results.append(window[1] - window[0] - (own[0].delivered - own[0].time))
-    return results, unmatched
+    for record in sorted(records, key=lambda r: r.accepted if r.accepted is not None else float("inf")):
+        by_object.setdefault(image.entries[record.request.key].addr, []).append(record)
+    results = []
+    for addr, gets in by_object.items():
+        reads = versions.get(addr, [])
+        if len(reads) != len(gets):
+            problems.append((None, f"{len(reads)} version reads of {addr:#x} for {len(gets)} GETs"))
+        for record, tlp in zip(gets, reads):
+            request = record.request.request_id
+            if record.response is None or record.response.status != tb.k.ST_OK:
+                problems.append((request, "not answered OK"))
+                continue
+            window = (record.accepted, record.first_response_beat)
+            if not window[0] <= tlp.time <= window[1] or getattr(tlp, "delivered", None) is None:
+                problems.append((request, f"its version read at {tlp.time} lies outside {window} or never "
+                                          f"completed"))
+                continue
+            results.append(window[1] - window[0] - (tlp.delivered - tlp.time))
+    return results, problems
 
 
 @pyuvm.test()
@@ -82,14 +99,16 @@ class TargetCacheHitLatency(HotSetBase):
     async def scenario(self, tb):
         image, entries = await self.hot_set(tb)
         hits_before = await tb.read_stat(tb.k.STAT_CACHE_HITS)
+        mark = len(tb.fabric.sent)
         start = tb.now + 20
         records = [get(tb, entry.key, expect=expect_current(tb, entry.key), not_before=start + 26 * index)
                    for index, entry in enumerate(self.order(entries, self.count))]
         await tb.drain(40000)
         hits = await tb.read_stat(tb.k.STAT_CACHE_HITS) - hits_before
-        latencies, unmatched = hit_latencies(tb, records, entries)
-        check(not unmatched, f"{len(unmatched)} GETs not answered by one version read alone (request, reason): "
-                             f"{unmatched[:8]}")
+        latencies, problems = hit_latencies(tb, records, mark)
+        check(not problems, f"{len(problems)} faults of the one version read per GET (request, fault): "
+                            f"{problems[:8]}")
+        check(len(latencies) == self.count, f"{len(latencies)} hit latencies for {self.count} GETs")
         check(hits == self.count, f"CACHE_HITS rose by {hits} for {self.count} GETs of filled keys")
         latencies.sort()
         median = statistics.median(latencies)
