@@ -134,11 +134,14 @@ async def fill_and_hit(tb, key, table=0, what=""):
     check_path(f"{what} second GET of {key!r}", kinds, HIT, counted, HITTING)
 
 
-def delay_reads(tb, predicate, cycles):
-    """Serve the engine reads that predicate picks this many cycles late; returns the list of them."""
+def delay_reads(tb, predicate, cycles, limit=None):
+    """Serve the engine reads that predicate picks this many cycles late, only the first limit of them when
+    limit is given; returns the list of the delayed reads."""
     hits = []
 
     def hook(tlp, now):
+        if limit is not None and len(hits) >= limit:
+            return None
         if tlp.ttype == MRD and predicate(tlp, now):
             hits.append((now, tlp))
             return {"delay": cycles}
@@ -585,6 +588,12 @@ class CacheDr26CachedAttemptLifetime(CacheBase):
 
     lifetime = 8000
 
+    # The expired case holds its version read for 9,000 cycles, with nothing else open
+    def config(self):
+        cfg = super().config()
+        cfg.progress_window = 2 * self.lifetime
+        return cfg
+
     async def scenario(self, tb):
         k = tb.k
         keys = cache_keys(3)
@@ -597,7 +606,9 @@ class CacheDr26CachedAttemptLifetime(CacheBase):
             await tb.drain()
             filled_at = filler.accepted
             await tb.cycles(wait)
-            delay_reads(tb, lambda tlp, now, addr=entry.addr: tlp.len_dw == 1 and tlp.addr == addr, delay)
+            # Hold back the cached attempt's version read alone, so a stale GET's own re-read comes in time
+            delayed = delay_reads(tb, lambda tlp, now, addr=entry.addr: tlp.len_dw == 1 and tlp.addr == addr, delay,
+                                  limit=1)
             expect = {"status": k.ST_ERROR} if wanted == "expired" else expect_current(tb, entry.key)
             before = await cache_counts(tb, CACHE_COUNTERS + ("LIFETIME_EXPIRED",))
             mark = len(tb.fabric.sent)
@@ -606,6 +617,8 @@ class CacheDr26CachedAttemptLifetime(CacheBase):
             tb.fabric.read_hooks.clear()
             counted = rise(await cache_counts(tb, CACHE_COUNTERS + ("LIFETIME_EXPIRED",)), before)
             kinds = port_reads(tb, mark)
+            check(len(delayed) == 1 and delayed[0][1] is reads_since(tb, mark)[0],
+                  f"{wanted}: the delay did not hold back the cached attempt's version read")
             returned = reads_since(tb, mark)[0].time + delay + 400
             self.logger.info("%s: version read back about %d cycles after the fill's admission, answered %d "
                              "cycles after its own", wanted, returned - filled_at, record.answered - record.accepted)
@@ -730,11 +743,41 @@ class CacheBatchHints(CacheBase):
 
 # races between copies, fills and replacements
 
+class CacheWatch:
+    """Cycles of the admissions, the cache hints and the first line of every fill, from the engine's own
+    interfaces."""
+
+    def __init__(self, tb):
+        top = cocotb.top.u_top
+        try:
+            self.admit = top.admit_bus.admit_valid
+            self.hint = top.hint_bus.valid
+            self.fill_valid = top.fill_bus.valid
+            self.fill_first = top.fill_bus.first
+            int(self.hint.value)
+        except (AttributeError, ValueError) as error:
+            raise AssertionError(f"cache interfaces not visible in the simulation: {error}") from error
+        self.admissions, self.hints, self.fills = [], [], []
+        tb.cycle_hooks.append(self.sample)
+
+    def sample(self, now):
+        if int(self.admit.value):
+            self.admissions.append(now)
+        if int(self.hint.value):
+            self.hints.append(now)
+        if int(self.fill_valid.value) and int(self.fill_first.value):
+            self.fills.append(now)
+
+    def since(self, cycle):
+        return tuple([t for t in events if t >= cycle] for events in (self.admissions, self.hints, self.fills))
+
+
 @pyuvm.test()
 class CacheReplacementRace(CacheBase):
-    """A GET of A, whose entry is valid, is admitted at 24 offsets around the answer of a GET of B that fills
-    the same entry. Each GET of A hits, turns stale when the fill replaced the entry between its hint and its
-    copy, or misses when the fill began before its admission, and always answers A's value."""
+    """A GET of A, whose entry is valid, is admitted at 76 offsets around the answer of a GET of B that fills
+    the same entry. Each GET of A hits when its copy ran before the fill, turns stale when the fill replaced
+    the entry between its hint and its copy, or misses when the fill began before its admission, and always
+    answers A's value. The sweep must show all three."""
 
     def config(self):
         cfg = super().config()
@@ -751,12 +794,13 @@ class CacheReplacementRace(CacheBase):
         insert(tb, image, key)
         insert(tb, image, mate)
         await tb.configure()
+        watch = CacheWatch(tb)
 
         # Time a GET of B from its first beat to its answer
         record, _, _ = await lone_get(tb, mate, expect=expect_current(tb, mate))
         span = record.first_response_beat - record.accepted
-        outcomes = {}
-        for offset in range(-30, 6):
+        outcomes, margins = {}, {}
+        for offset in range(-70, 6):
             await lone_get(tb, key, expect=expect_current(tb, key))
             before = await cache_counts(tb)
             start = tb.now + 20
@@ -767,9 +811,28 @@ class CacheReplacementRace(CacheBase):
             outcome = "hit" if counted["CACHE_HITS"] else "stale" if counted["CACHE_STALE"] else "miss"
             outcomes.setdefault(outcome, []).append(offset)
             check(counted["CACHE_HITS"] + counted["CACHE_STALE"] <= 1, f"offset {offset}: counters {counted}")
+
+            # B is admitted first, only A can be hinted, and B's fill is the first one of the pair
+            admissions, hints, fills = watch.since(start)
+            check(len(admissions) == 2 and len(hints) <= 1 and fills,
+                  f"offset {offset}: admissions at {admissions}, hints at {hints}, fills from {fills}")
+            check(bool(hints) == (outcome != "miss"),
+                  f"offset {offset}: {outcome} with hints at {hints}; a hinted GET must make its cached attempt")
+            margin = fills[0] - admissions[1]
+            margins.setdefault(outcome, []).append(margin)
+            self.logger.info("offset %d: %s, B's fill began %d cycles after A's admission, hint %s", offset, outcome,
+                             margin, f"{hints[0] - admissions[1]} cycles after it" if hints else "none")
+
+            # The cache may take a line a cycle after the fill interface offers it, so a lookup in that cycle
+            # can still find A; a later admission must not be hinted
+            if hints:
+                check(margin >= -1, f"offset {offset}: {outcome} of a GET admitted {-margin} cycles after B's fill "
+                                    f"began")
             report_model(tb)
         self.logger.info("GET of A after B's answer by offset: %s", outcomes)
-        check("hit" in outcomes and len(outcomes) > 1, f"the sweep never crossed the fill of B: {outcomes}")
+        self.logger.info("cycles from A's admission to the first line of B's fill: %s", margins)
+        check(all(outcome in outcomes for outcome in ("hit", "stale", "miss")),
+              f"the sweep did not cross the fill of B from hits through stale copies to misses: {outcomes}")
 
 
 @pyuvm.test()
