@@ -836,6 +836,27 @@ Corner cases and targets
        seeds of 2,000 GETs. Each of these GETs is checked on the context
        checker's record and at the PCIe ports, as the Top-level testbench
        document describes
+   * - Hit latency of the cache, at most 120 cycles beyond one round trip
+       at the median and the 99th percentile
+     - ``test_target_cache_hit_latency_short`` (400 GETs) and
+       ``test_target_cache_hit_latency`` of ``make targets`` (2,000 GETs),
+       which offer one GET per 26 cycles over 64 filled hot keys. The n-th
+       version read of a key is given to its n-th GET in order of
+       acceptance, every GET must have exactly one, within its own time,
+       no bucket or object read may be sent, and ``CACHE_HITS`` must rise
+       by one per GET
+   * - Hit rate of the cache, one GET every 8 cycles on the same hot set
+     - ``test_target_cache_hit_rate``, which offers 1,200 GETs at that rate
+       and takes the slower of the accept and answer rates after the first
+       150, with every GET answered from the cache
+   * - Contention with the cache enabled, at most one cached attempt per
+       GET beside the retry and locked-path bounds, and at most 3% of GETs
+       on the locked path
+     - ``test_target_cache_contention_short`` (1,500 GETs) and
+       ``test_target_cache_contention_seed1`` and ``_seed2`` of ``make
+       targets`` (5,000 GETs each)
+   * - GET throughput and latency with the cache bit set on the table
+     - ``test_target_throughput_cache``, ``test_target_latency_cache``
    * - Latency of a key of a batch of eight at half load, which has no
        target
      - ``test_batch_latency`` of ``make targets``, which offers 50 batches
@@ -1175,6 +1196,170 @@ also judged by the reference model and the batch checker.
        and a second failed read, the key that sent it answers ERROR and the
        other three OK
      - ``test_dr20_leader_read_fails``
+
+Object cache
+~~~~~~~~~~~~
+
+The cache of release 1.3 is checked at two levels. The unit tests in
+``dv/unit/cache/tb_cache.py`` drive ``ukv_cache`` alone through its ports,
+with a Python model of the entries that predicts every hint, copy message,
+region write and counter event. The top-level tests in ``dv/top/tb_cache.py``
+and ``dv/top/tb_cache_targets.py`` run the whole engine, where every answer
+is also judged by the reference model, and they read the reads at the PCIe
+port and the four cache counters. You can find a unit test by its cocotb
+name and a top-level test by its pytest name.
+
+.. list-table:: Unit tests of the cache
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Test
+   * - A hint in the cycle after an admission of a valid entry's table and
+       hash, none for another table, another hash, an empty entry, a
+       dropped admission or a table whose cache bit is clear, and exactly
+       the hits among 16 admissions back to back
+     - ``test_hint``
+   * - Copies of 1 to 4 lines in slots of 1 to 4 lines under region and
+       validator backpressure, a copy held 60 cycles by the region, and
+       eight copies of one entry queued together
+     - ``test_copy_lines``
+   * - A copy after a hint is refused at once, with no region write, when
+       the entry was replaced, flushed or expired, its cache bit is clear
+       or it is older than ``LIFETIME``
+     - ``test_recheck_fails``
+   * - The age check of a copy, stamp less fill stamp against ``LIFETIME``
+       as unsigned 32-bit values, across a wrap of the stamp
+     - ``test_lifetime_age``
+   * - A committed fill counts ``CACHE_FILLS`` and is hinted and copied,
+       and of four fills of one index back to back the last one holds it
+     - ``test_fill_then_hit``
+   * - A fill whose first line meets a pinned entry is dropped whole and
+       the entry keeps its lines
+     - ``test_fill_pinned``
+   * - A fill of another entry whose lines meet a copy's data reads is
+       dropped whole or commits intact
+     - ``test_fill_port_busy``
+   * - A fill commits only with its table's cache bit set and its flush
+       generation current at its last line
+     - ``test_fill_flush_and_cache_bit``
+   * - A ``LIFETIME`` write flushes every table and drops the fill in
+       flight, and a flush of one table clears its entries in one cycle and
+       leaves the others
+     - ``test_flush_lifetime_write``, ``test_flush_one_table``
+   * - An entry expires when the top two bits of the stamp reach those of
+       its fill stamp plus 2, tried around every boundary
+     - ``test_expiry``
+   * - A 2-line fill over an entry that held 4 lines, whose copy moves
+       exactly 2
+     - ``test_short_refill``
+   * - Reset in a copy and in a fill, a fill and a copy right after the
+       reset, and no entry left from before it
+     - ``test_reset_cases``
+   * - ``CACHE_FILLS`` and ``CACHE_FILL_DROPS`` count each fill once, and
+       the cache raises no other event
+     - ``test_counters``
+   * - One 4-line copy every 8 cycles without backpressure, and a copy
+       from each of the 128 contexts queued back to back
+     - ``test_copy_throughput``
+   * - Admissions, copies, fills, flushes and backpressure mixed for 30,000
+       cycles, with two resets in the second run, every output against the
+       model
+     - ``test_random_seed1``, ``test_random_seed2``
+
+.. list-table:: Top-level tests of the cache
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Test
+   * - A clean miss fills with bucket, object and version reads, and the
+       next GET sends one 4-byte version read and is answered from the copy
+       for values of 1, 24, 64 and 216 bytes. An empty value, a 217-byte
+       value, a 5-line slot and a table without its cache bit never fill
+       or hit. ``CACHE_CAP``, the cache bit, the version read's format and
+       ``GET_REQUESTS`` and ``RESP_OK`` of the hits are checked
+     - ``test_cache_hit``
+   * - After a host write, a host move and a host unlink, the next GET
+       sends its version read (at the cached address), turns stale and goes
+       on to its bucket read at once, and answers what the bucket leads to
+     - ``test_cache_stale_host``
+   * - DR-24: a cached object is deleted and its memory reused after
+       ``LIFETIME`` for another key at the same version. The GET of the
+       deleted key finds the entry too old, sends no version read and
+       answers NOT_FOUND, and the new key fills and hits
+     - ``test_cache_dr24_deleted_reused``
+   * - Two keys with one CRC-32C share an entry, and each turns the other's
+       copy stale by the key check without a version read, even while every
+       version read of the other's object would fail
+     - ``test_cache_hash_collision``
+   * - DR-23: the version read of a cached attempt fails by status and by
+       timeout. The attempt is stale, is charged one error restart and
+       reads its bucket within 600 cycles. With ``ERROR_BUDGET`` 0 it
+       answers ERROR with no other read, and with 1 a failed bucket read
+       after it answers ERROR. Counters, error log and MSI against the error
+       model
+     - ``test_cache_dr23_read_fails``
+   * - Each flush (cache bit, ENABLE, ``BASE_LO``, ``BASE_HI``,
+       ``GEOMETRY``, ``REQ_ID``, ``LIFETIME``) written while a fill is in
+       flight drops that fill, clears the table's entries and leaves an
+       entry of another table, except for ``LIFETIME``
+     - ``test_cache_flush_causes``
+   * - DR-25: a ``LIFETIME`` write after a GET's version re-read has left
+       drops its fill, the next GET misses and the one after it hits
+     - ``test_cache_dr25_lifetime_during_fill``
+   * - DR-22: a hit whose version read is excused by a read-only lock
+       record answers the record's version plus 2, reads no bucket, and a
+       conditional PUT with that version is answered OK
+     - ``test_cache_dr22_read_only_lock``
+   * - DR-26 with ``LIFETIME`` 8,000: a version read completing 8,000
+       cycles or more after the fill's admission is stale and the GET
+       answers from its own reads, one completing past the GET's own limit
+       answers ERROR with ``LIFETIME_EXPIRED``, and one within both hits.
+       Only the cached attempt's version read is delayed
+     - ``test_cache_dr26_cached_attempt_lifetime``
+   * - An engine PUT and DELETE turn the next GET stale, a GET waiting
+       behind a PUT reads its bucket when served and makes no cached
+       attempt, and a conditional PUT with the version of a hit is answered
+       OK
+     - ``test_cache_engine_writers``
+   * - MULTI_GET keys with hints: a hinted key takes no part in sharing,
+       the group reads its bucket once and ``BUCKET_SHARED`` counts only
+       the followers, a stale hinted key reads its own bucket, and a group
+       of hinted keys alone reads no bucket
+     - ``test_cache_batch_hints``
+   * - A GET of A admitted at 76 offsets around the answer of a GET of B
+       that refills A's entry. A hinted GET (seen on the hint interface)
+       must hit or turn stale and an unhinted one must miss, no GET admitted
+       more than a cycle after the first line of B's fill may be hinted,
+       every GET answers A's value, and the sweep must show hits, stale
+       copies and misses
+     - ``test_cache_replacement_race``
+   * - A fill of B meets a copy of A in the same entry at 24 offsets. A
+       fill that meets the pin or the busy data port is dropped whole, and
+       the GET after a committed fill of B does not hit A
+     - ``test_cache_fill_meets_copy``
+   * - Reset a few cycles into a copy and in the first beat of a filling
+       answer. After each, the first GET misses and fills and the next
+       hits with the right value
+     - ``test_cache_resets``
+   * - The cache bit cleared and set again under traffic over 24 keys. No
+       more hits follow the clear than GETs were open at it, and the hits
+       return after the set
+     - ``test_cache_bit_under_traffic``
+   * - DR-21: a cached key replaced by an empty value with the cached
+       version turns stale and answers the empty value without a fill, and
+       a 2-line value in a 4-line slot fills over a 4-line entry and hits
+     - ``test_cache_dr21_empty_value``
+   * - Fill, hit, a stale copy after a host write and a flush in the
+       default build and each leave-out build
+     - ``test_cache_in_build``, ``test_minimal_cache``,
+       ``test_noput_cache``, ``test_noido_cache``, ``test_onetable_cache``
+   * - Batch traffic with the cache on four tables, memory reuse under a
+       small ``LIFETIME``, and cache bits and ``LIFETIME`` rewritten under
+       traffic, on 800 requests. It fails when no GET hit, no attempt
+       turned stale or no fill committed
+     - ``test_mixed_cache_short``, and ``MixedCache`` of ``make regress``
 
 Invariants
 ~~~~~~~~~~
