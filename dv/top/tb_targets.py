@@ -96,10 +96,17 @@ class TargetThroughput(TargetBase):
 
         # Both ends of the window are whole cycles, so its span is known to one cycle
         resolution = 1 / intervals
-        self.logger.info("TARGET throughput (TargetThroughput): %.3f cycles per GET accepted, %.3f answered, "
-                         "target 13.0 with a resolution of %.4f, %d GETs offered back to back", inject, respond,
-                         resolution, len(records))
+        self.logger.info("TARGET throughput (%s): %.3f cycles per GET accepted, %.3f answered, "
+                         "target 13.0 with a resolution of %.4f, %d GETs offered back to back", type(self).__name__,
+                         inject, respond, resolution, len(records))
         check(achieved <= 13.0 + resolution, f"throughput {achieved:.3f} cycles per GET misses the target of 13")
+
+        # With the cache the run must have used it, so the figure is not that of a table without it
+        if self.cache:
+            counted = await tb.read_stats(["STAT_CACHE_HITS", "STAT_CACHE_FILLS"])
+            self.logger.info("cache counters of the run: %s", counted)
+            check(counted["STAT_CACHE_FILLS"] > 0 and counted["STAT_CACHE_HITS"] > 0,
+                  f"the cache was not used: {counted}")
 
 
 @pyuvm.test()
@@ -134,11 +141,18 @@ class TargetLatencyDr9(TargetBase):
         median = statistics.median(latencies)
         p99 = latencies[int(0.99 * (len(latencies) - 1))]
         offsets = {entry.addr % 256 for entry in keys}
-        self.logger.info("TARGET latency (TargetLatencyDr9): median %.1f, 99th percentile %d cycles beyond three "
-                         "round trips, target 120, %d GETs, object offsets %s", median, p99, len(latencies),
-                         sorted(offsets))
+        self.logger.info("TARGET latency (%s): median %.1f, 99th percentile %d cycles beyond three "
+                         "round trips, target 120, %d GETs, object offsets %s", type(self).__name__, median, p99,
+                         len(latencies), sorted(offsets))
         check(offsets == {0, 64, 128}, f"objects not spread over every offset of their block: {offsets}")
         check(p99 <= 120 and median <= 120, f"latency median {median} p99 {p99} misses the target of 120")
+
+        # Every key is read once, so with the cache each GET misses and its clean answer fills
+        if self.cache:
+            counted = await tb.read_stats(["STAT_CACHE_HITS", "STAT_CACHE_STALE", "STAT_CACHE_FILLS"])
+            self.logger.info("cache counters of the run: %s", counted)
+            check(counted == {"STAT_CACHE_HITS": 0, "STAT_CACHE_STALE": 0, "STAT_CACHE_FILLS": self.count},
+                  f"cache counters {counted}, expected {self.count} fills and no cached attempt")
 
 
 @pyuvm.test()
