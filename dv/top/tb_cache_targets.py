@@ -103,7 +103,9 @@ class TargetCacheHitLatency(HotSetBase):
         start = tb.now + 20
         records = [get(tb, entry.key, expect=expect_current(tb, entry.key), not_before=start + 26 * index)
                    for index, entry in enumerate(self.order(entries, self.count))]
-        await tb.drain(40000)
+
+        # The MAC queue holds the GETs until their times, 52,000 cycles for the long run
+        await tb.drain(26 * self.count + 40000)
         hits = await tb.read_stat(tb.k.STAT_CACHE_HITS) - hits_before
         latencies, problems = hit_latencies(tb, records, mark)
         check(not problems, f"{len(problems)} faults of the one version read per GET (request, fault): "
