@@ -856,7 +856,9 @@ Corner cases and targets
        ``test_target_cache_contention_seed1`` and ``_seed2`` of ``make
        targets`` (5,000 GETs each)
    * - GET throughput and latency with the cache bit set on the table
-     - ``test_target_throughput_cache``, ``test_target_latency_cache``
+     - ``test_target_throughput_cache``, which must also see fills and
+       hits, and ``test_target_latency_cache``, whose keys are each read
+       once, so it must count one fill per GET and no cached attempt
    * - Latency of a key of a batch of eight at half load, which has no
        target
      - ``test_batch_latency`` of ``make targets``, which offers 50 batches
