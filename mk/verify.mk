@@ -9,6 +9,8 @@ MUTANT_UNITS ?= rx ctx val lock wr rd txq rxq tx csr
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 1200
 MUTANT_ONLY ?=
+# Set to yes when the run shares the machine with other jobs, so that each row starts only on an idle core
+MUTANT_BESIDE ?=
 
 # Tests measured for coverage
 COVERAGE_TESTS ?= dv/unit dv/top
@@ -35,7 +37,7 @@ mutants-check:
 # Apply each row to its own copy of the tree and run its test there
 mutants:
 	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --only "$(MUTANT_ONLY)" \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(if $(filter yes,$(MUTANT_BESIDE)),--beside)
 
 # Build the tests with line coverage, run them and report per unit
 coverage:

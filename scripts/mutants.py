@@ -661,15 +661,65 @@ class Task:
         self.finished = finished or (lambda: None)
 
 
-class Schedule:
-    """Run tasks on a fixed number of threads, taking the heaviest task whose condition holds."""
+class IdleCores:
+    """Tell whether this process's cores have a whole core to spare, from the idle time in /proc/stat.
 
-    def __init__(self, jobs):
+    The first task waits until the last half minute shows a spare core as well as the last few seconds, so
+    that a run started beside other jobs does not start while they start up and build. Later tasks need only
+    the last few seconds.
+    """
+
+    def __init__(self, window=30.0, recent=5.0):
+        self.window = window
+        self.recent = recent
+        self.cores = sorted(os.sched_getaffinity(0))
+        self.samples = [self.sample()]
+        self.opened = False
+
+    def sample(self):
+        idle = total = 0
+        names = {f"cpu{core}" for core in self.cores}
+        with open("/proc/stat") as stat:
+            for line in stat:
+                fields = line.split()
+                if fields and fields[0] in names:
+                    ticks = [int(value) for value in fields[1:]]
+                    idle += ticks[3] + ticks[4]
+                    total += sum(ticks[:8])
+        return time.monotonic(), idle, total
+
+    def spare(self, since):
+        now = self.samples[-1]
+        older = [sample for sample in self.samples if now[0] - sample[0] >= since]
+        if not older:
+            return 0.0
+        then = older[-1]
+        return len(self.cores) * (now[1] - then[1]) / max(1, now[2] - then[2])
+
+    def __call__(self):
+        self.samples.append(self.sample())
+        self.samples = [sample for sample in self.samples if self.samples[-1][0] - sample[0] <= 2 * self.window]
+        if self.spare(self.recent) < 1.0 or (not self.opened and self.spare(self.window) < 1.0):
+            return False
+        self.opened = True
+        return True
+
+
+class Schedule:
+    """Run tasks on a fixed number of threads, taking the heaviest task whose condition holds.
+
+    With a gate, a task starts only while the gate allows it, and the gate is asked again every few seconds.
+    """
+
+    def __init__(self, jobs, gate=None, poll=5.0):
         self.jobs = jobs
         self.queue = []
         self.running = 0
         self.condition = threading.Condition()
         self.error = None
+        self.gate = gate
+        self.poll = poll
+        self.opened = 0.0
 
     def add(self, task):
         self.queue.append(task)
@@ -678,6 +728,9 @@ class Schedule:
         with self.condition:
             while self.error is None and self.queue:
                 ready = [task for task in self.queue if task.ready()]
+                if ready and not self.gate_open():
+                    self.condition.wait(self.poll)
+                    continue
                 if ready:
                     task = max(ready, key=lambda task: task.weight())
                     self.queue.remove(task)
@@ -690,6 +743,17 @@ class Schedule:
                     break
                 self.condition.wait()
             return None
+
+    def gate_open(self):
+        """Ask the gate at most once per poll, so that a started task shows in the load before the next."""
+        if self.gate is None:
+            return True
+        if time.monotonic() - self.opened < self.poll:
+            return False
+        if self.gate():
+            self.opened = time.monotonic()
+            return True
+        return False
 
     def work(self):
         while True:
@@ -743,7 +807,11 @@ def run(args):
     (BUILD / "logs").mkdir(parents=True, exist_ok=True)
     build_jobs = max(1, 2 * cores() // args.jobs)
     say(f"mutants: {len(to_run)} rows, {args.jobs} at a time, {build_jobs} C++ jobs per build")
-    schedule = Schedule(args.jobs)
+    gate = None
+    if args.beside:
+        gate = IdleCores()
+        say("mutants: running beside other jobs, so each task starts only when a core is idle")
+    schedule = Schedule(args.jobs, gate=gate)
 
     # Share one copy and its simulator builds between the baselines of a test file
     #
@@ -928,6 +996,8 @@ def main():
     run_parser.add_argument("--only", default="", help="row ids to run, separated by spaces or commas")
     run_parser.add_argument("--jobs", type=int, default=cores(), help="rows run at the same time")
     run_parser.add_argument("--timeout", type=int, default=1200)
+    run_parser.add_argument("--beside", action="store_true",
+                            help="start each task only when a core is idle, to run beside other jobs")
     run_parser.add_argument("--keep", action="store_true",
                             help="keep the copies of killed and survived rows and of passed baselines")
     run_parser.add_argument("--baselines-only", action="store_true",
