@@ -19,10 +19,11 @@ TEST_MARKS := not long
 
 # Run what CI runs; the coverage run is the test run, and fails on a failed test as well.
 # The proofs, lint and the build checks run beside the coverage run, because each is one
-# process for seconds to minutes, and each target prints its output when it ends.
+# process for seconds to minutes, and each target prints its output when it ends. The
+# mutant run starts beside them too, but takes a core only when one is idle, so it fills
+# the tail of the coverage run and of the longest proof without slowing them.
 ci: tables
-	$(MAKE) --no-print-directory -j 3 --output-sync=target ci-checks
-	$(MAKE) --no-print-directory mutants
+	$(MAKE) --no-print-directory -j 5 --output-sync=target MUTANT_BESIDE=yes ci-checks mutants
 
 ci-checks: coverage formal lint elab
 
