@@ -24,7 +24,7 @@ REGRESS_BUILD ?= yes
 CASES ?=
 SET ?=
 
-.PHONY: mutants mutants-draw mutants-check coverage coverage-report coverage-check regress
+.PHONY: mutants mutants-draw mutants-check coverage coverage-report coverage-check coverage-times regress
 
 # Add rows for units that have fewer than their share of the table
 mutants-draw:
@@ -46,6 +46,10 @@ coverage:
 # Report the last coverage run again without running the tests
 coverage-report:
 	$(PYTHON) scripts/coverage.py --report-only --missed 20
+
+# Keep the test times of the last coverage run, from which parallel runs start the longest tests first
+coverage-times:
+	$(PYTHON) scripts/coverage.py --save-times
 
 # Place each coverage exclusion on its statement, without running the tests
 coverage-check:

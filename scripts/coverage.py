@@ -16,6 +16,9 @@ TREE = BUILD / "tree"
 DATA = BUILD / "data"
 MERGED = BUILD / "merged.dat"
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+TIMES = ROOT / "dv" / "test_times.txt"
+TIMES_TITLE = ("# Test times in seconds of a coverage run, longest first. Written by scripts/coverage.py --save-times\n"
+               "# from the run's build/coverage/tests.xml; parallel runs start the longest tests first.\n")
 UNITS = ["rx", "ctx", "val", "lock", "wr", "rd", "txq", "rxq", "tx", "csr"]
 TARGET = 90.0
 CLASSES = ("P", "NP", "CPL")
@@ -56,6 +59,28 @@ def run_tests(selection, jobs, marks):
     code = pytest.main(options + selection)
     os.chdir(ROOT)
     return int(code)
+
+
+def save_times():
+    """Write the test times of the last run, longest first, for the order of parallel runs."""
+    import xml.etree.ElementTree as ElementTree
+
+    results = BUILD / "tests.xml"
+    if not results.exists():
+        print(f"coverage: no {results.relative_to(ROOT)}, so no test times to save")
+        return 1
+    times = {}
+    for case in ElementTree.parse(results).iter("testcase"):
+        module, name = case.get("classname", ""), case.get("name", "")
+        if not module or not name:
+            continue
+        times[f"{module.replace('.', '/')}.py::{name}"] = float(case.get("time", 0))
+    with TIMES.open("w") as out:
+        out.write(TIMES_TITLE)
+        for node, seconds in sorted(times.items(), key=lambda pair: (-pair[1], pair[0])):
+            out.write(f"{seconds:.1f} {node}\n")
+    print(f"coverage: wrote the times of {len(times)} tests to {TIMES.relative_to(ROOT)}")
+    return 0
 
 
 def order_table():
@@ -283,7 +308,11 @@ def main():
     parser.add_argument("tests", nargs="*", default=["dv/unit", "dv/top"])
     parser.add_argument("--check-exclusions", action="store_true",
                         help="place the exclusions on the sources and print them, without data")
+    parser.add_argument("--save-times", action="store_true",
+                        help=f"write the last run's test times to {TIMES.relative_to(ROOT)}, without running")
     args = parser.parse_args()
+    if args.save_times:
+        return save_times()
 
     # Place the exclusions on the sources that the data will be read against
     sources = TREE if args.report_only and TREE.exists() else ROOT
