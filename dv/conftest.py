@@ -155,6 +155,39 @@ def pytest_configure(config):
                                        "that builds it")
     config.addinivalue_line("markers", "long: a long target measurement, run by make targets and not in CI")
 
+    # Hand out one test at a time, because the run starts with the longest tests and whole chunks of them
+    # would land on one worker
+    if getattr(config.option, "maxschedchunk", 0) is None:
+        config.option.maxschedchunk = 1
+
+
+def recorded_times():
+    """Seconds per test ID from the recorded times, empty when there are none."""
+    times = {}
+    path = ROOT / "dv" / "test_times.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line and not line.startswith("#"):
+                seconds, node = line.split(" ", 1)
+                times[node] = float(seconds)
+    return times
+
+
+def longest_first(items):
+    """Order the tests by their recorded time, longest first. A test with no time takes the mean of its file."""
+    times = recorded_times()
+    by_file = {}
+    for node, seconds in times.items():
+        by_file.setdefault(node.split("::")[0], []).append(seconds)
+    default = sum(times.values()) / len(times) if times else 0.0
+
+    def estimate(item):
+        if item.nodeid in times:
+            return times[item.nodeid]
+        known = by_file.get(item.nodeid.split("::")[0])
+        return sum(known) / len(known) if known else default
+    items.sort(key=lambda item: -estimate(item))
+
 
 def pytest_collection_modifyitems(config, items):
     known = known_issue_ids()
@@ -162,6 +195,10 @@ def pytest_collection_modifyitems(config, items):
         node = item.nodeid
         if node in known:
             item.add_marker(pytest.mark.xfail(reason="listed in the README's known issues", strict=False))
+
+    # Start the longest tests first in a parallel run, so that no long test is left for the end
+    if hasattr(config, "workerinput"):
+        longest_first(items)
 
 
 @pytest.hookimpl(trylast=True)
