@@ -77,10 +77,11 @@ targets: tables
 # Protocol models, outside CI
 include model/model.mk
 
-# Formal proofs and covers, each with its engine and depth in its .sby file
-FORMAL_RUNS := txq/txq:bmc txq/txq:cover txq/txq_flow:delivery txq/txq_flow:progress txq/txq_flow:cover \
-  ctx/ctx_free:prove ctx/ctx_free:cover ctx/ctx_decide:prove ctx/ctx_decide:cover ctx/ctx_share:prove ctx/ctx_share:cover \
-  rd/rd_tags:prove rd/rd_tags:cover lock/lock:bmc lock/lock:cover
+# Formal proofs and covers, each with its engine and depth in its .sby file, the longest
+# first, so that the share proof (about seven minutes) does not start last
+FORMAL_RUNS := ctx/ctx_share:prove lock/lock:bmc txq/txq:bmc txq/txq_flow:progress txq/txq_flow:cover \
+  lock/lock:cover txq/txq_flow:delivery ctx/ctx_share:cover rd/rd_tags:prove rd/rd_tags:cover txq/txq:cover \
+  ctx/ctx_free:prove ctx/ctx_free:cover ctx/ctx_decide:prove ctx/ctx_decide:cover
 
 FORMAL_JOBS ?= $(JOBS)
 
