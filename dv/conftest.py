@@ -15,6 +15,11 @@ from cocotb_tools import runner as runner_module
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_LINE = re.compile(r"^\s*[-*]\s+``(dv/[^`]+::[^`]+)``")
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Split the C++ of a plain build into small files, so that a rebuild after a one-line RTL change (a mutant
+# row, an edit) compiles a few small files again and takes the rest from the compiler cache. A top-level
+# mutant row measured about half the compile time with this, and a build from an empty cache about 6% more,
+# so the coverage builds, which CI always makes from an empty cache, keep the default split.
+SPLIT_ARGS = ["--output-split", "5000", "--output-split-cfuncs", "2000"]
 COVERAGE_DATA = os.environ.get("UKV_COVERAGE_DATA")
 WORKER = os.environ.get("PYTEST_XDIST_WORKER", "main")
 
@@ -71,8 +76,8 @@ _run_count = [0]
 def _locked_build(self, *args, **kwargs):
     build_dir = Path(kwargs.get("build_dir", "sim_build")).resolve()
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    if COVERAGE_DATA:
-        kwargs["build_args"] = list(kwargs.get("build_args", [])) + COVERAGE_ARGS
+    extra = COVERAGE_ARGS if COVERAGE_DATA else SPLIT_ARGS
+    kwargs["build_args"] = list(kwargs.get("build_args", [])) + extra
 
     # Name the sources from the top of the tree, so that the generated C++ is the same in every copy
     kwargs["sources"] = [relative(source) for source in kwargs.get("sources", [])]
