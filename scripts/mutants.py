@@ -661,12 +661,28 @@ class Task:
         self.finished = finished or (lambda: None)
 
 
+def make_ancestor():
+    """Return the nearest make process above this one and its child on the way down to here, or None."""
+    pid = os.getpid()
+    while pid > 1:
+        try:
+            parent = int(Path(f"/proc/{pid}/stat").read_text().rsplit(")", 1)[1].split()[1])
+            name = Path(f"/proc/{parent}/comm").read_text().strip()
+        except (OSError, IndexError, ValueError):
+            return None, None
+        if name in ("make", "gmake"):
+            return parent, pid
+        pid = parent
+    return None, None
+
+
 class IdleCores:
     """Tell whether this process's cores have a whole core to spare, from the idle time in /proc/stat.
 
     The first task waits until the last half minute shows a spare core as well as the last few seconds, so
     that a run started beside other jobs does not start while they start up and build. Later tasks need only
-    the last few seconds.
+    the last few seconds. Once the other jobs of the make that started this run have ended, every task may
+    start, so that the load of other users of the machine cannot hold the run back.
     """
 
     def __init__(self, window=30.0, recent=5.0):
@@ -675,6 +691,7 @@ class IdleCores:
         self.cores = sorted(os.sched_getaffinity(0))
         self.samples = [self.sample()]
         self.opened = False
+        self.make, self.branch = make_ancestor()
 
     def sample(self):
         idle = total = 0
@@ -696,7 +713,21 @@ class IdleCores:
         then = older[-1]
         return len(self.cores) * (now[1] - then[1]) / max(1, now[2] - then[2])
 
+    def others_running(self):
+        """Tell whether the make that started this run still runs other jobs."""
+        if self.make is None:
+            return False
+        children = set()
+        try:
+            for task in Path(f"/proc/{self.make}/task").iterdir():
+                children.update(int(pid) for pid in (task / "children").read_text().split())
+        except OSError:
+            return False
+        return bool(children - {self.branch})
+
     def __call__(self):
+        if not self.others_running():
+            return True
         self.samples.append(self.sample())
         self.samples = [sample for sample in self.samples if self.samples[-1][0] - sample[0] <= 2 * self.window]
         if self.spare(self.recent) < 1.0 or (not self.opened and self.spare(self.window) < 1.0):
