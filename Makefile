@@ -19,10 +19,11 @@ TEST_MARKS := not long
 
 # Run what CI runs; the coverage run is the test run, and fails on a failed test as well.
 # The proofs, lint and the build checks run beside the coverage run, because each is one
-# process for seconds to minutes, and each target prints its output when it ends.
+# process for seconds to minutes, and each target prints its output when it ends. The
+# mutant run starts beside them too, but takes a core only when one is idle, so it fills
+# the tail of the coverage run and of the longest proof without slowing them.
 ci: tables
-	$(MAKE) --no-print-directory -j 3 --output-sync=target ci-checks
-	$(MAKE) --no-print-directory mutants
+	$(MAKE) --no-print-directory -j 5 --output-sync=target MUTANT_BESIDE=yes ci-checks mutants
 
 ci-checks: coverage formal lint elab
 
@@ -76,10 +77,11 @@ targets: tables
 # Protocol models, outside CI
 include model/model.mk
 
-# Formal proofs and covers, each with its engine and depth in its .sby file
-FORMAL_RUNS := txq/txq:bmc txq/txq:cover txq/txq_flow:delivery txq/txq_flow:progress txq/txq_flow:cover \
-  ctx/ctx_free:prove ctx/ctx_free:cover ctx/ctx_decide:prove ctx/ctx_decide:cover ctx/ctx_share:prove ctx/ctx_share:cover \
-  rd/rd_tags:prove rd/rd_tags:cover lock/lock:bmc lock/lock:cover cache/cache:bmc cache/cache:cover
+# Formal proofs and covers, each with its engine and depth in its .sby file, the longest
+# first, so that the share proof (about seven minutes) does not start last
+FORMAL_RUNS := ctx/ctx_share:prove cache/cache:bmc lock/lock:bmc txq/txq:bmc txq/txq_flow:progress txq/txq_flow:cover \
+  lock/lock:cover txq/txq_flow:delivery ctx/ctx_share:cover rd/rd_tags:prove rd/rd_tags:cover txq/txq:cover \
+  ctx/ctx_free:prove ctx/ctx_free:cover ctx/ctx_decide:prove ctx/ctx_decide:cover cache/cache:cover
 
 FORMAL_JOBS ?= $(JOBS)
 

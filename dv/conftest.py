@@ -15,6 +15,11 @@ from cocotb_tools import runner as runner_module
 ROOT = Path(__file__).resolve().parent.parent
 KNOWN_LINE = re.compile(r"^\s*[-*]\s+``(dv/[^`]+::[^`]+)``")
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Split the C++ of a plain build into small files, so that a rebuild after a one-line RTL change (a mutant
+# row, an edit) compiles a few small files again and takes the rest from the compiler cache. A top-level
+# mutant row measured about half the compile time with this, and a build from an empty cache about 6% more,
+# so the coverage builds, which CI always makes from an empty cache, keep the default split.
+SPLIT_ARGS = ["--output-split", "5000", "--output-split-cfuncs", "2000"]
 COVERAGE_DATA = os.environ.get("UKV_COVERAGE_DATA")
 WORKER = os.environ.get("PYTEST_XDIST_WORKER", "main")
 
@@ -71,8 +76,8 @@ _run_count = [0]
 def _locked_build(self, *args, **kwargs):
     build_dir = Path(kwargs.get("build_dir", "sim_build")).resolve()
     build_dir.parent.mkdir(parents=True, exist_ok=True)
-    if COVERAGE_DATA:
-        kwargs["build_args"] = list(kwargs.get("build_args", [])) + COVERAGE_ARGS
+    extra = COVERAGE_ARGS if COVERAGE_DATA else SPLIT_ARGS
+    kwargs["build_args"] = list(kwargs.get("build_args", [])) + extra
 
     # Name the sources from the top of the tree, so that the generated C++ is the same in every copy
     kwargs["sources"] = [relative(source) for source in kwargs.get("sources", [])]
@@ -155,6 +160,39 @@ def pytest_configure(config):
                                        "that builds it")
     config.addinivalue_line("markers", "long: a long target measurement, run by make targets and not in CI")
 
+    # Hand out one test at a time, because the run starts with the longest tests and whole chunks of them
+    # would land on one worker
+    if getattr(config.option, "maxschedchunk", 0) is None:
+        config.option.maxschedchunk = 1
+
+
+def recorded_times():
+    """Seconds per test ID from the recorded times, empty when there are none."""
+    times = {}
+    path = ROOT / "dv" / "test_times.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line and not line.startswith("#"):
+                seconds, node = line.split(" ", 1)
+                times[node] = float(seconds)
+    return times
+
+
+def longest_first(items):
+    """Order the tests by their recorded time, longest first. A test with no time takes the mean of its file."""
+    times = recorded_times()
+    by_file = {}
+    for node, seconds in times.items():
+        by_file.setdefault(node.split("::")[0], []).append(seconds)
+    default = sum(times.values()) / len(times) if times else 0.0
+
+    def estimate(item):
+        if item.nodeid in times:
+            return times[item.nodeid]
+        known = by_file.get(item.nodeid.split("::")[0])
+        return sum(known) / len(known) if known else default
+    items.sort(key=lambda item: -estimate(item))
+
 
 def pytest_collection_modifyitems(config, items):
     known = known_issue_ids()
@@ -162,6 +200,10 @@ def pytest_collection_modifyitems(config, items):
         node = item.nodeid
         if node in known:
             item.add_marker(pytest.mark.xfail(reason="listed in the README's known issues", strict=False))
+
+    # Start the longest tests first in a parallel run, so that no long test is left for the end
+    if hasattr(config, "workerinput"):
+        longest_first(items)
 
 
 @pytest.hookimpl(trylast=True)
