@@ -1259,7 +1259,10 @@ name and a top-level test by its pytest name.
        reset, and no entry left from before it
      - ``test_reset_cases``
    * - ``CACHE_FILLS`` and ``CACHE_FILL_DROPS`` count each fill once, and
-       the cache raises no other event
+       the cache raises no other event. A fill whose table has its cache bit
+       clear at the first line is accepted whether it starts nothing or is
+       dropped and counted, although the specification allows only the
+       first. ``test_cache_hit`` checks that case exactly at the top level
      - ``test_counters``
    * - One 4-line copy every 8 cycles without backpressure, and a copy
        from each of the 128 contexts queued back to back
