@@ -72,8 +72,8 @@ module ukv_ctx_events
   logic    [GROUP_SIZE-1:0] local_other        [GROUPS];
   logic    [GROUP_SIZE-1:0] local_below        [GROUPS];
   logic    [GROUP_SIZE-1:0] local_wake         [GROUPS];
-  logic    [GROUP_SIZE-1:0] local_grant        [GROUPS];
-  logic    [   LOCAL_W-1:0] local_index        [GROUPS];
+  logic    [   LOCAL_W-1:0] local_wake_index   [GROUPS];
+  logic    [   LOCAL_W-1:0] local_other_index  [GROUPS];
   logic    [CONFLICT_W-1:0] local_wake_entry   [GROUPS];
   logic    [CONFLICT_W-1:0] local_other_entry  [GROUPS];
   source_e                  local_source       [GROUPS];
@@ -83,24 +83,44 @@ module ukv_ctx_events
   logic    [    GROUPS-1:0] group_other_grant;
   logic    [    GROUPS-1:0] group_other_below;
   logic    [    GROUPS-1:0] group_wake_grant;
-  logic    [    GROUPS-1:0] group_grant;
-  logic    [   GROUP_W-1:0] group_index;
+  logic    [   GROUP_W-1:0] wake_group_index;
+  logic    [   GROUP_W-1:0] other_group_index;
+  logic    [     CTX_W-1:0] wake_ctx_pick;
+  logic    [     CTX_W-1:0] other_ctx_pick;
   logic    [CONFLICT_W-1:0] wake_entry;
   logic    [CONFLICT_W-1:0] other_entry;
+  source_e                  other_source;
   logic                     wake_pick_valid;
   logic                     other_pick_valid;
   logic                     queued_ctx_valid;
-  logic    [     CTX_W-1:0] queued_ctx;
-  logic    [CONFLICT_W-1:0] queued_entry;
-  source_e                  queued_source;
+  logic    [     CTX_W-1:0] rest_ctx;
+  logic    [CONFLICT_W-1:0] rest_entry;
+  source_e                  rest_source;
+
+  // Takes and the next pending state
+  logic                     order_first;
+  logic                     order_take;
+  logic                     other_take;
+  logic    [    GROUPS-1:0] wake_take;
+  logic    [    GROUPS-1:0] rotate_take;
+  logic    [   NUM_CTX-1:0] order_hit;
   logic    [   NUM_CTX-1:0] clear;
+  logic    [   NUM_CTX-1:0] set_admit;
+  logic    [   NUM_CTX-1:0] set_fallback;
+  logic    [   NUM_CTX-1:0] set_plain;
+  logic    [   NUM_CTX-1:0] set_lock;
+  logic    [   NUM_CTX-1:0] set_done;
+  logic    [   NUM_CTX-1:0] set_expire;
+  logic    [   NUM_CTX-1:0] set_wake;
+  logic    [   NUM_CTX-1:0] set_other;
+  logic    [    GROUPS-1:0] group_other_next;
+  logic    [    GROUPS-1:0] group_wake_next;
   logic    [   NUM_CTX-1:0] pend_admit_next;
   logic    [   NUM_CTX-1:0] pend_lock_next;
   logic    [   NUM_CTX-1:0] pend_done_next;
   logic    [   NUM_CTX-1:0] pend_expire_next;
   logic    [   NUM_CTX-1:0] pend_wake_next;
   logic    [   NUM_CTX-1:0] pend_share_next;
-  logic    [   NUM_CTX-1:0] pend_other_next;
 
   // Arrival queue of admissions and fallbacks
   logic                     verdict_fallback;
@@ -115,7 +135,6 @@ module ukv_ctx_events
   logic                     order_pick;
   logic                     order_turn_q;
   logic    [   NUM_CTX-1:0] order_clear;
-  logic                     rotate_pick_valid;
 
   logic                     direct_valid;
   logic                     pick_direct;
@@ -192,7 +211,6 @@ module ukv_ctx_events
     logic [GROUP_SIZE-1:0] wake;
     logic [GROUP_SIZE-1:0] above;
     logic [GROUP_SIZE-1:0] from;
-    logic [GROUP_SIZE-1:0] grant;
 
     assign other              = pend_other[group*GROUP_SIZE+:GROUP_SIZE];
     assign wake               = pend_wake[group*GROUP_SIZE+:GROUP_SIZE];
@@ -202,25 +220,21 @@ module ukv_ctx_events
     assign local_below[group] = below_local(from);
     assign local_other[group] = from & ~local_below[group];
     assign local_wake[group]  = wake & ~below_local(wake);
-    assign grant              = (group_wake_q != '0) ? local_wake[group] : local_other[group];
-    assign local_grant[group] = grant;
 
-    // Select the entries of the wake-up and of the other pick apart
-    // The choice between them waits for the group pick, because the wake-up select fans out to
-    // every group and would otherwise sit ahead of both entry multiplexers.
+    // Encode the wake-up and the other pick apart
     always_comb begin
-      local_index[group]       = '0;
+      local_wake_index[group]  = '0;
+      local_other_index[group] = '0;
       local_wake_entry[group]  = '0;
       local_other_entry[group] = '0;
       local_source[group]      = SRC_EXPIRY;
       for (int index = 0; index < GROUP_SIZE; index++) begin
-        if (grant[index]) begin
-          local_index[group] = local_index[group] | LOCAL_W'(index);
-        end
         if (local_wake[group][index]) begin
+          local_wake_index[group] = local_wake_index[group] | LOCAL_W'(index);
           local_wake_entry[group] = local_wake_entry[group] | ctx_entry[group*GROUP_SIZE+index];
         end
         if (local_other[group][index]) begin
+          local_other_index[group] = local_other_index[group] | LOCAL_W'(index);
           local_other_entry[group] = local_other_entry[group] | ctx_entry[group*GROUP_SIZE+index];
         end
       end
@@ -247,31 +261,36 @@ module ukv_ctx_events
   assign group_other_grant = ((group_other_above != '0) ? group_other_above : group_other_q) &
       ~group_other_below;
   assign group_wake_grant = group_wake_q & ~below_group(group_wake_q);
-  assign group_grant = wake_pick_valid ? group_wake_grant : group_other_grant;
 
+  // Select the wake-up and the rotating pick apart, so that the wake-up flag
+  // steers only the last select
   always_comb begin
     logic [$bits(source_e)-1:0] source_bits;
-    group_index = '0;
-    wake_entry  = '0;
-    other_entry = '0;
-    queued_ctx  = '0;
-    source_bits = '0;
+    logic [LOCAL_W-1:0] wake_local;
+    logic [LOCAL_W-1:0] other_local;
+    wake_group_index  = '0;
+    other_group_index = '0;
+    wake_local        = '0;
+    other_local       = '0;
+    wake_entry        = '0;
+    other_entry       = '0;
+    source_bits       = '0;
     for (int group = 0; group < GROUPS; group++) begin
-      if (group_grant[group]) begin
-        group_index = group_index | GROUP_W'(group);
-        queued_ctx  = queued_ctx | CTX_W'(local_index[group]);
-        source_bits = source_bits | local_source[group];
-      end
       if (group_wake_grant[group]) begin
-        wake_entry = wake_entry | local_wake_entry[group];
+        wake_group_index = wake_group_index | GROUP_W'(group);
+        wake_local       = wake_local | local_wake_index[group];
+        wake_entry       = wake_entry | local_wake_entry[group];
       end
       if (group_other_grant[group]) begin
-        other_entry = other_entry | local_other_entry[group];
+        other_group_index = other_group_index | GROUP_W'(group);
+        other_local       = other_local | local_other_index[group];
+        other_entry       = other_entry | local_other_entry[group];
+        source_bits       = source_bits | local_source[group];
       end
     end
-    queued_entry  = wake_pick_valid ? wake_entry : other_entry;
-    queued_ctx    = queued_ctx | CTX_W'({group_index, LOCAL_W'(0)});
-    queued_source = wake_pick_valid ? SRC_WAKE : source_e'(source_bits);
+    wake_ctx_pick  = CTX_W'({wake_group_index, wake_local});
+    other_ctx_pick = CTX_W'({other_group_index, other_local});
+    other_source   = source_e'(source_bits);
   end
 
   // Keep admissions and fallbacks in arrival order, so that requests that
@@ -298,8 +317,8 @@ module ukv_ctx_events
 
   // Share the cycles between the queue and the rotation when both wait,
   // after any wake-up
-  assign order_pick = !wake_pick_valid && order_valid && (!other_pick_valid || order_turn_q);
-  assign rotate_pick_valid = wake_pick_valid || (other_pick_valid && !order_pick);
+  assign order_first = order_valid && (!other_pick_valid || order_turn_q);
+  assign order_pick = !wake_pick_valid && order_first;
   assign queued_ctx_valid = wake_pick_valid || other_pick_valid || order_valid;
 
   // Look up the conflict index of every arriving event at once. The
@@ -348,73 +367,148 @@ module ukv_ctx_events
 
   assign pick_valid  = queued_ctx_valid || direct_valid;
 
-  // Pick the queue head, the rotation or an arriving event. A direct
-  // admission takes its entry from the port, because its conflict index is
-  // written in this cycle.
+  // Pick the queue head, the rotating pick or an arriving event as if no
+  // wake-up waited, then let a wake-up override them. A direct admission
+  // takes its entry from the port, because its conflict index is written in
+  // this cycle.
   always_comb begin
-    if (order_pick) begin
-      pick_ctx    = order_ctx;
-      pick_source = pend_admit[order_ctx] ? SRC_ADMIT : SRC_VERDICT;
-      pick_entry  = ctx_entry[order_ctx];
-    end else if (rotate_pick_valid) begin
-      pick_ctx    = queued_ctx;
-      pick_source = queued_source;
-      pick_entry  = queued_entry;
+    if (order_first) begin
+      rest_ctx    = order_ctx;
+      rest_source = pend_admit[order_ctx] ? SRC_ADMIT : SRC_VERDICT;
+      rest_entry  = ctx_entry[order_ctx];
+    end else if (other_pick_valid) begin
+      rest_ctx    = other_ctx_pick;
+      rest_source = other_source;
+      rest_entry  = other_entry;
     end else begin
-      pick_ctx    = direct_ctx;
-      pick_source = direct_source;
-      pick_entry  = direct_entry;
+      rest_ctx    = direct_ctx;
+      rest_source = direct_source;
+      rest_entry  = direct_entry;
+    end
+    if (wake_pick_valid) begin
+      pick_ctx    = wake_ctx_pick;
+      pick_source = SRC_WAKE;
+      pick_entry  = wake_entry;
+    end else begin
+      pick_ctx    = rest_ctx;
+      pick_source = rest_source;
+      pick_entry  = rest_entry;
     end
   end
+
+  // Take the pick of the queue, of a group's wake-up or of a group's rotation
+  assign order_take  = ready && order_pick;
+  assign other_take  = ready && !wake_pick_valid && other_pick_valid && !order_first;
+  assign wake_take   = ready ? group_wake_grant : '0;
+  assign rotate_take = other_take ? group_other_grant : '0;
+
+  always_comb begin
+    order_hit = '0;
+    order_hit[order_ctx] = 1'b1;
+  end
+
+  assign order_clear = order_take ? order_hit : '0;
 
   // Clear the pending bit of a taken pick, in every source because a context
   // has one pending event
-  always_comb begin
-    order_clear = '0;
-    if (ready && order_pick) begin
-      order_clear[order_ctx] = 1'b1;
-    end
-  end
-
   for (genvar group = 0; group < GROUPS; group++) begin : g_clear
     assign clear[group*GROUP_SIZE+:GROUP_SIZE] =
-        ((ready && rotate_pick_valid && group_grant[group]) ? local_grant[group] : '0) |
+        (wake_take[group] ? local_wake[group] : '0) |
+        (rotate_take[group] ? local_other[group] : '0) |
         order_clear[group*GROUP_SIZE+:GROUP_SIZE];
   end
 
   // Set the pending bit of an arriving event that is not taken directly
   always_comb begin
-    pend_admit_next    = pend_admit & ~clear;
-    pend_lock_next     = pend_lock & ~clear;
-    pend_done_next     = pend_done & ~clear;
-    pend_expire_next   = pend_expire & ~clear;
-    pend_wake_next     = pend_wake & ~clear;
-    pend_share_next    = (pend_share & ~clear) | share_set;
-    pend_fallback_next = pend_fallback & ~clear;
-    pend_plain_next    = pend_plain & ~clear;
+    set_admit    = '0;
+    set_fallback = '0;
+    set_plain    = '0;
+    set_lock     = '0;
+    set_done     = '0;
+    set_expire   = '0;
+    set_wake     = '0;
     if (order_push_admit) begin
-      pend_admit_next[admit_ctx] = 1'b1;
+      set_admit[admit_ctx] = 1'b1;
     end
     if (order_push_verdict) begin
-      pend_fallback_next[verdict.ctx] = 1'b1;
+      set_fallback[verdict.ctx] = 1'b1;
     end
     if (verdict_valid && !verdict_fallback && !(direct_take && direct_source == SRC_VERDICT)) begin
-      pend_plain_next[verdict.ctx] = 1'b1;
+      set_plain[verdict.ctx] = 1'b1;
     end
     if (lock_valid && !(direct_take && direct_source == SRC_LOCK)) begin
-      pend_lock_next[lock_evt.ctx] = 1'b1;
+      set_lock[lock_evt.ctx] = 1'b1;
     end
     if (done_valid && !(direct_take && direct_source == SRC_DONE)) begin
-      pend_done_next[done_ctx] = 1'b1;
+      set_done[done_ctx] = 1'b1;
     end
     if (expire_valid && !(direct_take && direct_source == SRC_EXPIRY)) begin
-      pend_expire_next[expire_ctx] = 1'b1;
+      set_expire[expire_ctx] = 1'b1;
     end
     if (wake_valid) begin
-      pend_wake_next[wake_ctx] = 1'b1;
+      set_wake[wake_ctx] = 1'b1;
     end
-    pend_other_next = pend_plain_next | pend_lock_next | pend_done_next | pend_expire_next |
-        pend_share_next;
+  end
+
+  assign set_other          = set_plain | set_lock | set_done | set_expire | share_set;
+
+  assign pend_admit_next    = (pend_admit & ~clear) | set_admit;
+  assign pend_fallback_next = (pend_fallback & ~clear) | set_fallback;
+  assign pend_plain_next    = (pend_plain & ~clear) | set_plain;
+  assign pend_lock_next     = (pend_lock & ~clear) | set_lock;
+  assign pend_done_next     = (pend_done & ~clear) | set_done;
+  assign pend_expire_next   = (pend_expire & ~clear) | set_expire;
+  assign pend_wake_next     = (pend_wake & ~clear) | set_wake;
+  assign pend_share_next    = (pend_share & ~clear) | share_set;
+
+  // Form the next group flags for each take of the cycle, without its clear
+  // bits, and let the take select among them last. The grant settles late,
+  // after the group priority and the wake-up flag that reaches every group.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_next
+    logic [GROUP_SIZE-1:0] other;
+    logic [GROUP_SIZE-1:0] wake;
+    logic [GROUP_SIZE-1:0] order_local;
+    logic                  other_set;
+    logic                  wake_set;
+    logic                  other_keep;
+    logic                  other_after_wake;
+    logic                  other_after_rotate;
+    logic                  other_after_order;
+    logic                  wake_keep;
+    logic                  wake_after_wake;
+    logic                  wake_after_rotate;
+    logic                  wake_after_order;
+
+    assign other              = pend_other[group*GROUP_SIZE+:GROUP_SIZE];
+    assign wake               = pend_wake[group*GROUP_SIZE+:GROUP_SIZE];
+    assign order_local        = order_hit[group*GROUP_SIZE+:GROUP_SIZE];
+    assign other_set          = set_other[group*GROUP_SIZE+:GROUP_SIZE] != '0;
+    assign wake_set           = set_wake[group*GROUP_SIZE+:GROUP_SIZE] != '0;
+
+    assign other_keep         = other_set || (other != '0);
+    assign other_after_wake   = other_set || ((other & ~local_wake[group]) != '0);
+    assign other_after_rotate = other_set || ((other & ~local_other[group]) != '0);
+    assign other_after_order  = other_set || ((other & ~order_local) != '0);
+    assign wake_keep          = wake_set || (wake != '0);
+    assign wake_after_wake    = wake_set || ((wake & ~local_wake[group]) != '0);
+    assign wake_after_rotate  = wake_set || ((wake & ~local_other[group]) != '0);
+    assign wake_after_order   = wake_set || ((wake & ~order_local) != '0);
+
+    always_comb begin
+      if (wake_take[group]) begin
+        group_other_next[group] = other_after_wake;
+        group_wake_next[group]  = wake_after_wake;
+      end else if (rotate_take[group]) begin
+        group_other_next[group] = other_after_rotate;
+        group_wake_next[group]  = wake_after_rotate;
+      end else if (order_take) begin
+        group_other_next[group] = other_after_order;
+        group_wake_next[group]  = wake_after_order;
+      end else begin
+        group_other_next[group] = other_keep;
+        group_wake_next[group]  = wake_keep;
+      end
+    end
   end
 
   // Keep the pending bits, the pending groups and the places after the last
@@ -445,13 +539,11 @@ module ukv_ctx_events
       pend_expire   <= pend_expire_next;
       pend_wake     <= pend_wake_next;
       pend_share    <= pend_share_next;
-      for (int group = 0; group < GROUPS; group++) begin
-        group_other_q[group] <= pend_other_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
-        group_wake_q[group]  <= pend_wake_next[group*GROUP_SIZE+:GROUP_SIZE] != '0;
-      end
-      if (ready && order_pick) begin
+      group_other_q <= group_other_next;
+      group_wake_q  <= group_wake_next;
+      if (order_take) begin
         order_turn_q <= 1'b0;
-      end else if (ready && !wake_pick_valid && other_pick_valid) begin
+      end else if (other_take) begin
         order_turn_q  <= 1'b1;
         group_above_q <= group_other_below;
         for (int group = 0; group < GROUPS; group++) begin
