@@ -709,16 +709,22 @@ admit or fallback and that no admit or fallback is taken ahead of its head.
 
 The rotation works on 16 groups of 8 contexts. Flops keep, for each group,
 whether it has a pending wake-up and whether it has a pending verdict other
-than a fallback, lock event, done or expiry. They are written from the next state of the pending bits. Within
-every group a context is picked at once (the lowest wake-up, or the next
-rotating event after the group's last grant), and a group is picked among the
-pending groups (the lowest for a wake-up, otherwise the next after the last
-group granted). Each group also selects the source of its pick and two
-conflict indexes, one for its lowest wake-up and one for its rotating pick, so
-that no priority chain or select spans all 128 contexts. The choice between the
-two indexes is made after the group pick, because the wake-up flag reaches
-every group and would otherwise lie ahead of both selects. The grant clears the
-pending bit of the context in every source.
+than a fallback, lock event, done or expiry. Within every group a context is
+picked at once (the lowest wake-up, or the next rotating event after the
+group's last grant), and a group is picked among the pending groups (the lowest
+for a wake-up, otherwise the next after the last group granted). Each group
+also selects the source, index and conflict index of its lowest wake-up and of
+its rotating pick, so that no priority chain or select spans all 128 contexts.
+The grant clears the pending bit of the context in every source.
+
+The group pick and the wake-up flag, which reaches every group, settle late in
+the cycle, so they only steer the last selects. The pick is formed twice, once
+from the lowest wake-up and once from the queue head, the rotating pick or the
+arriving event, and the wake-up flag chooses between the two. The next group
+flags follow the next state of the pending bits, but each group forms them four
+times from its pending bits and the arriving events: with no take in the group,
+and with the take of its wake-up, of its rotating pick or of the queue head.
+The takes of the cycle then select one of the four.
 
 The settings the pipeline uses (table bases and index masks, backoff,
 ``ERROR_BUDGET``, ``LIFETIME``, the flush generation of each table) are
