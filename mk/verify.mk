@@ -5,7 +5,7 @@ JOBS ?= $(shell nproc)
 TEST_MARKS ?= not long
 
 # Units whose mutant rows are run; a unit joins once its own tests pass
-MUTANT_UNITS ?= rx ctx val lock wr rd txq rxq tx csr
+MUTANT_UNITS ?= rx ctx val lock wr rd txq rxq tx csr cache
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 1200
 MUTANT_ONLY ?=

@@ -18,8 +18,11 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.csv"
 BUILD = ROOT / "build" / "mutants"
 SEED = "updraft-kvs mutants, first draw"
-UNITS = ["rx", "ctx", "val", "lock", "wr", "rd", "txq", "rxq", "tx", "csr"]
+UNITS = ["rx", "ctx", "val", "lock", "wr", "rd", "txq", "rxq", "tx", "csr", "cache"]
 PER_UNIT = 3
+
+# Give the object cache a larger share, since its whole RTL is new
+QUOTAS = {"cache": {"control": 2, "data": 2}}
 TITLE = "# Deliberate test faults. A row is applied only to a copy of the tree, never to the RTL."
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 
@@ -35,6 +38,7 @@ UNIT_TESTS = {
     "rxq": "dv/top/test_top.py::test_host_read_after_write_burst",
     "tx": "dv/top/test_top.py::test_get_basic",
     "csr": "dv/top/test_top.py::test_mmio_registers",
+    "cache": "dv/unit/cache/test_cache.py",
 }
 
 # Select candidate lines
@@ -296,6 +300,8 @@ def write_table(rows, comment_lines):
 
 def quota(unit):
     """Alternate two control lines and one data line between units, for 15 of each."""
+    if unit in QUOTAS:
+        return dict(QUOTAS[unit])
     control = 2 if UNITS.index(unit) % 2 == 0 else 1
     return {"control": control, "data": PER_UNIT - control}
 
