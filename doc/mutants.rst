@@ -3,9 +3,9 @@ Mutant testing
 
 A mutant is a deliberate one-line fault placed in a copy of the RTL. If the
 test named for the line still passes with the fault in place, the tests do not
-check what that line does. The table ``dv/mutants.csv`` holds 91 such faults
-over the ten units. Most come from a first draw of three lines per unit and
-three later draws from the lines added since, and six were planted by hand (see
+check what that line does. The table ``dv/mutants.csv`` holds 110 such faults
+over the eleven units. Most come from a first draw of three lines per unit and
+four later draws from the lines added since, and six were planted by hand (see
 `Results`_). Each row is applied
 only to a copy of the tree under ``build/mutants/``, and the RTL has no
 switch or define that selects a mutant.
@@ -64,6 +64,8 @@ select, an enable or a counter (the name patterns are listed in the script).
 Every other line is data. To draw 15 control and 15 data lines, the units in
 the order rx, ctx, val, lock, wr, rd, txq, rxq, tx, csr alternately take two
 control lines and one data line, then one control line and two data lines.
+The object cache (cache), whose RTL came with release 1.3, takes two lines of
+each kind.
 
 For each unit and kind, the candidates are listed as ``file:line`` in file and
 line order and shuffled with ``shuf --random-source``. The random source is
@@ -246,7 +248,7 @@ unless ``--keep`` is given to the script.
      - Default
      - Use
    * - ``MUTANT_UNITS``
-     - all ten units
+     - all eleven units
      - Units whose rows are run
    * - ``MUTANT_JOBS``
      - ``JOBS``, the number of cores
@@ -315,8 +317,8 @@ Rows in CI
 ----------
 
 ``make ci`` runs every row of the table. The drawn rows of the context table
-(ctx), the read engine (rd) and the transmit queue (txq) name their unit test
-module or one of its tests, except M66, which names a top-level test. The rows
+(ctx), the read engine (rd), the transmit queue (txq) and the object cache
+(cache) name their unit test module or one of its tests, except M66, which names a top-level test. The rows
 of the other seven units and the planted rows name the unit test or the
 top-level test of ``dv/top/test_top.py`` that catches them.
 
@@ -562,6 +564,17 @@ the unit tests of the three rows.
 None of the three rows removes sharing while the engine keeps answering, so
 none of them shows the new sharing check failing. The unit tests of the
 batch checker show it failing on a group that reads its bucket once per key.
+
+Rows M100 to M118 were drawn by ``scripts/mutants.py draw --since ba82cd8``
+from the lines added since release 1.2 (the hot-object cache), and the table
+was committed before any of them was run. The draw gives four rows to
+``ukv_cache``, two of them on control lines, and three to each of the five
+units that release 1.3 changed: ``ukv_ctx``, ``ukv_val``, ``ukv_rd``,
+``ukv_tx`` and ``ukv_csr``. No added data line of ``ukv_tx`` takes an
+operator, so its three rows are control lines. The units that release 1.3
+left alone (rx, lock, wr, txq and rxq) have no added lines and got no row.
+Each row names one test of its unit testbench that drives the line, chosen
+before the first run.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1061,6 +1074,101 @@ batch checker show it failing on a group that reads its bucket once per key.
      - control
      - ``(reply_resp.status == ST_OK) && (reply_resp.value_len != '0);`` to ``(reply_resp.status != ST_OK) && (reply_resp.value_len != '0);`` (``ukv_tx_fetch.sv``)
      - killed (``tb_tx.multiget_answers failed``)
+   * - M100
+     - ctx
+     - control
+     - ``assign cached_phase = ctrl.phase == PH_COPY || ctrl.phase == PH_CACHED;`` to ``assign cached_phase = ctrl.phase != PH_COPY || ctrl.phase == PH_CACHED;`` (``ukv_ctx_decide.sv``)
+     - not run yet
+   * - M101
+     - ctx
+     - data
+     - ``stale_failed = 1'b0;`` to ``stale_failed = 1'b1;`` (``ukv_ctx_decide.sv``)
+     - not run yet
+   * - M102
+     - ctx
+     - data
+     - ``ctrl_next.err_seen = 1'b1;`` to ``ctrl_next.err_seen = 1'b0;`` (``ukv_ctx_decide.sv``)
+     - not run yet
+   * - M103
+     - val
+     - control
+     - ``assign key_req_valid = (rst_n && rdval_valid && rdval_msg.line_valid &&`` to ``assign key_req_valid = (rst_n || rdval_valid && rdval_msg.line_valid &&`` (``ukv_val_input.sv``)
+     - not run yet
+   * - M104
+     - val
+     - control
+     - ``assign p4_copy_header_ok = (p4_vlen != '0) &&`` to ``assign p4_copy_header_ok = (p4_vlen == '0) &&`` (``ukv_val.sv``)
+     - not run yet
+   * - M105
+     - val
+     - data
+     - ``copy_first_q <= 1'b1;`` to ``copy_first_q <= 1'b0;`` (``ukv_val_input.sv``)
+     - not run yet
+   * - M106
+     - rd
+     - control
+     - ``copy_grant  = 1'b0;`` to ``copy_grant  = 1'b1;`` (``ukv_rd_buf.sv``)
+     - not run yet
+   * - M107
+     - rd
+     - data
+     - ``copy_first <= !copy_first;`` to ``copy_first <= copy_first;`` (``ukv_rd_buf.sv``)
+     - not run yet
+   * - M108
+     - rd
+     - data
+     - ``copy_first <= 1'b0;`` to ``copy_first <= 1'b1;`` (``ukv_rd_buf.sv``)
+     - not run yet
+   * - M109
+     - tx
+     - control
+     - ``assign fill.valid = value_rd.rsp_valid && rsp_tag.fill;`` to ``assign fill.valid = value_rd.rsp_valid || rsp_tag.fill;`` (``ukv_tx_fetch.sv``)
+     - not run yet
+   * - M110
+     - tx
+     - control
+     - ``assign fill_pop  = value_rd.rsp_valid && rsp_tag.fill && rsp_tag.last;`` to ``assign fill_pop  = value_rd.rsp_valid || rsp_tag.fill && rsp_tag.last;`` (``ukv_tx_fetch.sv``)
+     - not run yet
+   * - M111
+     - tx
+     - control
+     - ``assign fill_push = reply_wait && has_value && reply_resp.fill.valid;`` to ``assign fill_push = reply_wait || has_value && reply_resp.fill.valid;`` (``ukv_tx_fetch.sv``)
+     - not run yet
+   * - M112
+     - csr
+     - control
+     - ``flush_q <= flush_all || (write_en && flush_write);`` to ``flush_q <= flush_all || (write_en || flush_write);`` (``ukv_csr_table.sv``)
+     - not run yet
+   * - M113
+     - csr
+     - data
+     - ``cache_q     <= 1'b0;`` to ``cache_q     <= 1'b1;`` (``ukv_csr_table.sv``)
+     - not run yet
+   * - M114
+     - csr
+     - data
+     - ``flush_q     <= 1'b0;`` to ``flush_q     <= 1'b1;`` (``ukv_csr_table.sv``)
+     - not run yet
+   * - M115
+     - cache
+     - control
+     - ``if (b_valid) begin`` to ``if (!(b_valid)) begin`` (``ukv_cache_copy.sv``)
+     - not run yet
+   * - M116
+     - cache
+     - control
+     - ``assign set_vec[entry] = commit && (commit_idx == IDX_W'(entry));`` to ``assign set_vec[entry] = commit && (commit_idx != IDX_W'(entry));`` (``ukv_cache_entries.sv``)
+     - not run yet
+   * - M117
+     - cache
+     - data
+     - ``r_line <= r_line + 1'b1;`` to ``r_line <= r_line - 1'b1;`` (``ukv_cache_copy.sv``)
+     - not run yet
+   * - M118
+     - cache
+     - data
+     - ``fail_held <= 1'b0;`` to ``fail_held <= 1'b1;`` (``ukv_cache_out.sv``)
+     - not run yet
    * - M07
      - val
      - control
