@@ -559,3 +559,67 @@ async def copy_reset(dut):
     check_verdict(verdict, "VD_OBJECT_OK", version=4, value_len=40)
     bench.log.info("copy taken in cycle %d, two cycles after the last reset cycle", take)
     bench.check_quiet()
+
+
+class KeyBench(CacheBench):
+    """The cache bench with a record of the key record reads against the messages taken in the same cycle."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.key_reads = {"line": 0, "copy": 0}
+        self.key_errors = []
+
+    def sample(self):
+        dut = self.dut
+        wanted = None
+        if int(dut.rd_valid.value) and int(dut.rd_line_valid.value) and int(dut.rd_kind.value) != KIND["RD_VERSION"]:
+            wanted = ("line", int(dut.rd_ctx.value))
+        elif int(dut.copy_ready.value) and int(dut.copy_copied.value):
+            wanted = ("copy", int(dut.copy_ctx.value))
+        port = dut.u_val.u_input
+        read = int(port.key_req_valid.value)
+        read_ctx = int(port.key_req_ctx.value) if read else None
+        if read != (wanted is not None) or (read and read_ctx != wanted[1]):
+            self.key_errors.append({"cycle": self.cycle, "wanted": wanted, "read": read_ctx})
+        elif wanted:
+            self.key_reads[wanted[0]] += 1
+        super().sample()
+
+
+@cocotb.test()
+async def key_requests(dut):
+    """The key record is read for each line message other than RD_VERSION and for each copy with a line, in the
+    cycle it is taken, and in no other cycle."""
+    bench = KeyBench(dut)
+    await bench.start()
+    leader, sig = 2, 0x0202
+    ctx, key = 60, b"key-reads"
+    await bench.set_key(ctx, key)
+    for number in range(2, 8):
+        await bench.set_key(ctx + number, key + bytes([number]))
+
+    # Send a bucket line, line 0 of an object read and its version re-read
+    bench.log.info("bucket, object and version reads of context %d", ctx)
+    await find_candidate(bench, ctx, 0x7_7000, 1, sig, 0, fresh=1)
+    await bench.read(ctx, "RD_OBJECT", object_line(10, key, 8), sig=sig)
+    await bench.read(ctx, "RD_VERSION", 10)
+
+    # Send a failed read, whose done carries no line
+    bench.log.info("failed object read of context %d", ctx + 1)
+    await bench.read(ctx + 1, "RD_OBJECT", None, status="RS_TIMEOUT")
+
+    # Offer copies with and without a line beside bucket lines, idle cycles and replays
+    bench.log.info("copies, replays and bucket lines mixed")
+    await lead(bench, leader, {3: (0x9000, 1, sig)}, sig, 0x9000, 1)
+    for number in range(6):
+        copied = number % 2
+        bench.copies.append(make_copy(ctx + 2 + number, key + bytes([2 + number]), version=2 * number,
+                                      value_len=20, copied=copied))
+        bench.queue_replay(30 + number, leader, sig)
+        bench.messages.append(bucket_message(40 + number, sig, bucket_line({2: (0x200 + number, 1, sig)})))
+        bench.messages.append(None)
+    await bench.wait(40 + LATENCY)
+
+    bench.log.info("key reads for %d line messages and %d copies", bench.key_reads["line"], bench.key_reads["copy"])
+    expect(not bench.key_errors, f"key reads differ from the messages taken: {bench.key_errors[:6]}")
+    expect(bench.key_reads == {"line": 9, "copy": 3}, f"key reads {bench.key_reads}, expected 9 lines and 3 copies")
