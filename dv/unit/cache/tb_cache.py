@@ -580,6 +580,49 @@ async def test_lifetime_age(dut):
     bench.report("test_lifetime_age")
 
 
+@cocotb.test()
+async def test_copy_age_each_entry(dut):
+    """Copies of a young and an old entry asked in consecutive cycles are each judged on their own fill stamp."""
+    bench = Bench(dut, 26)
+    await bench.start()
+    bench.lifetime = 3000
+    table = 5
+
+    # Let the bench see the stamp before fill stamps are taken from it
+    await bench.cycles(4)
+
+    # Fill two young and two old entries on four indexes
+    young = []
+    old = []
+    for number in range(4):
+        hash_value = (bench.rng.getrandbits(25) << 7) | (16 + number)
+        age = 100 if number % 2 == 0 else 6000
+        spec = await filled(bench, table, hash_value, 1 + number % 2, stamp=bench.stamp - age)
+        is_young = age < bench.lifetime
+        (young if is_young else old).append((hash_value, spec, is_young))
+
+    # Ask each pair in consecutive cycles, the young entry first and then the old one first
+    ctx = 30
+    for first, second in ((young[0], old[0]), (old[1], young[1]), (young[1], old[1]), (old[0], young[0])):
+        pair = []
+        for hash_value, spec, is_young in (first, second):
+            bench.copy_queue.append((ctx, table, hash_value))
+            pair.append((ctx, spec, is_young))
+            ctx += 1
+        await bench.wait_for(lambda: all(number in bench.results for number, _, _ in pair), 400, "the pair of copies")
+        for number, spec, is_young in pair:
+            result = bench.results.pop(number)
+            age = (bench.stamp - spec.stamp) & MASK32
+            if is_young:
+                bench.check_copy(result, spec)
+            else:
+                assert not result.copied, f"ctx {number}: copy of an entry at age {age} went ahead, LIFETIME 3000"
+            dut._log.info("ctx %d: entry at age %d %s", number, age, "copied" if result.copied else "refused")
+        await bench.cycles(20)
+    await bench.drain()
+    bench.report("test_copy_age_each_entry")
+
+
 # Fills
 
 

@@ -13,6 +13,7 @@ TESTS = [
     "test_copy_lines",
     "test_recheck_fails",
     "test_lifetime_age",
+    "test_copy_age_each_entry",
     "test_fill_then_hit",
     "test_fill_pinned",
     "test_fill_port_busy",
