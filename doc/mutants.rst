@@ -576,6 +576,28 @@ left alone (rx, lock, wr, txq and rxq) have no added lines and got no row.
 Each row names one test of its unit testbench that drives the line, chosen
 before the first run.
 
+The rows were first run with ``scripts/mutants.py run --only`` and three jobs
+at commit ``5e9865c``. The baselines took 2 to 59 seconds, each row 7 to 34
+seconds, and the whole run 3.2 minutes. Seventeen rows were killed, twelve of
+them at a bound assertion. M103 and M115 survived (see `Survivors and
+waivers`_). Each of them now names a new unit test, written from the
+documented behaviour of its unit, and the table was changed at commit
+``4574b45`` to point to it. The same command then ran the two rows at that
+commit, and both were killed.
+
+The release 1.3 RTL added lines with the same text as those of M29, M38 and
+M91 above them in their files, so ``make mutants-check`` reported the three
+rows gone. Their ``line`` column now gives the line that holds the drawn
+statement (the ``REG_ID`` arm of the global register decode for M29, the
+default arm of the verdict case for M38 and the held-lock branch of the
+restart of a failed read for M91), and no other field was changed. At commit
+``4574b45`` the same command killed M38 (``test_undefined_verdict`` failed)
+and M91 (``a_retry_held`` failed). M29 was not run, because its test
+``test_mmio_registers`` fails on this RTL without any fault. It reads
+ERR_COUNT as 8 where it expects 7. Its accesses include a write to the
+read-only CACHE_CAP, which the unit test of ``ukv_csr`` expects to be logged
+as an MMIO error, so the expected count looks one short.
+
 .. list-table:: Mutant results
    :header-rows: 1
    :widths: 8 8 10 40 34
@@ -1078,97 +1100,109 @@ before the first run.
      - ctx
      - control
      - ``assign cached_phase = ctrl.phase == PH_COPY || ctrl.phase == PH_CACHED;`` to ``assign cached_phase = ctrl.phase != PH_COPY || ctrl.phase == PH_CACHED;`` (``ukv_ctx_decide.sv``)
-     - not run yet
+     - killed (``tb_ctx_cache.test_cache_stale``, ``a_stale_fresh`` failed)
    * - M101
      - ctx
      - data
      - ``stale_failed = 1'b0;`` to ``stale_failed = 1'b1;`` (``ukv_ctx_decide.sv``)
-     - not run yet
+     - killed (``tb_ctx_cache.test_cache_stale_err_restart``,
+       ``a_copy_admission`` failed)
    * - M102
      - ctx
      - data
      - ``ctrl_next.err_seen = 1'b1;`` to ``ctrl_next.err_seen = 1'b0;`` (``ukv_ctx_decide.sv``)
-     - not run yet
+     - killed (``tb_ctx_cache.test_cache_stale_err_spent``, ``a_stale_err``
+       failed)
    * - M103
      - val
      - control
      - ``assign key_req_valid = (rst_n && rdval_valid && rdval_msg.line_valid &&`` to ``assign key_req_valid = (rst_n || rdval_valid && rdval_msg.line_valid &&`` (``ukv_val_input.sv``)
-     - not run yet
+     - survived ``tb_val_cache.copy_arbitration``, killed by the new test
+       (``tb_val_cache.key_requests failed``, a key read in a cycle without a
+       message)
    * - M104
      - val
      - control
      - ``assign p4_copy_header_ok = (p4_vlen != '0) &&`` to ``assign p4_copy_header_ok = (p4_vlen == '0) &&`` (``ukv_val.sv``)
-     - not run yet
+     - killed (``tb_val_cache.copy_header failed``, a good copy judged
+       VD_STALE)
    * - M105
      - val
      - data
      - ``copy_first_q <= 1'b1;`` to ``copy_first_q <= 1'b0;`` (``ukv_val_input.sv``)
-     - not run yet
+     - killed (``tb_val_cache.copy_arbitration``, ``a_spare_turn`` failed)
    * - M106
      - rd
      - control
      - ``copy_grant  = 1'b0;`` to ``copy_grant  = 1'b1;`` (``ukv_rd_buf.sv``)
-     - not run yet
+     - killed (``tb_rd.test_copy_alternation``, ``a_reset_quiet`` failed)
    * - M107
      - rd
      - data
      - ``copy_first <= !copy_first;`` to ``copy_first <= copy_first;`` (``ukv_rd_buf.sv``)
-     - not run yet
+     - killed (``tb_rd.test_copy_alternation failed``, the copies wait
+       behind every staging write)
    * - M108
      - rd
      - data
      - ``copy_first <= 1'b0;`` to ``copy_first <= 1'b1;`` (``ukv_rd_buf.sv``)
-     - not run yet
+     - killed (``tb_rd.test_copy_alternation failed``, the second copy goes
+       ahead of staging)
    * - M109
      - tx
      - control
      - ``assign fill.valid = value_rd.rsp_valid && rsp_tag.fill;`` to ``assign fill.valid = value_rd.rsp_valid || rsp_tag.fill;`` (``ukv_tx_fetch.sv``)
-     - not run yet
+     - killed (``tb_tx.fill_lines``, ``a_fill_queued`` failed)
    * - M110
      - tx
      - control
      - ``assign fill_pop  = value_rd.rsp_valid && rsp_tag.fill && rsp_tag.last;`` to ``assign fill_pop  = value_rd.rsp_valid || rsp_tag.fill && rsp_tag.last;`` (``ukv_tx_fetch.sv``)
-     - not run yet
+     - killed (``tb_tx.fill_lines``, ``a_fill_queued`` failed)
    * - M111
      - tx
      - control
      - ``assign fill_push = reply_wait && has_value && reply_resp.fill.valid;`` to ``assign fill_push = reply_wait || has_value && reply_resp.fill.valid;`` (``ukv_tx_fetch.sv``)
-     - not run yet
+     - killed (``tb_tx.fill_lines``, ``a_fill_request`` failed)
    * - M112
      - csr
      - control
      - ``flush_q <= flush_all || (write_en && flush_write);`` to ``flush_q <= flush_all || (write_en || flush_write);`` (``ukv_csr_table.sv``)
-     - not run yet
+     - killed (``tb_csr.cache_registers``, ``a_flush_only_with_write``
+       failed)
    * - M113
      - csr
      - data
      - ``cache_q     <= 1'b0;`` to ``cache_q     <= 1'b1;`` (``ukv_csr_table.sv``)
-     - not run yet
+     - killed (``tb_csr.cache_registers failed``, cache bit set at reset)
    * - M114
      - csr
      - data
      - ``flush_q     <= 1'b0;`` to ``flush_q     <= 1'b1;`` (``ukv_csr_table.sv``)
-     - not run yet
+     - killed (``tb_csr.cache_registers``, ``a_flush_only_with_write``
+       failed)
    * - M115
      - cache
      - control
      - ``if (b_valid) begin`` to ``if (!(b_valid)) begin`` (``ukv_cache_copy.sv``)
-     - not run yet
+     - survived ``tb_cache.test_copy_lines``, killed by the new test
+       (``tb_cache.test_copy_age_each_entry failed``, a young entry's copy
+       refused)
    * - M116
      - cache
      - control
      - ``assign set_vec[entry] = commit && (commit_idx == IDX_W'(entry));`` to ``assign set_vec[entry] = commit && (commit_idx != IDX_W'(entry));`` (``ukv_cache_entries.sv``)
-     - not run yet
+     - killed (``tb_cache.test_fill_then_hit``, ``a_valid_rise`` failed)
    * - M117
      - cache
      - data
      - ``r_line <= r_line + 1'b1;`` to ``r_line <= r_line - 1'b1;`` (``ukv_cache_copy.sv``)
-     - not run yet
+     - killed (``tb_cache.test_copy_lines``, ``a_copy_lines`` failed)
    * - M118
      - cache
      - data
      - ``fail_held <= 1'b0;`` to ``fail_held <= 1'b1;`` (``ukv_cache_out.sv``)
-     - not run yet
+     - killed (``tb_cache.test_reset_cases failed``, a validator message for
+       a context with no copy open)
    * - M07
      - val
      - control
@@ -1251,3 +1285,36 @@ the proof does not supply.
 
 No row of the release 1.2 draw (M88 to M99) survived, and none of them
 carries a waiver.
+
+Two rows of the release 1.3 draw (M100 to M118) survived their first test.
+M103 makes the validator read the key record in every cycle after reset. No
+stage uses the data of the extra reads, so every verdict of
+``copy_arbitration`` stays right. The validator pipeline table of the
+microarchitecture document (section ``ukv_val``) gives the rule that the new
+test checks. The key record is read for each line message other than
+``RD_VERSION`` and for each copy with a line, in the cycle that the message
+is taken. ``key_requests`` in ``tb_val_cache.py`` compares the key read port
+of the input stage with the messages taken in every cycle, over bucket lines,
+an object read and its version re-read, a failed read without a line, copies
+with and without a line, replays and idle cycles. Under the fault it finds a
+key read in the first cycle that it samples after reset. The fault also fails
+``test_val[conditional_first_line]`` at ``a_mismatch_first_line``, but only
+because the checker files every key response under the context of the
+previous cycle's read message, so the row names the direct test.
+
+M115 inverts the load condition of the decision registers of the copy stage.
+They then load in every cycle without a re-check and hold in the cycle that
+one arrives. The command, the tag compare and the entry fields reach the
+decision a cycle late and still right, but the first decision cycle compares
+the age of the entry read before with LIFETIME. ``test_copy_lines`` judges
+young entries under the reset LIFETIME, so it passed. The new test
+``test_copy_age_each_entry`` in ``tb_cache.py`` fills two entries 100 cycles
+old and two 6,000 cycles old, sets LIFETIME to 3,000 and asks for copies of a
+young and an old entry in consecutive cycles, in both orders. Every young
+copy must move its lines and every old one must be refused. Under the fault
+the model of the testbench finds the first young copy refused. The whole
+unit test file could not serve as the row's test, because
+``test_random_seed1`` fails on this RTL without any fault. Its model finds a
+fill that raised neither CACHE_FILLS nor CACHE_FILL_DROPS within 24 cycles.
+
+No row of the release 1.3 draw carries a waiver.
