@@ -584,6 +584,10 @@ waivers`_). Each of them now names a new unit test, written from the
 documented behaviour of its unit, and the table was changed at commit
 ``4574b45`` to point to it. The same command then ran the two rows at that
 commit, and both were killed.
+At commit ``02b2c13``, ``make mutants`` with ``MUTANT_ONLY`` naming the
+nineteen rows and ``MUTANT_JOBS=3`` killed all of them, with the compiler
+cache filled by the runs before. The baselines took 2 to 8 seconds, each row 3
+to 9 seconds, and the whole run 71 seconds.
 
 The release 1.3 RTL added lines with the same text as those of M29, M38 and
 M91 above them in their files, so ``make mutants-check`` reported the three
