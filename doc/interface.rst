@@ -922,7 +922,7 @@ records that count as the entry's copied lines. A copy moves exactly those
 lines. The slot size is kept apart for the header check. The entry's valid
 bit clears at the first line of a fill and is set after the last, so no
 lookup or copy sees a partly written entry. A clean answer of a table whose
-cache bit is clear when its first line is read starts no fill and is not
+cache bit is clear when the engine decides it starts no fill and is not
 counted. A fill never delays an answer.
 It is dropped whole, and ``CACHE_FILL_DROPS`` counts it, when the entry is
 pinned by a copy, when the cache's data port is busy with a copy when a line

@@ -29,7 +29,8 @@ module ukv_ctx_decide_formal
     input logic                            hinted,
     input logic         [     STAMP_W-1:0] admit_stamp,
     input logic         [ FLUSH_GEN_W-1:0] flush_gen,
-    input logic                            gen_moved
+    input logic                            gen_moved,
+    input logic                            cache_on
 );
 
   update_t update;
@@ -69,6 +70,7 @@ module ukv_ctx_decide_formal
       .admit_stamp  (admit_stamp),
       .flush_gen    (flush_gen),
       .gen_moved    (gen_moved),
+      .cache_on     (cache_on),
       .update       (update)
   );
 
@@ -194,7 +196,7 @@ module ukv_ctx_decide_formal
     if (update.resp.fill.valid) begin
       assert (update.resp_valid && update.resp.status == ST_OK && source == SRC_VERDICT &&
               !past_deadline && verdict.verdict == VD_HIT && verdict.clean &&
-              ctrl.phase == PH_VERSION && !ctrl.writer && !info.is_put && fill_fits &&
+              ctrl.phase == PH_VERSION && !ctrl.writer && !info.is_put && fill_fits && cache_on &&
               update.resp.fill.stamp == admit_stamp && update.resp.fill.flush_gen == flush_gen &&
               update.resp.fill.hash == info.hash && update.resp.fill.line_addr == verdict.line_addr &&
               update.resp.fill.slot_lines == verdict.lines);

@@ -124,13 +124,12 @@ module ukv_cache_entries
   assign check_match = valid[check_idx] && (table_id[check_idx] == check_table) &&
       (tag[check_idx] == check_tag);
 
-  // Register the answer line. A table whose cache bit is clear at the first line starts
-  // no fill, so its answer neither clears the entry nor counts as a drop.
+  // Register the answer line
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       f0_valid <= 1'b0;
     end else begin
-      f0_valid <= fill_valid && (!fill_first || (fill_in.valid && cache_enable[fill_in.table_id]));
+      f0_valid <= fill_valid && (!fill_first || fill_in.valid);
     end
   end
 

@@ -128,6 +128,9 @@ module ukv_ctx
   logic         [      FLUSH_GEN_W-1:0] s2_flush_gen;
   logic                                 s1_gen_moved;
   logic                                 s2_gen_moved;
+  logic         [           TABLES-1:0] cache_on_q;
+  logic                                 s1_cache_on;
+  logic                                 s2_cache_on;
   update_t                              s2_update;
 
   logic                                 s3_valid;
@@ -195,6 +198,7 @@ module ukv_ctx
       tbl_base_q[t]  <= cfg.cfg.tables[t].base[ADDR_W-1:LINE_SHIFT];
       tbl_mask_q[t]  <= ~({GEOM_MAX{1'b1}} << cfg.cfg.tables[t].geom);
       flush_gen_q[t] <= cfg.cfg.tables[t].flush_gen;
+      cache_on_q[t]  <= cfg.cfg.tables[t].cache_enable;
     end
     backoff_base_q <= cfg.cfg.backoff_base;
     backoff_max_q  <= cfg.cfg.backoff_max;
@@ -509,10 +513,12 @@ module ukv_ctx
     assign s1_table_base = tbl_base_q[0];
     assign s1_index_mask = tbl_mask_q[0];
     assign s1_gen_moved  = s1_flush_gen != flush_gen_q[0];
+    assign s1_cache_on   = cache_on_q[0];
   end else begin : g_tables
     assign s1_table_base = tbl_base_q[s1_info.table_id];
     assign s1_index_mask = tbl_mask_q[s1_info.table_id];
     assign s1_gen_moved  = s1_flush_gen != flush_gen_q[s1_info.table_id];
+    assign s1_cache_on   = cache_on_q[s1_info.table_id];
   end
 
   // Add the bucket index to the low base bits and increment the high base
@@ -600,6 +606,7 @@ module ukv_ctx
     s2_admit_stamp   <= s1_admit_stamp;
     s2_flush_gen     <= s1_flush_gen;
     s2_gen_moved     <= s1_gen_moved;
+    s2_cache_on      <= s1_cache_on;
   end
 
   // Find the leader of an admitted key's group among the keys of its batch decided so far. The
@@ -671,6 +678,7 @@ module ukv_ctx
       .admit_stamp  (s2_admit_stamp),
       .flush_gen    (s2_flush_gen),
       .gen_moved    (s2_gen_moved),
+      .cache_on     (s2_cache_on),
       .update       (s2_update)
   );
 

@@ -107,6 +107,7 @@ module ukv_ctx_chk
     input batch_t                     s2_batch,
     input logic                       s2_hinted,
     input logic                       s2_gen_moved,
+    input logic                       s2_cache_on,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       s3_valid,
     input logic      [CONFLICT_W-1:0] s3_entry,
@@ -1193,7 +1194,7 @@ module ukv_ctx_chk
   assign s2_fill_due = s2_decides && !s2_update.lifetime && s2_verdict.verdict == VD_HIT &&
       s2_verdict.clean && s2_ctrl.phase == PH_VERSION && s2_get && !s2_ctrl.writer &&
       s2_verdict.value_len != '0 && s2_verdict.value_len <= VALUE_LEN_W'(FILL_VALUE_MAX) &&
-      s2_verdict.lines != '0 && s2_verdict.lines <= OBJ_LINES_W'(CACHE_LINES);
+      s2_verdict.lines != '0 && s2_verdict.lines <= OBJ_LINES_W'(CACHE_LINES) && s2_cache_on;
 
   always_ff @(posedge clk) begin
     for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
@@ -1525,6 +1526,7 @@ bind ukv_ctx ukv_ctx_chk #(
     .s2_batch(s2_info.batch),
     .s2_hinted(s2_hinted),
     .s2_gen_moved(s2_gen_moved),
+    .s2_cache_on(s2_cache_on),
     .s3_valid(s3_valid),
     .s3_entry(s3_entry),
     .s3_ctx(s3_ctx),

@@ -43,6 +43,8 @@ module ukv_ctx_decide
     input logic [FLUSH_GEN_W-1:0] flush_gen,
     // The table was flushed since the admission
     input logic                   gen_moved,
+    // The table's cache bit, so that a table without the cache sends no fill
+    input logic                   cache_on,
 
     output update_t update
 );
@@ -316,7 +318,8 @@ module ukv_ctx_decide
                 update.cache_hit = ctrl.phase == PH_CACHED;
 
                 // Fill from a clean answer of an uncached GET
-                fill = verdict.clean && ctrl.phase == PH_VERSION && !ctrl.writer && !is_put && fill_fits;
+                fill = verdict.clean && ctrl.phase == PH_VERSION && !ctrl.writer && !is_put && fill_fits &&
+                    cache_on;
               end
             end
             VD_STALE, VD_STALE_ERR: begin
