@@ -1188,24 +1188,24 @@ as an MMIO error, so the expected count looks one short.
      - cache
      - control
      - ``if (b_valid) begin`` to ``if (!(b_valid)) begin`` (``ukv_cache_copy.sv``)
-     - survived ``tb_cache.test_copy_lines``, killed by the new test
-       (``tb_cache.test_copy_age_each_entry failed``, a young entry's copy
+     - survived ``tb_cache_unit.test_copy_lines``, killed by the new test
+       (``tb_cache_unit.test_copy_age_each_entry failed``, a young entry's copy
        refused)
    * - M116
      - cache
      - control
      - ``assign set_vec[entry] = commit && (commit_idx == IDX_W'(entry));`` to ``assign set_vec[entry] = commit && (commit_idx != IDX_W'(entry));`` (``ukv_cache_entries.sv``)
-     - killed (``tb_cache.test_fill_then_hit``, ``a_valid_rise`` failed)
+     - killed (``tb_cache_unit.test_fill_then_hit``, ``a_valid_rise`` failed)
    * - M117
      - cache
      - data
      - ``r_line <= r_line + 1'b1;`` to ``r_line <= r_line - 1'b1;`` (``ukv_cache_copy.sv``)
-     - killed (``tb_cache.test_copy_lines``, ``a_copy_lines`` failed)
+     - killed (``tb_cache_unit.test_copy_lines``, ``a_copy_lines`` failed)
    * - M118
      - cache
      - data
      - ``fail_held <= 1'b0;`` to ``fail_held <= 1'b1;`` (``ukv_cache_out.sv``)
-     - killed (``tb_cache.test_reset_cases failed``, a validator message for
+     - killed (``tb_cache_unit.test_reset_cases failed``, a validator message for
        a context with no copy open)
    * - M07
      - val
@@ -1312,7 +1312,7 @@ one arrives. The command, the tag compare and the entry fields reach the
 decision a cycle late and still right, but the first decision cycle compares
 the age of the entry read before with LIFETIME. ``test_copy_lines`` judges
 young entries under the reset LIFETIME, so it passed. The new test
-``test_copy_age_each_entry`` in ``tb_cache.py`` fills two entries 100 cycles
+``test_copy_age_each_entry`` in ``tb_cache_unit.py`` fills two entries 100 cycles
 old and two 6,000 cycles old, sets LIFETIME to 3,000 and asks for copies of a
 young and an old entry in consecutive cycles, in both orders. Every young
 copy must move its lines and every old one must be refused. Under the fault

@@ -1213,7 +1213,7 @@ Object cache
 ~~~~~~~~~~~~
 
 The cache of release 1.3 is checked at two levels. The unit tests in
-``dv/unit/cache/tb_cache.py`` drive ``ukv_cache`` alone through its ports,
+``dv/unit/cache/tb_cache_unit.py`` drive ``ukv_cache`` alone through its ports,
 with a Python model of the entries that predicts every hint, copy message,
 region write and counter event. The top-level tests in ``dv/top/tb_cache.py``
 and ``dv/top/tb_cache_targets.py`` run the whole engine, where every answer

@@ -70,7 +70,7 @@ def test_cache(runner, name):
     results.unlink(missing_ok=True)
     runner.test(
         hdl_toplevel="ukv_cache_tb",
-        test_module="tb_cache",
+        test_module="tb_cache_unit",
         testcase=name,
         build_dir=BUILD,
         test_dir=RUN,
