@@ -9,7 +9,8 @@ from dv.common.hostmem import LINE
 from dv.common.tlp import MRD
 from dv.top.tb_base import check, expect_current, get
 from dv.top.tb_cache import cache_keys, insert
-from dv.top.tb_targets import TargetBase, TargetContentionPerGet, TargetLatencyDr9, TargetThroughput
+from dv.top.tb_targets import (TargetBase, TargetBatchThroughput, TargetContentionPerGet, TargetLatencyDr9,
+                               TargetThroughput)
 
 HOT_KEYS = 64
 
@@ -158,6 +159,13 @@ class TargetCacheHitRate(HotSetBase):
 @pyuvm.test()
 class TargetThroughputCache(TargetThroughput):
     """Target 1 of release 1.2 with the cache enabled on the table."""
+
+    cache = True
+
+
+@pyuvm.test()
+class TargetBatchThroughputCache(TargetBatchThroughput):
+    """Target 1 of release 1.2 with batches of eight keys and the cache enabled on the table."""
 
     cache = True
 

@@ -439,9 +439,10 @@ class TargetBatchThroughput(TargetBase):
     400-cycle host latency, no writers."""
 
     count = 120
+    cache = False
 
     async def scenario(self, tb):
-        image = tb.add_table(0, 12, 4096)
+        image = tb.add_table(0, 12, 4096, cache=self.cache)
         entries = populate(tb, image, 2048)
         await tb.configure()
 
@@ -460,11 +461,18 @@ class TargetBatchThroughput(TargetBase):
         respond = (answered[-1] - answered[BATCH_MAX * skip]) / intervals
         achieved = max(inject, respond)
         resolution = 1 / intervals
-        self.logger.info("TARGET batch throughput (TargetBatchThroughput): %.3f cycles per key accepted, %.3f "
+        self.logger.info("TARGET batch throughput (%s): %.3f cycles per key accepted, %.3f "
                          "answered, target 13.0 with a resolution of %.4f, %d batches of %d keys offered back to "
-                         "back", inject, respond, resolution, len(batches), BATCH_MAX)
+                         "back", type(self).__name__, inject, respond, resolution, len(batches), BATCH_MAX)
         check(achieved <= 13.0 + resolution,
               f"batch throughput {achieved:.3f} cycles per key misses the target of 13")
+
+        # With the cache the run must have used it, so the figure is not that of a table without it
+        if self.cache:
+            counted = await tb.read_stats(["STAT_CACHE_HITS", "STAT_CACHE_FILLS"])
+            self.logger.info("cache counters of the run: %s", counted)
+            check(counted["STAT_CACHE_FILLS"] > 0 and counted["STAT_CACHE_HITS"] > 0,
+                  f"the cache was not used: {counted}")
 
 
 @pyuvm.test()

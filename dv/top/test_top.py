@@ -955,6 +955,10 @@ def test_target_throughput_cache():
     run_cocotb("TargetThroughputCache", seed=733, module=CACHE_TARGETS)
 
 
+def test_target_batch_throughput_cache():
+    run_cocotb("TargetBatchThroughputCache", seed=736, module=CACHE_TARGETS)
+
+
 def test_target_latency_cache():
     run_cocotb("TargetLatencyCache", seed=734, module=CACHE_TARGETS)
 
