@@ -572,8 +572,10 @@ bound that the reset value of ``LIFETIME`` already covered.
        slot size is kept apart for the header check.
      - Top-level ``test_cache_dr21_empty_value`` (replacement by an empty
        value after a fill, a 4-line slot with a 2-line value cached and
-       hit, a fill right after reset). The ukv_cache proof that a copy
-       never sends lines of two fills
+       hit, a fill right after reset). ukv_cache unit tests
+       ``test_short_refill`` (a 2-line fill over a 4-line entry copies two
+       lines) and ``test_reset_cases``. The bounded ukv_cache proof that a
+       copy never sends lines of two fills
    * - DR-22
      - Entry (A, 10, X). GET H uses the hint, and GET G of the same key
        enters the locked path. G's CAS from 10 to 11 leaves ahead of H's
@@ -585,7 +587,8 @@ bound that the reset value of ``LIFETIME`` already covered.
        a record of the engine's own read-only lock excused the version read.
      - Top-level ``test_cache_dr22_read_only_lock``: a hit whose version read
        meets the engine's own read-only lock, then a conditional PUT with the
-       reported version answered OK
+       reported version answered OK, and ``test_model_cache_hit_locked``.
+       The protocol model run ``cache_three_gets``
    * - DR-23
      - K1 and K2 share a CRC-32C and the entry holds K1. GET K2 copies it,
        and its version read completes with an error status. Recovery as for
@@ -610,9 +613,10 @@ bound that the reset value of ``LIFETIME`` already covered.
      - An entry expires between 2\ :sup:`30` and 2\ :sup:`31` cycles after
        its fill stamp, cleared by the top stamp bits kept in flops, as lock
        records are.
-     - ukv_cache unit tests with the stamp deposited near each boundary.
-       Top-level ``test_cache_dr24_deleted_reused`` with a small
-       ``LIFETIME``
+     - ukv_cache unit test ``test_expiry``, with the stamp deposited just
+       before and after each boundary. Top-level
+       ``test_cache_dr24_deleted_reused`` with a small ``LIFETIME``, and the
+       protocol model case replayed by ``test_model_cache_hit_no_lifetime``
    * - DR-25
      - A write of ``LIFETIME`` flushed every entry but stepped no flush
        generation, so a fill in flight at the write commits afterwards and is
@@ -621,7 +625,10 @@ bound that the reset value of ``LIFETIME`` already covered.
      - A write of ``LIFETIME`` steps every table's flush generation.
      - Top-level ``test_cache_dr25_lifetime_during_fill``: ``LIFETIME``
        written while a fill is in flight, then a GET of that key is not
-       answered from the cache
+       answered from the cache, and ``test_model_cache_fill_across_flush``.
+       The same model case showed that a copy in flight across a ``LIFETIME``
+       write also needs a rule, so a hit after a flush of its table is
+       stale (``test_model_cache_lifetime_raise``)
    * - DR-26
      - The lifetime sum of host rule 5 left out the cached attempt, its copy
        and a version read of up to T + 260 cycles, so the stated bound no
