@@ -865,8 +865,10 @@ Corner cases and targets
      - ``test_target_cache_contention_short`` (1,500 GETs) and
        ``test_target_cache_contention_seed1`` and ``_seed2`` of ``make
        targets`` (5,000 GETs each)
-   * - GET throughput and latency with the cache bit set on the table
-     - ``test_target_throughput_cache``, which must also see fills and
+   * - GET throughput, throughput with batches of eight keys, and latency
+       with the cache bit set on the table
+     - ``test_target_throughput_cache`` and
+       ``test_target_batch_throughput_cache``, which must also see fills and
        hits, and ``test_target_latency_cache``, whose keys are each read
        once, so it must count one fill per GET and no cached attempt
    * - Latency of a key of a batch of eight at half load, which has no
