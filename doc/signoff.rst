@@ -1,6 +1,65 @@
 Sign-off
 ========
 
+Release 1.3 in progress
+-----------------------
+
+The object cache of release 1.3 has been synthesized in all four builds on
+its RTL of commit ``d20e076`` with ``make synth BUILD=...``. The other
+release steps below have not been run on it yet, so the rest of this
+chapter is that of release 1.2. The figures of release 1.2 are given in
+brackets.
+
+.. list-table:: Synthesis of the four builds of release 1.3 (``make synth``, RTL ``d20e076``)
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - Worst slack
+     - Layout estimate
+   * - default (``BUILD=full``)
+     - 490,137 [434,238]
+     - 127,150 [112,156]
+     - 122,688 [101,614]
+     - +175.0 ps [+251.0 ps]
+     - met, 50 ps to spare [42 ps]
+   * - without PUT (``BUILD=noput``)
+     - 430,658 [369,281]
+     - 111,351 [96,356]
+     - 113,795 [92,645]
+     - +102.2 ps [+245.6 ps]
+     - met, 13 ps to spare [3 ps]
+   * - without IDO (``BUILD=noido``)
+     - 490,609 [430,522]
+     - 126,849 [111,848]
+     - 122,495 [101,273]
+     - +167.2 ps [+241.8 ps]
+     - met, 33 ps to spare [5 ps]
+   * - one table (``BUILD=onetable``)
+     - 475,088 [427,730]
+     - 124,612 [109,870]
+     - 120,985 [100,212]
+     - +164.9 ps [+215.0 ps]
+     - met, 21 ps to spare [1 ps]
+
+The slack with ideal clocks is below that of release 1.2 in every build. In
+the default, no-PUT and one-table builds the worst path is the age subtract
+of a copy in ``ukv_cache``, from the read of its register file to the
+registered difference of the stamp and the fill stamp. In the build without
+IDO it runs from ``rst_n`` to the count of the response unit's read queue.
+The first synthesis of the default build, at commit ``b1e4db4``, failed by
+117.1 ps with ideal clocks on the pick of the ``ukv_ctx`` event pipeline,
+whose logic release 1.3 had not changed. Commit ``b2cdfed`` made the late
+grant the last select of the pick and of the next group flags, with the same
+behaviour cycle for cycle, which gave +192.5 ps there, and the table above
+is that RTL with the later changes of the cache's fill rule. The layout
+estimate is better than that of release 1.2 in every build.
+
+Release 1.2
+-----------
+
 Release 1.2 of Updraft-KVS is signed off with the unit layouts of
 ``make signoff-units``, as releases 1.0 and 1.1 were. Every unit is laid out
 alone from the one configuration (``syn/config.mk``) and the one set of
