@@ -324,7 +324,8 @@ counted.
    * - ``DROP_UDP_CSUM``
      - the UDP checksum is not zero and is wrong. The sum covers the
        pseudo-header, which holds the UDP length field, and the datagram
-       bytes that the frame holds up to the UDP length
+       bytes that the frame holds up to the UDP length. The checksum field
+       counts in the sum only as far as the UDP length covers it
    * - ``DROP_LENGTH``
      - the frame is longer than 14 bytes plus the IPv4 total length, the UDP
        length is not the IPv4 total length less 20, or is not 56 for a GET or
@@ -605,10 +606,14 @@ GET
    answers NOT_FOUND.
 3. An object of over 256 bytes is read with two requests. The second is sent
    only after the first completion of the first has arrived, so that the first
-   version is sampled before every data line.
+   version is sampled before every data line. Once the first completion has
+   ended the attempt or the read, the second request may be left out. A
+   failure of either request is recovered as a failed object read, even when
+   line 0 has decided the attempt.
 4. After the last data completion, the engine reads the 4-byte version again.
    When the first version was odd and no read-only lock record excuses it,
-   the attempt has already failed, so no re-read is sent.
+   or line 0 shows a header that is not sane, the attempt has already
+   failed, so no re-read is sent.
 5. The GET is answered OK when both versions are equal and even, the header is
    sane and the key matches. The value returned is the one read in step 2,
    and the version reported is the first version, except as said below for
@@ -656,14 +661,17 @@ The locked path works on the candidate whose key matched.
    because the object holds it unless a host writer took the lock in
    between.
 2. The lease (``LEASE`` cycles) starts with the first CAS. When it expires, no
-   further CAS is sent. A CAS still in flight is waited for. If it took the
+   further CAS is queued. A CAS queued before is sent when credits allow and
+   is waited for, as is a CAS still in flight. If it took the
    lock, the release is written and the request answers BUSY, otherwise it
    answers BUSY at once.
 3. Once the lock is held, the engine reads the object (the whole object for a
    GET, the first line for a PUT) and checks the key and the live bit, and for
    a GET also that the header is sane. A DELETE reads the bucket instead, as
    `DELETE`_ says. A failed check releases the lock and restarts at the
-   bucket read, still on the locked path and within the lease.
+   bucket read, still on the locked path and within the lease. After the
+   lease has expired, a failed check releases the lock and answers BUSY
+   without a restart.
 4. A GET answers OK with the value read under the lock. A PUT writes its new
    image and answers OK. A DELETE clears the slot, marks the object deleted
    and answers OK.
@@ -1028,7 +1036,7 @@ host rule 5. The limit applies at these points:
   object. The slot clear and flags write of a DELETE are treated as the
   image of a PUT, so past the limit only the release is sent and the DELETE
   answers ERROR.
-* At every other step (a verdict, a lock event, the end of a backoff, a
+* At every other step (a verdict, a lock event, a backoff, which ends at the limit, a
   wake-up in a conflict chain, a bucket line shared by its leader) a request
   past its limit answers ERROR, after
   releasing the lock when it holds one. The one exception is the end of a
@@ -1050,7 +1058,7 @@ The engine keeps 256 conflict entries indexed by hash bits 7:0. An operation
 that holds or is taking a lock (a PUT, a DELETE or a locked GET) owns its
 entry. A PUT or DELETE, conditional or not, owns it from its admission, and a
 GET from the end of its retry budget, or from the time the chain serves it
-when the entry was owned then. A later GET with the same full hash, and any
+when the entry was owned then. A later GET with the same full hash as the owner, and any
 later PUT, DELETE or locked GET that indexes an owned entry, waits in arrival
 order. Ownership ends when the owner leaves the
 locked path for good, either when its final release enters the transmit queue
@@ -1158,7 +1166,8 @@ A table whose quarantined read slots number ``QUARANTINE_MAX`` or more sends
 no new read, so that one failing table cannot hold every tag. Its reads are
 refused without being sent and counted in ``READ_REFUSED``, and the request
 recovers as after a failed read of that kind (see `Completion-error
-recovery`_), with no error log entry. Reads already sent can still enter
+recovery`_), with no error log entry. A refused read counts as a failed read
+in ``ERR_RECOVERED`` and ``ERR_FAILED``. Reads already sent can still enter
 quarantine, so a table holds at most ``QUARANTINE_MAX`` quarantined slots plus
 its reads in flight.
 
@@ -1282,8 +1291,11 @@ Registers
 ---------
 
 Registers are 32 bits wide. Fields not listed read as zero and ignore writes.
-A write takes effect for requests admitted after it. A read returns the value
-after every earlier write.
+A write takes effect for requests admitted after it. Requests in flight may
+use the old or the new value. A request keeps the ``LIFETIME`` of its
+admission, so after a write that lowers it host rule 5 counts with the old
+value until those requests have answered. A read returns the value after
+every earlier write.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -1502,7 +1514,7 @@ the counter increments. Counters wrap and are cleared only by reset.
      - Counts
    * - 0
      - RX_FRAMES
-     - Frames received, a MULTI_GET once
+     - Frames received, dropped ones included, a MULTI_GET once
    * - 1-14
      - DROP_*
      - Dropped frames by reason, in the order of the frame checks table
@@ -1534,7 +1546,7 @@ the counter increments. Counters wrap and are cleared only by reset.
      - CAS requests sent
    * - 28
      - CAS_FAILED
-     - CAS completions that did not take the lock
+     - CAS completions without an error that did not take the lock
    * - 29
      - LEASE_EXPIRED
      - Leases that expired
@@ -1653,7 +1665,8 @@ captured and ``MSI_CTRL.ENABLE`` is set, the engine sends one MSI.
      - Tag
    * - 7
      - LIFETIME
-     - Object address of the request's candidate, or zero before it has one
+     - Object address of the request's latest candidate, or zero before it
+       has one. A cached attempt has none
      - Zero
 
 Errors
@@ -1722,8 +1735,8 @@ Where requests meet
      - The batch uses the descriptor of its snapshot and already counts in
        INFLIGHT, so the reconfiguration procedure below waits for it
    * - GET and PUT on one key, engine requests
-     - Ordered by arrival at the conflict entry when the GET waits behind the
-       PUT (same full hash) and the GET then returns the PUT's value when the
+     - Ordered by arrival at the conflict entry when the PUT owns the entry
+       when the GET arrives (same full hash), and the GET then returns the PUT's value when the
        PUT answered OK, otherwise the value it finds. A GET
        admitted before the PUT may return the old or the new value
    * - GET and DELETE on one key, engine requests
@@ -1766,9 +1779,8 @@ Where requests meet
        entry, and the copy then uses the new fill or finds another key and
        turns stale
    * - GET answered from the cache and a flush of its table
-     - A flush before the copy's re-check makes the attempt stale. A flush
-       after it does not stop the attempt, which is decided by its version
-       read as any hit
+     - A flush at any time between the GET's admission and its decision
+       makes the attempt stale
    * - Cache hit and an engine PUT or DELETE of the key
      - A hit admitted after the writer's answer sees the new version and
        turns stale, then reads its bucket behind the writer as any GET. A
