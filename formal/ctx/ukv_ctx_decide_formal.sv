@@ -80,8 +80,9 @@ module ukv_ctx_decide_formal
   // Environment: the invariants that the context table keeps between events, checked there in
   // simulation. An owner is the recorded owner of its entry, owned and handoff exclude each
   // other, only the head of a chain on an unowned entry is woken, a check verdict comes under a
-  // held lock, and a cached attempt holds no lock, entry or batch role. The decision treats an
-  // undefined source code as a wake-up, so the source is held to the defined codes.
+  // held lock or, failed, from a locked GET's first line, and a cached attempt holds no lock,
+  // entry or batch role. The decision treats an undefined source code as a wake-up, so the
+  // source is held to the defined codes.
   always_comb begin
     assume (source <= SRC_SHARE);
     if (ctrl.owner) begin
@@ -91,8 +92,11 @@ module ukv_ctx_decide_formal
     if (source == SRC_WAKE) begin
       assume (entry.flags.chain && !entry.flags.owned && entry.fields.head == ctx);
     end
-    if (source == SRC_VERDICT && verdict.verdict inside {VD_CHECK_OK, VD_CHECK_FAIL}) begin
+    if (source == SRC_VERDICT && verdict.verdict == VD_CHECK_OK) begin
       assume (ctrl.held);
+    end
+    if (source == SRC_VERDICT && verdict.verdict == VD_CHECK_FAIL) begin
+      assume (ctrl.held || (ctrl.phase == PH_LINE0 && ctrl.writer && !info.is_put));
     end
     if (ctrl.phase == PH_COPY || ctrl.phase == PH_CACHED) begin
       assume (!ctrl.held && !ctrl.lock_path && !ctrl.owner && !ctrl.writer && !ctrl.lead &&
@@ -131,6 +135,19 @@ module ukv_ctx_decide_formal
     // A context woken by the release of a DELETE reads its bucket before any CAS
     if (source == SRC_WAKE && release_rec.deleted) begin
       assert (!(update.lock_valid && update.lock.op == LK_ACQUIRE));
+    end
+
+    // A failed check restarts at the bucket read, through LK_RESTART on the locked path and at
+    // once without a slot, and never sends a CAS
+    if (source == SRC_VERDICT && !past_deadline && verdict.verdict == VD_CHECK_FAIL) begin
+      assert (!update.resp_valid);
+      if (ctrl.lock_path) begin
+        assert (update.lock_valid && update.lock.op == LK_RESTART && !update.rd_valid &&
+                update.ctrl.phase == PH_RESTART);
+      end else begin
+        assert (!update.lock_valid &&
+                (update.rd_valid ? update.rd.kind == RD_BUCKET : update.share.park));
+      end
     end
 
     // A copy request is the admission step of a hinted GET that joins no chain, and such a GET
@@ -212,6 +229,10 @@ module ukv_ctx_decide_formal
     cover (source == SRC_WAKE && update.lifetime && update.wake);
     cover (update.lock_valid && update.lock.delete_writes);
     cover (source == SRC_WAKE && release_rec.deleted && update.ctrl.owner && update.rd_valid);
+    cover (source == SRC_VERDICT && verdict.verdict == VD_CHECK_FAIL && !ctrl.held &&
+           ctrl.lock_path && update.lock_valid);
+    cover (source == SRC_VERDICT && verdict.verdict == VD_CHECK_FAIL && !ctrl.lock_path &&
+           update.rd_valid);
     cover (update.copy_valid && info.batch.multi);
     cover (update.rd_valid && update.rd.meta.cached);
     cover (update.cache_hit);

@@ -870,7 +870,8 @@ module ukv_ctx_chk
     );
 
   // A failed attempt, the PUT's BUSY and a mismatch come from an unlocked read,
-  // and a check from a read under the lock
+  // and a check from a read under the lock. A locked GET's first line before the
+  // lock may fail the check as well, when its object is not live.
   a_retry_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_decides && s2_verdict.verdict inside {VD_RETRY, VD_BUSY, VD_MISMATCH} |-> !s2_ctrl.held)
@@ -878,7 +879,9 @@ module ukv_ctx_chk
 
   a_check_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_decides && s2_verdict.verdict inside {VD_CHECK_OK, VD_CHECK_FAIL} |-> s2_ctrl.held)
+      s2_decides && s2_verdict.verdict inside {VD_CHECK_OK, VD_CHECK_FAIL} |-> s2_ctrl.held ||
+          (s2_verdict.verdict == VD_CHECK_FAIL && s2_ctrl.phase == PH_LINE0 && s2_ctrl.writer &&
+           s2_get))
   else $error("check verdict %0d for context %0d without a held lock", s2_verdict.verdict, s2_ctx);
 
   // DELETE and conditional requests

@@ -368,9 +368,17 @@ module ukv_ctx_decide
               ctrl_next.phase = PH_RELEASE;
             end
             VD_CHECK_FAIL: begin
-              issue_lock = 1'b1;
-              lock_op = LK_RESTART;
-              ctrl_next.phase = PH_RESTART;
+              // Restart at the bucket read. A locked GET whose first line finds its object not
+              // live fails here before the lock, so its owned slot answers LK_RESTART without a
+              // write, and a context woken without a slot reads the bucket at once.
+              if (ctrl.lock_path) begin
+                issue_lock = 1'b1;
+                lock_op = LK_RESTART;
+                ctrl_next.phase = PH_RESTART;
+              end else begin
+                issue_rd = 1'b1;
+                rd_kind  = RD_BUCKET;
+              end
             end
             VD_TOO_LARGE: begin
               exit_now = 1'b1;

@@ -142,11 +142,12 @@ module ukv_val_decide
             p7_action = ACT_NEXT;
             p7_key_mismatch = 1'b1;
           end else if (!p7_res.live) begin
-            // A PUT tries again, because host software may have moved the key
+            // Host software may have moved the key, so a PUT tries again and a GET on the locked
+            // path restarts at the bucket read as after a failed check
             if (p7_is_put) begin
               p7_action = ACT_FAIL;
             end else begin
-              p7_verdict.verdict = VD_NOT_FOUND;
+              p7_verdict.verdict = VD_CHECK_FAIL;
             end
           end else if (p7_too_large) begin
             p7_verdict.verdict = VD_TOO_LARGE;

@@ -404,9 +404,12 @@ class SeqModel:
             self._lock(out, ctx, LK_RELEASE,
                        lines=state.req.new_lines if state.req.writes else 0,
                        slot=v["slot"] if state.req.is_delete else None)
-        elif kind == VD_CHECK_FAIL:
+        elif kind == VD_CHECK_FAIL and state.lock_path:
             state.phase = "RESTART"
             self._lock(out, ctx, LK_RESTART, lines=0)
+        elif kind == VD_CHECK_FAIL:
+            # A locked GET woken without a slot, whose first line found its object not live
+            self._read(out, ctx, RD_BUCKET)
         elif kind == VD_TOO_LARGE:
             self._exit(out, ctx, ST_TOO_LARGE)
         elif kind == VD_BUSY:

@@ -1753,6 +1753,98 @@ async def test_locked_get_behind_delete(dut):
     await bench.check_free_list_full()
 
 
+@cocotb.test()
+async def test_locked_get_not_live(dut):
+    """A locked GET whose first line finds its object not live restarts at the bucket read: with its slot through
+    LK_RESTART, which answers BUSY once the lease is over, and without a slot after a DELETE's wake at once."""
+    bench = await new_bench(dut, seed=56)
+    bench.done_policy = lambda ctx: 1
+
+    # A locked GET with its slot, restarted once under the lock
+    for lease_left in (True, False):
+        (getter,) = await claim_contexts(bench, 1)
+        since = bench.cycle
+        bench.admit(getter, get_req(H_DEL_OTHER))
+        await expect_read(bench, getter, RD_BUCKET)
+        bench.send_verdict(getter, verdict=VD_CANDIDATE, line_addr=LINE_A, lines=2)
+        await expect_read(bench, getter, RD_OBJECT)
+        bench.send_verdict(getter, verdict=VD_FALLBACK, line_addr=LINE_A, lines=2, version=0x40,
+                           attempt=RETRY_BUDGET)
+        await expect_lock(bench, getter, LK_ACQUIRE)
+        bench.send_lock_evt(getter, LE_GRANTED, 0x40)
+        await expect_read(bench, getter, RD_OBJECT, locked=True)
+        bench.send_verdict(getter, verdict=VD_CHECK_FAIL)
+        await expect_lock(bench, getter, LK_RESTART)
+        bench.send_lock_evt(getter, LE_RELEASED, 0x42)
+        await expect_read(bench, getter, RD_BUCKET)
+
+        # The restart's candidate was moved away: a restart without a write, then the next object
+        bench.send_verdict(getter, verdict=VD_CANDIDATE, line_addr=LINE_B, lines=1)
+        await expect_read(bench, getter, RD_LINE0)
+        bench.send_verdict(getter, verdict=VD_CHECK_FAIL)
+        await expect_lock(bench, getter, LK_RESTART)
+        if not lease_left:
+            bench.send_lock_evt(getter, LE_BUSY)
+            await bench.drain()
+            check_answer(bench, getter, since, ST_BUSY, 0, "locked GET out of lease at a not-live first line")
+            continue
+        bench.send_lock_evt(getter, LE_RELEASED, 0)
+        rd = await expect_read(bench, getter, RD_BUCKET)
+        if rd["fresh"]:
+            raise AssertionError("bucket read after a not-live first line marked fresh")
+        bench.send_verdict(getter, verdict=VD_CANDIDATE, line_addr=LINE_A, lines=2)
+        await expect_read(bench, getter, RD_LINE0)
+        bench.send_verdict(getter, verdict=VD_OBJECT_OK, version=0x50)
+        cmd = await expect_lock(bench, getter, LK_ACQUIRE)
+        if cmd["version"] != 0x50 or cmd["lines"] != 2:
+            raise AssertionError(f"locked GET acquire after the restart {cmd}")
+        bench.send_lock_evt(getter, LE_GRANTED, 0x50)
+        await expect_read(bench, getter, RD_OBJECT, locked=True)
+        bench.send_verdict(getter, verdict=VD_CHECK_OK, value_len=5)
+        await expect_lock(bench, getter, LK_RELEASE)
+        bench.send_lock_evt(getter, LE_RELEASED, 0x52)
+        await bench.drain()
+        check_answer(bench, getter, since, ST_OK, 0x52, "locked GET after a not-live first line")
+        ops = lock_ops(bench, getter, since)
+        if ops != [LK_ACQUIRE, LK_RESTART, LK_RESTART, LK_ACQUIRE, LK_RELEASE]:
+            raise AssertionError(f"locked GET lock commands {ops}")
+
+    # A locked GET woken by a DELETE's release holds no slot, so it reads the bucket again at once
+    owner, locked = await claim_contexts(bench, 2)
+    since = bench.cycle
+    bench.admit(owner, delete_req(H_DEL))
+    await bench.wait_until(lambda: owner in bench.held_reads, 40, "bucket read of the DELETE")
+    bench.admit(locked, get_req(H_DEL_OTHER), latency=3)
+    await expect_read(bench, locked, RD_BUCKET)
+    bench.send_verdict(locked, verdict=VD_CANDIDATE, line_addr=LINE_B, lines=2)
+    await expect_read(bench, locked, RD_OBJECT)
+    bench.send_verdict(locked, verdict=VD_FALLBACK, line_addr=LINE_B, lines=2, version=0x70, attempt=RETRY_BUDGET)
+    await delete_to_release(bench, owner, 0x90)
+    bench.send_lock_evt(owner, LE_RELEASED, 0x92)
+    await expect_read(bench, locked, RD_BUCKET)
+    bench.send_verdict(locked, verdict=VD_CANDIDATE, line_addr=LINE_A, lines=1)
+    await expect_read(bench, locked, RD_LINE0)
+    bench.send_verdict(locked, verdict=VD_CHECK_FAIL)
+    rd = await expect_read(bench, locked, RD_BUCKET)
+    if rd["fresh"] or lock_ops(bench, locked, since):
+        raise AssertionError(f"woken GET's bucket read {rd}, lock commands {lock_ops(bench, locked, since)}")
+    bench.send_verdict(locked, verdict=VD_CANDIDATE, line_addr=LINE_B, lines=2)
+    await expect_read(bench, locked, RD_LINE0)
+    bench.send_verdict(locked, verdict=VD_OBJECT_OK, version=0x74)
+    await expect_lock(bench, locked, LK_ACQUIRE)
+    bench.send_lock_evt(locked, LE_GRANTED, 0x74)
+    await expect_read(bench, locked, RD_OBJECT, locked=True)
+    bench.send_verdict(locked, verdict=VD_CHECK_OK, value_len=9)
+    await expect_lock(bench, locked, LK_RELEASE)
+    bench.send_lock_evt(locked, LE_RELEASED, 0x76)
+    await bench.drain()
+    check_answer(bench, owner, since, ST_OK, 0x92, "DELETE")
+    check_answer(bench, locked, since, ST_OK, 0x76, "woken GET after a not-live first line")
+    if lock_ops(bench, locked, since) != [LK_ACQUIRE, LK_RELEASE]:
+        raise AssertionError(f"woken GET lock commands {lock_ops(bench, locked, since)}")
+    await bench.check_free_list_full()
+
+
 class Release11Traffic(RandomTraffic):
     """Random traffic with DELETEs, conditional requests, mismatches and LE_CHANGED."""
 

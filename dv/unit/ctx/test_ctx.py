@@ -28,6 +28,7 @@ TESTS = [
     "test_changed_restart",
     "test_changed_budget",
     "test_locked_get_behind_delete",
+    "test_locked_get_not_live",
     "test_random_delete_conditional",
 ]
 RECOVERY_TESTS = [

@@ -309,13 +309,13 @@ async def put_not_live(dut):
     verdict = await bench.read(ctx, "RD_LINE0", dead, is_put=1, locked=1, new_lines=1, sig=sig)
     check_verdict(verdict, "VD_CHECK_FAIL", version=10, attempt_fail=0)
 
-    # A GET on the locked path that finds its object not live answers NOT_FOUND
+    # A GET on the locked path that finds its object not live fails the check and counts nothing
     other = 17
     await bench.set_key(other, key)
     await find_candidate(bench, other, line_addr, lines, sig, 0, fresh=1)
     verdict = await bench.read(other, "RD_LINE0", dead, sig=sig)
-    check_verdict(verdict, "VD_NOT_FOUND", attempt_fail=0)
-    bench.log.info("a GET on the locked path answers NOT_FOUND on a not-live object")
+    check_verdict(verdict, "VD_CHECK_FAIL", attempt=0, attempt_fail=0, key_mismatch=0)
+    bench.log.info("a GET on the locked path fails the check on a not-live object")
 
 
 @cocotb.test()
@@ -377,6 +377,43 @@ async def odd_first_version(dut):
     check_verdict(verdict, "VD_OBJECT_OK", version=7, value_len=20, attempt=1)
     verdict = await bench.read(ctx, "RD_VERSION", 7, sig=sig)
     check_verdict(verdict, "VD_HIT", version=8, value_len=20, attempt=1)
+
+
+@cocotb.test()
+async def locked_get_not_live(dut):
+    """A GET on the locked path whose first line matches an object that is not live restarts at the bucket read as
+    a failed check does: no NOT_FOUND, no failed attempt, and the next bucket read goes on with the count."""
+    bench = Bench(dut)
+    await bench.start(budget=1)
+    ctx, key, sig = 26, b"moved-twice", 0x3c3c
+    object_a, object_n, object_p = 0x1_0000, 0x2_0000, 0x3_0000
+    await bench.set_key(ctx, key)
+
+    # Reach the locked path on A, whose lock a host thread holds
+    await find_candidate(bench, ctx, object_a, 2, sig, 0, fresh=1)
+    verdict = await bench.read(ctx, "RD_OBJECT", object_line(0x31, key, 16), sig=sig)
+    check_verdict(verdict, "VD_FALLBACK", line_addr=object_a, version=0x32, attempt=1, attempt_fail=1)
+
+    # The restart finds N, which host software has just moved on
+    await find_candidate(bench, ctx, object_n, 1, sig, 1)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(0x50, key, 16, live=False), sig=sig)
+    check_verdict(verdict, "VD_CHECK_FAIL", attempt=1, attempt_fail=0, key_mismatch=0)
+    bench.log.info("not-live first line of N: %s", verdict["verdict"])
+
+    # A key mismatch first, then a not-live match, still restarts
+    bucket = bucket_line({1: (object_a, 2, sig), 4: (object_n, 1, sig)})
+    verdict = await bench.read(ctx, "RD_BUCKET", bucket, sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=object_a, attempt=1)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(0x34, b"new-owner", 16), sig=sig)
+    check_verdict(verdict, "VD_CANDIDATE", line_addr=object_n, key_mismatch=1, attempt_fail=0)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(0x52, key, 16, live=False), sig=sig)
+    check_verdict(verdict, "VD_CHECK_FAIL", attempt=1, attempt_fail=0, key_mismatch=0)
+
+    # The next bucket read links P, whose live first line goes on to the CAS
+    await find_candidate(bench, ctx, object_p, 1, sig, 1)
+    verdict = await bench.read(ctx, "RD_LINE0", object_line(0x71, key, 16), sig=sig)
+    check_verdict(verdict, "VD_OBJECT_OK", line_addr=object_p, version=0x72, attempt=1, attempt_fail=0)
+    bench.log.info("live first line of P: %s with version %#x", verdict["verdict"], verdict["version"])
 
 
 def excused(version, base, stamp, record):
