@@ -663,7 +663,10 @@ The locked path works on the candidate whose key matched.
    GET, the first line for a PUT) and checks the key and the live bit, and for
    a GET also that the header is sane. A DELETE reads the bucket instead, as
    `DELETE`_ says. A failed check releases the lock and restarts at the
-   bucket read, still on the locked path and within the lease.
+   bucket read, still on the locked path and within the lease. A GET on the
+   locked path that finds its key in an object that is not live before it
+   holds the lock restarts at the bucket read in the same way, without a CAS
+   on that object, because host software may have moved the key.
 4. A GET answers OK with the value read under the lock. A PUT writes its new
    image and answers OK. A DELETE clears the slot, marks the object deleted
    and answers OK.

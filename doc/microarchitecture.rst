@@ -911,8 +911,12 @@ stored in the upper bits of the key record, where the validator compares it.
        ``bucket_line`` (the bucket address divided by 64) and the verdict's
        slot
    * - ``VD_CHECK_FAIL``
-     -
+     - ``lock_path`` set, the lock held or the slot owned after a restart
      - ``LK_RESTART``
+   * - ``VD_CHECK_FAIL``
+     - otherwise, a locked GET woken by a DELETE whose first line found its
+       object not live
+     - ``RD_BUCKET``
    * - ``LE_GRANTED``
      -
      - Held. ``RD_LINE0`` for a PUT, ``RD_BUCKET`` of the request's bucket
@@ -953,7 +957,8 @@ stored in the upper bits of the key record, where the validator compares it.
    * - wake
      - locked GET, release record marked deleted
      - Become the owner, ``RD_BUCKET``. The first lines are read on the
-       locked path, and ``VD_OBJECT_OK`` sends ``LK_ACQUIRE``
+       locked path, ``VD_OBJECT_OK`` sends ``LK_ACQUIRE`` and
+       ``VD_CHECK_FAIL`` reads the bucket again
    * - wake
      - locked GET, otherwise
      - Become the owner, ``LK_ACQUIRE`` with the candidate of its
@@ -1536,7 +1541,7 @@ tables below give.
      - failed attempt
    * - ``RD_LINE0``
      - GET on the locked path, not live
-     - ``VD_NOT_FOUND``
+     - ``VD_CHECK_FAIL``
    * - ``RD_LINE0``
      - PUT whose new object exceeds the slot size
      - ``VD_TOO_LARGE``
@@ -1796,7 +1801,9 @@ more than ``CPL_TIMEOUT`` after the link core took the CAS.
      - Lock given back after a restart, or not taken by a conditional CAS
        (``LE_CHANGED``). ``LK_ACQUIRE`` sends a new CAS with
        the new object and version, ``LE_EXPIRED`` past the deadline, or
-       ``LE_BUSY`` when the lease has expired. ``LK_FINISH`` frees the slot
+       ``LE_BUSY`` when the lease has expired. ``LK_RESTART`` sends
+       ``LE_RELEASED`` without a write and keeps the slot, or ``LE_BUSY`` and
+       frees it when the lease has expired. ``LK_FINISH`` frees the slot
        without an event
    * - ``SLOT_EVENT``
      - Waits for the event register, then moves on
@@ -2828,6 +2835,10 @@ A ``VD_CHECK_FAIL`` in step 3 sends ``LK_RESTART``. After ``LE_RELEASED`` the
 context reads the bucket again (``RD_BUCKET``, then ``RD_LINE0`` on the
 candidate, ``VD_OBJECT_OK``) and sends ``LK_ACQUIRE`` to the slot it still
 owns. ``VD_NOT_FOUND`` on that path sends ``LK_FINISH`` and answers at once.
+A first line whose object is not live gives ``VD_CHECK_FAIL`` there as well,
+and its ``LK_RESTART`` finds the slot owned without the lock, so the slot
+sends ``LE_RELEASED`` without a write and the context reads the bucket again,
+or ``LE_BUSY`` when the lease has expired.
 ``LE_BUSY`` and ``LE_ERROR`` answer BUSY and ERROR.
 
 PUT
