@@ -1575,8 +1575,8 @@ A failed attempt increments the attempt count and pulses ``ATTEMPT_FAIL``.
 It gives ``VD_RETRY`` until the count reaches ``RETRY_BUDGET``, and then
 ``VD_FALLBACK`` for a GET and ``VD_BUSY`` for a PUT. A PUT never falls back,
 because its next step is the lock in any case. The fallback version is v2
-when a version re-read returned an even v2, and v1 made even otherwise. Made
-even means v1 + 1 when v1 is odd. A fresh bucket read resets the count, and
+made even when a version re-read returned, and v1 made even otherwise. Made
+even means one more than the version when it is odd. A fresh bucket read resets the count, and
 ``ukv_ctx`` does not mark the bucket read after ``VD_RETRY`` fresh.
 
 A failed read decides nothing. Its ``VD_ERROR`` carries zero candidate,

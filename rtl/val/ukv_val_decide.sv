@@ -181,8 +181,8 @@ module ukv_val_decide
         p7_verdict.verdict = VD_BUSY;
       end else if (p7_fallback) begin
         p7_verdict.verdict = VD_FALLBACK;
-        if (p7_msg.kind == RD_VERSION && !p7_res.v2[0]) begin
-          p7_verdict.version = p7_res.v2;
+        if (p7_msg.kind == RD_VERSION) begin
+          p7_verdict.version = even_version(p7_res.v2);
         end else begin
           p7_verdict.version = even_version(p7_res.v1);
         end

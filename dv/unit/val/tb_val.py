@@ -416,6 +416,37 @@ async def locked_get_not_live(dut):
     bench.log.info("live first line of P: %s with version %#x", verdict["verdict"], verdict["version"])
 
 
+@cocotb.test()
+async def fallback_version(dut):
+    """The fallback compares the latest version seen: a re-read's v2, made even, or v1 made even when the object
+    read fails the attempt."""
+    bench = Bench(dut)
+    await bench.start(budget=1)
+    ctx, key, sig, line_addr, lines = 27, b"fallback-key", 0x4e4e, 0x5_5000, 1
+    await bench.set_key(ctx, key)
+
+    # Re-reads that differ from an even v1
+    cases = [(0xcbcb318a, 0xcbcb318b), (0xcbcb318a, 0xcbcb318c), (0x100, 0x105), (MASK32 - 1, MASK32),
+             (MASK32 - 1, 0), (MASK32 - 1, 1), (0x40, 0x3f)]
+    for first, second in cases:
+        wanted = (second + (second & 1)) & MASK32
+        await find_candidate(bench, ctx, line_addr, lines, sig, 0, fresh=1)
+        verdict = await bench.read(ctx, "RD_OBJECT", object_line(first, key, 8), sig=sig)
+        check_verdict(verdict, "VD_OBJECT_OK", version=first)
+        verdict = await bench.read(ctx, "RD_VERSION", second, sig=sig)
+        check_verdict(verdict, "VD_FALLBACK", line_addr=line_addr, lines=lines, version=wanted, attempt=1,
+                      attempt_fail=1)
+        bench.log.info("v1 %#x, v2 %#x: fallback version %#x", first, second, verdict["version"])
+
+    # An odd v1 fails at the object read
+    for first in (0x77, MASK32):
+        wanted = (first + 1) & MASK32
+        await find_candidate(bench, ctx, line_addr, lines, sig, 0, fresh=1)
+        verdict = await bench.read(ctx, "RD_OBJECT", object_line(first, key, 8), sig=sig)
+        check_verdict(verdict, "VD_FALLBACK", version=wanted, attempt=1, attempt_fail=1)
+        bench.log.info("odd v1 %#x: fallback version %#x", first, verdict["version"])
+
+
 def excused(version, base, stamp, record):
     """The reference of the record match: distance below 3 and line 0 before the release."""
     near = (version - record["version"]) & MASK32 < 3 and (base - record["version"]) & MASK32 < 3

@@ -8,9 +8,9 @@ from cocotb_tools.runner import get_results, get_runner
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 TESTS = ("put_not_live", "put_not_found", "put_budget", "odd_first_version", "record_window", "failed_reads",
          "conditional_first_line", "delete_locked_bucket", "charge_bucket", "get_version_report", "replay_found",
-         "replay_back_to_back", "replay_next_candidate", "replay_counter", "locked_get_not_live")
+         "replay_back_to_back", "replay_next_candidate", "replay_counter", "locked_get_not_live", "fallback_version")
 TESTS_NO_PUT = ("odd_first_version", "record_window", "failed_reads", "get_version_report", "replay_found",
-                "replay_back_to_back", "replay_next_candidate", "locked_get_not_live")
+                "replay_back_to_back", "replay_next_candidate", "locked_get_not_live", "fallback_version")
 CACHE_TESTS = ("copy_header", "cached_reread", "cached_lifetime", "cached_record", "clean_flag", "copy_arbitration",
                "copy_reset", "key_requests")
 FULL = {"PUT_EN": 1}
