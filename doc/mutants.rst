@@ -1301,10 +1301,10 @@ is taken. ``key_requests`` in ``tb_val_cache.py`` compares the key read port
 of the input stage with the messages taken in every cycle, over bucket lines,
 an object read and its version re-read, a failed read without a line, copies
 with and without a line, replays and idle cycles. Under the fault it finds a
-key read in the first cycle that it samples after reset. The fault also fails
-``test_val[conditional_first_line]`` at ``a_mismatch_first_line``, but only
-because the checker files every key response under the context of the
-previous cycle's read message, so the row names the direct test.
+key read in the first cycle that it samples after reset. The checker files
+each key response under the context whose record was read, so the extra reads
+change none of its entries, and ``test_val[conditional_first_line]`` passes
+under the fault.
 
 M115 inverts the load condition of the decision registers of the copy stage.
 They then load in every cycle without a re-check and hold in the cycle that

@@ -419,7 +419,8 @@ module ukv_val_chk
 
   // Keep the condition and first version of each context's latest line
   // The key record answers one cycle after the line, and no message of the context follows
-  // before its verdict.
+  // before its verdict. A copy reads the key record of its own context in a cycle without a read
+  // message, so its context and version are taken from the copy then.
   logic [    CTX_W-1:0] key_ctx;
   logic [VERSION_W-1:0] key_version;
   logic                 line_delete     [NUM_CTX];
@@ -428,8 +429,8 @@ module ukv_val_chk
   logic [VERSION_W-1:0] line_first      [NUM_CTX];
 
   always_ff @(posedge clk) begin
-    key_ctx     <= rdval_ctx;
-    key_version <= rdval_data[VERSION_W-1:0];
+    key_ctx     <= rdval_valid ? rdval_ctx : copy_msg.ctx;
+    key_version <= rdval_valid ? rdval_data[VERSION_W-1:0] : copy_msg.data[VERSION_W-1:0];
     if (key_rsp_valid) begin
       line_delete[key_ctx]      <= key_cond.is_delete;
       line_conditional[key_ctx] <= key_cond.conditional;

@@ -561,6 +561,44 @@ async def copy_reset(dut):
     bench.check_quiet()
 
 
+class HoldBench(CacheBench):
+    """The cache bench with the read path's fields held from the last message while it is idle, as the read engine
+    leaves them."""
+
+    def drive_idle(self):
+        self.dut.rd_valid.value = 0
+
+
+@cocotb.test()
+async def copy_after_conditional_line(dut):
+    """A copy taken in the input cycle right after a conditional writer's first line reads its own key record, so
+    the writer's condition and first version stay filed under the writer's context."""
+    bench = HoldBench(dut)
+    await bench.start()
+    writer, writer_key, sig, line_addr = 12, b"cond-writer", 0x0c0d, 0x6_1000
+    copiers = (44, 45, 46)
+    for ctx in copiers:
+        await bench.set_key(ctx, b"copy-%d" % ctx)
+
+    # PUT and DELETE whose object holds another even version, each line followed by one copy
+    for number, (is_delete, first, expected) in enumerate(((0, 42, 40), (1, 0x9e, 0x9c), (0, 0, MASK32 - 1))):
+        ctx = copiers[number]
+        await bench.set_key(writer, writer_key, is_delete=is_delete, conditional=1, expected=expected)
+        await find_candidate(bench, writer, line_addr, 2, sig, 0, fresh=1, is_put=1)
+        taken = len(bench.copy_takes)
+        bench.copies.append(make_copy(ctx, b"copy-%d" % ctx, version=2 * ctx, value_len=40))
+        verdict = await bench.read(writer, "RD_LINE0", object_line(first, writer_key, 8), is_put=1,
+                                   new_lines=0 if is_delete else 1, sig=sig)
+        check_verdict(verdict, "VD_MISMATCH", version=first, attempt=0, attempt_fail=0, key_mismatch=0)
+        expect(len(bench.copy_takes) == taken + 1, f"{len(bench.copy_takes) - taken} copies taken")
+        take = bench.copy_takes[taken]["cycle"]
+        expect(take == verdict["stamp"] + 1, f"copy taken in cycle {take}, first line in {verdict['stamp']}")
+        check_verdict(bench.copy_verdict(ctx, taken), "VD_OBJECT_OK", version=2 * ctx, value_len=40)
+        bench.log.info("first line in cycle %d, copy of context %d in %d: VD_MISMATCH %#x", verdict["stamp"], ctx,
+                       take, verdict["version"])
+    bench.check_quiet()
+
+
 class KeyBench(CacheBench):
     """The cache bench with a record of the key record reads against the messages taken in the same cycle."""
 

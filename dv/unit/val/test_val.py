@@ -13,6 +13,7 @@ TESTS_NO_PUT = ("odd_first_version", "record_window", "failed_reads", "get_versi
                 "replay_back_to_back", "replay_next_candidate", "locked_get_not_live", "fallback_version")
 CACHE_TESTS = ("copy_header", "cached_reread", "cached_lifetime", "cached_record", "clean_flag", "copy_arbitration",
                "copy_reset", "key_requests")
+CACHE_TESTS_PUT = ("copy_after_conditional_line",)
 FULL = {"PUT_EN": 1}
 NO_PUT = {"PUT_EN": 0}
 
@@ -88,6 +89,11 @@ def test_val_no_put(built_no_put, testcase):
 
 @pytest.mark.parametrize("testcase", CACHE_TESTS)
 def test_val_cache(built, testcase):
+    run(built, testcase, "tb_val_cache")
+
+
+@pytest.mark.parametrize("testcase", CACHE_TESTS_PUT)
+def test_val_cache_put(built, testcase):
     run(built, testcase, "tb_val_cache")
 
 
