@@ -1,6 +1,7 @@
 """Unit tests of the lock unit: retry under the held lock, the CAS pick, images, build options, CAS
 timeouts from the send notice, malformed CAS completions, the request lifetime limit, the
-conditional CAS loop, held lock records, DELETE releases and the end of a read-only lock record."""
+conditional CAS loop, held lock records, DELETE releases, the end of a read-only lock record and the
+count of odd CAS results behind the backoff."""
 
 import os
 import random
@@ -1079,6 +1080,150 @@ async def conditional_changed(dut):
     expect(stats_since(bench, before)["STAT_ATTEMPT_FAIL"] == 0, f"counted {stats_since(bench, before)}")
     await bench.wait(5)
     expect(slots_owned(bench) == 1 << bench.cas_slot(ctx), f"slots owned {slots_owned(bench):#x}")
+
+
+# Cycles a retry may take beyond its backoff, from the completion to the CAS on the transmit stream
+RETRY_TURN = 16
+
+
+def backoff_span(base, most, odd):
+    """B of the backoff after the odd-th odd result on an object: base << min(odd - 1, most)."""
+    return base << min(odd - 1, most)
+
+
+def check_retries(bench, requests, spans, what):
+    """Check the CAS values and the gap to each retry after an odd result, against the backoff span
+    of that result. The gap runs from the completion to the next CAS on the transmit stream."""
+    for number, (first, second) in enumerate(zip(requests, requests[1:]), start=1):
+        expect(first["old"] % 2 == 1, f"{what}: CAS {number} met {first['old']}, expected an odd value")
+        expect(second["compare"] == (first["old"] + 1) & MASK32,
+               f"{what}: CAS {number + 1} compares {second['compare']} after the odd value {first['old']}")
+        gap = second["cycle"] - (first["sent"] + bench.cas_delay)
+        span = spans[number - 1]
+        bench.dut._log.info("%s: retry after odd result %d came %d cycles later, window [%d, %d)", what, number,
+                            gap, span, 2 * span + RETRY_TURN)
+        expect(span <= gap < 2 * span + RETRY_TURN,
+               f"{what}: retry after odd result {number} came {gap} cycles after it, expected "
+               f"[{span}, {2 * span + RETRY_TURN})")
+
+
+async def odd_loop(bench, ctx, line, version, odd, what, limit, **fields):
+    """Acquire a line whose host writer holds the lock for the given number of CAS results, each a new
+    odd value, and return the CASes once the lock is granted on the value after the last one."""
+    olds = [version + 1 + 2 * number for number in range(odd)]
+    bench.memory[line] = version
+    bench.script[line] = olds + [olds[-1] + 1]
+    start = len(cas_to(bench, line))
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=version, **fields)
+    kind, got = await bench.next_event(ctx, limit=limit)
+    expect((kind, got) == ("LE_GRANTED", olds[-1] + 1), f"{what}: acquire answered {kind} {got}")
+    mine = cas_to(bench, line)[start:]
+    expect(len(mine) == odd + 1, f"{what}: {len(mine)} CASes, expected {odd + 1}")
+    return mine
+
+
+@cocotb.test()
+async def odd_results_saturate(dut):
+    bench = Bench(dut, seed=17)
+    await bench.start(1 << 30)
+
+    base, most = 16, 4
+    dut._log.info("a GET meets 18 odd results with BACKOFF_BASE %d and BACKOFF_MAX %d", base, most)
+    dut.backoff_base.value = base
+    dut.backoff_max.value = most
+    await bench.wait(4)
+    odd = 18
+    mine = await odd_loop(bench, 110, 0x1100, 10, odd, "BACKOFF_MAX 4", limit=40000)
+    check_retries(bench, mine, [backoff_span(base, most, number) for number in range(1, odd + 1)], "BACKOFF_MAX 4")
+    bench.send(110, "LK_RELEASE")
+    kind, _ = await bench.next_event(110)
+    expect(kind == "LE_RELEASED", f"release answered {kind}")
+
+    # The largest BACKOFF_MAX needs the 16th result to reach the shift of 15 and the 17th to stay there
+    base, most = 1, 15
+    dut._log.info("a GET meets 17 odd results with BACKOFF_BASE %d and BACKOFF_MAX %d", base, most)
+    dut.backoff_base.value = base
+    dut.backoff_max.value = most
+    await bench.wait(4)
+    odd = 17
+    mine = await odd_loop(bench, 111, 0x1140, 20, odd, "BACKOFF_MAX 15", limit=300000)
+    check_retries(bench, mine, [backoff_span(base, most, number) for number in range(1, odd + 1)], "BACKOFF_MAX 15")
+    bench.send(111, "LK_RELEASE")
+    kind, _ = await bench.next_event(111)
+    expect(kind == "LE_RELEASED", f"release answered {kind}")
+
+
+@cocotb.test()
+async def odd_count_per_object(dut):
+    put_en, _, _ = build_options()
+    bench = Bench(dut, seed=18)
+    await bench.start(1 << 30)
+    base, most = 128, 4
+    dut.backoff_base.value = base
+    dut.backoff_max.value = most
+    await bench.wait(4)
+
+    def spans(first, count):
+        return [backoff_span(base, most, number) for number in range(first, first + count)]
+
+    dut._log.info("three odd results on object A, a failed check, then one odd result on object N")
+    ctx = 112
+    mine = await odd_loop(bench, ctx, 0x1200, 10, 3, "object A", limit=20000)
+    check_retries(bench, mine, spans(1, 3), "object A")
+    bench.send(ctx, "LK_RESTART")
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_RELEASED", 18), f"restart on object A answered {kind} {got}")
+    mine = await odd_loop(bench, ctx, 0x1240, 30, 1, "object N after the restart", limit=20000)
+    check_retries(bench, mine, spans(1, 1), "object N after the restart")
+    bench.send(ctx, "LK_RELEASE")
+    kind, _ = await bench.next_event(ctx)
+    expect(kind == "LE_RELEASED", f"release of object N answered {kind}")
+
+    dut._log.info("two odd results on an object, a failed check, and the restart finds the same object")
+    ctx, line = 113, 0x1280
+    mine = await odd_loop(bench, ctx, line, 40, 2, "first pass", limit=20000)
+    check_retries(bench, mine, spans(1, 2), "first pass")
+    bench.send(ctx, "LK_RESTART")
+    kind, got = await bench.next_event(ctx)
+    expect((kind, got) == ("LE_RELEASED", 46), f"restart answered {kind} {got}")
+    mine = await odd_loop(bench, ctx, line, 46, 2, "same object after the restart", limit=20000)
+    check_retries(bench, mine, spans(3, 2), "same object after the restart")
+    bench.send(ctx, "LK_RELEASE")
+    kind, _ = await bench.next_event(ctx)
+    expect(kind == "LE_RELEASED", f"release answered {kind}")
+
+    if not put_en:
+        return
+    dut._log.info("a conditional PUT meets two odd results and an even one, then an odd result on N")
+    ctx, line, moved = 114, 0x12C0, 0x1300
+    expected = 50
+    bench.memory[line] = expected
+    bench.script[line] = [51, 53, 56]
+    bench.send(ctx, "LK_ACQUIRE", line=line, version=expected, is_put=1, conditional=1)
+    kind, got = await bench.next_event(ctx, limit=20000)
+    expect((kind, got) == ("LE_CHANGED", 56), f"conditional acquire answered {kind} {got}")
+    mine = cas_to(bench, line)
+    expect([cas["compare"] for cas in mine] == [expected] * 3, f"conditional CASes {mine}")
+    for number, (first, second) in enumerate(zip(mine[:2], mine[1:]), start=1):
+        gap = second["cycle"] - (first["sent"] + bench.cas_delay)
+        span = backoff_span(base, most, number)
+        expect(span <= gap < 2 * span + RETRY_TURN,
+               f"conditional retry after odd result {number} came {gap} cycles after it")
+    bench.memory[moved] = expected
+    bench.script[moved] = [expected + 1, expected]
+    bench.send(ctx, "LK_ACQUIRE", line=moved, version=expected, is_put=1, conditional=1)
+    kind, got = await bench.next_event(ctx, limit=20000)
+    expect((kind, got) == ("LE_GRANTED", expected), f"conditional acquire of N answered {kind} {got}")
+    mine = cas_to(bench, moved)
+    expect([cas["compare"] for cas in mine] == [expected] * 2, f"conditional CASes on N {mine}")
+    gap = mine[1]["cycle"] - (mine[0]["sent"] + bench.cas_delay)
+    bench.dut._log.info("conditional retry on N came %d cycles after its first odd result", gap)
+    expect(base <= gap < 2 * base + RETRY_TURN,
+           f"conditional retry on N came {gap} cycles after its first odd result, expected "
+           f"[{base}, {2 * base + RETRY_TURN})")
+    bench.send(ctx, "LK_RELEASE")
+    kind, _ = await bench.next_event(ctx)
+    expect(kind == "LE_RELEASED", f"release of N answered {kind}")
 
 
 @cocotb.test()
