@@ -413,6 +413,8 @@ module ukv_lock
   assign cpl_failed = cpl_error_q || cpl_malformed;
 
   // Backoff: (base << n) + (lfsr & ((base << n) - 1)), n = min(attempt - 1, max)
+  // The subtraction wraps in four bits, so that the attempt of 0 that a slot sends from its
+  // sixteenth odd result on gives n = max.
   logic              backoff1_valid;
   logic [SLOT_W-1:0] backoff1_slot;
   logic [       3:0] backoff1_attempt;

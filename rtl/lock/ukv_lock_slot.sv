@@ -408,8 +408,12 @@ module ukv_lock_slot
               if (!conditional) begin
                 version <= cpl_value_next;
               end
-              odd_count <= backoff_attempt;
-              state     <= SLOT_BACKOFF_CALC;
+              // Hold the count at 15. The attempt then reads 0, which the backoff takes as 16,
+              // because it subtracts one in four bits before the BACKOFF_MAX limit.
+              if (odd_count != '1) begin
+                odd_count <= backoff_attempt;
+              end
+              state <= SLOT_BACKOFF_CALC;
             end else if (conditional) begin
               // Report the even value found and keep the slot without the lock. The version
               // register carries the event value, and the next acquire loads a new compare value.
