@@ -520,6 +520,10 @@ module ukv_lock_slot
                   after_evt <= SLOT_FREE;
                   state     <= SLOT_EVENT;
                 end else begin
+                  // Count odd results again on another object, and on from before on the same one
+                  if (cmd.line_addr != line_addr) begin
+                    odd_count <= '0;
+                  end
                   line_addr <= cmd.line_addr;
                   version   <= cmd.version;
                   state     <= SLOT_CAS_REQ;
