@@ -29,18 +29,20 @@ module ukv_lock_slot_chk
     input logic               evt_expired,
 
     // Conditional CAS loop
-    input logic                 take_acquire,
-    input logic [VERSION_W-1:0] alloc_version,
-    input logic [VERSION_W-1:0] cmd_version,
-    input logic                 conditional,
-    input logic [VERSION_W-1:0] version,
-    input logic                 in_loop,
-    input logic                 cas_load,
-    input logic [          3:0] odd_count,
-    input logic                 cpl_valid,
-    input logic                 cpl_error,
-    input logic [VERSION_W-1:0] cpl_value,
-    input logic                 evt_changed,
+    input logic                   take_acquire,
+    input logic [  VERSION_W-1:0] alloc_version,
+    input logic [  VERSION_W-1:0] cmd_version,
+    input logic                   conditional,
+    input logic [  VERSION_W-1:0] version,
+    input logic                   in_loop,
+    input logic                   cas_load,
+    input logic [            3:0] odd_count,
+    input logic                   backoff_start,
+    input logic [LINE_ADDR_W-1:0] cmd_line_addr,
+    input logic                   cpl_valid,
+    input logic                   cpl_error,
+    input logic [  VERSION_W-1:0] cpl_value,
+    input logic                   evt_changed,
 
     // Held lock record and DELETE release
     input logic                         in_held,
@@ -113,6 +115,17 @@ module ukv_lock_slot_chk
       take_alloc || take_acquire
   ) |-> version == acquired);
 
+  // Count odd results from the first CAS on each object, holding the count at its top
+  a_odd_count_kept :
+  assert property (!$past(
+      take_alloc || (take_acquire && cmd_line_addr != line_addr)
+  ) |-> odd_count >= $past(
+      odd_count
+  ));
+
+  a_odd_count_new_object :
+  assert property ($past(take_acquire) && line_addr != $past(line_addr) |-> odd_count == '0);
+
   // Answer LE_CHANGED only for a conditional CAS that found another even version, and report it
   logic changed_allowed;
 
@@ -159,6 +172,10 @@ module ukv_lock_slot_chk
 
   c_changed :
   cover property (in_event && event_entry && evt_changed);
+
+  // Back off with the odd-result count at its top
+  c_odd_count_top :
+  cover property (backoff_start && odd_count == '1);
 
   c_delete_release :
   cover property (wr_load && with_delete);
@@ -214,6 +231,8 @@ bind ukv_lock_slot ukv_lock_slot_chk #(
     .in_loop(state inside {SLOT_CAS_REQ, SLOT_CAS_OUT, SLOT_CAS_WAIT, SLOT_BACKOFF_CALC, SLOT_BACKOFF}),
     .cas_load(cas_load),
     .odd_count(odd_count),
+    .backoff_start(backoff_start),
+    .cmd_line_addr(cmd.line_addr),
     .cpl_valid(cpl_valid),
     .cpl_error(cpl_error),
     .cpl_value(cpl_value),
