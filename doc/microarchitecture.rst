@@ -1795,7 +1795,8 @@ more than ``CPL_TIMEOUT`` after the link core took the CAS.
    * - ``SLOT_OWNED``
      - Lock given back after a restart, or not taken by a conditional CAS
        (``LE_CHANGED``). ``LK_ACQUIRE`` sends a new CAS with
-       the new object and version, ``LE_EXPIRED`` past the deadline, or
+       the new object and version, and clears the odd-result count when the
+       line address changes. It sends ``LE_EXPIRED`` past the deadline, or
        ``LE_BUSY`` when the lease has expired. ``LK_FINISH`` frees the slot
        without an event
    * - ``SLOT_EVENT``
@@ -1808,8 +1809,14 @@ The lease counts ``LEASE`` cycles from the first accepted CAS. Once
 ``LE_GRANTED`` has been sent, the operation runs to its release, and the lease
 only decides whether a restart may continue and whether a CAS still in flight
 at expiry is answered with a release and ``LE_BUSY``. The backoff after an odd CAS result uses the same formula
-as the optimistic path, with the number of odd results as the attempt and its
-own LFSR.
+as the optimistic path, with its own LFSR. Its attempt is one more than the
+slot's four-bit count of odd results on the object. The count stops at 15,
+and the attempt then reads 0 in four bits, which the backoff stage takes as
+16 because it subtracts one in four bits before the ``BACKOFF_MAX`` limit.
+Every value of ``BACKOFF_MAX`` up to 15 is therefore reached and held. The
+count is cleared at the allocation and by an ``LK_ACQUIRE`` whose line
+address differs from the slot's. An acquire of the same object, after a
+restart or ``LE_CHANGED``, counts on.
 
 A conditional acquire (``cmd.conditional``) keeps its compare value at
 ``cmd.version`` for the whole CAS loop. An odd old value is a host writer's
@@ -1895,6 +1902,9 @@ release command leaves and names the owner and the acquired object, and that
 a release never carries both the image and the DELETE writes. Its cover
 points are a conditional retry after an odd value (``c_cond_odd_retry``),
 ``LE_CHANGED`` (``c_changed``) and a DELETE release (``c_delete_release``).
+The odd-result count never falls except at an allocation or at an acquire of
+another object, which clears it, and the cover point ``c_odd_count_top`` is a
+backoff at a count of 15.
 
 The build parameters remove logic from the slots. Without PUT, the operation
 kind, the conditional flag, the image flag and size and the DELETE fields are
