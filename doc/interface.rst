@@ -648,7 +648,10 @@ The locked path works on the candidate whose key matched.
    odd. A failed CAS returns the current value r.
    An even r is retried at once with v = r, and an odd r is retried after a
    backoff with v = r + 1. The backoff after the k-th odd result since
-   the first CAS on the candidate is that of failed attempt n = k. A
+   the first CAS on the candidate is that of failed attempt n = k. After a
+   restart (step 3, or a conditional request's restart after an even
+   value), k counts on when the CAS goes to the same object and starts
+   again at 1 on another object. A
    conditional request keeps its compare value fixed instead (see
    `Conditional requests`_). A locked GET woken from a conflict chain by the
    final release of its owner, other than a DELETE, on the same object sends
