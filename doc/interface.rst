@@ -1067,11 +1067,21 @@ GET from the end of its retry budget, or from the time the chain serves it
 when the entry was owned then. A later GET with the same full hash as the owner, and any
 later PUT, DELETE or locked GET that indexes an owned entry, waits in arrival
 order. Ownership ends when the owner leaves the
-locked path for good, either when its final release enters the transmit queue
-or when it answers without holding a lock. A release followed by a restart
-does not end it. The waiters are then served in arrival order. The GETs
-queued ahead of the next writer start, and that writer becomes the owner. The engine
-therefore never contends with itself for a lock.
+locked path for good, a few cycles after its final release has entered the
+transmit queue, or when it answers without holding a lock. A release followed
+by a restart does not end it. The waiters are then served in arrival order.
+The GETs queued ahead of the next writer start, and that writer becomes the
+owner. The engine therefore never contends with itself for a lock.
+
+The admission of a request and the end of ownership are not visible at the
+ports, and neither has a bound in cycles. A request with the owner's full hash
+whose frame's last beat is taken after that of the owner's frame, and before
+the first beat of the owner's answer leaves, may or may not wait. Its count
+in ``CONFLICT_WAIT``, its use of a cache hint and the first read of a woken
+locked GET are then free. A request whose last beat is taken at or after the
+first beat of the owner's answer does not wait behind that owner, but it
+still waits while an earlier request that indexes the same entry is
+unanswered.
 
 The waiters that a DELETE's final release wakes start at the bucket read, a
 locked GET among them on the locked path. After a DELETE answered OK they find
