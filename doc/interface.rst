@@ -1078,7 +1078,9 @@ ports, and neither has a bound in cycles. A request with the owner's full hash
 whose frame's last beat is taken after that of the owner's frame, and before
 the first beat of the owner's answer leaves, may or may not wait. Its count
 in ``CONFLICT_WAIT``, its use of a cache hint and the first read of a woken
-locked GET are then free. A request whose last beat is taken at or after the
+locked GET are then free. When no request other than the owner is in
+flight, a request whose last beat is taken more than 3 cycles before the
+completion that decides the owner's last step waits. A request whose last beat is taken at or after the
 first beat of the owner's answer does not wait behind that owner, but it
 still waits while an earlier request that indexes the same entry is
 unanswered.
