@@ -67,7 +67,9 @@ module ukv_rxq
     end
   end
 
-  assign pcie_rx_ready = ready_q;
+  // Gate the ready with rst_n, because the reset edge clears ready_q only after the first cycle of
+  // reset, and a beat taken in that cycle would be dropped
+  assign pcie_rx_ready = rst_n && ready_q;
 
   // Register the beat
   logic                  in_valid;
@@ -205,19 +207,31 @@ module ukv_rxq
   assign announce = started_q && !announced_q;
 
   // Release credits
+  logic [CRED_H_W-1:0] cred_ph_q;
+  logic [CRED_D_W-1:0] cred_pd_q;
+  logic [CRED_H_W-1:0] cred_nph_q;
+  logic [CRED_D_W-1:0] cred_npd_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pcie_rx_cred_ph  <= '0;
-      pcie_rx_cred_pd  <= '0;
-      pcie_rx_cred_nph <= '0;
-      pcie_rx_cred_npd <= '0;
+      cred_ph_q  <= '0;
+      cred_pd_q  <= '0;
+      cred_nph_q <= '0;
+      cred_npd_q <= '0;
     end else begin
-      pcie_rx_cred_ph  <= release_ph + (announce ? CRED_H_W'(RXQ_POSTED_ENTRIES) : '0);
-      pcie_rx_cred_pd  <= release_pd + (announce ? CRED_D_W'(RXQ_POSTED_DATA_CREDITS) : '0);
-      pcie_rx_cred_nph <= release_nph + (announce ? CRED_H_W'(RXQ_NONPOSTED_ENTRIES) : '0);
-      pcie_rx_cred_npd <= release_npd + (announce ? CRED_D_W'(RXQ_NONPOSTED_ENTRIES) : '0);
+      cred_ph_q  <= release_ph + (announce ? CRED_H_W'(RXQ_POSTED_ENTRIES) : '0);
+      cred_pd_q  <= release_pd + (announce ? CRED_D_W'(RXQ_POSTED_DATA_CREDITS) : '0);
+      cred_nph_q <= release_nph + (announce ? CRED_H_W'(RXQ_NONPOSTED_ENTRIES) : '0);
+      cred_npd_q <= release_npd + (announce ? CRED_D_W'(RXQ_NONPOSTED_ENTRIES) : '0);
     end
   end
+
+  // Hold the releases at zero in reset, because a release registered in the last cycle before
+  // reset would otherwise reach the link core, which announces its credits afresh after reset
+  assign pcie_rx_cred_ph  = rst_n ? cred_ph_q : '0;
+  assign pcie_rx_cred_pd  = rst_n ? cred_pd_q : '0;
+  assign pcie_rx_cred_nph = rst_n ? cred_nph_q : '0;
+  assign pcie_rx_cred_npd = rst_n ? cred_npd_q : '0;
 
   // Report drops and unsupported requests
   logic stale_q;

@@ -40,6 +40,28 @@ def merge(old, value, be):
     return (old & ~mask & MASK32) | (value & mask)
 
 
+def drive_beat(dut, beat, sop, eop):
+    """Drive the fields of one receive beat; the caller drives pcie_rx_valid."""
+    dut.pcie_rx_sop.value = int(sop)
+    dut.pcie_rx_eop.value = int(eop)
+    dut.pcie_rx_type.value = beat["type"]
+    dut.pcie_rx_addr.value = beat["addr"]
+    dut.pcie_rx_len.value = beat["len"]
+    dut.pcie_rx_first_be.value = beat["first_be"]
+    dut.pcie_rx_last_be.value = beat["last_be"]
+    dut.pcie_rx_tag.value = beat["tag"]
+    dut.pcie_rx_req_id.value = beat["req_id"]
+    dut.pcie_rx_cpl_id.value = beat.get("cpl_id", 0)
+    dut.pcie_rx_ro.value = beat.get("ro", 0)
+    dut.pcie_rx_ido.value = beat.get("ido", 0)
+    dut.pcie_rx_cpl_status.value = CPL_SC
+    dut.pcie_rx_byte_count.value = beat.get("byte_count", 0)
+    dut.pcie_rx_lower_addr.value = beat.get("lower_addr", 0)
+    dut.pcie_rx_data.value = beat["data"]
+    dut.pcie_rx_be.value = beat["be_lanes"]
+    dut.pcie_rx_bar_hit.value = beat["bar_hit"]
+
+
 class Bench:
     """Plays the link core on the receive stream, the register block on mmio and the transmit queue
     for host completions, and checks every handshake against a reference kept in arrival order."""
@@ -94,7 +116,7 @@ class Bench:
         self.delivered_while_read_waits = 0
         self.read_offered_cycles = 0
 
-    async def start(self):
+    async def start(self, run=True):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2604, unit="ps").start())
         dut.rst_n.value = 0
@@ -113,6 +135,8 @@ class Bench:
         await ReadOnly()
         quiet = not (int(dut.stat_mmio_unsupp.value) or int(dut.stat_cpl_stale.value) or int(dut.err_valid.value))
         self.check(quiet, "a statistic or an error report pulsed in the first cycle after reset")
+        if not run:
+            return
         cocotb.start_soon(self.run())
         await self.wait(6)
         expected = {"ph": POSTED_CREDITS, "pd": POSTED_DATA_CREDITS, "nph": NONPOSTED_CREDITS,
@@ -262,24 +286,7 @@ class Bench:
         beat = self.next_beat()
         dut.pcie_rx_valid.value = int(beat is not None)
         if beat is not None:
-            dut.pcie_rx_sop.value = int(self.beat_index == 0)
-            dut.pcie_rx_eop.value = int(self.beat_index == len(self.current["beats"]) - 1)
-            dut.pcie_rx_type.value = beat["type"]
-            dut.pcie_rx_addr.value = beat["addr"]
-            dut.pcie_rx_len.value = beat["len"]
-            dut.pcie_rx_first_be.value = beat["first_be"]
-            dut.pcie_rx_last_be.value = beat["last_be"]
-            dut.pcie_rx_tag.value = beat["tag"]
-            dut.pcie_rx_req_id.value = beat["req_id"]
-            dut.pcie_rx_cpl_id.value = beat.get("cpl_id", 0)
-            dut.pcie_rx_ro.value = beat.get("ro", 0)
-            dut.pcie_rx_ido.value = beat.get("ido", 0)
-            dut.pcie_rx_cpl_status.value = CPL_SC
-            dut.pcie_rx_byte_count.value = beat.get("byte_count", 0)
-            dut.pcie_rx_lower_addr.value = beat.get("lower_addr", 0)
-            dut.pcie_rx_data.value = beat["data"]
-            dut.pcie_rx_be.value = beat["be_lanes"]
-            dut.pcie_rx_bar_hit.value = beat["bar_hit"]
+            drive_beat(dut, beat, self.beat_index == 0, self.beat_index == len(self.current["beats"]) - 1)
         dut.mmio_req_ready.value = self.register_ready()
         if self.responses and self.responses[0][0] <= self.cycle:
             _, value = self.responses.popleft()
@@ -705,3 +712,108 @@ async def random_mix(dut):
                   bench.read_held_cycles, bench.delivered_while_read_waits)
     assert bench.read_held_cycles > 0, "no read ever waited behind a write"
     assert bench.delivered_while_read_waits > 0, "no completion was delivered while a read waited"
+
+
+class ResetLink:
+    """Plays the link core by hand around a reset, with the register and transmit sides always ready, and
+    records what the unit presents in every cycle."""
+
+    OUTPUTS = ("pcie_rx_ready", "pcie_rx_cred_ph", "pcie_rx_cred_pd", "pcie_rx_cred_nph", "pcie_rx_cred_npd",
+               "mmio_req_valid", "mmio_req_write", "tx_valid")
+    CREDITS = ("pcie_rx_cred_ph", "pcie_rx_cred_pd", "pcie_rx_cred_nph", "pcie_rx_cred_npd")
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.bench = Bench(dut, seed=13)
+        self.credits = dict.fromkeys(self.CREDITS, 0)
+
+    async def start(self):
+        await self.bench.start(run=False)
+        await self.expect_announcement("the first reset")
+
+    async def step(self, rst_n=1, beat=None, response=None):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = rst_n
+        dut.mmio_req_ready.value = 1
+        dut.tx_ready.value = 1
+        dut.pcie_rx_valid.value = int(beat is not None)
+        if beat is not None:
+            drive_beat(dut, beat, True, True)
+        dut.mmio_rsp_valid.value = int(response is not None)
+        dut.mmio_rsp_rdata.value = response or 0
+        await ReadOnly()
+        seen = {name: int(getattr(dut, name).value) for name in self.OUTPUTS}
+
+        # Count released credits as the link core does, afresh from the first cycle after reset
+        if rst_n:
+            for name in self.CREDITS:
+                self.credits[name] += seen[name]
+        else:
+            self.credits = dict.fromkeys(self.CREDITS, 0)
+        return seen
+
+    async def until(self, condition, limit, text):
+        for _ in range(limit):
+            seen = await self.step()
+            if condition(seen):
+                return seen
+        raise AssertionError(f"{text} within {limit} cycles")
+
+    async def expect_announcement(self, after):
+        for _ in range(8):
+            await self.step()
+        expected = dict(zip(self.CREDITS, (POSTED_CREDITS, POSTED_DATA_CREDITS, NONPOSTED_CREDITS,
+                                           NONPOSTED_CREDITS)))
+        assert self.credits == expected, f"credits released after {after}: {self.credits}, expected {expected}"
+        self.dut._log.info("credits announced after %s: %s", after, self.credits)
+
+    async def reset(self, offered, cycles=4):
+        """Hold rst_n low for cycles with the beat offered in each, then check the first cycle after."""
+        for index in range(cycles):
+            seen = await self.step(rst_n=0, beat=offered)
+            released = {name: seen[name] for name in self.CREDITS if seen[name]}
+            assert not seen["pcie_rx_ready"], f"pcie_rx_ready high in cycle {index + 1} of reset with a beat offered"
+            assert not released, f"credits released in cycle {index + 1} of reset: {released}"
+        seen = await self.step()
+        released = {name: seen[name] for name in self.CREDITS if seen[name]}
+        assert not seen["pcie_rx_ready"], "pcie_rx_ready high in the first cycle after reset"
+        assert not released, f"credits released in the first cycle after reset: {released}"
+        self.dut._log.info("ready low and no credit released in %d cycles of reset and the cycle after", cycles)
+
+
+@cocotb.test()
+async def reset_with_posted_release(dut):
+    link = ResetLink(dut)
+    await link.start()
+
+    # Reset right after the register side takes a host write, with a completion beat offered
+    write = link.bench.host_write(REGISTERS[1], 0x12345678)["beats"][0]
+    offered = link.bench.completion(1)["beats"][0]
+    seen = await link.step(beat=write)
+    assert seen["pcie_rx_ready"], "the host write was not taken"
+    await link.until(lambda seen: seen["mmio_req_valid"] and seen["mmio_req_write"], 8, "the write was not offered")
+    dut._log.info("host write taken by the register side, its posted credit release registered at this edge")
+    await link.reset(offered)
+    await link.expect_announcement("a reset with a posted release pending")
+
+
+@cocotb.test()
+async def reset_with_nonposted_release(dut):
+    link = ResetLink(dut)
+    await link.start()
+
+    # Reset right after the transmit side takes a read completion, with a host write beat offered
+    read = link.bench.host_read(REGISTERS[2])["beats"][0]
+    offered = link.bench.host_write(REGISTERS[3], 0x0BADF00D)["beats"][0]
+    seen = await link.step(beat=read)
+    assert seen["pcie_rx_ready"], "the host read was not taken"
+    await link.until(lambda seen: seen["mmio_req_valid"] and not seen["mmio_req_write"], 8,
+                     "the read was not offered")
+    for _ in range(2):
+        await link.step()
+    await link.step(response=0x5A5A5A5A)
+    await link.until(lambda seen: seen["tx_valid"], 8, "the read completion was not offered")
+    dut._log.info("read completion taken by the transmit side, its non-posted credit release registered at this edge")
+    await link.reset(offered)
+    await link.expect_announcement("a reset with a non-posted release pending")
