@@ -129,7 +129,8 @@ module ukv_csr
   };
 
   // Reset the unit from a registered copy of rst_n, so that the port drives few gates. The
-  // request ready and the copy rise together, one cycle after rst_n.
+  // request ready and the copy rise together, one cycle after rst_n. The copy is still high in the
+  // first cycle of reset, so the ready and the valids are also gated with rst_n itself.
   logic unit_rst_n;
 
   always_ff @(posedge clk) begin
@@ -147,7 +148,7 @@ module ukv_csr
     end
   end
 
-  assign mmio.req_ready = ready_q;
+  assign mmio.req_ready = rst_n && ready_q;
 
   // Register the request
   logic                    req_valid_q;
@@ -161,7 +162,7 @@ module ukv_csr
     if (!unit_rst_n) begin
       req_valid_q <= 1'b0;
     end else begin
-      req_valid_q <= mmio.req_valid && ready_q;
+      req_valid_q <= mmio.req_valid && mmio.req_ready;
     end
   end
 
@@ -471,7 +472,7 @@ module ukv_csr
       .msi_req_data  (msi_req_data)
   );
 
-  assign msi.valid = unit_rst_n && msi_valid;
+  assign msi.valid = rst_n && unit_rst_n && msi_valid;
   assign msi.addr  = msi_req_addr;
   assign msi.data  = msi_req_data;
 
@@ -509,7 +510,7 @@ module ukv_csr
     rsp_rdata_q <= word_stat_q ? stat_word : word_q;
   end
 
-  assign mmio.rsp_valid = unit_rst_n && rsp_valid_q;
+  assign mmio.rsp_valid = rst_n && unit_rst_n && rsp_valid_q;
   assign mmio.rsp_rdata = rsp_rdata_q;
 
   // Drive the configuration straight from the registers

@@ -686,3 +686,60 @@ async def cache_registers(dut):
     expect(info == 0x11, f"ERR_INFO {info:#x} with tx and cache reporting at once, expected tx's 0x11")
     status = await bench.access(k.REG_ERR_STATUS)
     expect(status == (1 << k.ERR_STATUS_VALID) | (1 << k.ERR_STATUS_OVERFLOW), f"ERR_STATUS {status:#x}")
+
+
+async def reset_cycle(dut, rst_n, request=None):
+    """Drive one cycle of rst_n with a request offered or none, and return what the block presents."""
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = rst_n
+    dut.mmio_req_valid.value = int(request is not None)
+    if request is not None:
+        dut.mmio_req_write.value, dut.mmio_req_addr.value, dut.mmio_req_wdata.value = request
+    await ReadOnly()
+    return {name: int(getattr(dut, name).value) for name in ("mmio_req_ready", "mmio_rsp_valid", "msi_valid")}
+
+
+@cocotb.test()
+async def reset_with_read_and_msi_pending(dut):
+    bench = Bench(dut)
+    await bench.start()
+    msi_addr = 0x0000_00FE_E000_2000
+
+    # Reset at each cycle of a read in flight, with an MSI held by its sink and a write offered
+    for offset in range(5):
+        await bench.access(k.REG_MSI_ADDR_LO, write=True, data=msi_addr & 0xFFFFFFFF)
+        await bench.access(k.REG_MSI_DATA, write=True, data=0x77)
+        await bench.access(k.REG_MSI_CTRL, write=True, data=1 << k.MSI_CTRL_ENABLE)
+        bench.msi_ready = 0
+        await bench.report("rd", k.ERR_CPL_MALFORMED, 0x1000, offset)
+        for _ in range(20):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.msi_valid.value):
+                break
+        expect(int(dut.msi_valid.value), "no MSI requested after the error report")
+
+        # Offer a read until it is taken, then wait offset cycles
+        seen = await reset_cycle(dut, 1, (0, k.REG_ERR_CODE, 0))
+        expect(seen["mmio_req_ready"], "the read was not taken")
+        for _ in range(offset):
+            await reset_cycle(dut, 1)
+        held = await reset_cycle(dut, 1)
+        dut._log.info("reset in cycle %d after the read was taken, response valid %d, MSI valid %d in the cycle "
+                      "before", offset + 2, held["mmio_rsp_valid"], held["msi_valid"])
+
+        # Check every cycle of reset and the first after it
+        for index in range(3):
+            seen = await reset_cycle(dut, 0, (1, k.REG_MSI_DATA, 0x55))
+            expect(seen == {"mmio_req_ready": 0, "mmio_rsp_valid": 0, "msi_valid": 0},
+                   f"cycle {index + 1} of a reset that began {offset + 2} cycles after a read was taken: {seen}")
+        seen = await reset_cycle(dut, 1)
+        expect(seen == {"mmio_req_ready": 0, "mmio_rsp_valid": 0, "msi_valid": 0},
+               f"first cycle after a reset that began {offset + 2} cycles after a read was taken: {seen}")
+        await RisingEdge(dut.clk)
+        bench.msi_ready = 1
+        await bench.cycles(3)
+        expect(int(dut.msi_valid.value) == 0, "an MSI was requested after reset")
+        data = await bench.access(k.REG_MSI_DATA)
+        expect(data == 0, f"MSI_DATA reads {data:#x} after reset, expected 0")
+    dut._log.info("ready and valids low in every cycle of five resets and the cycle after each")

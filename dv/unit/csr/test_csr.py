@@ -7,7 +7,7 @@ from cocotb_tools.runner import get_results, get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 TESTS = ("new_counters", "multiget_counters", "counter_wrap", "counter_snapshot", "malformed_error_log_and_msi", "error_budget",
-         "table_descriptors", "identity_and_table_control", "cache_registers")
+         "table_descriptors", "identity_and_table_control", "cache_registers", "reset_with_read_and_msi_pending")
 
 
 def sources():
