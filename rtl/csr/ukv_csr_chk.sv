@@ -57,8 +57,15 @@ module ukv_csr_chk
   end
 
   // Stay idle in reset and the cycle after
+  // Both start in a cycle with rst_n low, so they carry their own disable
+  logic quiet;
+
+  assign quiet = !mmio_req_ready && !msi_valid && !mmio_rsp_valid;
+
+  a_ready_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> quiet);
   a_ready_after_reset :
-  assert property (@(posedge clk) !rst_n |=> !mmio_req_ready && !msi_valid && !mmio_rsp_valid);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> quiet);
 
   // Answer every read, only reads, in a fixed time
   a_rsp_has_read :

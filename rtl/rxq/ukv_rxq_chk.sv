@@ -17,6 +17,7 @@ module ukv_rxq_chk
     input logic [CRED_H_W-1:0] pcie_rx_cred_ph,
     input logic [CRED_D_W-1:0] pcie_rx_cred_pd,
     input logic [CRED_H_W-1:0] pcie_rx_cred_nph,
+    input logic [CRED_D_W-1:0] pcie_rx_cred_npd,
 
     // Buffers
     input logic       in_posted,
@@ -106,9 +107,26 @@ module ukv_rxq_chk
   end
 
   // Stay idle in reset and the cycle after
+  // Both start in a cycle with rst_n low, so they carry their own disable. The outputs to other
+  // units are checked from the second cycle of reset, because their sinks hold the ready low or
+  // are reset a cycle later, and drop a beat of the first cycle. The edge at time zero starts no
+  // attempt of the second check, because the testbench may clock the unit before rst_n is driven.
+  logic clocked = 1'b0;
+  logic link_quiet;
+  logic units_quiet;
+
+  always_ff @(posedge clk) begin
+    clocked <= 1'b1;
+  end
+
+  assign link_quiet = !pcie_rx_ready && pcie_rx_cred_ph == '0 && pcie_rx_cred_pd == '0 &&
+      pcie_rx_cred_nph == '0 && pcie_rx_cred_npd == '0;
+  assign units_quiet = !rd_cpl_valid && !lock_cpl_valid && !mmio_req_valid && !txreq_valid;
+
+  a_idle_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> link_quiet);
   a_idle_after_reset :
-  assert property (@(posedge clk) !rst_n |=> !pcie_rx_ready && !rd_cpl_valid && !lock_cpl_valid &&
-      !mmio_req_valid && !txreq_valid && pcie_rx_cred_ph == '0 && pcie_rx_cred_nph == '0);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && clocked |=> link_quiet && units_quiet);
 
   // Never hold the receive stream
   a_ready :
@@ -269,6 +287,7 @@ bind ukv_rxq ukv_rxq_chk u_rxq_chk (
     .pcie_rx_cred_ph (pcie_rx_cred_ph),
     .pcie_rx_cred_pd (pcie_rx_cred_pd),
     .pcie_rx_cred_nph(pcie_rx_cred_nph),
+    .pcie_rx_cred_npd(pcie_rx_cred_npd),
     .in_posted       (u_host.is_posted),
     .in_len          (u_host.req_hdr.len_dw),
     .posted_push     (u_host.posted_ok),

@@ -728,15 +728,16 @@ async def reset_with_read_and_msi_pending(dut):
         dut._log.info("reset in cycle %d after the read was taken, response valid %d, MSI valid %d in the cycle "
                       "before", offset + 2, held["mmio_rsp_valid"], held["msi_valid"])
 
-        # Check every cycle of reset and the first after it
-        for index in range(3):
-            seen = await reset_cycle(dut, 0, (1, k.REG_MSI_DATA, 0x55))
-            expect(seen == {"mmio_req_ready": 0, "mmio_rsp_valid": 0, "msi_valid": 0},
-                   f"cycle {index + 1} of a reset that began {offset + 2} cycles after a read was taken: {seen}")
-        seen = await reset_cycle(dut, 1)
-        expect(seen == {"mmio_req_ready": 0, "mmio_rsp_valid": 0, "msi_valid": 0},
-               f"first cycle after a reset that began {offset + 2} cycles after a read was taken: {seen}")
+        # Check every cycle of reset and the first after it, and raise after that cycle, so that the checker
+        # reports a fault of reset first
+        failures = []
+        for index in range(4):
+            when = f"cycle {index + 1} of reset" if index < 3 else "the first cycle after reset"
+            seen = await reset_cycle(dut, int(index == 3), (1, k.REG_MSI_DATA, 0x55) if index < 3 else None)
+            if any(seen.values()):
+                failures.append(f"{when}, which began {offset + 2} cycles after a read was taken: {seen}")
         await RisingEdge(dut.clk)
+        expect(not failures, "; ".join(failures))
         bench.msi_ready = 1
         await bench.cycles(3)
         expect(int(dut.msi_valid.value) == 0, "an MSI was requested after reset")

@@ -769,16 +769,19 @@ class ResetLink:
         self.dut._log.info("credits announced after %s: %s", after, self.credits)
 
     async def reset(self, offered, cycles=4):
-        """Hold rst_n low for cycles with the beat offered in each, then check the first cycle after."""
-        for index in range(cycles):
-            seen = await self.step(rst_n=0, beat=offered)
+        """Hold rst_n low for cycles with the beat offered in each, then check the first cycle after. The
+        failures are raised after that cycle, so that the checker reports a fault of reset first."""
+        failures = []
+        for index in range(cycles + 1):
+            when = f"cycle {index + 1} of reset" if index < cycles else "the first cycle after reset"
+            seen = await self.step(rst_n=int(index == cycles), beat=offered if index < cycles else None)
             released = {name: seen[name] for name in self.CREDITS if seen[name]}
-            assert not seen["pcie_rx_ready"], f"pcie_rx_ready high in cycle {index + 1} of reset with a beat offered"
-            assert not released, f"credits released in cycle {index + 1} of reset: {released}"
-        seen = await self.step()
-        released = {name: seen[name] for name in self.CREDITS if seen[name]}
-        assert not seen["pcie_rx_ready"], "pcie_rx_ready high in the first cycle after reset"
-        assert not released, f"credits released in the first cycle after reset: {released}"
+            if seen["pcie_rx_ready"]:
+                failures.append(f"pcie_rx_ready high in {when}" + (" with a beat offered" if index < cycles else ""))
+            if released:
+                failures.append(f"credits released in {when}: {released}")
+        await self.step()
+        assert not failures, "; ".join(failures)
         self.dut._log.info("ready low and no credit released in %d cycles of reset and the cycle after", cycles)
 
 
