@@ -40,10 +40,11 @@ lint-verilator:
 # width, so slang's useless-cast warning is off
 SLANG_WAIVERS := -Wno-useless-cast
 
+# Slang exits 0 on warnings, so every warning that is not waived is made an error
 lint-slang:
 	@for build in $(BUILDS); do \
 	  echo "lint: slang, build $$build"; \
-	  slang --top ukv_top -Wextra $(SLANG_WAIVERS) --error-limit=20 -f rtl/build_$$build.f || exit 1; \
+	  slang --top ukv_top -Wextra $(SLANG_WAIVERS) -Werror --error-limit=20 -f rtl/build_$$build.f || exit 1; \
 	done
 
 # Every RTL source must be laid out as the Verible formatter writes it

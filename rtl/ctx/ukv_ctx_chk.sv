@@ -884,9 +884,12 @@ module ukv_ctx_chk
   // DELETE and conditional requests
   // Keep writer fields out of the build without PUT
   // Admission answers a PUT or DELETE there, so no event may read the fields of one.
-  a_no_put_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) !PUT_EN && s1_valid |-> !s1_writer_fields)
-  else $error("ukv_ctx: PUT, DELETE or condition fields in an event of a build without PUT");
+  // Build the check only there, because with PUT its antecedent could never hold.
+  if (!PUT_EN) begin : g_no_put
+    a_no_put_fields :
+    assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> !s1_writer_fields)
+    else $error("ukv_ctx: PUT, DELETE or condition fields in an event of a build without PUT");
+  end
 
   a_delete_no_lines :
   assert property (@(posedge clk) disable iff (!rst_n)
