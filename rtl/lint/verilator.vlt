@@ -9,3 +9,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ukv_cpl_if.sv" -match "*'hdr'*"
 // copy and the checker's own state are unknown until then
 lint_off -rule PROCASSINIT -file "*rtl/common/ukv_fifo_chk.sv" -match "*'reset_seen'*"
 lint_off -rule PROCASSINIT -file "*rtl/ctx/ukv_ctx_share_chk.sv" -match "*'reset_seen'*"
+
+// The receive queue checker starts its after-reset check from the second clock
+// edge, which a flag that starts clear marks, because a testbench may clock the
+// unit at time zero before it drives rst_n
+lint_off -rule PROCASSINIT -file "*rtl/rxq/ukv_rxq_chk.sv" -match "*'clocked'*"
+
+// The context checker reads the writer fields of an event only in the build
+// without PUT, where the check that reads them is built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ctx/ukv_ctx_chk.sv" -match "*'s1_writer_fields'*"
