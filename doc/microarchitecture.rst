@@ -2355,7 +2355,11 @@ ukv_rxq
 -------
 
 ``ukv_rxq`` takes a beat in every cycle out of reset and never stalls the
-link. It classifies a TLP on its first beat. A completion with tag bits 9:8
+link. ``pcie_rx_ready`` and the four ``pcie_rx_cred_*`` outputs are gated
+with ``rst_n``, so they are low in every cycle of reset, the first included,
+and a release registered just before reset never reaches the link core. The
+ready register leaves reset in the first cycle after it, so the ready rises
+in the second. It classifies a TLP on its first beat. A completion with tag bits 9:8
 equal to 11 goes to ``ukv_lock``, 01 or 10 to ``ukv_rd``, and 00 is counted as
 ``CPL_STALE`` and dropped. MWr, MRd and CAS are host requests, and any other
 type is unsupported.
@@ -2717,9 +2721,10 @@ generation and never pulse.
 
 The registers of ``ukv_csr`` are reset from a registered copy of ``rst_n``,
 which takes the statistics and the error log off the reset tree. The request
-ready is the same copy, so a request is taken from the second cycle after
-reset, when the registers have left reset. The response valid and the MSI
-request are held low by the copy.
+ready follows the copy, so a request is taken from the second cycle after
+reset, when the registers have left reset. The copy is still high in the
+first cycle of reset, so the request ready, the response valid and the MSI
+request are also gated with ``rst_n``.
 
 Each counter is split into a 16-bit low part that adds the registered pulses
 of all units and a 32-bit high part that adds the low part's carry one cycle
@@ -3018,10 +3023,11 @@ the candidate and line result RAMs of ``ukv_val``), the value read is used
 only behind a flag or pending bit that reset clears.
 
 ``mac_rx_tready``, ``pcie_rx_ready``, the buffer port readies and the
-``ukv_csr`` request ready are low during reset and in the first cycle after it
-(each unit keeps a running or ready register for this). Every valid toward
-the MAC and the link is gated by ``rst_n``, and the output FIFOs are empty
-after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and
+``ukv_csr`` request ready are low in every cycle of reset and in the first
+cycle after it. Each is gated by ``rst_n``, and each unit keeps a running or
+ready register for the cycle after. Every valid toward the MAC and the link
+and every credit release on ``pcie_rx_cred_*`` is gated by ``rst_n``, and
+the output FIFOs are empty after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and
 ``ukv_csr`` reset their registers from a registered copy of ``rst_n`` to keep
 the reset tree small. The units need ``rst_n`` held low for at least two
 cycles. ``ukv_ctx`` gates its output valids with ``rst_n`` itself, and offers

@@ -13,8 +13,10 @@ pyuvm. All run on Verilator with assertions on and from random initial
 state, which every test draws from a fixed seed. Every unit has a bound
 checker module (``*_chk.sv``) with its handshake, ordering and invariant
 assertions, and the checkers run in every unit and top-level test that builds
-their unit. The checkers also hold the cover points listed at the end of
-this guide.
+their unit. A checker's default disable (``disable iff (!rst_n)``) would turn
+off every attempt that starts in reset, so the assertions about reset itself
+carry ``disable iff (1'b0)``. The checkers also hold the cover points listed
+at the end of this guide.
 
 Outside simulation, ``make formal`` proves or checks to a bounded depth the
 ordering, delivery and progress of ``ukv_txq``, the ownership of lock slots
@@ -988,6 +990,16 @@ core and check the host access errors and the reset of minimum length.
    * - A reset with a host read taken and not answered, GET reads pending,
        and a GET in the first cycle after it
      - ``test_dr4_reset_host_read_first_cycle``
+   * - A reset right after a posted or a non-posted credit release is
+       registered, with a beat offered in every reset cycle: ``pcie_rx_ready``
+       low and every ``pcie_rx_cred_*`` zero in each cycle of reset and the
+       first cycle after, then exactly one announcement of the credits
+     - ``tb_rxq.reset_with_posted_release``,
+       ``tb_rxq.reset_with_nonposted_release``
+   * - A reset in each cycle of a register read, with an MSI held and a
+       write offered: request ready, response valid and MSI request low in
+       each cycle of reset and the first cycle after
+     - ``tb_csr.reset_with_read_and_msi_pending``
 
 Conditional PUT and DELETE
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
