@@ -3,9 +3,9 @@ Mutant testing
 
 A mutant is a deliberate one-line fault placed in a copy of the RTL. If the
 test named for the line still passes with the fault in place, the tests do not
-check what that line does. The table ``dv/mutants.csv`` holds 110 such faults
+check what that line does. The table ``dv/mutants.csv`` holds 118 such faults
 over the eleven units. Most come from a first draw of three lines per unit and
-four later draws from the lines added since, and six were planted by hand (see
+four later draws from the lines added since, and fourteen were planted by hand (see
 `Results`_). Each row is applied
 only to a copy of the tree under ``build/mutants/``, and the RTL has no
 switch or define that selects a mutant.
@@ -601,6 +601,21 @@ and M91 (``a_retry_held`` failed). M29 was not run, because its test
 ERR_COUNT as 8 where it expects 7. Its accesses include a write to the
 read-only CACHE_CAP, which the unit test of ``ukv_csr`` expects to be logged
 as an MMIO error, so the expected count looks one short.
+
+Rows M119 to M126 were planted by hand in the reset gates of ``ukv_rxq``
+and ``ukv_csr``, to keep the reset assertions of both checkers under a
+fault. Six of them remove the ``rst_n`` term from the gate of an output
+(operator ``drop-reset-gate``, which the draw does not use), and the other
+two leave the ready register set in its reset branch. Each names the reset
+unit test of its unit. The faults were first run by hand in copies of the
+tree, and the rows were committed before the run below.
+
+At commit ``8d34114``, ``make mutants`` with ``MUTANT_ONLY`` naming the
+eight rows and ``MUTANT_JOBS=2`` killed all of them at a reset assertion,
+each row in 8 to 10 seconds. A ready register left set is seen in the first
+cycle after reset (``a_idle_after_reset``, ``a_ready_after_reset``), and a
+missing gate in the first cycle of a reset under traffic
+(``a_idle_in_reset``, ``a_ready_in_reset``).
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -1207,6 +1222,46 @@ as an MMIO error, so the expected count looks one short.
      - ``fail_held <= 1'b0;`` to ``fail_held <= 1'b1;`` (``ukv_cache_out.sv``)
      - killed (``tb_cache_unit.test_reset_cases failed``, a validator message for
        a context with no copy open)
+   * - M119
+     - rxq
+     - control
+     - ``ready_q <= 1'b0;`` to ``ready_q <= 1'b1;`` (``ukv_rxq.sv``)
+     - killed (``tb_rxq.reset_with_posted_release``, ``a_idle_after_reset`` failed)
+   * - M120
+     - rxq
+     - control
+     - ``assign pcie_rx_ready = rst_n && ready_q;`` to ``assign pcie_rx_ready = ready_q;`` (``ukv_rxq.sv``)
+     - killed (``tb_rxq.reset_with_posted_release``, ``a_idle_in_reset`` failed)
+   * - M121
+     - rxq
+     - control
+     - ``assign pcie_rx_cred_ph  = rst_n ? cred_ph_q : '0;`` to ``assign pcie_rx_cred_ph  = cred_ph_q;`` (``ukv_rxq.sv``)
+     - killed (``tb_rxq.reset_with_posted_release``, ``a_idle_in_reset`` failed)
+   * - M122
+     - rxq
+     - control
+     - ``assign pcie_rx_cred_nph = rst_n ? cred_nph_q : '0;`` to ``assign pcie_rx_cred_nph = cred_nph_q;`` (``ukv_rxq.sv``)
+     - killed (``tb_rxq.reset_with_nonposted_release``, ``a_idle_in_reset`` failed)
+   * - M123
+     - csr
+     - control
+     - ``ready_q <= 1'b0;`` to ``ready_q <= 1'b1;`` (``ukv_csr.sv``)
+     - killed (``tb_csr.reset_with_read_and_msi_pending``, ``a_ready_after_reset`` failed)
+   * - M124
+     - csr
+     - control
+     - ``assign mmio.req_ready = rst_n && ready_q;`` to ``assign mmio.req_ready = ready_q;`` (``ukv_csr.sv``)
+     - killed (``tb_csr.reset_with_read_and_msi_pending``, ``a_ready_in_reset`` failed)
+   * - M125
+     - csr
+     - control
+     - ``assign msi.valid = rst_n && unit_rst_n && msi_valid;`` to ``assign msi.valid = unit_rst_n && msi_valid;`` (``ukv_csr.sv``)
+     - killed (``tb_csr.reset_with_read_and_msi_pending``, ``a_ready_in_reset`` failed)
+   * - M126
+     - csr
+     - control
+     - ``assign mmio.rsp_valid = rst_n && unit_rst_n && rsp_valid_q;`` to ``assign mmio.rsp_valid = unit_rst_n && rsp_valid_q;`` (``ukv_csr.sv``)
+     - killed (``tb_csr.reset_with_read_and_msi_pending``, ``a_ready_in_reset`` failed)
    * - M07
      - val
      - control
