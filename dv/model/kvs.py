@@ -727,10 +727,11 @@ class KvsModel:
                 return []
             return [self._get_ok_problem(record, where)]
         if status == k.ST_NOT_FOUND:
+            # A host move leaves the old object not live while a live copy links the key, so only an absent
+            # instant allows NOT_FOUND
             if not self.objects_of(request.table, request.key):
                 return []
-            if self._not_live_within(record) or self.absent_within(request.table, request.key, record.start,
-                                                                     record.answered):
+            if self.absent_within(request.table, request.key, record.start, record.answered):
                 return []
             return [f"{where}: NOT_FOUND for a key present throughout"]
         if status == k.ST_MISMATCH:
