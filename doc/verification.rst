@@ -797,6 +797,14 @@ Corner cases and targets
    * - A GET's two version reads straddle a wrap through zero made by a PUT,
        and a locked GET takes a lock across the wrap
      - ``test_version_wrap_straddle``
+   * - The host moves a key twice in one slot around the restart of a locked
+       GET, and the restart's first-line read returns the old copy not live
+     - ``test_locked_get_key_moved_twice``,
+       ``test_noput_locked_get_key_moved_twice``
+   * - A host thread takes the lock between a GET's object read and its
+       version re-read, and the first CAS compares the re-read version plus
+       one
+     - ``test_locked_first_cas_after_reread``
 
 .. list-table:: Counters and backoff
    :header-rows: 1
@@ -819,6 +827,12 @@ Corner cases and targets
      - ``test_request_counts_directed``
    * - CAS retries reach the backoff cap of ``BACKOFF_MAX`` 1
      - ``test_cas_backoff_cap``
+   * - More than sixteen odd CAS results keep the backoff at its cap of
+       ``BACKOFF_MAX`` 4
+     - ``test_locked_backoff_past_sixteen``
+   * - The count of odd CAS results starts again on a new candidate after a
+       failed check under the lock
+     - ``test_locked_backoff_new_candidate``
 
 .. list-table:: Targets of the requirements (figures in the README)
    :header-rows: 1

@@ -980,3 +980,28 @@ def test_target_cache_contention_seed1():
 @pytest.mark.long
 def test_target_cache_contention_seed2():
     run_cocotb("TargetCacheContentionSeed2", seed=66, module=CACHE_TARGETS)
+
+
+# Locked path of a GET
+LOCKED = "dv.top.tb_locked"
+
+
+def test_locked_get_key_moved_twice():
+    run_cocotb("LockedGetKeyMovedTwice", seed=4401, module=LOCKED)
+
+
+@in_build("sim_noput")
+def test_noput_locked_get_key_moved_twice():
+    run_cocotb("NoPutBuildKeyMovedTwice", seed=4402, build="sim_noput", module=LOCKED)
+
+
+def test_locked_first_cas_after_reread():
+    run_cocotb("LockedFirstCasAfterReread", seed=4403, module=LOCKED)
+
+
+def test_locked_backoff_past_sixteen():
+    run_cocotb("LockedBackoffPastSixteen", seed=4404, module=LOCKED)
+
+
+def test_locked_backoff_new_candidate():
+    run_cocotb("LockedBackoffNewCandidate", seed=4405, module=LOCKED)
