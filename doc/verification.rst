@@ -309,8 +309,8 @@ Each key is judged as a GET of that key, on its own. Its window starts at the
 last beat of the batch, because no key can be looked up before the whole
 frame has been checked, and ends at the last beat of the key's answer. An OK
 answer must return a state that an object of the key held in the window, and
-NOT_FOUND needs a cycle of the window at which the key was absent or not
-live. Every key is judged at an instant of its own, so two keys of one batch,
+NOT_FOUND needs a cycle of the window at which no slot of the bucket linked
+a live object of the key. Every key is judged at an instant of its own, so two keys of one batch,
 or two copies of one key, may be answered from different instants and the
 check never needs the batch to be atomic.
 
