@@ -858,7 +858,10 @@ The models fix the following points, which the specification states.
 - A GET that reaches the locked path sends its first CAS with v taken from its
   last version re-read, made even by adding one. A woken locked GET uses the
   same v. A failed check under the lock restarts with a bucket read and a
-  first-line read, which supply the next v.
+  first-line read, which supply the next v. A first-line read before the lock
+  that finds the key in an object that is not live restarts at the bucket
+  read, or answers BUSY when the lease has expired, with no CAS on that
+  object.
 - When the lease expires during the reads of a restart, the request answers
   BUSY after those reads instead of sending a CAS, because it holds no lock.
 - Once a lock is confirmed within the lease, the request runs to its release

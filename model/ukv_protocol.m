@@ -974,6 +974,13 @@ ruleset i: QIdx do
       if ctx[c].ph = C_PL0 then
         if EXT > 0 & !is_get(c) & !mem[o].live then
           writer_fail(c);
+        elsif is_get(c) & !mem[o].live then
+          -- a moved key: a locked GET reads the bucket again, no CAS on the dead object
+          if ctx[c].lease = L_EXPIRED then
+            answer(c, ABSENT, false);
+          else
+            start_bucket(c);
+          endif;
         elsif EXT > 0 & !is_get(c) & ctx[c].cond & even(r) & r != ctx[c].e then
           mismatch(c, r);
         else
