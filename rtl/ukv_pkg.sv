@@ -404,8 +404,11 @@ package ukv_pkg;
     logic [BATCH_IDX_W-1:0] group;
   } batch_t;
 
-  // Admission
+  // Admission. geom is the GEOMETRY of a batch key's descriptor snapshot, zero
+  // for every other request. It is the top field, so that the other fields keep
+  // the bit positions that the top-level testbench decodes.
   typedef struct packed {
+    logic [GEOM_W-1:0]      geom;
     logic [CTX_W-1:0]       ctx;
     logic                   drop;
     logic                   is_put;

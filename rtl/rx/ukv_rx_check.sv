@@ -67,6 +67,7 @@ module ukv_rx_check
     logic                   counted;
     logic                   table_ok;
     logic [GEOM_MAX-1:0]    mask;
+    logic [GEOM_W-1:0]      geom;
     logic [BATCH_IDX_W-1:0] slot;
     logic                   last;
     cond_t                  cond;
@@ -188,6 +189,7 @@ module ukv_rx_check
   logic    [       BATCH_CNT_W:0]               inflight_pending;
   logic    [         TABLE_W-1:0]               inflight_table;
   logic    [        GEOM_MAX-1:0]               snap_mask;
+  logic    [          GEOM_W-1:0]               snap_geom_q;
   logic                                         udp_ok_hold;
   logic                                         udp_pass;
   status_e                                      entry_status;
@@ -487,6 +489,7 @@ module ukv_rx_check
     d4.counted <= d3_batch;
     d4.table_ok <= snap_table_ok;
     d4.mask <= snap_mask;
+    d4.geom <= snap_geom_q;
     d4.slot <= d3_slot;
     d4.last <= d3_last;
     d4.cond <= cond;
@@ -576,7 +579,8 @@ module ukv_rx_check
 
   // Take the batch's descriptor snapshot as the frame enters the checks, before it waits for
   // contexts. Every key's status and bucket use it, and the batch counts in flight from it, so
-  // a table that software reconfigures while the batch waits cannot split it.
+  // a table that software reconfigures while the batch waits cannot split it. The geometry goes
+  // with each key to the context unit, which forms every bucket address of the key from it.
   assign snap_table_byte = snap_beat0[8*(KV_START+3)+:8];
   assign snap_present = (32'(snap_table_byte) < TABLES);
   assign snap_take = snap_valid && snap_batch;
@@ -593,6 +597,7 @@ module ukv_rx_check
     if (snap_take) begin
       snap_table_ok <= snap_present && snap_enable;
       snap_mask     <= ~({GEOM_MAX{1'b1}} << snap_geom);
+      snap_geom_q   <= snap_geom;
     end
   end
 
@@ -686,7 +691,8 @@ module ukv_rx_check
         hash: d8_hash,
         new_lines: d8.new_lines,
         status: entry_status,
-        batch: d8.is_multi ? '{multi: 1'b1, last: d8.last, index: d8.slot, group: group} : '0
+        batch: d8.is_multi ? '{multi: 1'b1, last: d8.last, index: d8.slot, group: group} : '0,
+        geom: d8.is_multi ? d8.geom : '0
     };
     entry.key_rec = d8.key_rec;
     entry.reply = d8.reply;
