@@ -87,6 +87,8 @@ class Request:
     conditional: bool = False
     expected: int = 0
     batch: Batch = None
+    # GEOMETRY of a batch key's descriptor snapshot, the table's live one when None
+    geom: int = None
 
     @property
     def writes(self):
@@ -97,6 +99,7 @@ class Request:
 @dataclass
 class Context:
     req: Request = None
+    geom: int = 0
     phase: str = "IDLE"
     writer: bool = False
     owner: bool = False
@@ -165,7 +168,13 @@ class SeqModel:
         self.lfsr = Lfsr()
 
     def admit(self, ctx, req, deadline=0):
-        self.ctx[ctx] = Context(req=req, deadline=deadline & STAMP_MASK)
+        """Admit a request with the geometry of all its bucket reads.
+
+        A batch key keeps its snapshot's geometry, any other request its table's live one.
+        """
+        snapshot = req.batch is not None and req.batch.multi and req.geom is not None
+        geom = req.geom if snapshot else self.geoms[req.table]
+        self.ctx[ctx] = Context(req=req, geom=geom, deadline=deadline & STAMP_MASK)
 
     def late(self, ctx):
         """Past the deadline: deadline - now is negative in 32 bits."""
@@ -174,8 +183,10 @@ class SeqModel:
     def entry_of(self, ctx):
         return self.entries[self.ctx[ctx].req.hash & CONFLICT_MASK]
 
-    def bucket_addr(self, req):
-        geom = min(self.geoms[req.table], 24)
+    def bucket_addr(self, state):
+        """Live base of the table plus the bucket index under the admission's geometry."""
+        req = state.req
+        geom = min(state.geom, 24)
         index = req.hash & ((1 << geom) - 1)
         return (self.bases[req.table] & ~0x3F) + (index << 6)
 
@@ -190,7 +201,7 @@ class SeqModel:
             charge = state.charge
             state.fresh = False
             state.charge = False
-            addr = self.bucket_addr(req)
+            addr = self.bucket_addr(state)
             state.phase = "CHECK" if locked else "BUCKET"
         else:
             addr = state.line_addr << 6
@@ -211,7 +222,7 @@ class SeqModel:
                         lines=lines, version=state.version, deadline=state.deadline,
                         conditional=state.req.conditional, delete_writes=slot is not None)
         if slot is not None:
-            out.lock.update(bucket_line=self.bucket_addr(state.req) >> 6, slot=slot)
+            out.lock.update(bucket_line=self.bucket_addr(state) >> 6, slot=slot)
 
     def _respond(self, out, ctx, status, value_len=0, version=0):
         out.resp = dict(ctx=ctx, status=status, value_len=value_len,

@@ -48,6 +48,8 @@ class Bench:
         self.lifetime = lifetime
         self.stamp_start = stamp_start
         self.flush_gens = [0] * 8
+        self.geom_write = None
+        self.geom_due = None
         self.model = SeqModel(self.bases, self.geoms, backoff_base, backoff_max)
         self.cycle = 0
         self.in_reset = False
@@ -96,6 +98,7 @@ class Bench:
         self.free_log = []
         self.admitted_total = 0
         self.responded_total = 0
+        self.old_snapshots = 0
         self.vattempt = {}
         self.joins = {}
         self.join_log = []
@@ -119,6 +122,10 @@ class Bench:
         dut.error_budget.value = getattr(self, "error_budget", 0)
         dut.lifetime.value = self.lifetime
         dut.stamp_start.value = self.stamp_start
+
+    def set_geometry(self, table, geom):
+        """Write GEOMETRY of a table in the next cycle; admissions a cycle later take it."""
+        self.geom_write = (table, geom)
 
     def set_lifetime(self, lifetime):
         """Change LIFETIME between requests; admissions two cycles on take it."""
@@ -144,6 +151,7 @@ class Bench:
                      "admit_new_lines", "admit_status",
                      "admit_key_rec", "admit_reply", "admit_is_delete", "admit_conditional",
                      "admit_expected", "admit_multi", "admit_last", "admit_index", "admit_group",
+                     "admit_geom",
                      "key_req_ctx", "reply_req_ctx",
                      "verdict_ctx", "verdict_kind", "verdict_line_addr", "verdict_lines",
                      "verdict_version", "verdict_value_len", "verdict_attempt", "verdict_slot",
@@ -440,7 +448,8 @@ class Bench:
             ctx = sig(dut.rd_ctx)
             rd = dict(kind=sig(dut.rd_kind), locked=bool(sig(dut.rd_locked)),
                       fresh=bool(sig(dut.rd_fresh)), is_put=bool(sig(dut.rd_is_put)),
-                      charge=bool(sig(dut.rd_charge)), cached=bool(sig(dut.rd_cached)))
+                      charge=bool(sig(dut.rd_charge)), cached=bool(sig(dut.rd_cached)),
+                      addr=sig(dut.rd_addr))
             self.rd_log.append((self.cycle, ctx, rd))
             self.key_q.append(ctx)
             decision = self.read_policy(ctx, rd)
@@ -493,6 +502,20 @@ class Bench:
         dut = self.dut
         self.idle_inputs()
 
+        # Drive a GEOMETRY write, which the model sees from the next cycle on, as the unit's
+        # registered copy does
+        if self.geom_due is not None:
+            table, geom = self.geom_due
+            self.geoms[table] = geom
+            self.geom_due = None
+        if self.geom_write is not None:
+            table, geom = self.geom_write
+            live = list(self.geoms)
+            live[table] = geom
+            dut.table_geom.value = sum(g << (5 * t) for t, g in enumerate(live))
+            self.geom_due = self.geom_write
+            self.geom_write = None
+
         # Claim the offered context
         if sig(dut.free_valid) and self.claim_policy():
             ctx = sig(dut.free_ctx)
@@ -522,10 +545,13 @@ class Bench:
             dut.admit_conditional.value = int(req.conditional)
             dut.admit_expected.value = req.expected
             batch = req.batch
-            dut.admit_multi.value = int(bool(batch and batch.multi))
+            multi = bool(batch and batch.multi)
+            snapshot = req.geom if req.geom is not None else self.geoms[req.table]
+            dut.admit_multi.value = int(multi)
             dut.admit_last.value = int(bool(batch and batch.last))
             dut.admit_index.value = batch.index if batch else 0
             dut.admit_group.value = batch.group if batch else 0
+            dut.admit_geom.value = snapshot if multi else 0
             cond = (int(req.is_delete) << 33) | (int(req.conditional) << 32) | req.expected
             if not drop:
                 if req.status == ST_OK:
@@ -536,8 +562,10 @@ class Bench:
                 self.key_store[ctx] = (cond << KEY_REC_BITS) | key_rec
                 self.reply_store[ctx] = reply
                 self.admitted_total += 1
+                if multi and snapshot != self.geoms[req.table]:
+                    self.old_snapshots += 1
                 # The receive unit counts the keys of a batch
-                if not (batch and batch.multi):
+                if not multi:
                     self.expect_inflight_inc = req.table
 
         # Deliver one verdict, lock event and response done

@@ -5,13 +5,16 @@ import copy
 import cocotb
 
 from ctx_model import (
-    NUM_CTX, RD_BUCKET, SRC_ADMIT, SRC_DONE, SRC_EXPIRY, SRC_SHARE, SRC_VERDICT, ST_ERROR,
-    ST_NOT_FOUND, ST_OK,
-    VD_CANDIDATE, VD_ERROR, VD_HIT, VD_NOT_FOUND, VD_OBJECT_OK, Batch, Context, Outcome,
+    LE_GRANTED, LE_RELEASED, LK_ACQUIRE, LK_RELEASE, LK_RESTART,
+    NUM_CTX, RD_BUCKET, RD_LINE0, RD_OBJECT, SRC_ADMIT, SRC_DONE, SRC_EXPIRY, SRC_SHARE,
+    SRC_VERDICT, ST_ERROR, ST_NOT_FOUND, ST_OK,
+    VD_CANDIDATE, VD_CHECK_FAIL, VD_CHECK_OK, VD_ERROR, VD_FALLBACK, VD_HIT, VD_NOT_FOUND,
+    VD_OBJECT_OK, VD_RETRY, Batch, Context, Outcome,
 )
 from tb_ctx import claim_contexts, get_req, put_req, sig
 from tb_ctx_recovery import (
-    STAT_ERR_RECOVERED, RecoveryBench, RecoveryModel, RecoveryTraffic, answers,
+    STAT_ERR_RECOVERED, RecoveryBench, RecoveryModel, RecoveryTraffic, answers, next_lock,
+    next_read,
 )
 
 # Table 1 runs at geometry 4 in these tests, so that keys of one bucket can sit on different
@@ -162,22 +165,27 @@ async def new_bench(dut, seed, error_budget=2, **kwargs):
     return bench
 
 
-def batch_requests(bench, hashes, table=SMALL_TABLE):
-    """GET requests of one batch, grouped by bucket as the receive unit groups them."""
-    buckets = [bench.bucket(table, h) for h in hashes]
+def batch_requests(bench, hashes, table=SMALL_TABLE, geom=None):
+    """GET requests of one batch, grouped by bucket as the receive unit groups them.
+
+    geom is the GEOMETRY of the batch's descriptor snapshot, the table's live one when None.
+    """
+    snapshot = bench.geoms[table] if geom is None else geom
+    buckets = [h & ((1 << snapshot) - 1) for h in hashes]
     requests = []
     for index, hash_value in enumerate(hashes):
         req = get_req(hash_value, table=table)
         req.batch = Batch(last=index == len(hashes) - 1, index=index,
                           group=buckets.index(buckets[index]))
+        req.geom = geom
         requests.append(req)
     return requests
 
 
-async def admit_batch(bench, hashes, table=SMALL_TABLE):
+async def admit_batch(bench, hashes, table=SMALL_TABLE, geom=None):
     """Claim a context per key and admit the keys on consecutive cycles."""
     ctxs = await claim_contexts(bench, len(hashes))
-    for offset, (ctx, req) in enumerate(zip(ctxs, batch_requests(bench, hashes, table))):
+    for offset, (ctx, req) in enumerate(zip(ctxs, batch_requests(bench, hashes, table, geom))):
         bench.admit(ctx, req, latency=1 + offset)
     return ctxs
 
@@ -507,6 +515,9 @@ class BatchTraffic(RecoveryTraffic):
         self.unit_size = 0
         self.next_admit = 0
 
+        # Snapshot geometry of the next batch, the live one when None
+        self.snapshot = lambda: None
+
     def install(self):
         super().install()
         bench = self.bench
@@ -539,17 +550,41 @@ class BatchTraffic(RecoveryTraffic):
         self.unit.append(ctx)
         if len(self.unit) == self.unit_size:
             hashes = [rng.choice(self.batch_keys) for _ in self.unit]
-            for ctx_key, req, latency in zip(self.unit, batch_requests(bench, hashes),
-                                             self.slot(len(self.unit))):
+            requests = batch_requests(bench, hashes, geom=self.snapshot())
+            for ctx_key, req, latency in zip(self.unit, requests, self.slot(len(self.unit))):
                 bench.admit(ctx_key, req, latency=latency)
             self.unit = []
             self.unit_size = 0
 
 
-async def batch_random(dut, seed, budget, cycles, lifetime=None):
+class SnapshotTraffic(BatchTraffic):
+    """Batch traffic while software rewrites GEOMETRY of the small table.
+
+    Each batch carries the geometry of its descriptor snapshot, taken before it waited for
+    contexts: the live one or one written before it. Single requests take the live one.
+    """
+
+    GEOMS = (3, 4, 5, 6)
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.history = [bench.geoms[SMALL_TABLE]]
+        self.snapshot = lambda: self.rng.choice(self.history[-3:])
+        self.writes = 0
+
+    def on_claim(self, ctx):
+        if not self.unit and self.rng.random() < 0.1:
+            geom = self.rng.choice(self.GEOMS)
+            self.bench.set_geometry(SMALL_TABLE, geom)
+            self.history.append(geom)
+            self.writes += 1
+        super().on_claim(ctx)
+
+
+async def batch_random(dut, seed, budget, cycles, lifetime=None, traffic_class=BatchTraffic):
     kwargs = {} if lifetime is None else dict(lifetime=lifetime)
     bench = await new_bench(dut, seed=seed, error_budget=budget, **kwargs)
-    traffic = BatchTraffic(bench)
+    traffic = traffic_class(bench)
     traffic.install()
     bench.done_policy = lambda ctx: traffic.rng.randint(1, 20)
     await bench.wait_cycles(cycles)
@@ -564,6 +599,7 @@ async def batch_random(dut, seed, budget, cycles, lifetime=None):
     if not bench.replay_log or not shares:
         raise AssertionError("random run made no replay or no share event")
     await bench.check_free_list_full()
+    return bench, traffic
 
 
 @cocotb.test()
@@ -582,6 +618,143 @@ async def test_batch_random_budget0(dut):
 async def test_batch_random_lifetime(dut):
     """Random batches with a lifetime short enough to end held, waiting and parked keys."""
     await batch_random(dut, 43, 2, 8000, lifetime=1500)
+
+
+@cocotb.test()
+async def test_batch_random_snapshot(dut):
+    """Random batches with snapshot geometries other than the live one, against the model."""
+    bench, traffic = await batch_random(dut, 44, 2, 8000, traffic_class=SnapshotTraffic)
+    bench.log.info("%d GEOMETRY writes, %d batch keys with a snapshot other than the live geometry",
+                   traffic.writes, bench.old_snapshots)
+    if traffic.writes < 10 or bench.old_snapshots < 50:
+        raise AssertionError("random run made too few geometry writes or stale snapshots")
+
+
+# Geometry of the small table's descriptor snapshot, and the one written after it
+SNAPSHOT_GEOM = SMALL_GEOM
+LIVE_GEOM = 6
+
+
+def geometry_addr(bench, hash_value, geom, table=SMALL_TABLE):
+    """Bucket address of the interface specification: base plus (hash AND (2^geom - 1)) lines."""
+    return (bench.bases[table] & ~0x3F) + ((hash_value & ((1 << geom) - 1)) << 6)
+
+
+def check_bucket_addrs(bench, ctx, hash_value, geom, since, count):
+    """Every bucket read of ctx since the given cycle, count of them, goes to the given geometry."""
+    addrs = [rd["addr"] for c, x, rd in bench.rd_log
+             if x == ctx and c >= since and rd["kind"] == RD_BUCKET]
+    want = geometry_addr(bench, hash_value, geom)
+    if addrs != [want] * count:
+        raise AssertionError(f"ctx {ctx}: bucket reads at {[hex(a) for a in addrs]}, expected "
+                             f"{count} at {want:#x} (geometry {geom})")
+
+
+@cocotb.test()
+async def test_batch_snapshot_geometry(dut):
+    """Every bucket read of a batch key uses the geometry of the batch's descriptor snapshot.
+
+    GEOMETRY of the table is written to 6 after the batch took its snapshot at 4 and before its
+    keys are admitted. Keys of one bucket under geometry 4 lie in different buckets under 6. The
+    keys reach their bucket reads by every way: the leaders' first reads, followers released by
+    a failed leader read, the leader's error restart, a follower's failed attempt and a
+    locked-path restart.
+    """
+    bench = await new_bench(dut, seed=45, error_budget=2)
+    bench.read_policy = lambda ctx, rd: None
+    bench.set_geometry(SMALL_TABLE, LIVE_GEOM)
+    await bench.wait_cycles(4)
+    start = bench.cycle
+
+    # Groups of keys 0 (bucket 0xB), 3 (bucket 0x3) and 5 (bucket 0x7) under the snapshot
+    hashes = [0x4600_000B, 0x4601_001B, 0x4602_002B, 0x4603_0013, 0x4604_0023, 0x4605_0037]
+    ctxs = await admit_batch(bench, hashes, geom=SNAPSHOT_GEOM)
+    lead_a, follow_a1, follow_a2, lead_b, follow_b, alone = ctxs
+    for ctx in (lead_a, lead_b, alone):
+        await next_read(bench, ctx, RD_BUCKET)
+
+    # The first leader's read fails: it and its two released followers read their own buckets
+    bench.send_verdict(lead_a, verdict=VD_ERROR, attempt=0)
+    for ctx in (lead_a, follow_a1, follow_a2):
+        await next_read(bench, ctx, RD_BUCKET)
+        bench.send_verdict(ctx, verdict=VD_CANDIDATE, line_addr=0x800 + ctx, lines=1)
+        await finish_ok(bench, ctx)
+
+    # The second leader shares its line, and its follower's failed attempt restarts at the bucket
+    bench.send_verdict(lead_b, verdict=VD_CANDIDATE, line_addr=0x900, lines=1)
+    await finish_ok(bench, lead_b)
+    await bench.wait_until(lambda: follow_b in bench.held_reads, 200, "replay")
+    bench.send_verdict(follow_b, verdict=VD_CANDIDATE, line_addr=0x901, lines=1)
+    await next_read(bench, follow_b, RD_OBJECT)
+    bench.send_verdict(follow_b, verdict=VD_RETRY, attempt=1)
+    await next_read(bench, follow_b, RD_BUCKET)
+    bench.send_verdict(follow_b, verdict=VD_CANDIDATE, line_addr=0x901, lines=1)
+    await finish_ok(bench, follow_b)
+
+    # The lone key takes the locked path and fails its check under the lock
+    bench.send_verdict(alone, verdict=VD_CANDIDATE, line_addr=0xA00, lines=2)
+    await next_read(bench, alone, RD_OBJECT)
+    bench.send_verdict(alone, verdict=VD_FALLBACK, line_addr=0xA00, lines=2, version=0x40,
+                       attempt=4)
+    await next_lock(bench, alone, LK_ACQUIRE)
+    bench.send_lock_evt(alone, LE_GRANTED, version=0x40)
+    await next_read(bench, alone, RD_OBJECT, locked=True)
+    bench.send_verdict(alone, verdict=VD_CHECK_FAIL)
+    await next_lock(bench, alone, LK_RESTART)
+    bench.send_lock_evt(alone, LE_RELEASED, version=0x42)
+    await next_read(bench, alone, RD_BUCKET)
+    bench.send_verdict(alone, verdict=VD_CANDIDATE, line_addr=0xA40, lines=2)
+    await next_read(bench, alone, RD_LINE0)
+    bench.send_verdict(alone, verdict=VD_OBJECT_OK, version=0x54, value_len=8)
+    await next_lock(bench, alone, LK_ACQUIRE)
+    bench.send_lock_evt(alone, LE_GRANTED, version=0x54)
+    await next_read(bench, alone, RD_OBJECT, locked=True)
+    bench.send_verdict(alone, verdict=VD_CHECK_OK, value_len=8)
+    await next_lock(bench, alone, LK_RELEASE)
+    bench.send_lock_evt(alone, LE_RELEASED, version=0x56)
+    await bench.drain()
+
+    check_answers(bench, ctxs, start, ST_OK)
+    reads = {lead_a: 2, follow_a1: 1, follow_a2: 1, lead_b: 1, follow_b: 1, alone: 2}
+    for ctx, hash_value in zip(ctxs, hashes):
+        check_bucket_addrs(bench, ctx, hash_value, SNAPSHOT_GEOM, start, reads[ctx])
+    if [f for _, f, _ in replays(bench, start)] != [follow_b]:
+        raise AssertionError(f"replays {replays(bench, start)}, expected one to ctx {follow_b}")
+    bench.log.info("%d bucket reads of 6 keys at geometry %d while the table is at %d",
+                   sum(reads.values()), SNAPSHOT_GEOM, LIVE_GEOM)
+    await bench.check_free_list_full()
+
+
+@cocotb.test()
+async def test_single_admission_geometry(dut):
+    """A single GET keeps the geometry of its admission, and one admitted after a write takes the new.
+
+    The interface specification lets a request admitted before a GEOMETRY write use either value.
+    The unit keeps the old one, so that its later bucket reads match its first.
+    """
+    bench = await new_bench(dut, seed=46, error_budget=2)
+    bench.read_policy = lambda ctx, rd: None
+    key = 0x4700_0029
+    other = 0x4701_003A
+    start = bench.cycle
+    (before,) = await claim_contexts(bench, 1)
+    bench.admit(before, get_req(key, table=SMALL_TABLE))
+    await next_read(bench, before, RD_BUCKET)
+    bench.set_geometry(SMALL_TABLE, LIVE_GEOM)
+    await bench.wait_cycles(4)
+    written = bench.cycle
+    (after,) = await claim_contexts(bench, 1)
+    bench.admit(after, get_req(other, table=SMALL_TABLE))
+    bench.send_verdict(before, verdict=VD_ERROR, attempt=0)
+    await next_read(bench, before, RD_BUCKET)
+    bench.send_verdict(before, verdict=VD_NOT_FOUND)
+    await next_read(bench, after, RD_BUCKET)
+    bench.send_verdict(after, verdict=VD_NOT_FOUND)
+    await bench.drain()
+    check_answers(bench, [before, after], start, ST_NOT_FOUND)
+    check_bucket_addrs(bench, before, key, SMALL_GEOM, start, 2)
+    check_bucket_addrs(bench, after, other, LIVE_GEOM, written, 1)
+    await bench.check_free_list_full()
 
 
 # Counterexamples of the pipeline model, replayed on the unit

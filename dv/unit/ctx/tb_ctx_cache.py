@@ -10,7 +10,8 @@ from ctx_model import (
 )
 from tb_ctx import claim_contexts, get_req, put_req, sig
 from tb_ctx_batch import (
-    BatchBench, BatchModel, BatchTraffic, batch_requests, decided, one_bucket_hashes,
+    SMALL_GEOM, SMALL_TABLE, BatchBench, BatchModel, BatchTraffic, batch_requests, check_bucket_addrs,
+    decided, one_bucket_hashes,
 )
 from tb_ctx_recovery import answers
 
@@ -345,19 +346,24 @@ async def test_cache_stale_err_spent(dut):
     await bench.check_free_list_full()
 
 
-@cocotb.test()
-async def test_cache_batch(dut):
-    """Hinted keys of a batch neither lead nor follow their group.
+async def hinted_batch(dut, seed, live_geom=None):
+    """Five keys in one bucket: keys 0 and 2 are hinted. Key 1 leads and keys 3 and 4 follow it.
 
-    Five keys in one bucket: keys 0 and 2 are hinted. Key 1 leads and keys 3 and 4 follow it.
-    Key 2's copy turns stale and it reads its own bucket.
+    Key 2's copy turns stale and it reads its own bucket. With live_geom, GEOMETRY of the table
+    is written to it after the batch took its snapshot.
     """
-    bench = await new_bench(dut, seed=65)
-    start = bench.cycle
+    bench = await new_bench(dut, seed=seed)
     hashes = one_bucket_hashes(bench, 5)
+    snapshot = None
+    if live_geom is not None:
+        snapshot = bench.geoms[SMALL_TABLE]
+        bench.set_geometry(SMALL_TABLE, live_geom)
+        await bench.wait_cycles(4)
+    start = bench.cycle
     ctxs = await claim_contexts(bench, 5)
     hinted = {0, 2}
-    for offset, (ctx, req) in enumerate(zip(ctxs, batch_requests(bench, hashes))):
+    requests = batch_requests(bench, hashes, geom=snapshot)
+    for offset, (ctx, req) in enumerate(zip(ctxs, requests)):
         bench.admit(ctx, req, latency=1 + offset, hint=offset in hinted)
     leader = ctxs[1]
     followers = [ctxs[3], ctxs[4]]
@@ -384,6 +390,21 @@ async def test_cache_batch(dut):
     bench.log.info("leader %d served followers %s, hinted keys %d and %d read alone", leader,
                    followers, ctxs[0], ctxs[2])
     await bench.check_free_list_full()
+    return bench, ctxs, hashes, start
+
+
+@cocotb.test()
+async def test_cache_batch(dut):
+    """Hinted keys of a batch neither lead nor follow their group."""
+    await hinted_batch(dut, 65)
+
+
+@cocotb.test()
+async def test_cache_batch_snapshot(dut):
+    """A hinted batch key whose copy turns stale reads the bucket of the snapshot's geometry."""
+    bench, ctxs, hashes, start = await hinted_batch(dut, 69, live_geom=6)
+    for index in (1, 2):
+        check_bucket_addrs(bench, ctxs[index], hashes[index], SMALL_GEOM, start, 1)
 
 
 @cocotb.test()

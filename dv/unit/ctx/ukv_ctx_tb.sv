@@ -44,6 +44,7 @@ module ukv_ctx_tb
     input  logic                   admit_last,
     input  logic [BATCH_IDX_W-1:0] admit_index,
     input  logic [BATCH_IDX_W-1:0] admit_group,
+    input  logic [     GEOM_W-1:0] admit_geom,
     output logic [        CTX_W:0] free_count,
 
     // Cache hint, copy requests and fill requests
@@ -264,7 +265,8 @@ module ukv_ctx_tb
               last: admit_last,
               index: admit_index,
               group: admit_group
-          }
+          },
+          geom: admit_geom
       };
   assign admit_bus.key_rec = admit_key_rec;
   assign admit_bus.cond = '{
