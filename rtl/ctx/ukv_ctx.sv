@@ -97,6 +97,7 @@ module ukv_ctx
   logic                                 s1_share_busy;
   logic         [          STAMP_W-1:0] s1_admit_stamp;
   logic         [      FLUSH_GEN_W-1:0] s1_flush_gen;
+  logic         [         GEOM_MAX-1:0] s1_bucket_index;
 
   logic                                 s2_valid;
   logic         [            CTX_W-1:0] s2_ctx;
@@ -192,7 +193,8 @@ module ukv_ctx
   assign admit_drop = admit.admit_valid && admit.admit.drop;
 
   // Register the settings that the pipeline uses. A change reaches requests
-  // in flight one cycle later, which the register contract allows.
+  // in flight one cycle later, which the register contract allows. The index
+  // masks are used at admission alone.
   always_ff @(posedge clk) begin
     for (int t = 0; t < TABLES; t++) begin
       tbl_base_q[t]  <= cfg.cfg.tables[t].base[ADDR_W-1:LINE_SHIFT];
@@ -273,18 +275,36 @@ module ukv_ctx
     assign admit_flush_gen = flush_gen_q[admit.admit.table_id];
   end
 
-  // Keep the admission stamp and flush generation beside the deadline, for the fill request
+  // Fix the bucket index of every bucket read at admission. A batch key takes the geometry of
+  // its batch's descriptor snapshot, which can be older than the live one when the batch waited
+  // for contexts, and any other request takes its table's geometry of the admission cycle.
+  logic [GEOM_MAX-1:0] admit_live_mask;
+  logic [GEOM_MAX-1:0] admit_mask;
+  logic [GEOM_MAX-1:0] admit_bucket_index;
+
+  if (TABLES == 1) begin : g_one_mask
+    assign admit_live_mask = tbl_mask_q[0];
+  end else begin : g_masks
+    assign admit_live_mask = tbl_mask_q[admit.admit.table_id];
+  end
+
+  assign admit_mask = admit.admit.batch.multi ? ~({GEOM_MAX{1'b1}} << admit.admit.geom) :
+      admit_live_mask;
+  assign admit_bucket_index = admit.admit.hash[GEOM_MAX-1:0] & admit_mask;
+
+  // Keep the admission stamp and flush generation beside the deadline, for the fill request,
+  // and the bucket index for the bucket address
   ukv_ram_1r1w #(
       .DEPTH(NUM_CTX),
-      .WIDTH(2 * STAMP_W + FLUSH_GEN_W + INFO_W)
+      .WIDTH(2 * STAMP_W + FLUSH_GEN_W + GEOM_MAX + INFO_W)
   ) u_info_ram (
       .clk  (clk),
       .we   (admit_take),
       .waddr(admit.admit.ctx),
-      .wdata({admit_deadline_q, stamp, admit_flush_gen, info_wdata}),
+      .wdata({admit_deadline_q, stamp, admit_flush_gen, admit_bucket_index, info_wdata}),
       .re   (s0_go),
       .raddr(s0_ctx),
-      .rdata({s1_deadline, s1_admit_stamp, s1_flush_gen, info_rdata})
+      .rdata({s1_deadline, s1_admit_stamp, s1_flush_gen, s1_bucket_index, info_rdata})
   );
 
   // Record the cache hint of each admission. It comes in the cycle after the admission, and S1
@@ -505,18 +525,16 @@ module ukv_ctx
     s1_from_share <= s0_source == SRC_SHARE;
   end
 
-  // Select the table descriptor
+  // Select the table descriptor. The base is the live one, and the bucket index
+  // is the one kept at admission.
   logic [ADDR_W-LINE_SHIFT-1:0] s1_table_base;
-  logic [         GEOM_MAX-1:0] s1_index_mask;
 
   if (TABLES == 1) begin : g_one_table
     assign s1_table_base = tbl_base_q[0];
-    assign s1_index_mask = tbl_mask_q[0];
     assign s1_gen_moved  = s1_flush_gen != flush_gen_q[0];
     assign s1_cache_on   = cache_on_q[0];
   end else begin : g_tables
     assign s1_table_base = tbl_base_q[s1_info.table_id];
-    assign s1_index_mask = tbl_mask_q[s1_info.table_id];
     assign s1_gen_moved  = s1_flush_gen != flush_gen_q[s1_info.table_id];
     assign s1_cache_on   = cache_on_q[s1_info.table_id];
   end
@@ -528,8 +546,7 @@ module ukv_ctx
   logic [BASE_HIGH_W-1:0] s1_base_high;
   logic [BASE_HIGH_W-1:0] s1_base_high_inc;
 
-  assign s1_index_sum = {1'b0, s1_table_base[GEOM_MAX-1:0]} +
-      {1'b0, s1_info.hash[GEOM_MAX-1:0] & s1_index_mask};
+  assign s1_index_sum = {1'b0, s1_table_base[GEOM_MAX-1:0]} + {1'b0, s1_bucket_index};
   assign s1_base_high = s1_table_base[ADDR_W-LINE_SHIFT-1:GEOM_MAX];
   assign s1_base_high_inc = s1_base_high + 1'b1;
 
