@@ -324,11 +324,12 @@ writer must bound the occupancy.
      - 1R1W
      - 3 x ``fakeregfile_128x64``
    * - ctx
-     - Admission fields (deadline, PUT flag, table, hash, new lines, early
-       status), 70 bits without PUT
-     - 128 x 75
+     - Admission fields (deadline, stamp, flush generation, bucket index,
+       PUT, DELETE and condition flags, table, hash, new lines, early
+       status, place in the batch), 150 bits without PUT
+     - 128 x 157
      - 1R1W
-     - 2 x ``fakeregfile_128x64``
+     - 3 x ``fakeregfile_128x64``
    * - ctx
      - Candidate and result (line address, lines, version, value length)
      - 128 x 89
@@ -603,7 +604,9 @@ holds the stream for at least 18 cycles after its last beat.
      - The table's presence, ENABLE and GEOMETRY, sampled when the frame
        enters D3 and before the batch waits for contexts. Every key uses the
        sample, so a register write while the batch waits or during its keys
-       cannot split the batch or regroup it
+       cannot split the batch or regroup it. Each key carries the sampled
+       GEOMETRY to ``ukv_ctx``, which forms all the key's bucket addresses
+       from it
    * - Status
      - BAD_TABLE for every key when the table is not built or is disabled in
        the snapshot, otherwise OK
@@ -624,8 +627,9 @@ holds the stream for at least 18 cycles after its last beat.
      - Each of the K claimed contexts is admitted with ``drop`` set
 
 Admission field ``batch`` carries ``multi``, ``last`` (on key K - 1), the
-index and the group, and ``reply.index`` repeats the index. Both are zero for
-every other request. The UDP checksum of a batch is held until its first key
+index and the group, ``geom`` carries the snapshot's GEOMETRY, and
+``reply.index`` repeats the index. All three are zero for every other
+request. The UDP checksum of a batch is held until its first key
 reaches D8, because the claims can delay that key past the sum.
 
 ukv_ctx
@@ -659,9 +663,9 @@ command outstanding.
        payload RAMs, the admission fields, the candidate and the release
        record as the event leaves
    * - S1
-     - Takes the admission fields and the candidate from their RAMs, selects
-       the table's base and index mask and forms the bucket address, table
-       base plus (hash AND (2^geometry - 1)) times 64. Scales the backoff
+     - Takes the admission fields, with the bucket index, and the candidate
+       from their RAMs, selects the table's base and forms the bucket
+       address, table base plus bucket index times 64. Scales the backoff
        span by the verdict's attempt count, and compares that count with
        ``RETRY_BUDGET`` for an ``LE_CHANGED``. Compares the deadline with the
        stamp, and the release record with the candidate
@@ -728,8 +732,21 @@ The takes of the cycle then select one of the four.
 
 The settings the pipeline uses (table bases and index masks, backoff,
 ``ERROR_BUDGET``, ``LIFETIME``, the flush generation of each table) are
-registered at the unit's edge, so a change reaches requests in flight one
-cycle later, and an admission two cycles later.
+registered at the unit's edge, so a change reaches an admission two cycles
+later, and every setting but the index mask reaches requests in flight one
+cycle later.
+
+The bucket index, hash AND (2^geometry - 1), is formed at admission and
+written with the admission fields, so every bucket read of a request uses one
+geometry: the first, the restarts after a failed attempt or an error, the read
+of a released follower, the read after a stale cached attempt and the reads
+of the locked path. A batch key takes the GEOMETRY of its batch's descriptor
+snapshot from ``admit.geom``, which is older than the live one when software
+wrote the table while the batch waited for contexts. Any other request takes
+its table's registered index mask in its admission cycle. A GEOMETRY write
+therefore never moves the bucket of a request in flight. The base is not part
+of the snapshot and is read live in S1, where only the add to the base is
+left.
 
 The lifetime limit of a request is kept as a deadline, the stamp of
 ``ukv_lock`` at admission plus ``LIFETIME``, which is written with the
