@@ -191,6 +191,24 @@ class Fabric:
         """hook(tlp, now) returns None or an action dict for that read."""
         self.read_hooks.append(hook)
 
+    def release_held(self, match, at):
+        """Serve at cycle at the reads that match and wait for a later serve, as a host that releases reads
+        it held back. Returns the released requests."""
+        released = []
+        events = []
+        for event in self.events:
+            time, seq, kind, payload = event
+            if kind == "serve" and time > at and match(payload[0]):
+                read = payload[1]
+                if read.deadline is not None:
+                    read.deadline -= time - at
+                event = (at, seq, kind, payload)
+                released.append(payload[0])
+            events.append(event)
+        heapq.heapify(events)
+        self.events = events
+        return released
+
     def add_fault(self, fault):
         self.faults.append(fault)
         return fault

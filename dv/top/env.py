@@ -704,7 +704,6 @@ class Testbench:
         self.now = 0
         self.in_reset = True
         self.reset_check = 0
-        self.reset_window = 0
         self.problems = []
         self.last_progress = 0
         self.response_listeners = []
@@ -781,7 +780,7 @@ class Testbench:
                 "pcie_rx_cred_ph": dut.pcie_rx_cred_ph, "pcie_rx_cred_pd": dut.pcie_rx_cred_pd,
                 "pcie_rx_cred_nph": dut.pcie_rx_cred_nph, "pcie_rx_cred_npd": dut.pcie_rx_cred_npd}
         for name, handle in busy.items():
-            if self.reset_check < self.reset_window - 1 and _int(handle):
+            if _int(handle):
                 self.problem(now, f"{name} high during reset or in the first cycle after it")
 
     def _watchdog(self, now):
@@ -799,19 +798,27 @@ class Testbench:
                 read.deadline = None
                 self.problem(now, f"{read.tlp!r} sent at {read.sent} still pending: completions not taken")
 
-    async def reset(self, cycles=8, first=False, drive_at_release=False):
+    async def reset(self, cycles=8, first=False, drive_at_release=False, offer_first=False):
         """Hold rst_n low; the MAC and link core restart at a boundary.
 
         With drive_at_release the MAC, the link core and the credit inputs are
         driven in the same step that raises rst_n, so the engine sees them in
         the first cycle after reset. The cycle loop then skips the edge of the
         release, which would otherwise drive a second time before that cycle.
+
+        With offer_first the MAC and the link core keep offering the beats and
+        credits they drove for the first cycle of reset, as agents that see
+        rst_n at the same edge as the engine, and drop them only after it.
+        Call it once the cycle loop has driven the edge, so that those beats
+        are the ones of that cycle.
         """
         self.rst_n.set(0)
         self.in_reset = True
-        self.reset_window = cycles + 1
         self.reset_check = cycles + 1
         env = self.env
+        if offer_first:
+            await RisingEdge(self.dut.clk)
+            cycles -= 1
         if not first:
             env.mac_rx.on_reset()
             env.mac_rx.queue.clear()
