@@ -988,6 +988,19 @@ core and check the host access errors and the reset of minimum length.
    * - A reset with a host read taken and not answered, GET reads pending,
        and a GET in the first cycle after it
      - ``test_dr4_reset_host_read_first_cycle``
+   * - ``rst_n`` falls while the link core offers a read completion, the
+       first beat of a host request, or the second beat of a two-beat host
+       write, under GETs and host register writes and reads.
+       ``pcie_rx_ready``, every receive credit release and every other ready
+       and valid are low in every cycle of reset and in the first cycle
+       after it, and a request frame and every credit in that first cycle
+       are served
+     - ``test_reset_edge_beats``
+   * - ``rst_n`` falls in the cycle in which the release of a posted
+       credit, and in another reset of a non-posted credit, is due, as
+       measured on earlier host requests. No credit is released in any
+       cycle of reset or the first cycle after it
+     - ``test_reset_edge_credits``
 
 Conditional PUT and DELETE
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1210,6 +1223,14 @@ also judged by the reference model and the batch checker.
        and a second failed read, the key that sent it answers ERROR and the
        other three OK
      - ``test_dr20_leader_read_fails``
+   * - A batch of eight present keys of table 6 under geometry 4 is checked
+       and waits for contexts beside 124 GETs of table 1 whose bucket reads
+       are held at the host. GEOMETRY of table 6 is written to 6 and read
+       back before the held reads are released. Every bucket read of the
+       batch goes to a bucket of geometry 4, one per group of the snapshot,
+       every key answers OK, and ``BUCKET_SHARED`` rises by the followers
+       of those groups
+     - ``test_batch_geometry_snapshot``
 
 Object cache
 ~~~~~~~~~~~~
@@ -1377,6 +1398,16 @@ name and a top-level test by its pytest name.
        traffic, on 800 requests. It fails when no GET hit, no attempt
        turned stale or no fill committed
      - ``test_mixed_cache_short``, and ``MixedCache`` of ``make regress``
+   * - With the read latency fixed at 30 cycles, a conditional DELETE or PUT
+       whose object holds another even version has its first-line read
+       held while GETs or a MULTI_GET of one to three cached keys are
+       admitted. The line is delivered at each cycle from 5 to 35 after the
+       first hinted admission, so that a copy reaches the validator in the
+       input cycle right after it, which each kind of round must show. The
+       run completes with the checkers on, the conditional request answers
+       VERSION_MISMATCH with the object's version, every GET answers OK from
+       the cache with one version read, and nothing is written
+     - ``test_copy_after_conditional_line``
 
 Invariants
 ~~~~~~~~~~

@@ -980,3 +980,23 @@ def test_target_cache_contention_seed1():
 @pytest.mark.long
 def test_target_cache_contention_seed2():
     run_cocotb("TargetCacheContentionSeed2", seed=66, module=CACHE_TARGETS)
+
+
+# Batch snapshots, reset edges of the receive port and cache copies behind a conditional first line
+EDGES = "dv.top.tb_edges"
+
+
+def test_batch_geometry_snapshot():
+    run_cocotb("BatchGeometrySnapshot", seed=1361, module=EDGES)
+
+
+def test_reset_edge_beats():
+    run_cocotb("ResetEdgeBeats", seed=1362, module=EDGES)
+
+
+def test_reset_edge_credits():
+    run_cocotb("ResetEdgeCredits", seed=1363, module=EDGES)
+
+
+def test_copy_after_conditional_line():
+    run_cocotb("CopyAfterConditionalLine", seed=1364, module=EDGES)
