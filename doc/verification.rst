@@ -1401,12 +1401,14 @@ name and a top-level test by its pytest name.
    * - With the read latency fixed at 30 cycles, a conditional DELETE or PUT
        whose object holds another even version has its first-line read
        held while GETs or a MULTI_GET of one to three cached keys are
-       admitted. The line is delivered at each cycle from 5 to 35 after the
-       first hinted admission, so that a copy reaches the validator in the
-       input cycle right after it, which each kind of round must show. The
-       run completes with the checkers on, the conditional request answers
-       VERSION_MISMATCH with the object's version, every GET answers OK from
-       the cache with one version read, and nothing is written
+       admitted. The line is delivered at each cycle from 5 to 5n + 6 after
+       the first hinted admission of n keys, so that copies reach the
+       validator one to four input cycles after it with no read message
+       between, which each kind of round must show. The run completes with
+       the checkers on, the
+       conditional request answers VERSION_MISMATCH with the object's
+       version, every GET answers OK from the cache with one version read,
+       and nothing is written
      - ``test_copy_after_conditional_line``
 
 Invariants

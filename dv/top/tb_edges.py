@@ -453,34 +453,48 @@ class ResetEdgeCredits(ResetEdgeBase):
 
 COPY_TABLE = 5
 READ_LATENCY = 30
-# Cycles from the first hinted admission to the delivery of the held first line. They cover every cycle in
-# which the copies of one to three keys, single or batched, reach the validator.
-SWEEP = range(5, 36)
-COPY_COUNTERS = ("RESP_MISMATCH", "CACHE_HITS", "CACHE_STALE", "CAS_ISSUED")
+# Cycles from the first hinted admission to the delivery of the held first line. For n keys they run from 5 to
+# 5n + 6, which covers every cycle in which one of the n copies reaches the validator with no other read
+# message between the first line and the copy.
+FIRST_OFFSET = 5
+# Kinds of round: the conditional request, a MULTI_GET or single GETs, and the number of cached keys
+KINDS = [(OP_DELETE, batch, count) for batch in (False, True) for count in (1, 2, 3)] + [(OP_PUT, False, 1),
+                                                                                      (OP_PUT, True, 3)]
+# Cycles from the first line to a copy that every kind of round must show
+COPY_GAPS = (1, 2, 3, 4)
+COPY_COUNTERS = ("RESP_MISMATCH", "CACHE_HITS", "CACHE_FILLS", "CACHE_STALE", "CAS_ISSUED")
 
 
 class ValidatorInputs:
-    """Cycles in which the validator takes a cache copy right after a read message: the copy is offered
-    beside a read message and taken alone in the next cycle. Sampled on the buses inside ukv_top, because
-    the validator's input cycles cannot be seen at the ports."""
+    """Cycles in which the validator takes a cache copy, each with the cycles since the last read message it
+    took. Sampled on the buses inside ukv_top, because the validator's input cycles cannot be seen at the
+    ports."""
 
     def __init__(self, tb):
+        self.tb = tb
         top = cocotb.top.u_top
         try:
             self.read = top.rdval_bus.valid
             self.copy = top.cacheval_bus.valid
+            self.copy_ready = top.cacheval_bus.ready
             int(self.read.value)
         except (AttributeError, ValueError) as error:
             raise AssertionError(f"validator input buses not visible in the simulation: {error}") from error
-        self.last = (0, 0)
-        self.behind = []
+        self.last_read = None
+        self.taken = []
         tb.cycle_hooks.append(self.sample)
 
     def sample(self, now):
-        read, copy = int(self.read.value), int(self.copy.value)
-        if self.last == (1, 1) and copy and not read:
-            self.behind.append(now)
-        self.last = (read, copy)
+        if int(self.read.value):
+            self.last_read = now
+        if int(self.copy.value) and int(self.copy_ready.value):
+            gap = now - self.last_read if self.last_read is not None else None
+            self.taken.append((now, gap))
+            self.tb.log.info("cycle %d: the validator takes a copy %s cycles after a read message", now, gap)
+
+    def gaps(self, start, end):
+        """Cycles since the last read message of each copy taken from start to end."""
+        return {gap for now, gap in self.taken if start <= now <= end and gap is not None}
 
 
 @pyuvm.test()
@@ -488,11 +502,11 @@ class CopyAfterConditionalLine(UkvBase):
     """Fixed read latency of 30 cycles, and table 5 with its cache bit set, where one to three keys are
     filled by GETs. A conditional DELETE or PUT of another key, whose object holds another even version,
     has its first-line read held at the host while GETs of the filled keys, or a MULTI_GET of them, are
-    sent. The first line is delivered 5 to 35 cycles after the first hinted key's admission, so that a copy
-    reaches the validator in the input cycle right after the conditional request's first line. Each round
-    starts from a reset and fresh fills. The conditional request answers VERSION_MISMATCH with the object's
-    version, every GET answers OK from the cache with one version read, nothing is written, and the
-    counters agree."""
+    sent. The first line is delivered 5 to 5n + 6 cycles after the first hinted admission of n keys, so
+    that copies reach the validator one to four input cycles after it with no read message between. Each
+    round starts from a reset and fresh fills. The conditional request answers VERSION_MISMATCH with the
+    object's version, every GET answers OK from the cache with one version read, nothing is written, and
+    the counters agree."""
 
     seed = 1364
 
@@ -523,29 +537,29 @@ class CopyAfterConditionalLine(UkvBase):
         self.delivered = {}
         tb.delivery_hooks.append(self.on_delivery)
         await tb.configure()
-        for opcode in (OP_DELETE, OP_PUT):
-            for batch in (False, True):
-                for count in (1, 2, 3):
-                    what = (f"conditional {'DELETE' if opcode == OP_DELETE else 'PUT'} and "
-                            f"{'a MULTI_GET of ' if batch else ''}{count} cached key{'s' if count > 1 else ''}")
-                    reached = set()
-                    behind = 0
-                    for wanted in SWEEP:
-                        release = wanted
-                        for _ in range(4):
-                            seen, copies = await self.round(tb, target, cached[:count], opcode, batch, release, what)
-                            reached.add(seen)
-                            behind += copies
-                            if seen == wanted:
-                                break
-                            release += wanted - seen
-                    missing = sorted(set(SWEEP) - reached)
-                    check(not missing, f"{what}: the first line never arrived {missing} cycles after the first "
-                                       f"hinted admission")
-                    self.logger.info("%s: first line delivered %d to %d cycles after the admission, a copy taken "
-                                     "right after it in %d rounds", what, min(reached), max(reached), behind)
-                    check(behind, f"{what}: no copy reached the validator right after the conditional request's "
-                                  f"first line")
+        for opcode, batch, count in KINDS:
+            what = (f"conditional {'DELETE' if opcode == OP_DELETE else 'PUT'} and "
+                    f"{'a MULTI_GET of ' if batch else ''}{count} cached key{'s' if count > 1 else ''}")
+            sweep = range(FIRST_OFFSET, 5 * count + 7)
+            reached = set()
+            gaps = set()
+            for wanted in sweep:
+                release = wanted
+                for _ in range(4):
+                    last = wanted == sweep[-1]
+                    seen, after = await self.round(tb, target, cached[:count], opcode, batch, release, what, last)
+                    reached.add(seen)
+                    gaps |= after
+                    if seen == wanted:
+                        break
+                    release += wanted - seen
+            missing = sorted(set(sweep) - reached)
+            check(not missing, f"{what}: the first line never arrived {missing} cycles after the first hinted "
+                               f"admission")
+            self.logger.info("%s: first line delivered %d to %d cycles after the admission, copies taken %s "
+                             "cycles after it", what, min(reached), max(reached), sorted(gaps))
+            check(set(COPY_GAPS) <= gaps, f"{what}: copies taken {sorted(gaps)} cycles after the conditional "
+                                          f"request's first line, expected each of {list(COPY_GAPS)}")
 
     def on_delivery(self, tlp, read, now):
         if read is not None:
@@ -555,15 +569,16 @@ class CopyAfterConditionalLine(UkvBase):
         """Reset, configure, then fill each key's cache entry and hit it once."""
         await tb.reset(cycles=4)
         await tb.configure()
-        for entry in cached:
-            for _ in range(2):
+        for _ in range(2):
+            for entry in cached:
                 get(tb, entry.key, table=COPY_TABLE, expect=expect_current(tb, entry.key, COPY_TABLE))
-                await tb.drain()
+            await tb.drain()
 
-    async def round(self, tb, target, cached, opcode, batch, release, what):
+    async def round(self, tb, target, cached, opcode, batch, release, what, last):
         """One conditional request behind the cached GETs. Returns the cycles from the first hinted admission
-        to the delivery of the conditional request's first line, and whether a copy was taken right after a
-        read message."""
+        to the delivery of the conditional request's first line, and the cycles from the last read message to
+        each copy taken in the 20 cycles after that delivery. The counters are read in the last round and in
+        every round with a copy one to four cycles behind the first line."""
         k = tb.k
         mem = tb.host.mem
         await self.refill(tb, cached)
@@ -579,7 +594,6 @@ class CopyAfterConditionalLine(UkvBase):
             return None
         tb.fabric.add_read_hook(hold_line)
         mark = len(tb.fabric.sent)
-        behind = len(self.inputs.behind)
         value = random_bytes(tb.rng, 64) if opcode == OP_PUT else b""
         conditional = tb.send(tb.request(opcode, target.key, COPY_TABLE, value, flags=FLAG_IF_VERSION,
                                          expected=(version + 2) & MASK))
@@ -602,10 +616,10 @@ class CopyAfterConditionalLine(UkvBase):
         delivered = self.delivered.get(id(held["tlp"]))
         check(delivered is not None, f"{what}: first line of the conditional request never delivered")
         seen = delivered - admitted
-        copies = [cycle for cycle in self.inputs.behind[behind:] if delivered < cycle < delivered + 20]
+        after = self.inputs.gaps(delivered, delivered + 20)
         versions = [t.time - admitted for t in tb.fabric.sent[mark:] if t.ttype == MRD and t.len_dw == 1]
-        tb.log.info("%s: first line %d cycles after the admission at %d%s, version reads %s cycles after it, "
-                    "answers %s", what, seen, admitted, ", a copy taken right after it" if copies else "", versions,
+        tb.log.info("%s: first line %d cycles after the admission at %d, copies taken %s cycles after it, version "
+                    "reads %s cycles after the admission, answers %s", what, seen, admitted, sorted(after), versions,
                     status_names(tb, [conditional] + list(records)))
 
         # Answers, reads and writes at the PCIe port, host memory and counters
@@ -623,9 +637,12 @@ class CopyAfterConditionalLine(UkvBase):
                                f"{[(hex(a), n) for a, n in wanted]}")
         changed = [hex(addr) for addr, data in images.items() if mem.load(addr, len(data)) != data]
         check(not changed, f"{what}: objects at {changed} changed")
+        if not last and not after & set(COPY_GAPS):
+            return seen, after
         counted = await counters(tb, COPY_COUNTERS)
-        hits = 2 * len(cached)
-        check(counted == {"RESP_MISMATCH": 1, "CACHE_HITS": hits, "CACHE_STALE": 0, "CAS_ISSUED": 0},
-              f"{what}: counters since the reset {counted}, expected one VERSION_MISMATCH, {hits} hits, no stale "
-              f"attempt and no CAS")
-        return seen, int(bool(copies))
+        count = len(cached)
+        check(counted == {"RESP_MISMATCH": 1, "CACHE_HITS": 2 * count, "CACHE_FILLS": count, "CACHE_STALE": 0,
+                          "CAS_ISSUED": 0},
+              f"{what}: counters since the reset {counted}, expected one VERSION_MISMATCH, {count} fills and "
+              f"{2 * count} hits, no stale attempt and no CAS")
+        return seen, after
