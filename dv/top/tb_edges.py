@@ -177,7 +177,6 @@ class BatchGeometrySnapshot(UkvBase):
 CREDITS = ("ph", "pd", "nph", "npd")
 # Outputs that reset holds low, besides the receive ready
 HELD_LOW = ("rx_ready", "mac_ready", "tx_valid", "mac_tx_valid") + tuple("cred_" + name for name in CREDITS)
-MSI_DATA = 0x048
 
 
 class EdgeProbe:
@@ -249,8 +248,8 @@ async def host_traffic(tb, state):
         value = tb.rng.getrandbits(32)
         epoch = tb.fabric.reset_epoch
         try:
-            await tb.write_reg(MSI_DATA, value)
-            seen = await tb.read_reg(MSI_DATA, timeout=3000)
+            await tb.write_reg(tb.k.REG_MSI_DATA, value)
+            seen = await tb.read_reg(tb.k.REG_MSI_DATA, timeout=3000)
         except TestbenchError:
             break
         if epoch == tb.fabric.reset_epoch:
@@ -311,8 +310,8 @@ class ResetEdgeBase(ResetFirstCycleBase):
         await repair_odd_versions(tb)
         await tb.configure()
         value = tb.rng.getrandbits(32)
-        await tb.write_reg(MSI_DATA, value)
-        check(await tb.read_reg(MSI_DATA) == value, f"after {what}: MSI_DATA does not read back its write")
+        await tb.write_reg(k.REG_MSI_DATA, value)
+        check(await tb.read_reg(k.REG_MSI_DATA) == value, f"after {what}: MSI_DATA does not read back its write")
         records = [get(tb, entry.key, expect=expect_current(tb, entry.key)) for entry in self.entries[:24]]
         await tb.drain()
         report_model(tb)
@@ -413,7 +412,7 @@ class ResetEdgeCredits(ResetEdgeBase):
 
     async def send_request(self, tb, kind):
         if kind == "posted":
-            cocotb.start_soon(tb.write_reg(MSI_DATA, tb.rng.getrandbits(32)))
+            cocotb.start_soon(tb.write_reg(tb.k.REG_MSI_DATA, tb.rng.getrandbits(32)))
             match = lambda tlp, read, index: read is None and tlp.ttype == MWR
         else:
             cocotb.start_soon(quiet_host_read(tb, tb.k.REG_ID))
