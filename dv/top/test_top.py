@@ -1005,3 +1005,23 @@ def test_locked_backoff_past_sixteen():
 
 def test_locked_backoff_new_candidate():
     run_cocotb("LockedBackoffNewCandidate", seed=4405, module=LOCKED)
+
+
+# Batch snapshots, reset edges of the receive port and cache copies behind a conditional first line
+EDGES = "dv.top.tb_edges"
+
+
+def test_batch_geometry_snapshot():
+    run_cocotb("BatchGeometrySnapshot", seed=1361, module=EDGES)
+
+
+def test_reset_edge_beats():
+    run_cocotb("ResetEdgeBeats", seed=1362, module=EDGES)
+
+
+def test_reset_edge_credits():
+    run_cocotb("ResetEdgeCredits", seed=1363, module=EDGES)
+
+
+def test_copy_after_conditional_line():
+    run_cocotb("CopyAfterConditionalLine", seed=1364, module=EDGES)
