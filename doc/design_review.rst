@@ -505,7 +505,10 @@ than a single request may.
      - Top-level ``test_dr18_reconfigure_waiting`` (INFLIGHT while the
        batch waits, the move of the table after INFLIGHT reaches zero) and
        ``test_dr18_enable_during_admission`` (the disable write swept across
-       the arrival and admission of a batch)
+       the arrival and admission of a batch), ``test_batch_geometry_snapshot``
+       (a GEOMETRY write while the batch waits for contexts) and the context
+       unit test ``test_batch_snapshot_geometry`` (every later bucket read of
+       a batch key)
    * - DR-19
      - Leader L and follower F share a bucket but not a conflict entry. L
        answers NOT_FOUND while F takes its line. F's line-taken event and
