@@ -5,12 +5,12 @@ Release 1.3 in progress
 -----------------------
 
 The object cache of release 1.3 has been synthesized in all four builds on
-its RTL of commit ``d20e076`` with ``make synth BUILD=...``. The other
-release steps below have not been run on it yet, so the rest of this
-chapter is that of release 1.2. The figures of release 1.2 are given in
-brackets.
+the current RTL (commit ``d994854``, whose later commits change no RTL) with
+``make synth BUILD=...``. The other release steps below have not been run on
+it yet, so the rest of this chapter is that of release 1.2. The figures of
+release 1.2 are given in brackets.
 
-.. list-table:: Synthesis of the four builds of release 1.3 (``make synth``, RTL ``d20e076``)
+.. list-table:: Synthesis of the four builds of release 1.3 (``make synth``, RTL ``d994854``)
    :header-rows: 1
 
    * - Build
@@ -20,42 +20,46 @@ brackets.
      - Worst slack
      - Layout estimate
    * - default (``BUILD=full``)
-     - 490,137 [434,238]
-     - 127,150 [112,156]
-     - 122,688 [101,614]
-     - +175.0 ps [+251.0 ps]
-     - met, 50 ps to spare [42 ps]
+     - 489,167 [434,238]
+     - 127,238 [112,156]
+     - 122,787 [101,614]
+     - +157.6 ps [+251.0 ps]
+     - met, 3 ps to spare [42 ps]
    * - without PUT (``BUILD=noput``)
-     - 430,658 [369,281]
-     - 111,351 [96,356]
-     - 113,795 [92,645]
-     - +102.2 ps [+245.6 ps]
-     - met, 13 ps to spare [3 ps]
+     - 432,368 [369,281]
+     - 111,432 [96,356]
+     - 114,360 [92,645]
+     - +182.7 ps [+245.6 ps]
+     - missed by 11 ps [met, 3 ps to spare]
    * - without IDO (``BUILD=noido``)
-     - 490,609 [430,522]
-     - 126,849 [111,848]
-     - 122,495 [101,273]
-     - +167.2 ps [+241.8 ps]
-     - met, 33 ps to spare [5 ps]
+     - 488,849 [430,522]
+     - 126,930 [111,848]
+     - 122,664 [101,273]
+     - +247.8 ps [+241.8 ps]
+     - met, 17 ps to spare [5 ps]
    * - one table (``BUILD=onetable``)
-     - 475,088 [427,730]
-     - 124,612 [109,870]
-     - 120,985 [100,212]
-     - +164.9 ps [+215.0 ps]
+     - 475,563 [427,730]
+     - 124,691 [109,870]
+     - 121,159 [100,212]
+     - +198.2 ps [+215.0 ps]
      - met, 21 ps to spare [1 ps]
 
-The slack with ideal clocks is below that of release 1.2 in every build. In
-the default, no-PUT and one-table builds the worst path is the age subtract
-of a copy in ``ukv_cache``, from the read of its register file to the
-registered difference of the stamp and the fill stamp. In the build without
-IDO it runs from ``rst_n`` to the count of the response unit's read queue.
-The first synthesis of the default build, at commit ``b1e4db4``, failed by
-117.1 ps with ideal clocks on the pick of the ``ukv_ctx`` event pipeline,
-whose logic release 1.3 had not changed. Commit ``b2cdfed`` made the late
-grant the last select of the pick and of the next group flags, with the same
-behaviour cycle for cycle, which gave +192.5 ps there, and the table above
-is that RTL with the later changes of the cache's fill rule. The layout
-estimate is better than that of release 1.2 in every build.
+Every build meets the clock with ideal clocks. The layout estimate is
+missed by 11 ps (0.4% of the period) in the build without PUT. In every
+build the latest path of the estimate runs from the ``rst_n`` port through
+its buffer tree to an output ready (``mac_rx_tready`` in the default and
+no-PUT builds, ``pcie_rx_ready`` in the other two), which must be gated with
+``rst_n`` because the Reset section of the interface specification holds
+every ready low in the first cycle of reset. ``rst_n`` also drives the
+synchronous reset of the control registers, so its tree is deep. The same
+synthesis of the earlier RTL (commit ``cefad08``, without the ``rst_n``
+gates of the receive queue and register block outputs) met the estimate of
+the no-PUT build with 13 ps to spare on the same path.
+
+``.ci/run`` of commit ``d994854`` passed every step in a clean clone with an
+empty ``HOME`` on the 8-core machine with no other job running, in 41.1
+minutes: 621 tests passed and 7 skipped, mutants 115 killed, M73 equivalent,
+M44 and M54 waived. It has not been run on 2 cores.
 
 Release 1.2
 -----------
