@@ -56,10 +56,12 @@ synthesis of the earlier RTL (commit ``cefad08``, without the ``rst_n``
 gates of the receive queue and register block outputs) met the estimate of
 the no-PUT build with 13 ps to spare on the same path.
 
-``.ci/run`` of commit ``d994854`` passed every step in a clean clone with an
-empty ``HOME`` on the 8-core machine with no other job running, in 41.1
-minutes: 621 tests passed and 7 skipped, mutants 115 killed, M73 equivalent,
-M44 and M54 waived. It has not been run on 2 cores.
+``.ci/run`` passed every step in a clean clone with an empty ``HOME`` on
+the 8-core machine with no other job running, in 41.1 minutes at commit
+``d994854`` and in 38.1 minutes at commit ``19fdd15``, which has the same RTL
+and test times written from the first run: 621 tests passed and 7 skipped,
+mutants 115 killed, M73 equivalent, M44 and M54 waived. It has not been run
+on 2 cores.
 
 Release 1.2
 -----------
