@@ -1042,9 +1042,10 @@ host rule 5. The limit applies at these points:
   object. The slot clear and flags write of a DELETE are treated as the
   image of a PUT, so past the limit only the release is sent and the DELETE
   answers ERROR.
-* At every other step (a verdict, a lock event, a backoff, which ends at the limit, a
-  wake-up in a conflict chain, a bucket line shared by its leader) a request
-  past its limit answers ERROR, after
+* At every other step (a verdict, a lock event, the end of the backoff of a
+  failed attempt or an error restart, a backoff between CAS requests, which
+  ends at the limit, a wake-up in a conflict chain, a bucket line shared by
+  its leader) a request past its limit answers ERROR, after
   releasing the lock when it holds one. The one exception is the end of a
   final release that was requested before the limit. The request then
   answers the result it had reached (OK for a PUT whose image was written or
