@@ -58,6 +58,21 @@ module ukv_cache
   logic                                                fail_ready;
   logic        [          DATA_W-1:0]                  fill_data;
   logic        [          DATA_W-1:0]                  bank_rdata   [2];
+  logic                                                hint_valid;
+  logic                                                region_valid;
+  logic                                                val_valid;
+  logic                                                fill_counted;
+  logic                                                drop_counted;
+
+  // Reset the unit from a registered copy of rst_n, so that the port drives only the gates that
+  // hold the outputs low. The registers are still in reset in the first cycle after rst_n rises,
+  // so a copy request or fill line offered in that cycle is lost. The neighbours hold their
+  // valids low then.
+  logic                                                unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
 
   // Table settings, with tables past TABLES never cached
   for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_table
@@ -73,7 +88,7 @@ module ukv_cache
       .ENTRIES(ENTRIES)
   ) u_entries (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .cache_enable(cache_enable),
       .cache_flush (cache_flush),
       .flush_gen   (flush_gen),
@@ -82,7 +97,7 @@ module ukv_cache
       .look_ctx    (admit.admit.ctx),
       .look_table  (admit.admit.table_id),
       .look_hash   (admit.admit.hash),
-      .hint_valid  (hint.valid),
+      .hint_valid  (hint_valid),
       .hint_ctx    (hint.hint_ctx),
       .check_idx   (check_idx),
       .check_table (check_table),
@@ -129,7 +144,7 @@ module ukv_cache
       .ENTRIES(ENTRIES)
   ) u_copy (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .cmd_valid   (copy.valid),
       .cmd         (copy.cmd),
       .stamp       (stamp),
@@ -194,7 +209,7 @@ module ukv_cache
   // Region writes and validator messages
   ukv_cache_out u_out (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .read_valid  (read_valid),
       .read_bank   (read_idx[0]),
       .read_tag    (read_tag),
@@ -203,25 +218,37 @@ module ukv_cache
       .fail_valid  (fail_valid),
       .fail_ctx    (fail_ctx),
       .fail_ready  (fail_ready),
-      .region_valid(region.valid),
+      .region_valid(region_valid),
       .region_ready(region.ready),
       .region_ctx  (region.ctx),
       .region_line (region.line),
       .region_data (region.data),
-      .val_valid   (val.valid),
+      .val_valid   (val_valid),
       .val_ready   (val.ready),
       .val_msg     (val.msg)
   );
 
   // Count fills and drops
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      evt.stat_inc <= '0;
+    if (!unit_rst_n) begin
+      fill_counted <= 1'b0;
+      drop_counted <= 1'b0;
     end else begin
-      evt.stat_inc <= '0;
-      evt.stat_inc[STAT_CACHE_FILLS] <= count_fill;
-      evt.stat_inc[STAT_CACHE_FILL_DROPS] <= count_drop;
+      fill_counted <= count_fill;
+      drop_counted <= count_drop;
     end
+  end
+
+  // Gate the outputs with rst_n itself. The registers behind them follow the copy, which is
+  // still high in the first cycle of reset.
+  assign hint.valid   = rst_n && hint_valid;
+  assign region.valid = rst_n && region_valid;
+  assign val.valid    = rst_n && val_valid;
+
+  always_comb begin
+    evt.stat_inc                        = '0;
+    evt.stat_inc[STAT_CACHE_FILLS]      = rst_n && fill_counted;
+    evt.stat_inc[STAT_CACHE_FILL_DROPS] = rst_n && drop_counted;
   end
 
   assign evt.err_valid = 1'b0;

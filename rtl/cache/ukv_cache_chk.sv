@@ -10,7 +10,12 @@ module ukv_cache_chk
     input logic clk,
     input logic rst_n,
 
+    // The unit's registers and the models of their state reset from this copy of rst_n, a cycle
+    // behind the port
+    input logic unit_rst_n,
+
     // Unit ports
+    input logic                       hint_valid,
     input logic                       copy_valid,
     input logic      [     CTX_W-1:0] copy_ctx,
     input logic                       region_valid,
@@ -21,6 +26,9 @@ module ukv_cache_chk
     input logic                       val_valid,
     input logic                       val_ready,
     input copy_val_t                  val_msg,
+    input logic                       fill_valid,
+    input logic                       stat_fill,
+    input logic                       stat_drop,
 
     // Table settings
     input logic [NUM_TABLES-1:0]                  cache_enable,
@@ -67,6 +75,27 @@ module ukv_cache_chk
 
   localparam int unsigned SEQ_W = 32;
 
+  // Stay quiet in reset and in the cycle after
+  // These checks start in reset, so they carry their own disable
+  logic quiet;
+
+  assign quiet = !hint_valid && !region_valid && !val_valid && !stat_fill && !stat_drop;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> quiet)
+  else $error("cache output raised in reset");
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> quiet)
+  else $error("cache output raised in the cycle after reset");
+
+  // The unit is still in reset in the first cycle after rst_n rises and would lose a request or
+  // line offered then
+  a_no_input_after_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 rst_n |->
+      !copy_valid && !fill_valid)
+  else $error("copy request or fill line in the first cycle after reset");
+
   // Handshakes hold until taken
   a_region_hold :
   assert property (@(posedge clk) disable iff (!rst_n) region_valid && !region_ready |=>
@@ -93,7 +122,7 @@ module ukv_cache_chk
   assign val_take = val_valid && val_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       queued <= '0;
     end else begin
       if (val_take) begin
@@ -201,7 +230,7 @@ module ukv_cache_chk
   assign flush_now = cache_flush[fill_table] || !cache_enable[fill_table];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       fill_flush_seen <= 1'b0;
     end else if (start) begin
       fill_flush_seen <= flush_now;
@@ -234,7 +263,7 @@ module ukv_cache_chk
   assign fill_seq_now = start ? next_seq : fill_seq;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       next_seq <= SEQ_W'(1);
     end else if (start) begin
       next_seq <= next_seq + 1'b1;
@@ -318,6 +347,8 @@ bind ukv_cache ukv_cache_chk #(
 ) u_cache_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .unit_rst_n(unit_rst_n),
+    .hint_valid(hint.valid),
     .copy_valid(copy.valid),
     .copy_ctx(copy.cmd.ctx),
     .region_valid(region.valid),
@@ -328,6 +359,9 @@ bind ukv_cache ukv_cache_chk #(
     .val_valid(val.valid),
     .val_ready(val.ready),
     .val_msg(val.msg),
+    .fill_valid(fill.valid),
+    .stat_fill(evt.stat_inc[STAT_CACHE_FILLS]),
+    .stat_drop(evt.stat_inc[STAT_CACHE_FILL_DROPS]),
     .cache_enable(cache_enable),
     .cache_flush(cache_flush),
     .flush_gen(flush_gen),
