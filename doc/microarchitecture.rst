@@ -2690,6 +2690,13 @@ expires when the stamp's top two bits, registered, equal its stored bits
 plus 2, so between 2\ :sup:`30` and 2\ :sup:`31` cycles after its fill
 stamp. Reset clears every valid bit, pin, queued request and stage.
 
+The registers of ``ukv_cache`` are reset from a registered copy of
+``rst_n``, and the port itself drives only the gates that hold the ``hint``,
+``region`` and ``val`` valids and the two counter pulses low in every cycle
+of reset. The registers are still in reset in the first cycle after
+``rst_n`` rises, so a copy request or fill line offered in that cycle is
+lost. The context table and the transmit unit hold their valids low then.
+
 Checks
 ~~~~~~
 
@@ -2699,7 +2706,9 @@ request, and numbers each fill to check that a copy reads only lines of the
 fill that committed its entry, with that fill's fields. It also checks that
 pins follow the reading copy, that no fill line meets a pin or a copy read,
 that a commit follows every copied line and no flush since the first line,
-and that an entry clears in the cycle after its expiry.
+and that an entry clears in the cycle after its expiry. The output valids
+and counter pulses must be low in reset and in the first cycle after it, and
+no copy request or fill line may arrive in that first cycle.
 
 The proof in ``formal/cache/`` runs the entry control (entries, register
 file and copy stages, without the data RAM) at 4 entries, so that two share
@@ -3065,8 +3074,8 @@ only behind a flag or pending bit that reset clears.
 cycle after it. Each is gated by ``rst_n``, and each unit keeps a running or
 ready register for the cycle after. Every valid toward the MAC and the link
 and every credit release on ``pcie_rx_cred_*`` is gated by ``rst_n``, and
-the output FIFOs are empty after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and
-``ukv_csr`` reset their registers from a registered copy of ``rst_n`` to keep
+the output FIFOs are empty after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq``,
+``ukv_cache`` and ``ukv_csr`` reset their registers from a registered copy of ``rst_n`` to keep
 the reset tree small. The units need ``rst_n`` held low for at least two
 cycles. ``ukv_ctx`` gates its output valids with ``rst_n`` itself, and offers
 its first free context in the third cycle after reset.
