@@ -2389,11 +2389,14 @@ ukv_rxq
 -------
 
 ``ukv_rxq`` takes a beat in every cycle out of reset and never stalls the
-link. ``pcie_rx_ready`` and the four ``pcie_rx_cred_*`` outputs are gated
-with ``rst_n``, so they are low in every cycle of reset, the first included,
-and a release registered just before reset never reaches the link core. The
-ready register leaves reset in the first cycle after it, so the ready rises
-in the second. It classifies a TLP on its first beat. A completion with tag bits 9:8
+link. Its registers are reset from a registered copy of ``rst_n``, and
+``rst_n`` itself gates only the outputs: ``pcie_rx_ready``, the four
+``pcie_rx_cred_*`` releases and the valids of ``rd_cpl``, ``lock_cpl``,
+``mmio_bus`` and ``txreq``. They are low in every cycle of reset, the first
+included, and a release registered just before reset never reaches the link
+core. The ready register is a second copy of ``rst_n`` that drives only the
+ready and the accept, so the ready rises in the second cycle after reset,
+together with the copy. It classifies a TLP on its first beat. A completion with tag bits 9:8
 equal to 11 goes to ``ukv_lock``, 01 or 10 to ``ukv_rd``, and 00 is counted as
 ``CPL_STALE`` and dropped. MWr, MRd and CAS are host requests, and any other
 type is unsupported.
@@ -2446,7 +2449,7 @@ than 8 requests, and the head of the non-posted buffer always finds room in
 the pending buffer. A read therefore never waits for the transmit side, and
 ``ukv_csr`` takes one request per cycle. Every request is offered in the cycle
 after it arrives, and a read waits behind at most the 8 writes of the posted
-buffer. The initial 8 credits of each kind are announced in the third cycle
+buffer. The initial 8 credits of each kind are announced in the fourth cycle
 after reset ends. The buffers cannot overflow because the link core sends a
 host request only with credits.
 
@@ -2457,8 +2460,9 @@ waits, later beats queue behind it. A host request uses one cycle of
 drain as fast as they arrive and a beat waits for at most two cycles.
 
 The checker of ``ukv_rxq`` asserts the arrival order at ``mmio_bus``, the room
-in the pending buffer, the wait of the head request and the count of every
-credit against what was announced.
+in the pending buffer, the wait of the head request, the count of every
+credit against what was announced, and the outputs held low in reset and in
+the first cycle after it.
 
 ``ukv_rxq`` counts ``CPL_STALE`` (tag bits 00) and ``MMIO_UNSUPP``, and logs
 ``MMIO`` for unsupported requests with the request address and
@@ -3065,12 +3069,12 @@ only behind a flag or pending bit that reset clears.
 cycle after it. Each is gated by ``rst_n``, and each unit keeps a running or
 ready register for the cycle after. Every valid toward the MAC and the link
 and every credit release on ``pcie_rx_cred_*`` is gated by ``rst_n``, and
-the output FIFOs are empty after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and
+the output FIFOs are empty after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq``, ``ukv_rxq`` and
 ``ukv_csr`` reset their registers from a registered copy of ``rst_n`` to keep
 the reset tree small. The units need ``rst_n`` held low for at least two
 cycles. ``ukv_ctx`` gates its output valids with ``rst_n`` itself, and offers
 its first free context in the third cycle after reset.
-``ukv_rxq`` announces its receive credits in the third cycle after reset
+``ukv_rxq`` announces its receive credits in the fourth cycle after reset
 ends. The ``ukv_txq`` credit counters start at zero and count the
 increments the link core releases from the first cycle after reset.
 Statistics, the error log and the lock records start cleared, and the read tag

@@ -56,7 +56,17 @@ module ukv_rxq
     KIND_OTHER
   } kind_e;
 
+  // Reset the unit from a registered copy of rst_n, so that the port drives only the gates that
+  // hold the outputs low. The registers leave reset one cycle after rst_n rises.
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   // Take a beat every cycle out of reset
+  // Keep ready_q as a second copy of rst_n, apart from unit_rst_n, so that the ready gate and the
+  // accept do not wait on the unit's reset tree. Both rise in the second cycle after reset.
   logic ready_q;
 
   always_ff @(posedge clk) begin
@@ -81,7 +91,7 @@ module ukv_rxq
   logic     [       5:0] in_bar_hit;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       in_valid <= 1'b0;
     end else begin
       in_valid <= pcie_rx_valid && ready_q;
@@ -135,7 +145,7 @@ module ukv_rxq
   assign beat_kind = in_sop ? sop_kind : kind_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       kind_q <= KIND_NONE;
     end else if (in_valid) begin
       kind_q <= in_eop ? KIND_NONE : beat_kind;
@@ -151,19 +161,28 @@ module ukv_rxq
   logic [CRED_H_W-1:0] release_nph;
   logic [CRED_D_W-1:0] release_npd;
 
+  ukv_mmio_if host_mmio (
+      .clk  (clk),
+      .rst_n(unit_rst_n)
+  );
+  ukv_txreq_if host_txreq (
+      .clk  (clk),
+      .rst_n(unit_rst_n)
+  );
+
   ukv_rxq_host #(
       .IDO_EN(IDO_EN)
   ) u_host (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .req_valid      (in_valid && in_sop && (sop_kind == KIND_HOST)),
       .req_hdr        (in_hdr),
       .req_data       (in_data),
       .req_bar0       (in_bar_hit[0]),
       .req_unsupported(host_unsupported),
       .completer_id   (cfg.cfg.completer_id),
-      .mmio           (mmio),
-      .txreq          (txreq),
+      .mmio           (host_mmio.src),
+      .txreq          (host_txreq.src),
       .write_received (write_received),
       .write_applied  (write_applied),
       .release_ph     (release_ph),
@@ -172,10 +191,31 @@ module ukv_rxq
       .release_npd    (release_npd)
   );
 
+  // Gate the register request and the host completion at the unit port
+  // u_host takes requests and pops completions on the ungated valids, which keeps rst_n off that
+  // logic.
+  assign mmio.req_valid      = rst_n && host_mmio.req_valid;
+  assign host_mmio.req_ready = mmio.req_ready;
+  assign mmio.req_write      = host_mmio.req_write;
+  assign mmio.req_addr       = host_mmio.req_addr;
+  assign mmio.req_wdata      = host_mmio.req_wdata;
+  assign mmio.req_be         = host_mmio.req_be;
+  assign host_mmio.rsp_valid = mmio.rsp_valid;
+  assign host_mmio.rsp_rdata = mmio.rsp_rdata;
+
+  assign txreq.valid         = rst_n && host_txreq.valid;
+  assign host_txreq.ready    = txreq.ready;
+  assign txreq.sop           = host_txreq.sop;
+  assign txreq.eop           = host_txreq.eop;
+  assign txreq.hdr           = host_txreq.hdr;
+  assign txreq.data          = host_txreq.data;
+  assign txreq.be            = host_txreq.be;
+
   // Completions to the engine
   ukv_rxq_cpl u_cpl (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
+      .port_rst_n    (rst_n),
       .beat_valid    (in_valid && (beat_kind == KIND_CPL_RD || beat_kind == KIND_CPL_LOCK)),
       .beat_lock     (beat_kind == KIND_CPL_LOCK),
       .beat_sop      (in_sop),
@@ -195,7 +235,7 @@ module ukv_rxq
   logic announce;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       started_q   <= 1'b0;
       announced_q <= 1'b0;
     end else begin
@@ -213,7 +253,7 @@ module ukv_rxq
   logic [CRED_D_W-1:0] cred_npd_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       cred_ph_q  <= '0;
       cred_pd_q  <= '0;
       cred_nph_q <= '0;
@@ -226,8 +266,9 @@ module ukv_rxq
     end
   end
 
-  // Hold the releases at zero in reset, because a release registered in the last cycle before
-  // reset would otherwise reach the link core, which announces its credits afresh after reset
+  // Hold the releases at zero in reset, because the release registers clear only in the third
+  // cycle of reset, and a release registered before that would reach the link core, which
+  // announces its credits afresh after reset
   assign pcie_rx_cred_ph  = rst_n ? cred_ph_q : '0;
   assign pcie_rx_cred_pd  = rst_n ? cred_pd_q : '0;
   assign pcie_rx_cred_nph = rst_n ? cred_nph_q : '0;
@@ -243,7 +284,7 @@ module ukv_rxq
   assign unsupported = in_valid && in_sop && (host_unsupported || sop_kind == KIND_OTHER);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       stale_q       <= 1'b0;
       unsupported_q <= 1'b0;
       err_valid_q   <= 1'b0;

@@ -7,6 +7,7 @@ module ukv_rxq_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic unit_rst_n,
 
     // Receive stream and credits
     input logic                pcie_rx_valid,
@@ -107,10 +108,9 @@ module ukv_rxq_chk
   end
 
   // Stay idle in reset and the cycle after
-  // Both start in a cycle with rst_n low, so they carry their own disable. The outputs to other
-  // units are checked from the second cycle of reset, because their sinks hold the ready low or
-  // are reset a cycle later, and drop a beat of the first cycle. The edge at time zero starts no
-  // attempt of the second check, because the testbench may clock the unit before rst_n is driven.
+  // Both start in a cycle with rst_n low, so they carry their own disable. The edge at time zero
+  // starts no attempt of the second check, because the testbench may clock the unit before rst_n
+  // is driven.
   logic clocked = 1'b0;
   logic link_quiet;
   logic units_quiet;
@@ -124,7 +124,7 @@ module ukv_rxq_chk
   assign units_quiet = !rd_cpl_valid && !lock_cpl_valid && !mmio_req_valid && !txreq_valid;
 
   a_idle_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> link_quiet);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> link_quiet && units_quiet);
   a_idle_after_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n && clocked |=> link_quiet && units_quiet);
 
@@ -158,7 +158,9 @@ module ukv_rxq_chk
 
   // Return every credit exactly once
   // Each credit is with the host, in the input register, in a buffer or in the release
-  // register, and the four add up to what was announced once the announcement is out.
+  // register, and the four add up to what was announced once the announcement is out. The
+  // buffers follow the unit's own reset, so the totals are checked from the second cycle after
+  // unit_rst_n rises, when the announcement is on the release outputs.
   logic [15:0] in_dwords;
   logic [15:0] ph_total;
   logic [15:0] pd_total;
@@ -172,11 +174,11 @@ module ukv_rxq_chk
       16'(pcie_rx_cred_nph);
 
   a_posted_exactly_once :
-  assert property ($past(rst_n) && $past(rst_n, 2) |-> ph_total == 16'(PH_MAX));
+  assert property ($past(unit_rst_n) && $past(unit_rst_n, 2) |-> ph_total == 16'(PH_MAX));
   a_posted_data_exactly_once :
-  assert property ($past(rst_n) && $past(rst_n, 2) |-> pd_total == 16'(PD_MAX));
+  assert property ($past(unit_rst_n) && $past(unit_rst_n, 2) |-> pd_total == 16'(PD_MAX));
   a_nonposted_exactly_once :
-  assert property ($past(rst_n) && $past(rst_n, 2) |-> nph_total == 16'(NPH_MAX));
+  assert property ($past(unit_rst_n) && $past(unit_rst_n, 2) |-> nph_total == 16'(NPH_MAX));
 
   // Serve host requests in arrival order
   // np_stamp counts the writes received before the head request, write_issued the writes
@@ -279,6 +281,7 @@ endmodule
 bind ukv_rxq ukv_rxq_chk u_rxq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .unit_rst_n      (unit_rst_n),
     .pcie_rx_valid   (pcie_rx_valid),
     .pcie_rx_ready   (pcie_rx_ready),
     .pcie_rx_sop     (pcie_rx_sop),

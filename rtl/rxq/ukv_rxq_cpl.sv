@@ -7,6 +7,7 @@ module ukv_rxq_cpl
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,
 
     // Completion beat, already routed
     input logic                  beat_valid,
@@ -108,14 +109,15 @@ module ukv_rxq_cpl
     end
   end
 
-  assign rd_cpl.valid = out_rd_q;
+  // Hold both valids low from the first cycle of reset, before out_rd_q and out_lock_q clear
+  assign rd_cpl.valid = port_rst_n && out_rd_q;
   assign rd_cpl.sop = out_q.sop;
   assign rd_cpl.eop = out_q.eop;
   assign rd_cpl.hdr = out_q.hdr;
   assign rd_cpl.data = out_q.data;
   assign rd_cpl.be = out_q.be;
 
-  assign lock_cpl.valid = out_lock_q;
+  assign lock_cpl.valid = port_rst_n && out_lock_q;
   assign lock_cpl.sop = out_q.sop;
   assign lock_cpl.eop = out_q.eop;
   assign lock_cpl.hdr = out_q.hdr;
