@@ -1010,6 +1010,11 @@ core and check the host access errors and the reset of minimum length.
        first cycle after, then exactly one announcement of the credits
      - ``tb_rxq.reset_with_posted_release``,
        ``tb_rxq.reset_with_nonposted_release``
+   * - A reset with a host read held on ``mmio_bus``, the completion of an
+       earlier read held on ``txreq`` and an engine completion due in the
+       first cycle of reset, once for each engine port: every valid toward
+       the other units low in each cycle of reset and the first cycle after
+     - ``tb_rxq.reset_with_outputs_busy``
    * - A reset in each cycle of a register read, with an MSI held and a
        write offered: request ready, response valid and MSI request low in
        each cycle of reset and the first cycle after

@@ -719,8 +719,9 @@ class ResetLink:
     records what the unit presents in every cycle."""
 
     OUTPUTS = ("pcie_rx_ready", "pcie_rx_cred_ph", "pcie_rx_cred_pd", "pcie_rx_cred_nph", "pcie_rx_cred_npd",
-               "mmio_req_valid", "mmio_req_write", "tx_valid")
+               "mmio_req_valid", "mmio_req_write", "tx_valid", "rd_valid", "lock_valid")
     CREDITS = ("pcie_rx_cred_ph", "pcie_rx_cred_pd", "pcie_rx_cred_nph", "pcie_rx_cred_npd")
+    VALIDS = ("mmio_req_valid", "tx_valid", "rd_valid", "lock_valid")
 
     def __init__(self, dut):
         self.dut = dut
@@ -731,12 +732,12 @@ class ResetLink:
         await self.bench.start(run=False)
         await self.expect_announcement("the first reset")
 
-    async def step(self, rst_n=1, beat=None, response=None):
+    async def step(self, rst_n=1, beat=None, response=None, mmio_ready=1, tx_ready=1):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.rst_n.value = rst_n
-        dut.mmio_req_ready.value = 1
-        dut.tx_ready.value = 1
+        dut.mmio_req_ready.value = mmio_ready
+        dut.tx_ready.value = tx_ready
         dut.pcie_rx_valid.value = int(beat is not None)
         if beat is not None:
             drive_beat(dut, beat, True, True)
@@ -768,21 +769,27 @@ class ResetLink:
         assert self.credits == expected, f"credits released after {after}: {self.credits}, expected {expected}"
         self.dut._log.info("credits announced after %s: %s", after, self.credits)
 
-    async def reset(self, offered, cycles=4):
+    async def reset(self, offered, cycles=4, sink_ready=1):
         """Hold rst_n low for cycles with the beat offered in each, then check the first cycle after. The
         failures are raised after that cycle, so that the checker reports a fault of reset first."""
         failures = []
         for index in range(cycles + 1):
             when = f"cycle {index + 1} of reset" if index < cycles else "the first cycle after reset"
-            seen = await self.step(rst_n=int(index == cycles), beat=offered if index < cycles else None)
+            ready = sink_ready if index < cycles else 1
+            seen = await self.step(rst_n=int(index == cycles), beat=offered if index < cycles else None,
+                                   mmio_ready=ready, tx_ready=ready)
             released = {name: seen[name] for name in self.CREDITS if seen[name]}
+            valids = [name for name in self.VALIDS if seen[name]]
             if seen["pcie_rx_ready"]:
                 failures.append(f"pcie_rx_ready high in {when}" + (" with a beat offered" if index < cycles else ""))
             if released:
                 failures.append(f"credits released in {when}: {released}")
+            if valids:
+                failures.append(f"{', '.join(valids)} high in {when}")
         await self.step()
         assert not failures, "; ".join(failures)
-        self.dut._log.info("ready low and no credit released in %d cycles of reset and the cycle after", cycles)
+        self.dut._log.info("ready and valids low and no credit released in %d cycles of reset and the cycle after",
+                           cycles)
 
 
 @cocotb.test()
@@ -820,3 +827,51 @@ async def reset_with_nonposted_release(dut):
     dut._log.info("read completion taken by the transmit side, its non-posted credit release registered at this edge")
     await link.reset(offered)
     await link.expect_announcement("a reset with a non-posted release pending")
+
+
+@cocotb.test()
+async def reset_with_outputs_busy(dut):
+    link = ResetLink(dut)
+    await link.start()
+
+    for port, high in (("rd", 1), ("lock", 3)):
+        # Measure the cycles from a completion beat to its valid
+        beat = link.bench.completion(high)["beats"][0]
+        await link.step(beat=beat)
+        latency = 1
+        while not (await link.step())[f"{port}_valid"]:
+            latency += 1
+            assert latency < 8, f"the {port} completion was not delivered"
+
+        # Hold a read completion on txreq with the transmit side not ready
+        read = link.bench.host_read(REGISTERS[4])["beats"][0]
+        seen = await link.step(beat=read, tx_ready=0)
+        assert seen["pcie_rx_ready"], "the host read was not taken"
+        await link.until(lambda seen: seen["mmio_req_valid"] and not seen["mmio_req_write"], 8,
+                         "the first read was not offered")
+        await link.step(tx_ready=0)
+        await link.step(response=0x600DF00D, tx_ready=0)
+        for _ in range(8):
+            seen = await link.step(mmio_ready=0, tx_ready=0)
+            if seen["tx_valid"]:
+                break
+        assert seen["tx_valid"], "the read completion was not offered"
+
+        # Hold a second read on mmio with the register side not ready
+        read = link.bench.host_read(REGISTERS[5])["beats"][0]
+        await link.step(beat=read, mmio_ready=0, tx_ready=0)
+        for _ in range(8):
+            seen = await link.step(mmio_ready=0, tx_ready=0)
+            if seen["mmio_req_valid"]:
+                break
+        assert seen["mmio_req_valid"] and seen["tx_valid"], f"the second read was not held on mmio: {seen}"
+
+        # Offer a completion so that its valid is due in the first cycle of reset
+        beat = link.bench.completion(high)["beats"][0]
+        await link.step(beat=beat, mmio_ready=0, tx_ready=0)
+        for _ in range(latency - 1):
+            await link.step(mmio_ready=0, tx_ready=0)
+        dut._log.info("reset with a %s completion due %d cycles after its beat, a read held on mmio and a completion "
+                      "held on txreq", port, latency)
+        await link.reset(beat, sink_ready=0)
+        await link.expect_announcement(f"a reset with the outputs busy and a {port} completion due")

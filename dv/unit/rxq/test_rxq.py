@@ -8,7 +8,8 @@ from cocotb_tools.runner import get_results, get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 TESTS = ("reads_wait_for_writes", "completions_pass_waiting_reads", "read_behind_unsupported_head",
-         "ur_completion_held_by_transmit", "random_mix", "reset_with_posted_release", "reset_with_nonposted_release")
+         "ur_completion_held_by_transmit", "random_mix", "reset_with_posted_release", "reset_with_nonposted_release",
+         "reset_with_outputs_busy")
 
 
 def sources():
