@@ -23,6 +23,14 @@ module ukv_tx
   localparam int unsigned RING_W = $clog2(RING_LINES);
   localparam int unsigned DESC_W = $bits(resp_t) - $bits(fill_t) + REPLY_W;
 
+  // Reset the unit from a registered copy of rst_n, so that the port drives only the gates that
+  // hold the outputs low. The registers leave reset one cycle after the port.
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   logic              desc_valid;
   logic [DESC_W-1:0] desc;
   logic              desc_pop;
@@ -36,6 +44,12 @@ module ukv_tx
   logic              ring_re;
   logic [RING_W-1:0] ring_raddr;
   logic [DATA_W-1:0] ring_rdata;
+  logic              done_valid;
+
+  ukv_fill_if fetch_fill (
+      .clk  (clk),
+      .rst_n(unit_rst_n)
+  );
 
   // Fetch reply fields and value lines
   ukv_tx_fetch #(
@@ -43,7 +57,8 @@ module ukv_tx
       .RING_LINES (RING_LINES)
   ) u_fetch (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n),
+      .port_rst_n(rst_n),
       .resp_valid(resp.valid),
       .resp_in   (resp.resp),
       .desc_pop  (desc_pop),
@@ -58,8 +73,16 @@ module ukv_tx
       .ring_wdata(ring_wdata),
       .reply_rd  (reply_rd),
       .value_rd  (value_rd),
-      .fill      (fill)
+      .fill      (fetch_fill)
   );
+
+  // Hold the fill lines low in reset, because a line read before reset can return in it
+  assign fill.valid = rst_n && fetch_fill.valid;
+  assign fill.first = fetch_fill.first;
+  assign fill.last  = fetch_fill.last;
+  assign fill.line  = fetch_fill.line;
+  assign fill.data  = fetch_fill.data;
+  assign fill.fill  = fetch_fill.fill;
 
   // Hold value lines until their frame is sent
   ukv_ram_1r1w #(
@@ -81,6 +104,7 @@ module ukv_tx
   ) u_frame (
       .clk          (clk),
       .rst_n        (rst_n),
+      .unit_rst_n   (unit_rst_n),
       .engine_mac   (cfg.cfg.mac),
       .engine_ip    (cfg.cfg.ip),
       .engine_port  (cfg.cfg.udp_port),
@@ -99,13 +123,16 @@ module ukv_tx
       .mac_tx_tlast (mac_tx_tlast),
       .mac_tx_tvalid(mac_tx_tvalid),
       .mac_tx_tready(mac_tx_tready),
-      .done_valid   (resp.done_valid),
+      .done_valid   (done_valid),
       .done_ctx     (resp.done_ctx)
   );
 
+  // Hold the release low in reset
+  assign resp.done_valid = rst_n && done_valid;
+
   // Count each frame once its last beat has left
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       evt.stat_inc <= '0;
     end else begin
       evt.stat_inc <= '0;

@@ -5,6 +5,7 @@ module ukv_tx_chk
 (
     input logic                           clk,
     input logic                           rst_n,
+    input logic                           unit_rst_n,
     input logic                           mac_tx_tvalid,
     input logic                           mac_tx_tready,
     input logic                           mac_tx_tlast,
@@ -69,9 +70,11 @@ module ukv_tx_chk
   logic                         fill_open;
   logic  [CACHE_LINE_IDX_W-1:0] fill_prev;
 
-  // Track one response per context until its release
+  // Track one response per context until its release. The models of the unit's state are reset
+  // from the unit's copy of rst_n, because the unit also drops what reaches it in the first cycle
+  // after reset.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       pending <= '0;
     end else begin
       if (resp_valid) begin
@@ -96,7 +99,7 @@ module ukv_tx_chk
 
   // Record what each context's answer should pass to the cache
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       fill_want <= '0;
     end else if (resp_valid) begin
       fill_want[resp_ctx] <= resp_fill.valid && (resp_status == ST_OK);
@@ -117,7 +120,7 @@ module ukv_tx_chk
 
   // Follow each line read from its request to its data
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       flight_wptr <= '0;
       flight_rptr <= '0;
     end else begin
@@ -142,7 +145,7 @@ module ukv_tx_chk
 
   // Track the answer whose fill lines are passing
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       fill_open <= 1'b0;
     end else if (fill_valid) begin
       fill_open <= !fill_last;
@@ -188,7 +191,7 @@ module ukv_tx_chk
 
   // Find the first beat of each frame
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       first_beat <= 1'b1;
     end else if (mac_tx_tvalid && mac_tx_tready) begin
       first_beat <= mac_tx_tlast;
@@ -242,6 +245,17 @@ module ukv_tx_chk
       mac_tx_tlast
   ));
 
+  // Every valid leaving the unit is low in reset and in the first cycle after it
+  logic quiet;
+
+  assign quiet = !mac_tx_tvalid && !mac_tx_tlast && !done_valid && !reply_req && !value_req_valid &&
+      !fill_valid;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> quiet);
+  a_quiet_after_reset :
+  assert property (@(posedge clk) !rst_n |=> quiet);
+
   // Keep bytes are contiguous, and only the last beat is partial
   a_keep_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) mac_tx_tvalid |-> mac_tx_tkeep[0] &&
@@ -286,6 +300,7 @@ endmodule
 bind ukv_tx ukv_tx_chk u_ukv_tx_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .unit_rst_n      (unit_rst_n),
     .mac_tx_tvalid   (mac_tx_tvalid),
     .mac_tx_tready   (mac_tx_tready),
     .mac_tx_tlast    (mac_tx_tlast),

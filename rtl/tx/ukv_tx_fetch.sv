@@ -10,6 +10,7 @@ module ukv_tx_fetch
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
+    input  logic                         port_rst_n,
     input  logic                         resp_valid,
     input  resp_t                        resp_in,
     input  logic                         desc_pop,
@@ -79,6 +80,7 @@ module ukv_tx_fetch
 
   // Line reads
   logic                               read_valid;
+  logic                               read_request;
   read_t                              read_head;
   read_t                              read_entry;
   // Occupancy is read by the bound checker only
@@ -138,9 +140,11 @@ module ukv_tx_fetch
       .count     (queue_count)
   );
 
-  // Read the reply fields while the descriptor queue has room
+  // Read the reply fields while the descriptor queue has room. Only the request is gated by
+  // port_rst_n, to keep the port off the pop. A pop in reset sends no read, and the descriptor it
+  // leaves is cleared when the copy of rst_n resets the queues.
   assign queue_pop = queue_valid && (credits != '0);
-  assign reply_rd.req_valid = queue_pop;
+  assign reply_rd.req_valid = port_rst_n && queue_pop;
   assign reply_rd.req_ctx = queue_head.ctx;
   assign reply = reply_t'(reply_rd.rsp_data[REPLY_W-1:0]);
 
@@ -204,11 +208,14 @@ module ukv_tx_fetch
   );
 
   // Claim ring lines for the whole value before its first read
-  assign value_rd.req_valid = read_valid && (inflight != INFLIGHT_W'(INFLIGHT)) &&
+  assign read_request = read_valid && (inflight != INFLIGHT_W'(INFLIGHT)) &&
       ((read_line != '0) || (ring_used + USED_W'(read_head.lines) <= USED_W'(RING_LINES)));
+  assign value_rd.req_valid = port_rst_n && read_request;
   assign value_rd.req_ctx = read_head.ctx;
   assign value_rd.req_line = read_line;
-  assign issue = value_rd.req_valid && value_rd.req_ready;
+
+  // Leave port_rst_n out of the issue for the same reason
+  assign issue = read_request && value_rd.req_ready;
   assign issue_last = (4'(read_line) + 4'd1 == read_head.lines);
 
   // Value bytes of this line end at object offset 40 + value length

@@ -9,6 +9,7 @@ module ukv_tx_frame
 ) (
     input  logic              clk,
     input  logic              rst_n,
+    input  logic              unit_rst_n,
     input  logic [      47:0] engine_mac,
     input  logic [      31:0] engine_ip,
     input  logic [      15:0] engine_port,
@@ -243,7 +244,7 @@ module ukv_tx_frame
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       f1_valid <= 1'b0;
       f2_valid <= 1'b0;
       f3_valid <= 1'b0;
@@ -261,7 +262,7 @@ module ukv_tx_frame
   assign emit = cur_valid && out_room;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       out_room <= 1'b1;
     end else begin
       out_room <= 32'(out_count) + 32'(s1_valid) - 32'(out_pop) + 32'(emit) < OUT_DEPTH - 1;
@@ -280,7 +281,7 @@ module ukv_tx_frame
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       cur_valid <= 1'b0;
       beat      <= '0;
       ring_rptr <= '0;
@@ -382,7 +383,7 @@ module ukv_tx_frame
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       s1_valid <= 1'b0;
     end else begin
       s1_valid <= emit;
@@ -419,7 +420,7 @@ module ukv_tx_frame
       .WIDTH($bits(beat_t))
   ) u_out (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n),
       .push      (s1_valid),
       .push_data (s1_beat),
       .pop       (out_pop),
@@ -435,7 +436,8 @@ module ukv_tx_frame
   // Qualify tlast, because the queue RAM holds no reset value
   assign mac_tx_tlast = rst_n && out_valid && out_head.last;
 
-  // Pop without rst_n, which keeps the reset tree off the queue. The queue is reset in that cycle.
+  // Pop without rst_n, which keeps the reset tree off the queue. A beat popped in reset is lost,
+  // because the copy of rst_n resets the queue in the last cycle of reset.
   assign out_pop = out_valid && mac_tx_tready;
 
   // Release the context after its last beat
@@ -446,7 +448,7 @@ module ukv_tx_frame
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       done_valid <= 1'b0;
     end else begin
       done_valid <= out_pop && out_head.last;
