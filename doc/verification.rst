@@ -1027,6 +1027,22 @@ core and check the host access errors and the reset of minimum length.
        measured on earlier host requests. No credit is released in any
        cycle of reset or the first cycle after it
      - ``test_reset_edge_credits``
+   * - ``rst_n`` low for exactly two cycles under GETs, PUTs, a MULTI_GET
+       and host register traffic with completions in flight. Every ready,
+       valid and receive credit output is low in both cycles and the first
+       cycle after, a request offered in that cycle is answered, nothing from
+       before the reset is answered or continued, and the receive credits are
+       announced in full again
+     - ``test_short_reset_mid_traffic``
+   * - Two such resets one, two and three cycles apart, then traffic, with
+       the same checks after each
+     - ``test_short_resets_gap1``, ``test_short_resets_gap2``,
+       ``test_short_resets_gap3``
+   * - Such a reset in the cycle after the engine takes a MAC receive beat,
+       a read completion beat or a host request, with the same checks
+     - ``test_short_reset_after_receive_beat``,
+       ``test_short_reset_after_completion_beat``,
+       ``test_short_reset_after_host_request``
 
 Conditional PUT and DELETE
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

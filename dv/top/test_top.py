@@ -1025,3 +1025,35 @@ def test_reset_edge_credits():
 
 def test_copy_after_conditional_line():
     run_cocotb("CopyAfterConditionalLine", seed=1364, module=EDGES)
+
+
+# Resets of exactly two cycles
+SHORT_RESETS = "dv.top.tb_short_resets"
+
+
+def test_short_reset_mid_traffic():
+    run_cocotb("ShortResetMidTraffic", seed=1371, module=SHORT_RESETS)
+
+
+def test_short_resets_gap1():
+    run_cocotb("ShortResetsGap1", seed=1372, module=SHORT_RESETS)
+
+
+def test_short_resets_gap2():
+    run_cocotb("ShortResetsGap2", seed=1373, module=SHORT_RESETS)
+
+
+def test_short_resets_gap3():
+    run_cocotb("ShortResetsGap3", seed=1374, module=SHORT_RESETS)
+
+
+def test_short_reset_after_receive_beat():
+    run_cocotb("ShortResetAfterReceiveBeat", seed=1375, module=SHORT_RESETS)
+
+
+def test_short_reset_after_completion_beat():
+    run_cocotb("ShortResetAfterCompletionBeat", seed=1376, module=SHORT_RESETS)
+
+
+def test_short_reset_after_host_request():
+    run_cocotb("ShortResetAfterHostRequest", seed=1377, module=SHORT_RESETS)
