@@ -3068,8 +3068,9 @@ and every credit release on ``pcie_rx_cred_*`` is gated by ``rst_n``, and
 the output FIFOs are empty after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and
 ``ukv_csr`` reset their registers from a registered copy of ``rst_n`` to keep
 the reset tree small. The units need ``rst_n`` held low for at least two
-cycles. ``ukv_ctx`` gates its output valids with ``rst_n`` itself, and offers
-its first free context in the third cycle after reset.
+cycles. ``ukv_ctx`` gates its output valids, the record read responses
+included, with ``rst_n`` itself, and offers its first free context in the
+third cycle after reset.
 ``ukv_rxq`` announces its receive credits in the third cycle after reset
 ends. The ``ukv_txq`` credit counters start at zero and count the
 increments the link core releases from the first cycle after reset.

@@ -391,15 +391,22 @@ module ukv_ctx
       .rdata(reply_rd.rsp_data)
   );
 
+  // Flag the record read responses, gated with rst_n as the command valids are
+  logic key_rsp_q;
+  logic reply_rsp_q;
+
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
-      key_rd.rsp_valid   <= 1'b0;
-      reply_rd.rsp_valid <= 1'b0;
+      key_rsp_q   <= 1'b0;
+      reply_rsp_q <= 1'b0;
     end else begin
-      key_rd.rsp_valid   <= key_rd.req_valid;
-      reply_rd.rsp_valid <= reply_rd.req_valid;
+      key_rsp_q   <= key_rd.req_valid;
+      reply_rsp_q <= reply_rd.req_valid;
     end
   end
+
+  assign key_rd.rsp_valid   = rst_n && key_rsp_q;
+  assign reply_rd.rsp_valid = rst_n && reply_rsp_q;
 
   // Buffer events and pick one per cycle
   ukv_ctx_events u_events (

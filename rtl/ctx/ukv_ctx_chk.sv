@@ -14,6 +14,10 @@ module ukv_ctx_chk
     input logic clk,
     input logic rst_n,
 
+    // The unit resets its registers from this registered copy of rst_n, a cycle after the port.
+    // The state model follows it, so that it clears together with the state it mirrors.
+    input logic unit_rst_n,
+
     // Admission
     input logic                     free_valid,
     input logic   [      CTX_W-1:0] free_ctx,
@@ -65,6 +69,10 @@ module ukv_ctx_chk
     input logic                        copy_valid,
     input copy_cmd_t                   copy_cmd,
     input table_cfg_t [NUM_TABLES-1:0] tables,
+
+    // Record read responses
+    input logic key_rsp_valid,
+    input logic reply_rsp_valid,
 
     // Event buffers
     input logic [NUM_CTX-1:0] pend_admit,
@@ -294,7 +302,7 @@ module ukv_ctx_chk
   assign restart_next = restart_count[s2_ctx] + 1'b1;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       lock_entered <= '0;
       acquire_due  <= '0;
     end else begin
@@ -336,7 +344,7 @@ module ukv_ctx_chk
   // Follow the kind of each request, its LE_CHANGED restarts and its wake-ups
   // behind a DELETE up to the next bucket read
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       request_delete      <= '0;
       request_conditional <= '0;
       changed_open        <= '0;
@@ -375,7 +383,9 @@ module ukv_ctx_chk
 
   // Write each request's attempts as its context is freed: cycle since
   // reset, context, request ID, PUT, status, failed attempts, locked-path
-  // entries and error restarts. A dropped admission has no record.
+  // entries and error restarts. A dropped admission has no record. The
+  // file follows rst_n itself, so that nothing is written in reset, when
+  // the state can still be random.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle <= '0;
@@ -412,7 +422,7 @@ module ukv_ctx_chk
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       lifetime_seen <= '0;
       lifetime_done <= '0;
     end else begin
@@ -432,7 +442,7 @@ module ukv_ctx_chk
       s2_ctrl.phase == PH_RELEASE;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       release_late <= '0;
     end else if (s2_valid && s2_update.lock_valid && s2_update.lock.op == LK_RELEASE) begin
       release_late[s2_ctx] <= s2_late;
@@ -442,7 +452,7 @@ module ukv_ctx_chk
   // Count requests in flight by table, from the pulses and from the answers. The receive unit
   // counts the keys of a batch, which stands here for its count at their admission.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       unanswered <= '0;
       for (int table_index = 0; table_index < NUM_TABLES; table_index++) begin
         inflight_count[table_index] <= '0;
@@ -481,7 +491,7 @@ module ukv_ctx_chk
 
   // Follow contexts through their lifetime
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       busy         <= '0;
       admitted     <= '0;
       rd_out       <= '0;
@@ -956,15 +966,19 @@ module ukv_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) expire_valid |-> in_wheel[expire_ctx])
   else $error("expiry of context %0d that is not waiting", expire_ctx);
 
-  // Quiet outputs in reset and in the first cycle after it
+  // Quiet outputs in every cycle of reset and in the first cycle after it
+  logic outputs_quiet;
+
+  assign outputs_quiet = !free_valid && !rd_valid && !lock_cmd_valid && !resp_valid &&
+      !copy_valid && !replay_valid && !key_rsp_valid && !reply_rsp_valid;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !free_valid && !rd_valid && !lock_cmd_valid &&
-      !resp_valid)
+  assert property (@(posedge clk) !rst_n |-> outputs_quiet ##1 outputs_quiet)
   else $error("output valid during or right after reset");
 
   // Follow every batch follower from its admission to its line or its release
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       follower_open     <= '0;
       follower_released <= '0;
       follower_shared   <= '0;
@@ -1098,7 +1112,7 @@ module ukv_ctx_chk
 
   // Keep the last admission's place in its batch
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       last_multi <= 1'b0;
       last_last  <= 1'b0;
       last_index <= '0;
@@ -1214,7 +1228,7 @@ module ukv_ctx_chk
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       hint_seen        <= '0;
       copy_sent        <= '0;
       cached_read_sent <= '0;
@@ -1454,6 +1468,7 @@ bind ukv_ctx ukv_ctx_chk #(
 ) u_ctx_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .unit_rst_n(unit_rst_n),
     .free_valid(admit.free_valid),
     .free_ctx(admit.free_ctx),
     .claim(admit.claim),
@@ -1498,6 +1513,8 @@ bind ukv_ctx ukv_ctx_chk #(
     .copy_valid(copy.valid),
     .copy_cmd(copy.cmd),
     .tables(cfg.cfg.tables),
+    .key_rsp_valid(key_rd.rsp_valid),
+    .reply_rsp_valid(reply_rd.rsp_valid),
     .pend_admit(pend_admit),
     .pend_verdict(pend_verdict),
     .pend_lock(pend_lock),
