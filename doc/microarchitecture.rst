@@ -1418,10 +1418,11 @@ verdict per done message, one per replay and one per copy message.
 
 Replays from ``ukv_ctx`` and copy messages from ``ukv_cache`` share the input
 cycles in which ``rdval.valid`` is low, so the read engine never waits for
-either of them. Each ready is high only in a cycle that takes its message,
-and never in reset or in the first cycle after it, because the spare input
-opens from a register. When a replay and a copy both wait, the one that was
-not taken last goes first, so a stream of either cannot starve the other.
+either of them. Each ready is high only in a cycle that takes its message.
+The readies are low in reset and in the first cycle after it, and the spare
+input cycles start in the second cycle after reset. When a replay and a copy
+both wait, the one that was not taken last goes first, so a stream of either
+cannot starve the other.
 
 A replay on ``ukv_replay_if`` decides the stored bucket line of a leader
 context for a follower context with the follower's signature and meta. From
@@ -3065,8 +3066,8 @@ only behind a flag or pending bit that reset clears.
 cycle after it. Each is gated by ``rst_n``, and each unit keeps a running or
 ready register for the cycle after. Every valid toward the MAC and the link
 and every credit release on ``pcie_rx_cred_*`` is gated by ``rst_n``, and
-the output FIFOs are empty after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and
-``ukv_csr`` reset their registers from a registered copy of ``rst_n`` to keep
+the output FIFOs are empty after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_val``, ``ukv_rd``, ``ukv_wr``,
+``ukv_txq`` and ``ukv_csr`` reset their registers from a registered copy of ``rst_n`` to keep
 the reset tree small. The units need ``rst_n`` held low for at least two
 cycles. ``ukv_ctx`` gates its output valids with ``rst_n`` itself, and offers
 its first free context in the third cycle after reset.

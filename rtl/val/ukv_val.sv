@@ -25,6 +25,14 @@ module ukv_val
 
   localparam int unsigned LINE_RES_W = $bits(line_res_t);
 
+  // Reset the unit from a registered copy of rst_n, so that the port drives only the gates that
+  // hold the outputs low
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   // A version split for the record compare, with its upper part decremented ahead of time
   typedef struct packed {
     logic [VERSION_W-3:0] upper;
@@ -117,6 +125,7 @@ module ukv_val
   ukv_val_input u_input (
       .clk            (clk),
       .rst_n          (rst_n),
+      .unit_rst_n     (unit_rst_n),
       .rdval_valid    (rdval.valid),
       .rdval_msg      (rdval.msg),
       .replay_valid   (replay.valid),
@@ -204,7 +213,7 @@ module ukv_val
   logic                             p4_copy_header_ok;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       p4_valid  <= 1'b0;
       p4_replay <= 1'b0;
       p4_copy   <= 1'b0;
@@ -302,7 +311,7 @@ module ukv_val
 
   // Decode the merge selects a stage early, since the version decrement follows the merge
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       p5_valid      <= 1'b0;
       p5_replay     <= 1'b0;
       p5_copy       <= 1'b0;
@@ -472,7 +481,7 @@ module ukv_val
   assign p5_held = p5_copy || (p5_is_version && p5_msg.meta.cached);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       p6_valid  <= 1'b0;
       p6_replay <= 1'b0;
       p6_copy   <= 1'b0;
@@ -526,7 +535,7 @@ module ukv_val
   logic [       STAMP_W-1:0] rec_release_stamp_q[NUM_LOCK_SLOTS];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       rec_released_q <= '0;
     end else begin
       for (int rec = 0; rec < NUM_LOCK_SLOTS; rec++) begin
@@ -605,7 +614,7 @@ module ukv_val
   logic                             p7_young;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       p7_valid  <= 1'b0;
       p7_replay <= 1'b0;
       p7_copy   <= 1'b0;
@@ -679,7 +688,7 @@ module ukv_val
 
   // Update the per-context state
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       seen_q <= '0;
     end else if (p5_valid) begin
       if (p5_msg.done) begin
@@ -692,7 +701,7 @@ module ukv_val
 
   // Decision state is written before any later command of the context can arrive
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         remaining_q[ctx] <= '0;
         cur_idx_q[ctx]   <= '0;
@@ -723,7 +732,7 @@ module ukv_val
   logic     stat_shared_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       verdict_valid_q <= 1'b0;
       stat_fail_q     <= 1'b0;
       stat_mismatch_q <= 1'b0;
@@ -740,10 +749,11 @@ module ukv_val
     verdict_q <= p7_verdict;
   end
 
-  // Drive the outputs from the registers alone
-  // Gating them with rst_n as well would put the reset net, which fans out to every control
-  // register, on the paths into the neighbouring units.
-  assign verdict.valid   = verdict_valid_q;
+  // Drive the outputs
+  // The registers run on through the first cycle of reset, so the verdict valid is gated with
+  // rst_n. The counter pulses are left ungated, because the register unit drops every pulse that
+  // arrives in reset.
+  assign verdict.valid   = rst_n && verdict_valid_q;
   assign verdict.verdict = verdict_q;
 
   always_comb begin

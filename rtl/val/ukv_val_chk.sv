@@ -121,6 +121,13 @@ module ukv_val_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       since_reset == '0 |-> !replay_ready && !copy_ready);
 
+  // Hold the outputs low in reset, and the verdict also in the cycle after
+  a_idle_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !replay_ready && !copy_ready && !key_req_valid && !verdict_valid);
+  a_verdict_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset == '0 |-> !verdict_valid);
+
   // Replays and copies that both wait are taken in turn
   logic copy_turn;
 

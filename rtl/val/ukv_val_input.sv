@@ -6,6 +6,7 @@ module ukv_val_input
 (
     input  logic                    clk,
     input  logic                    rst_n,
+    input  logic                    unit_rst_n,
     input  logic                    rdval_valid,
     input  rd_val_t                 rdval_msg,
     input  logic                    replay_valid,
@@ -31,39 +32,33 @@ module ukv_val_input
   // Take replays and copies on the input cycles the read engine leaves free
   // A replay enters as a bucket line of the follower whose data is still in the candidate RAM, and
   // a copy as line 0 and done of an object read, so the read engine never waits for either.
-  // The inputs open from a register a cycle after reset, which keeps the reset tree off the
-  // combinational paths from rdval.valid to the two readies. When both wait, the one not taken
-  // last goes first, so neither starves.
-  logic spare_open_q;
+  // The inputs open with the registered copy of rst_n, in the second cycle after reset. The copy
+  // is still high in the first cycle of reset, so rst_n also gates the two readies. When both
+  // wait, the one not taken last goes first, so neither starves.
   logic copy_first_q;
   logic spare;
   logic replay_take;
   logic copy_take;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spare_open_q <= 1'b0;
+    if (!unit_rst_n) begin
       copy_first_q <= 1'b0;
-    end else begin
-      spare_open_q <= 1'b1;
-      if (replay_take) begin
-        copy_first_q <= 1'b1;
-      end else if (copy_take) begin
-        copy_first_q <= 1'b0;
-      end
+    end else if (replay_take) begin
+      copy_first_q <= 1'b1;
+    end else if (copy_take) begin
+      copy_first_q <= 1'b0;
     end
   end
 
-  assign spare = spare_open_q && !rdval_valid;
+  assign spare = unit_rst_n && !rdval_valid;
   assign replay_take = spare && replay_valid && !(copy_valid && copy_first_q);
   assign copy_take = spare && copy_valid && !(replay_valid && !copy_first_q);
-  assign replay_ready = replay_take;
-  assign copy_ready = copy_take;
+  assign replay_ready = rst_n && replay_take;
+  assign copy_ready = rst_n && copy_take;
 
   // Read the request key for line 0, bucket lines and a copied line 0
-  // A copy is never taken in reset, so its term needs no reset gating.
   assign key_req_valid = (rst_n && rdval_valid && rdval_msg.line_valid &&
-      (rdval_msg.kind != RD_VERSION)) || (copy_take && copy_msg.copied);
+      (rdval_msg.kind != RD_VERSION)) || (copy_ready && copy_msg.copied);
   assign key_req_ctx = rdval_valid ? rdval_msg.ctx : copy_msg.ctx;
 
   // Input register
@@ -75,7 +70,7 @@ module ukv_val_input
   logic      [DATA_W-1:0] p3_copy_data;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       p3_valid  <= 1'b0;
       p3_replay <= 1'b0;
       p3_copy   <= 1'b0;
