@@ -561,6 +561,68 @@ async def copy_reset(dut):
     bench.check_quiet()
 
 
+class ResetBench(CacheBench):
+    """The cache bench with resets and offers placed in chosen cycles, so that an offer meets a reset exactly."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.plan = {}
+        self.reset_cycles = set()
+
+    def at(self, cycle, action):
+        self.plan.setdefault(cycle, []).append(action)
+
+    def drive(self):
+        for action in self.plan.pop(self.cycle, ()):
+            action()
+        self.dut.rst_n.value = int(self.cycle not in self.reset_cycles)
+        super().drive()
+
+
+@cocotb.test()
+async def reset_first_cycle(dut):
+    """From the first cycle of reset the readies, the key read and the verdict stay low, with verdicts on the way and a
+    replay or a copy first offered in that cycle, and a copy offered through reset is taken in the second cycle after
+    it."""
+    bench = ResetBench(dut)
+    await bench.start()
+    leader, sig = 2, 0x0202
+    ctx, key = 9, b"reset-first"
+    await bench.set_key(ctx, key)
+    await lead(bench, leader, {3: (0x9000, 1, sig)}, sig, 0x9000, 1)
+
+    # Place two verdicts in the two reset cycles and a replay in the first
+    start = bench.cycle + 10
+    lost = (70, 71)
+    for offset, other in zip((LATENCY, LATENCY - 1), lost):
+        line = bucket_line({1: (0x700 + other, 1, sig)})
+        bench.at(start - offset, lambda other=other, line=line: bench.messages.append(bucket_message(other, sig, line)))
+    bench.at(start, lambda: bench.queue_replay(72, leader, sig))
+    bench.reset_cycles = {start, start + 1}
+    # Withdraw the replay after reset, as the context table drops it in reset
+    bench.at(start + 2, bench.replays.clear)
+    seen = len(bench.verdicts)
+    await bench.wait(start - bench.cycle + 2 + LATENCY + 4)
+    late = [verdict for verdict in bench.verdicts[seen:] if verdict["cycle"] >= start]
+    expect(not late, f"verdicts in or after reset: {late}")
+    expect(not bench.replay_takes, f"replay taken around reset: {bench.replay_takes}")
+    bench.log.info("reset in cycles %d and %d: verdicts of contexts %s dropped, replay not taken", start, start + 1,
+                   lost)
+
+    # Offer a copy in the first cycle of a second reset and keep it through
+    start = bench.cycle + 4
+    taken = len(bench.copy_takes)
+    bench.at(start, lambda: bench.copies.append(make_copy(ctx, key, version=6, value_len=30)))
+    bench.reset_cycles = {start, start + 1}
+    await bench.wait(start - bench.cycle + 2 + LATENCY + 6)
+    expect(len(bench.copy_takes) == taken + 1, f"{len(bench.copy_takes) - taken} copies taken around reset")
+    take = bench.copy_takes[taken]["cycle"]
+    expect(take == start + 3, f"copy taken in cycle {take}, reset in {start} and {start + 1}")
+    check_verdict(bench.copy_verdict(ctx, taken), "VD_OBJECT_OK", version=6, value_len=30)
+    bench.log.info("copy offered from cycle %d taken in cycle %d, two cycles after the last reset cycle", start, take)
+    bench.check_quiet()
+
+
 class HoldBench(CacheBench):
     """The cache bench with the read path's fields held from the last message while it is idle, as the read engine
     leaves them."""

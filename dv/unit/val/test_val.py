@@ -12,7 +12,7 @@ TESTS = ("put_not_live", "put_not_found", "put_budget", "odd_first_version", "re
 TESTS_NO_PUT = ("odd_first_version", "record_window", "failed_reads", "get_version_report", "replay_found",
                 "replay_back_to_back", "replay_next_candidate", "locked_get_not_live", "fallback_version")
 CACHE_TESTS = ("copy_header", "cached_reread", "cached_lifetime", "cached_record", "clean_flag", "copy_arbitration",
-               "copy_reset", "key_requests")
+               "copy_reset", "reset_first_cycle", "key_requests")
 CACHE_TESTS_PUT = ("copy_after_conditional_line",)
 FULL = {"PUT_EN": 1}
 NO_PUT = {"PUT_EN": 0}
