@@ -763,8 +763,10 @@ module ukv_ctx
   );
 
   // Emit commands. The valids are gated with rst_n itself, because the unit's registers are
-  // reset a cycle after it falls.
-  assign admit.free_valid = rst_n && free_offer;
+  // reset a cycle after it falls. The free offer is gated with the copy instead, because it
+  // reaches mac_rx_tready through the admission logic of ukv_rx, whose own rst_n gate holds the
+  // port low in the first cycle of reset.
+  assign admit.free_valid = unit_rst_n && free_offer;
   assign rdcmd.valid      = rst_n && s3_valid && s3_update.rd_valid;
   assign rdcmd.cmd        = s3_update.rd;
   assign lock.cmd_valid   = rst_n && s3_valid && s3_update.lock_valid;

@@ -966,15 +966,20 @@ module ukv_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) expire_valid |-> in_wheel[expire_ctx])
   else $error("expiry of context %0d that is not waiting", expire_ctx);
 
-  // Quiet outputs in every cycle of reset and in the first cycle after it
+  // Quiet outputs in every cycle of reset and in the first cycle after it. The free offer may
+  // still stand in the first cycle of reset, when ukv_rx holds the port ready low itself.
   logic outputs_quiet;
 
-  assign outputs_quiet = !free_valid && !rd_valid && !lock_cmd_valid && !resp_valid &&
-      !copy_valid && !replay_valid && !key_rsp_valid && !reply_rsp_valid;
+  assign outputs_quiet = !rd_valid && !lock_cmd_valid && !resp_valid && !copy_valid &&
+      !replay_valid && !key_rsp_valid && !reply_rsp_valid;
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> outputs_quiet ##1 outputs_quiet)
   else $error("output valid during or right after reset");
+
+  a_reset_no_offer :
+  assert property (@(posedge clk) !rst_n |=> !free_valid)
+  else $error("free context offered in reset or right after it");
 
   // Follow every batch follower from its admission to its line or its release
   always_ff @(posedge clk) begin
