@@ -1949,9 +1949,12 @@ that ``ukv_wr`` compares with the deadline.
 The error report takes two registers. The first holds the code, line address
 and version of the slot picked by the round-robin pick, and the second forms
 the address, the info word v+1 and the timeout count from them, so that
-neither the pick nor an output carries an adder or a compare. Every output of
-the unit comes straight from a register that reset clears, without a gate
-on ``rst_n``, so that the reset input reaches no output through logic.
+neither the pick nor an output carries an adder or a compare.
+
+``rst_n`` itself gates only the event, CAS, release and error valids. The
+statistic pulses and the cancel bits are gated by the registered copy of
+``rst_n`` alone, because ``ukv_csr`` and ``ukv_txq`` are reset a cycle after
+``rst_n`` falls and undo what a pulse did in the first cycle of reset.
 
 The acquire queue holds one entry per context, so it cannot fill. The release
 register needs no ready because ``ukv_wr`` queues one command per slot.
@@ -3065,7 +3068,7 @@ only behind a flag or pending bit that reset clears.
 cycle after it. Each is gated by ``rst_n``, and each unit keeps a running or
 ready register for the cycle after. Every valid toward the MAC and the link
 and every credit release on ``pcie_rx_cred_*`` is gated by ``rst_n``, and
-the output FIFOs are empty after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and
+the output FIFOs are empty after reset. ``ukv_rx``, ``ukv_ctx``, ``ukv_lock``, ``ukv_rd``, ``ukv_wr``, ``ukv_txq`` and
 ``ukv_csr`` reset their registers from a registered copy of ``rst_n`` to keep
 the reset tree small. The units need ``rst_n`` held low for at least two
 cycles. ``ukv_ctx`` gates its output valids with ``rst_n`` itself, and offers

@@ -230,7 +230,7 @@ an error.
        for one object
      - ``ukv_lock``
      - 16 slots, three contexts, four line addresses in two tables
-     - Bounded, depth 12
+     - Bounded, depth 14
      - ``a_one_slot_per_ctx``, ``a_one_slot_per_object``, ``a_cmd_one_slot``
    * - A marked TLP is committed once, starts on the link once, and has left
        when the queue drains
@@ -252,7 +252,7 @@ an error.
 
 The lock is checked at its full size, because its slot count is a package
 constant, and a slot kept after a restart counts as holding no object. The
-restart and lease paths take more than 12 cycles to reach, so the bounded
+restart and lease paths take more than 14 cycles to reach, so the bounded
 check of the lock does not cover them. The context harnesses assume the
 invariants that ``ukv_ctx`` keeps between events: an owner is the recorded
 owner of its entry, owned and handoff exclude each other, only the head of a

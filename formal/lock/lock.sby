@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 14
 cover: mode cover
-cover: depth 12
+cover: depth 14
 
 [engines]
 bmc: abc bmc3

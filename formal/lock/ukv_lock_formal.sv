@@ -123,11 +123,13 @@ module ukv_lock_formal
   assign wrcmd.done_ctx = CTX_W'(done_user);
   assign wrcmd.done_skipped = done_skipped;
 
-  // Start in reset
+  // Start with the two cycles of reset that the unit needs
+  logic first_done = 1'b0;
   logic started = 1'b0;
 
   always_ff @(posedge clk) begin
-    started <= 1'b1;
+    first_done <= 1'b1;
+    started    <= first_done;
   end
 
   // Follow each context as the context table sees it

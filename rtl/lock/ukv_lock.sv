@@ -51,6 +51,14 @@ module ukv_lock
     return (|after) ? pick_after : pick_any;
   endfunction
 
+  // Reset the unit from a registered copy of rst_n, so that the port drives only the gates that
+  // hold the valids low
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   // Slot signals
   logic      [  SLOTS-1:0]                  slot_alloc;
   logic      [  SLOTS-1:0]                  slot_cmd_valid;
@@ -99,7 +107,7 @@ module ukv_lock
   logic      [       31:0]                  lfsr;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       stamp <= '0;
       lfsr  <= 32'h1;
     end else begin
@@ -116,7 +124,7 @@ module ukv_lock
   lock_cmd_t cmd_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       cmd_valid_q <= 1'b0;
     end else begin
       cmd_valid_q <= lock.cmd_valid;
@@ -156,7 +164,7 @@ module ukv_lock
       .WIDTH(CMD_W)
   ) u_queue (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n),
       .push      (queue_push),
       .push_data (cmd_q),
       .pop       (queue_pop),
@@ -193,6 +201,7 @@ module ukv_lock
   logic              tx_valid_q;
   logic              tx_overdue_q;
   logic [SLOT_W-1:0] tx_slot_q;
+  logic              tx_offer;
   logic              tx_load;
   logic              tx_accept;
   logic              tx_drop;
@@ -203,16 +212,17 @@ module ukv_lock
   assign pick_overdue = slot_overdue[pick_slot_q];
   assign pick_drop = pick_valid_q && pick_overdue;
   assign tx_drop = tx_valid_q && tx_overdue_q;
+  assign tx_offer = tx_valid_q && !tx_overdue_q;
 
   assign cas_pick = rr_pick(slot_cas_req, cas_last);
-  assign tx_accept = txreq.valid && txreq.ready;
+  assign tx_accept = tx_offer && txreq.ready;
   assign tx_load = pick_valid_q && !pick_overdue && (!tx_valid_q || tx_overdue_q || txreq.ready);
   assign pick_load = (|slot_cas_req) && (!pick_valid_q || pick_drop || tx_load);
   assign slot_cas_load = pick_load ? (SLOTS'(1) << cas_pick) : '0;
   assign slot_cas_accept = tx_accept ? (SLOTS'(1) << tx_slot_q) : '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       pick_valid_q <= 1'b0;
       cas_last     <= '1;
     end else if (pick_load) begin
@@ -270,7 +280,7 @@ module ukv_lock
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       tx_valid_q <= 1'b0;
     end else if (tx_load) begin
       tx_valid_q <= 1'b1;
@@ -296,7 +306,7 @@ module ukv_lock
     tx_overdue_q <= slot_overdue_next[tx_next_slot];
   end
 
-  assign txreq.valid = tx_valid_q && !tx_overdue_q;
+  assign txreq.valid = rst_n && tx_offer;
   assign txreq.sop = 1'b1;
   assign txreq.eop = 1'b1;
   assign txreq.hdr = tx_hdr_q;
@@ -308,7 +318,7 @@ module ukv_lock
   logic [TAG_W-1:0] sent_tag_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       sent_valid_q <= 1'b0;
     end else begin
       sent_valid_q <= sent.valid;
@@ -337,7 +347,7 @@ module ukv_lock
   logic              discard_match;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       discard_valid_q <= 1'b0;
     end else begin
       discard_valid_q <= discard.valid;
@@ -353,7 +363,11 @@ module ukv_lock
       slot_cas_wait[discard_slot] && !slot_cas_sent[discard_slot] &&
       (slot_gen[discard_slot] == discard_tag_q[SLOT_W+:LOCK_GEN_W]);
   assign slot_discard = discard_match ? (SLOTS'(1) << discard_slot) : '0;
-  assign discard.cancel = slot_cancel;
+
+  // Gate the cancel bits with the copy alone
+  // A discard in the first cycle of reset is undone when the transmit queue is reset a cycle
+  // later, so the cancel bits need no load on rst_n.
+  assign discard.cancel = unit_rst_n ? slot_cancel : '0;
 
   // Register the completion
   logic                      cpl_valid_q;
@@ -367,7 +381,7 @@ module ukv_lock
   logic      [          6:0] cpl_lower_addr_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       cpl_valid_q <= 1'b0;
     end else begin
       cpl_valid_q <= cpl.valid && cpl.sop;
@@ -438,7 +452,7 @@ module ukv_lock
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       backoff1_valid <= 1'b0;
       backoff2_valid <= 1'b0;
     end else begin
@@ -484,7 +498,7 @@ module ukv_lock
   assign slot_wr_load = (|slot_wr_req) ? (SLOTS'(1) << wr_pick) : '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       wr_valid_q <= 1'b0;
       wr_last    <= '1;
     end else begin
@@ -499,7 +513,7 @@ module ukv_lock
     wr_cmd_q <= slot_wr_cmd[wr_pick];
   end
 
-  assign wrcmd.cmd_valid = wr_valid_q;
+  assign wrcmd.cmd_valid = rst_n && wr_valid_q;
   assign wrcmd.cmd = wr_cmd_q;
 
   // Route the write done to the slot waiting for it
@@ -524,7 +538,7 @@ module ukv_lock
   // Count LE_BUSY as a lease expiry and LE_CHANGED as a failed attempt of the request, as each
   // event leaves
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       evt_valid_q   <= 1'b0;
       evt_busy_q    <= 1'b0;
       evt_changed_q <= 1'b0;
@@ -543,7 +557,7 @@ module ukv_lock
     evt_q <= slot_evt[evt_pick];
   end
 
-  assign lock.evt_valid = evt_valid_q;
+  assign lock.evt_valid = rst_n && evt_valid_q;
   assign lock.evt = evt_q;
 
   // Error reports, picked into a first register and formed in a second
@@ -563,7 +577,7 @@ module ukv_lock
   assign slot_err_load = (|slot_err_req) ? (SLOTS'(1) << err_pick) : '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       err_pick_valid_q <= 1'b0;
       err_valid_q      <= 1'b0;
       err_timeout_q    <= 1'b0;
@@ -596,7 +610,7 @@ module ukv_lock
 
   // Count a CAS when the link core takes it, so that a discarded one is not counted
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       stat_issued_q <= 1'b0;
       stat_failed_q <= 1'b0;
       stat_stale_q  <= 1'b0;
@@ -609,7 +623,7 @@ module ukv_lock
 
   // Count a failed completion when it arrives, since the error report does not tell the two apart
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       stat_error_q     <= 1'b0;
       stat_malformed_q <= 1'b0;
     end else begin
@@ -618,22 +632,22 @@ module ukv_lock
     end
   end
 
-  // Drive every output straight from its register
-  // Each one is reset synchronously, and a gate with rst_n would put the reset input's fan-out
-  // on a path from port to port.
+  // Gate the statistic pulses with the copy alone
+  // A pulse in the first cycle of reset is undone when the statistics block is reset a cycle
+  // later, so the pulses need no load on rst_n.
   always_comb begin
     evt.stat_inc = '0;
-    evt.stat_inc[STAT_CAS_ISSUED] = stat_issued_q;
-    evt.stat_inc[STAT_CAS_FAILED] = stat_failed_q;
-    evt.stat_inc[STAT_LEASE_EXPIRED] = evt_busy_q;
-    evt.stat_inc[STAT_ATTEMPT_FAIL] = evt_changed_q;
-    evt.stat_inc[STAT_CPL_STALE] = stat_stale_q;
-    evt.stat_inc[STAT_CPL_TIMEOUT] = err_timeout_q;
-    evt.stat_inc[STAT_CPL_ERROR] = stat_error_q;
-    evt.stat_inc[STAT_CPL_MALFORMED] = stat_malformed_q;
+    evt.stat_inc[STAT_CAS_ISSUED] = unit_rst_n && stat_issued_q;
+    evt.stat_inc[STAT_CAS_FAILED] = unit_rst_n && stat_failed_q;
+    evt.stat_inc[STAT_LEASE_EXPIRED] = unit_rst_n && evt_busy_q;
+    evt.stat_inc[STAT_ATTEMPT_FAIL] = unit_rst_n && evt_changed_q;
+    evt.stat_inc[STAT_CPL_STALE] = unit_rst_n && stat_stale_q;
+    evt.stat_inc[STAT_CPL_TIMEOUT] = unit_rst_n && err_timeout_q;
+    evt.stat_inc[STAT_CPL_ERROR] = unit_rst_n && stat_error_q;
+    evt.stat_inc[STAT_CPL_MALFORMED] = unit_rst_n && stat_malformed_q;
   end
 
-  assign evt.err_valid = err_valid_q;
+  assign evt.err_valid = rst_n && err_valid_q;
   assign evt.err = err_q;
   assign evt.inflight_inc = 1'b0;
   assign evt.inflight_inc_table = '0;
@@ -647,7 +661,7 @@ module ukv_lock
         .TABLES(TABLES)
     ) u_slot (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_n          (unit_rst_n),
         .cpl_timeout    (cfg.cfg.cpl_timeout),
         .lease          (cfg.cfg.lease),
         .stamp          (stamp),

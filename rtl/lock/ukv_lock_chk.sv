@@ -5,6 +5,7 @@ module ukv_lock_chk
 (
     input logic                                              clk,
     input logic                                              rst_n,
+    input logic                                              unit_rst_n,
     input logic                                              cmd_valid,
     input lock_op_e                                          cmd_op,
     input logic                                              owner_found,
@@ -190,7 +191,9 @@ module ukv_lock_chk
 
   // Time each CAS from its send notice
   // A slot leaves the CAS wait without a completion or a discard only on a timeout. The timeout
-  // value is taken at the notice because the slot loads it then.
+  // value is taken at the notice because the slot loads it then. The model and the kept wait flag
+  // follow the unit's registered copy of rst_n, which ends a slot's CAS wait a cycle after rst_n
+  // falls.
   for (genvar slot = 0; slot < NUM_LOCK_SLOTS; slot++) begin : g_slot
     logic        sent_seen;
     logic [32:0] since_sent;
@@ -204,7 +207,7 @@ module ukv_lock_chk
     logic        timed_out;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || slot_cas_accept[slot]) begin
+      if (!unit_rst_n || slot_cas_accept[slot]) begin
         sent_seen  <= 1'b0;
         since_sent <= '0;
       end else if (slot_sent[slot]) begin
@@ -219,7 +222,7 @@ module ukv_lock_chk
     // Keep the previous cycle's count in registers of the slot. The simulator gives $past in this
     // loop the value of another slot, which fails a timeout when a later CAS was sent elsewhere.
     always_ff @(posedge clk) begin
-      cas_wait_q        <= slot_cas_wait[slot];
+      cas_wait_q        <= unit_rst_n && slot_cas_wait[slot];
       cpl_valid_q       <= slot_cpl_valid[slot];
       discard_q         <= slot_discard[slot];
       sent_seen_q       <= sent_seen;
@@ -293,6 +296,7 @@ endmodule
 bind ukv_lock ukv_lock_chk u_lock_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .unit_rst_n        (unit_rst_n),
     .cmd_valid         (cmd_valid_q),
     .cmd_op            (cmd_q.op),
     .owner_found       (owner_found),

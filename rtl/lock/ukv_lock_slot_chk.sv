@@ -56,9 +56,22 @@ module ukv_lock_slot_chk
     input logic                         with_image
 );
 
+  // Check only after the first reset. The slot takes the unit's registered copy of the reset,
+  // which is unknown at the first clock edge.
+  logic reset_seen = 1'b0;
+  logic active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign active = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!active);
 
   // Compare the stamp with the deadline here, apart from the slot's own flag
   logic past_deadline;
