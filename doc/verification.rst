@@ -1014,6 +1014,11 @@ core and check the host access errors and the reset of minimum length.
        write offered: request ready, response valid and MSI request low in
        each cycle of reset and the first cycle after
      - ``tb_csr.reset_with_read_and_msi_pending``
+   * - A reset of two cycles from the cycle a CAS completion arrives, with
+       four lock slots waiting for their completions: every valid, statistic
+       pulse and cancel bit of ``ukv_lock`` low in the reset and the first
+       cycle after it, no slot owned, and a lock taken and released after it
+     - ``tb_lock.reset_with_cas_waiting``
    * - ``rst_n`` falls while the link core offers a read completion, the
        first beat of a host request, or the second beat of a two-beat host
        write, under GETs and host register writes and reads.

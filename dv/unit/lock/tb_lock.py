@@ -1,7 +1,7 @@
 """Unit tests of the lock unit: retry under the held lock, the CAS pick, images, build options, CAS
 timeouts from the send notice, malformed CAS completions, the request lifetime limit, the
-conditional CAS loop, held lock records, DELETE releases, the end of a read-only lock record and the
-count of odd CAS results behind the backoff."""
+conditional CAS loop, held lock records, DELETE releases, the end of a read-only lock record, the
+count of odd CAS results behind the backoff and a reset with CASes outstanding."""
 
 import os
 import random
@@ -943,6 +943,65 @@ async def outputs_quiet_in_reset(dut):
     bench.active.clear()
     bench.memory[0x280] = 60
     await acquire(bench, 2, 0x280, 60)
+
+
+@cocotb.test()
+async def reset_with_cas_waiting(dut):
+    seen = []
+    cocotb.start_soon(watch_reset(dut, seen))
+    bench = Bench(dut, seed=19)
+    await bench.start(100000)
+    bench.cas_delay = 60
+    contexts = {20 + index: 0x400 + 4 * index for index in range(4)}
+    for ctx, line in contexts.items():
+        bench.memory[line] = 2 * ctx
+
+    dut._log.info("sending four CAS and waiting for their send notices")
+    for ctx, line in contexts.items():
+        bench.send(ctx, "LK_ACQUIRE", line=line, version=2 * ctx)
+    await wait_for_cas(bench, len(contexts))
+    for _ in range(100):
+        if len(bench.completions) == len(contexts):
+            break
+        await RisingEdge(dut.clk)
+    expect(len(bench.completions) == len(contexts), f"completions pending {bench.completions}")
+    due = min(when for when, _ in bench.completions)
+
+    dut._log.info("resetting for two cycles from the cycle the first completion arrives, cycle %d", due)
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if bench.cycle == due - 1:
+            break
+    await RisingEdge(dut.clk)
+    seen.clear()
+    dut.rst_n.value = 0
+    await ReadOnly()
+    waiting = int(dut.u_lock.slot_cas_wait.value)
+    expect(int(dut.cpl_valid.value) == 1, "no completion in the first cycle of reset")
+    expect(bin(waiting).count("1") == len(contexts), f"slots waiting for a completion: {waiting:#x}")
+    await bench.wait(2)
+    dut.rst_n.value = 1
+
+    # The link core delivers no completion for a CAS sent before the reset
+    bench.completions.clear()
+    bench.notices.clear()
+    bench.active.clear()
+    await bench.wait(30)
+    busy = [outputs for outputs in seen if any(outputs.values())]
+    expect(len(seen) == 2 and not busy, f"outputs raised in the reset or the cycle after it: {busy}")
+    expect(slots_owned(bench) == 0, f"slots still owned after the reset: {slots_owned(bench):#x}")
+    late = [event for event in bench.events if event[0] >= due]
+    expect(not late, f"events from the first cycle of reset on: {late}")
+    expect(not [cas for cas in bench.cas_sent if cas["cycle"] >= due], "a CAS left in or after the reset")
+    expect(not bench.errors and not bench.writes, f"errors {bench.errors}, writes {bench.writes}")
+
+    dut._log.info("taking and releasing a lock after the reset")
+    bench.memory[0x480] = 8
+    await acquire(bench, 30, 0x480, 8)
+    bench.send(30, "LK_RELEASE")
+    kind, got = await bench.next_event(30)
+    expect((kind, got) == ("LE_RELEASED", 10), f"release after the reset answered {kind} {got}")
 
 
 def stats_since(bench, before):

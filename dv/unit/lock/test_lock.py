@@ -9,7 +9,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 TESTS = ("retry_under_held_lock", "put_release_image", "cas_pick_all_slots", "cas_send_held_past_timeout",
          "cas_timeout_from_send", "cas_timeout_beside_other_slot",
          "cas_malformed_completion", "cas_refused_at_deadline", "cas_discarded_in_queue",
-         "image_skipped_expired", "outputs_quiet_in_reset", "record_dropped_after_release",
+         "image_skipped_expired", "outputs_quiet_in_reset", "reset_with_cas_waiting",
+         "record_dropped_after_release",
          "odd_results_saturate", "odd_count_per_object")
 # The conditional CAS loop, held lock records and DELETE releases exist only with the PUT path
 PUT_TESTS = ("conditional_odd_retry", "conditional_changed", "hold_records", "delete_release")
