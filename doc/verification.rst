@@ -230,7 +230,7 @@ an error.
        for one object
      - ``ukv_lock``
      - 16 slots, three contexts, four line addresses in two tables
-     - Bounded, depth 12
+     - Bounded, depth 14
      - ``a_one_slot_per_ctx``, ``a_one_slot_per_object``, ``a_cmd_one_slot``
    * - A marked TLP is committed once, starts on the link once, and has left
        when the queue drains
@@ -252,7 +252,7 @@ an error.
 
 The lock is checked at its full size, because its slot count is a package
 constant, and a slot kept after a restart counts as holding no object. The
-restart and lease paths take more than 12 cycles to reach, so the bounded
+restart and lease paths take more than 14 cycles to reach, so the bounded
 check of the lock does not cover them. The context harnesses assume the
 invariants that ``ukv_ctx`` keeps between events: an owner is the recorded
 owner of its entry, owned and handoff exclude each other, only the head of a
@@ -1019,6 +1019,11 @@ core and check the host access errors and the reset of minimum length.
        write offered: request ready, response valid and MSI request low in
        each cycle of reset and the first cycle after
      - ``tb_csr.reset_with_read_and_msi_pending``
+   * - A reset of two cycles from the cycle a CAS completion arrives, with
+       four lock slots waiting for their completions: every valid, statistic
+       pulse and cancel bit of ``ukv_lock`` low in the reset and the first
+       cycle after it, no slot owned, and a lock taken and released after it
+     - ``tb_lock.reset_with_cas_waiting``
    * - ``rst_n`` falls while the link core offers a read completion, the
        first beat of a host request, or the second beat of a two-beat host
        write, under GETs and host register writes and reads.
