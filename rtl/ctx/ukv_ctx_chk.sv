@@ -977,8 +977,18 @@ module ukv_ctx_chk
   assert property (@(posedge clk) !rst_n |-> outputs_quiet ##1 outputs_quiet)
   else $error("output valid during or right after reset");
 
+  // Check the offer from the second reset cycle that the registers see, because the reset copy
+  // is unknown until the first one
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_reset_no_offer :
-  assert property (@(posedge clk) !rst_n |=> !free_valid)
+  assert property (@(posedge clk) reset_seen && !rst_n |=> !free_valid)
   else $error("free context offered in reset or right after it");
 
   // Follow every batch follower from its admission to its line or its release

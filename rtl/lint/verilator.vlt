@@ -4,11 +4,13 @@
 // use only tag, status, byte count, lower address and length
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ukv_cpl_if.sv" -match "*'hdr'*"
 
-// The FIFO checker, the follower bookkeeping checker and the lock slot checker
-// mark the cycles before the first reset with a flag that starts clear, because
-// a registered reset copy and the checker's own state are unknown until then
+// The FIFO checker, the follower bookkeeping checker, the context checker and
+// the lock slot checker mark the cycles before the first reset with a flag that
+// starts clear, because a registered reset copy and the checker's own state are
+// unknown until then
 lint_off -rule PROCASSINIT -file "*rtl/common/ukv_fifo_chk.sv" -match "*'reset_seen'*"
 lint_off -rule PROCASSINIT -file "*rtl/ctx/ukv_ctx_share_chk.sv" -match "*'reset_seen'*"
+lint_off -rule PROCASSINIT -file "*rtl/ctx/ukv_ctx_chk.sv" -match "*'reset_seen'*"
 lint_off -rule PROCASSINIT -file "*rtl/lock/ukv_lock_slot_chk.sv" -match "*'reset_seen'*"
 
 // The receive queue checker starts its after-reset check from the second clock
