@@ -234,8 +234,9 @@ GATES_MAKER_syn := make synth
 GATES_MAKER_pnr := make pnr-top
 SIM_DIR := build/sim
 # Modules of the top-level tests, so that any of them can be named
-TOP_TEST_MODULES := dv.top.tb_mmio,dv.top.tb_paths,dv.top.tb_errors,dv.top.tb_resets,dv.top.tb_ordering,dv.top.tb_targets,dv.top.tb_builds,\
-  dv.top.tb_multiget,dv.top.tb_cache
+# Build the list in two steps, because a line break would put a space into it
+TOP_TEST_MODULES := dv.top.tb_mmio,dv.top.tb_paths,dv.top.tb_errors,dv.top.tb_resets,dv.top.tb_ordering,dv.top.tb_targets
+TOP_TEST_MODULES := $(TOP_TEST_MODULES),dv.top.tb_builds,dv.top.tb_multiget,dv.top.tb_cache
 GATES_TESTS ?= PutThenGet BatchOneBucket CacheHit
 GATES_TIMEOUT ?= 7200
 GATES_THREADS ?= 2
