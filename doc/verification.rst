@@ -577,8 +577,9 @@ is reported as the failure of its run.
 
 A failing seed is kept as a case in ``dv/tests/cases``, which records the
 seed, the full settings and the first failure. The case is named
-``regress_seed_<n>``, ``regress_conditional_seed_<n>`` or
-``regress_batches_seed_<n>`` after its scenario, and you replay it with
+``regress_seed_<n>``, ``regress_conditional_seed_<n>``,
+``regress_batches_seed_<n>`` or ``regress_cache_seed_<n>`` after its
+scenario, and you replay it with
 ``make regress CASES=<name>``. A case replays its run exactly while the
 scenario's code is unchanged, and after a change it is run again under its
 name. A case stays in the tree while it fails and is listed under Known
