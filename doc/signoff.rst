@@ -1,67 +1,199 @@
 Sign-off
 ========
 
-Release 1.3 in progress
------------------------
+Release 1.3
+-----------
 
-The object cache of release 1.3 has been synthesized in all four builds on
-the current RTL (commit ``d994854``, whose later commits change no RTL) with
-``make synth BUILD=...``. The other release steps below have not been run on
-it yet, so the rest of this chapter is that of release 1.2. The figures of
-release 1.2 are given in brackets.
+Release 1.3 adds the object cache. Its release steps have been run once,
+with the layout of the whole engine (``make pnr-top``) rather than unit by
+unit. The unit layouts of ``make signoff-units``, on which releases 1.0 to
+1.2 were signed off, have not been run on the release 1.3 RTL. The release
+is not signed off, because the seed regression of the cache scenario fails
+and one gate-level test had not finished (see below).
 
-.. list-table:: Synthesis of the four builds of release 1.3 (``make synth``, RTL ``d994854``)
+The RTL of release 1.3 was last changed in commit ``b3ce688``, in which every
+unit resets its registers from a registered copy of ``rst_n`` (see Reset in
+the microarchitecture guide). Every run below was made on that RTL. Commit
+``b904d4e`` changed only a checker of ``ukv_ctx``, which is not synthesized,
+and the runs of the simulator targets that read the module list of the
+top-level tests were made with the list of the commit after it. The figures
+of release 1.2 are given in brackets.
+
+.. list-table:: Synthesis of the four builds of release 1.3 (``make synth``, RTL ``b3ce688``)
    :header-rows: 1
 
    * - Build
      - Cells
      - Registers
      - Area (um\ :sup:`2`)
-     - Worst slack
+     - Worst slack, ideal clocks
      - Layout estimate
    * - default (``BUILD=full``)
-     - 489,167 [434,238]
-     - 127,238 [112,156]
-     - 122,787 [101,614]
-     - +157.6 ps [+251.0 ps]
-     - met, 3 ps to spare [42 ps]
+     - 487,816 [434,238]
+     - 127,181 [112,156]
+     - 122,724 [101,614]
+     - +7.1 ps [+251.0 ps]
+     - met, 29 ps to spare [42 ps]
    * - without PUT (``BUILD=noput``)
-     - 432,368 [369,281]
-     - 111,432 [96,356]
-     - 114,360 [92,645]
-     - +182.7 ps [+245.6 ps]
-     - missed by 11 ps [met, 3 ps to spare]
+     - 428,894 [369,281]
+     - 111,378 [96,356]
+     - 114,146 [92,645]
+     - −52.2 ps [+245.6 ps]
+     - met, 4 ps to spare [3 ps]
    * - without IDO (``BUILD=noido``)
-     - 488,849 [430,522]
-     - 126,930 [111,848]
-     - 122,664 [101,273]
-     - +247.8 ps [+241.8 ps]
-     - met, 17 ps to spare [5 ps]
+     - 485,130 [430,522]
+     - 126,879 [111,848]
+     - 122,553 [101,273]
+     - +92.1 ps [+241.8 ps]
+     - met, 5 ps to spare [5 ps]
    * - one table (``BUILD=onetable``)
-     - 475,563 [427,730]
-     - 124,691 [109,870]
-     - 121,159 [100,212]
-     - +198.2 ps [+215.0 ps]
-     - met, 21 ps to spare [1 ps]
+     - 476,862 [427,730]
+     - 124,642 [109,870]
+     - 121,175 [100,212]
+     - −3.0 ps [+215.0 ps]
+     - met, 17 ps to spare [1 ps]
 
-Every build meets the clock with ideal clocks. The layout estimate is
-missed by 11 ps (0.4% of the period) in the build without PUT. In every
-build the latest path of the estimate runs from the ``rst_n`` port through
-its buffer tree to an output ready (``mac_rx_tready`` in the default and
-no-PUT builds, ``pcie_rx_ready`` in the other two), which must be gated with
-``rst_n`` because the Reset section of the interface specification holds
-every ready low in the first cycle of reset. ``rst_n`` also drives the
-synchronous reset of the control registers, so its tree is deep. The same
-synthesis of the earlier RTL (commit ``cefad08``, without the ``rst_n``
-gates of the receive queue and register block outputs) met the estimate of
-the no-PUT build with 13 ps to spare on the same path.
+Every build meets the layout estimate. Its latest path in every build runs
+from the ``rst_n`` port to an output gate (``pcie_rx_cred_npd`` in the
+default build, ``mac_tx_tlast`` without PUT, ``pcie_rx_ready`` without IDO and
+``mac_rx_tready`` with one table). In the build without PUT the port drives
+78 pins (73 gates and the 5 registers that synthesis keeps of the reset
+copies) through 14 buffers and inverters, where it drove the reset of the
+control registers of five units before.
 
-``.ci/run`` passed every step in a clean clone with an empty ``HOME`` on
-the 8-core machine with no other job running, in 41.1 minutes at commit
-``d994854`` and in 38.1 minutes at commit ``19fdd15``, which has the same RTL
-and test times written from the first run: 621 tests passed and 7 skipped,
-mutants 115 killed, M73 equivalent, M44 and M54 waived. It has not been run
-on 2 cores.
+With ideal clocks the build without PUT misses the clock by 52.2 ps and the
+one-table build by 3.0 ps, and the default build keeps 7.1 ps. In all three
+the worst path is the age of a cache entry, the stamp of ``ukv_lock`` less
+the entry's stamp, into ``c_age`` of ``ukv_cache_copy``, which synthesis
+builds as a ripple chain of 32 full adders. The slack with ideal clocks is
+taken before any repair, and the layout estimate and the layout of the whole
+engine below meet the clock on this path.
+
+Whole-engine layout
+~~~~~~~~~~~~~~~~~~~
+
+``make pnr-top NUM_CORES=4`` laid out the netlist of the default build of
+``make synth`` with the constraints, timing modes and hooks of the earlier
+releases (see Whole-engine layout below), beside the CI run and the
+gate-level runs on the same 8-core machine, and passed its check at the
+first run. The route repair hook found no net left in violation.
+
+.. list-table:: Layout of the whole engine (``make pnr-top``, RTL ``b3ce688``)
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Value
+   * - Standard cells, without fill and tap cells
+     - 556,161 [490,394]
+   * - RAM macros
+     - 82 [71]
+   * - Die and core
+     - 358,109 um\ :sup:`2`, core 353,028 um\ :sup:`2`
+       [296,787 and 292,271 um\ :sup:`2`]
+   * - Cells and macros over the core area
+     - 37.0% [37.0%]
+   * - Setup slack at WC / BC
+     - +61.0 / +1451.8 ps [+116.8 / +1343.2 ps]
+   * - Hold slack at WC / BC
+     - +23.4 / +7.1 ps [+16.4 / +10.9 ps]
+   * - Total power at WC
+     - 296.4 mW [264.8 mW]
+   * - Router violations and wiring faults
+     - 0 and 0
+   * - Flow time and peak memory
+     - 29 minutes with 4 threads, at most 10.6 GB in one stage
+
+Proofs and gate-level runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Proofs and gate-level runs of the whole engine (RTL ``b3ce688``)
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Run
+     - Make target
+     - Result
+   * - Synthesized netlist against the RTL
+     - ``make equiv-syn-top``
+     - Equivalent, with the 82 macros compared at their pins, in about 5
+       minutes with 2 threads
+   * - Routed netlist against the RTL
+     - ``make equiv-pnr-top``
+     - Equivalent, with the 82 macros compared at their pins, in about 10
+       minutes with 2 threads
+   * - Reset of the synthesized netlist from unknown state
+     - ``make gates-reset``
+     - Passed, every control output known within 256 cycles of reset
+   * - Reset of the routed netlist from unknown state
+     - ``make gates-reset GATES_FROM=pnr``
+     - Passed, every control output known within 256 cycles of reset
+   * - ``PutThenGet``, ``BatchOneBucket`` and ``CacheHit`` on the
+       synthesized netlist
+     - ``make gates-top``
+     - ``PutThenGet`` and ``BatchOneBucket`` passed, in 29 and 5 minutes.
+       ``CacheHit``, about 28,000 cycles long, had not finished when this
+       chapter was written (it had passed cycle 15,000 after 54 minutes)
+   * - The same on the routed netlist
+     - ``make gates-top GATES_FROM=pnr``
+     - ``PutThenGet`` and ``BatchOneBucket`` passed, in 36 and 9 minutes.
+       ``CacheHit`` had not finished when this chapter was written
+       (it had passed cycle 5,000 after 31 minutes)
+   * - ``GetBasic``, ``PutThenGet``, ``BatchOneBucket`` and ``CacheHit``
+       with the checkers' assertions
+     - ``make sva-top``
+     - Passed, in 44, 49, 37 and 61 seconds
+
+Seed regression and target measurements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At commit ``b904d4e``, ``make regress SEEDS=10 REGRESS_JOBS=3`` ran seeds 1
+to 10 of the four scenarios in 15.1 minutes of wall time, beside the
+gate-level runs. Every run of ``MixedTraffic``, ``MixedConditional`` and
+``MixedBatches`` passed, with 85,274 to 93,844, 64,084 to 67,551 and 65,561
+to 81,270 cycles. ``MixedCache``, whose first run this was, failed seeds 1,
+2, 3, 4, 6, 7, 9 and 10 and passed seeds 5 and 8. Seeds 1 to 4 of the
+same scenario on the RTL before the reset change (commit ``84a0785``) failed
+seeds 1, 2 and 3. The failures of seeds 1, 2, 3, 7 and 10 were traced, and
+in each the engine followed the interface specification and the testbench
+judged it wrongly. The checker of the PCIe transmit stream matches an
+address to a retired object of host memory that covers it, and the host
+memory model drops the history of an address when an object of another size
+is placed there, once the scenario's host lifetime lets host software reuse
+the memory of a deleted object. The error model expects ``ERR_ADDR`` of a
+request past its limit to be zero or the key's object at the end of the run,
+where the request's candidate was an object that the host had since moved
+the key away from. With memory reuse turned off
+(``SET='host_lifetime=16777216'``), seeds 1 to 10 pass except seed 7,
+which passes once host moves are turned off as well. Seeds 4, 6 and 9 were not traced.
+The failing seeds are kept as the cases ``regress_cache_seed_<n>``, and the
+failure is listed under Known issues in the README. Over the 40 runs the
+scenarios injected 1,532 bad frames, 1,160 read faults (371 status, 268
+malformed, 182 late, 165 lost and 124 in error bursts), 198 CAS faults and 20
+table disables.
+
+At the same commit ``make targets JOBS=4`` passed its 13 tests in 7.3
+minutes of test time. The per-GET contention runs of 5,000 GETs on seeds 61, 62 and 63
+put 0.76%, 1.24% and 0.90% of their GETs on the locked path, and the same
+runs with the cache on seeds 65 and 66 put 1.44% and 0.94% there, with
+3,174 and 3,564 cache hits. The five contention seeds of 2,000 GETs gave
+0.50% to 2.20%, and no GET in any of these runs went past four failed
+attempts or one locked-path entry, against limits of 3%, 4 and 1. The
+cache hit latency over 2,000 hits was a median and 99th percentile of 84
+cycles beyond one round trip, against 120. The intake measurement took 48.4
+GETs per 1,000 cycles from the MAC against 76.9 offered, and the batch
+latency of 50 batches of eight keys, which has no target, was a median of
+167 and a 99th percentile of 181 cycles beyond three round trips.
+
+CI time
+~~~~~~~
+
+``.ci/run`` passed every step at commit ``b904d4e`` in a clean clone with an
+empty ``HOME`` in 37.5 minutes on 8 cores, against the limit of 30. The
+machine was not idle: the layout of the whole engine, the proofs, the
+gate-level runs and the seed regression ran beside it. 633 tests passed and
+7 were skipped, and of the 118 mutant rows 115 were killed, M73 is
+equivalent and M44 and M54 are waived. It has not been run on 2 cores.
 
 Release 1.2
 -----------
@@ -112,14 +244,16 @@ runs are described in the Flow tools document.
      - Proves the synthesized or laid-out netlist of the whole engine equal to
        its RTL
    * - ``make gates-top``
-     - ``PutThenGet`` of the top-level testbench on the netlist of
-       ``make synth``, or with ``GATES_FROM=pnr`` on that of ``make pnr-top``
+     - ``PutThenGet``, ``BatchOneBucket`` and ``CacheHit`` of the top-level
+       testbench on the netlist of ``make synth``, or with ``GATES_FROM=pnr``
+       on that of ``make pnr-top``
    * - ``make gates-reset``
      - Reset of the same netlist from unknown state, checking that every
        control output is known afterwards
    * - ``make sva-top``
-     - ``GetBasic`` and ``PutThenGet`` on the RTL in the flow's simulator,
-       with the concurrent assertions of the bound checkers
+     - ``GetBasic``, ``PutThenGet``, ``BatchOneBucket`` and ``CacheHit`` on
+       the RTL in the flow's simulator, with the concurrent assertions of the
+       bound checkers
 
 Synthesis
 ---------
